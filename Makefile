@@ -1,0 +1,57 @@
+# Hecho-FH feed handler IP
+
+SHELL        := /bin/bash
+BUILD        ?= build
+RES          := $(BUILD)/results
+VERILATOR    ?= verilator
+PYTHON       ?= python3
+JOBS         ?= $(shell nproc)
+export TMPDIR ?= /tmp
+
+# Shipped builds
+TOP_F        := rtl/hfh_top.f
+
+# Common simulation flags: assertions on, random initial state, no -march=native
+VFLAGS_SIM   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+                --x-assign unique --x-initial unique -O2 \
+                -CFLAGS "-O1" -Irtl/include -Idv/checkers
+VRUN_ARGS    := +verilator+rand+reset+2
+
+TESTS        :=
+
+.PHONY: all lint test elab model mutants clean help latency
+
+all: lint test elab
+
+help:
+	@echo "make lint | test | elab | latency | model | mutants | clean"
+
+# Units and top add their tests here.
+-include $(sort $(wildcard dv/unit/*/unit.mk))
+-include dv/top/top.mk
+
+# LINT
+lint:
+	bash scripts/lint.sh $(TOP_F)
+
+# ELAB
+elab:
+	bash scripts/elab.sh $(TOP_F) $(BUILD)/elab
+
+# TEST
+test:
+	@rm -rf $(RES); mkdir -p $(RES)
+	@printf '%s\n' $(TESTS) > $(BUILD)/results.list
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(RES)/,$(addsuffix .res,$(TESTS)))
+	@$(PYTHON) scripts/summary.py $(RES) $(BUILD)/results.list
+
+# MODEL
+model:
+	bash scripts/model.sh $(BUILD)/model
+
+# MUTANTS
+mutants:
+	$(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants
+
+clean:
+	rm -rf $(BUILD)

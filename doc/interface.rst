@@ -1,0 +1,725 @@
+Hecho-FH interface specification
+================================
+
+Hecho-FH takes market data from three redundant lines (A, B and the radio line R) and a
+recovery line, keeps per-channel sequence state for 64 channels, and delivers each
+channel's messages in order on one AXI4-Stream output. Everything runs on one clock
+(``clk``, 360 MHz target) with one active-low asynchronous reset (``rst_n``). This note
+specifies what is seen at the ports and registers. It is written so that a testbench can
+be built from it alone.
+
+Features marked *later* in this document are specified but not built in the current
+release. The README lists what the current release does in their place.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Core clock. APB and every stream use it.
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low. Release is synchronized inside.
+   * - ``s_a_tdata`` ``s_b_tdata`` ``s_r_tdata`` ``s_rec_tdata``
+     - in
+     - 64
+     - Frame bytes from the MAC receivers. Byte 0 of a beat is bits 7:0 and is first on the wire.
+   * - ``s_*_tkeep``
+     - in
+     - 8
+     - Byte enables, contiguous from byte 0. All ones except on the last beat.
+   * - ``s_*_tlast``
+     - in
+     - 1
+     - Last beat of a frame.
+   * - ``s_*_tuser``
+     - in
+     - 1
+     - Frame-check verdict, 1 means bad. Valid only with ``tlast``.
+   * - ``s_*_tvalid`` / ``s_*_tready``
+     - in / out
+     - 1
+     - Handshake. ``tready`` is high whenever the block is out of reset (a MAC cannot be stalled).
+   * - ``m_msg_tdata``
+     - out
+     - 64
+     - Message bytes, message byte 0 in bits 7:0 of the first beat.
+   * - ``m_msg_tkeep``
+     - out
+     - 8
+     - Contiguous from byte 0. All ones except on the last beat of a message.
+   * - ``m_msg_tlast``
+     - out
+     - 1
+     - Last beat of a message or a cancel record.
+   * - ``m_msg_tid``
+     - out
+     - 3
+     - Source lane (see `Message output`_).
+   * - ``m_msg_tuser``
+     - out
+     - 138
+     - Message sideband, constant over the beats of one message.
+   * - ``m_msg_tvalid`` / ``m_msg_tready``
+     - out / in
+     - 1
+     - Handshake. The sink may hold ``tready`` low for any time.
+   * - ``m_req_tdata`` ``m_req_tkeep`` ``m_req_tlast`` ``m_req_tvalid`` / ``m_req_tready``
+     - out / in
+     - 64, 8, 1, 1, 1
+     - Request frames to a MAC transmitter, same byte conventions as the inputs (*later*: idle in the current release).
+   * - ``psel`` ``penable`` ``pwrite``
+     - in
+     - 1
+     - APB3 control.
+   * - ``paddr``
+     - in
+     - 16
+     - Byte address. Bits 1:0 are ignored.
+   * - ``pwdata`` / ``prdata``
+     - in / out
+     - 32
+     - Write and read data.
+   * - ``pready`` / ``pslverr``
+     - out
+     - 1
+     - Transfer end and error.
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, high while any enabled status bit is set.
+
+Input lines
+-----------
+
+The four inputs carry Ethernet II frames without preamble and FCS. Lines A and B carry
+the venue's two multicast feeds, R carries the radio feed with its FEC header, and the
+recovery line carries retransmission replies. Every input is cut-through. The frame-check
+verdict arrives with the last beat, after the payload has been passed on.
+
+Frame acceptance
+~~~~~~~~~~~~~~~~
+
+A frame is parsed as follows. The first failing check decides its counter.
+
+#. Ethernet II header, optionally followed by one 802.1Q tag (EtherType 0x8100). The
+   destination MAC address is not checked.
+#. EtherType 0x0800, otherwise dropped (``NOT_UDP``).
+#. IPv4 with version 4 and IHL from 5 to 15. The header checksum is checked
+   (``IP_CSUM``). Fragments (MF set or a non-zero offset) are dropped (``FRAGMENT``).
+   A protocol other than UDP is dropped (``NOT_UDP``).
+#. UDP. The UDP checksum is not checked. The UDP length must be at least 8 and fit in
+   the IPv4 total length (``MALFORMED``).
+#. The channel is looked up by exact match of destination IPv4 address and UDP
+   destination port in the line's own 64-entry table. The lowest matching valid entry
+   gives the channel number. No match drops the frame (``NO_CHANNEL``).
+#. On R only, the FEC header is checked (see `Radio framing`_).
+#. The venue fields are extracted at the channel's profile offsets. A payload shorter
+   than the profile's first-message offset is dropped (``MALFORMED``).
+
+A frame longer than 1,518 bytes (1,536 bytes on R) is dropped (``OVERSIZE``). A frame
+that ends before its UDP length is complete is treated as a frame with a bad frame
+check (``TRUNCATED``). Bytes after the UDP payload (Ethernet padding) are ignored.
+
+A frame dropped for a reason found before its UDP payload starts is never seen
+downstream. A frame dropped at field extraction, a truncated frame and a frame with a
+bad frame check are seen downstream only as described in `Ordering and delivery`_.
+
+Channel tables
+~~~~~~~~~~~~~~
+
+Each line has its own table, so the same channel can be reached by different
+addresses on A, B, R and recovery. The entry index is the channel number. An entry
+matches only while its valid bit is set.
+
+Venue profiles
+--------------
+
+A channel selects one of eight profiles in its ``CHAN_CFG`` register. A profile gives the
+offsets, widths and byte order of the venue header fields, counted from byte 0 of the
+venue payload (the UDP payload on A, B and recovery, the bytes after the FEC header on
+R).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Offset
+     - Width
+     - Byte order
+     - Notes
+   * - Session
+     - 0 to 63
+     - 0 to 10 bytes
+     - as received
+     - Width 0 means the channel has no session. Compared as a byte string.
+   * - Sequence
+     - 0 to 63
+     - 1 to 8 bytes
+     - big or little endian
+     - First sequence number s of the packet.
+   * - Message count
+     - 0 to 63
+     - 0 to 2 bytes
+     - big or little endian
+     - Number of messages c. Width 0 means every packet holds one message.
+   * - First message
+     - 0 to 64
+     - n/a
+     - n/a
+     - Offset of the first message.
+   * - Message length
+     - at the start of every message
+     - 1 or 2 bytes
+     - big or little endian
+     - Counts the bytes after the field, or the whole message when ``LEN_INCL`` is set.
+
+Every field must end at or before the first-message offset. A profile that breaks this
+rule gives undefined field values but never hangs the block.
+
+Sequence numbers count messages, so message i of a packet (i from 0) has sequence
+s + i. Sequence arithmetic and compares are serial-number arithmetic modulo 2^(8w),
+where w is the profile's sequence width in bytes. The sequence reported on the output
+is zero-extended to 64 bits.
+
+A packet with count 0 is a heartbeat. When ``EOS_EN`` is set, a packet whose count
+equals ``EOS_VAL`` is an end-of-session packet and holds no messages. Both carry the
+next sequence number the venue will send.
+
+A message's length field is part of the message and is delivered with it. A message
+whose length runs past the end of the venue payload, or whose length is smaller than
+its own field when ``LEN_INCL`` is set, is malformed: it and the remaining messages of
+the packet are not delivered (``MSG_MALFORMED``), and the channel's next delivered
+message carries the gap flag. A payload that ends before c messages are found is
+treated the same way.
+
+Every profile resets to the MoldUDP64 layout: session at 0 (10 bytes), sequence at 10
+(8 bytes, big endian), count at 18 (2 bytes, big endian), first message at 20, 2-byte
+big-endian length not counting itself, end of session at count 0xFFFF.
+
+Radio framing
+-------------
+
+Every R packet starts its UDP payload with a 16-byte FEC header. Multi-byte fields are
+big endian.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Description
+   * - 0
+     - type and position
+     - Bit 7 is the type (0 data, 1 parity), bit 6 is zero, bits 5:0 are the position p in the block.
+   * - 1
+     - k
+     - Data packets in the block, 1 to 63.
+   * - 2
+     - n
+     - Packets in the block, k + 1 to 64, with n - k at most 16.
+   * - 3
+     - block
+     - Block number, modulo 256 per channel.
+   * - 4 to 11
+     - sequence
+     - Venue first sequence of the packet. For parity, that of the block's first data packet.
+   * - 12 to 13
+     - count
+     - Venue message count of the packet. For parity, that of the block's first data packet.
+   * - 14 to 15
+     - header CRC
+     - CRC-16/CCITT-FALSE (polynomial 0x1021, initial value 0xFFFF, no reflection) of bytes 0 to 13.
+
+A header with a bad CRC, with k or n out of range, or with p not below n, drops the
+packet before anything uses it (``FEC_HDR``). A data packet (p below k) carries the venue
+payload after the header, and its venue sequence and count must equal the header's,
+otherwise it is dropped (``FEC_MISMATCH``). A parity packet (p from k to n - 1) carries
+1,478 parity bytes after the header and is counted (``PARITY``). A type bit that
+disagrees with p against k is a bad header. R frames are not VLAN tagged and carry no IP
+options, so the largest radio frame is 14 + 20 + 8 + 16 + 1,478 = 1,536 bytes. Longer R
+frames are dropped as oversize.
+
+Codeword layout (FEC, *later*)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Byte i of every packet of a block forms column codeword i, for i from 0 to 1,477. A data
+packet's column bytes are its venue payload, zero padding to 1,472 bytes, its payload
+length as a 16-bit big-endian value (bytes 1,472 and 1,473), and the CRC-32 (IEEE 802.3)
+of its venue payload, big endian (bytes 1,474 to 1,477). A parity packet's 1,478 bytes are
+the parity symbols of the columns. Position p is the coefficient of x^(n-1-p), so each
+column is a systematic Reed-Solomon codeword with the data first. The field is GF(2^8)
+with polynomial x^8+x^4+x^3+x^2+1 and primitive element alpha = 0x02. The generator
+polynomial has the roots alpha^b to alpha^(b+n-k-1), where b is the ``FEC_B`` register.
+
+Ordering and delivery
+---------------------
+
+The block keeps for every channel the next expected sequence E, the current and the
+previous session, and at most one pending winner (a delivered packet whose frame check
+has not arrived). A packet with first sequence s and count c is decided when its header
+fields are complete:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Outcome
+   * - Session is the channel's previous session
+     - Dropped (``OLD_SESSION``).
+   * - Channel has no state yet (after any reset)
+     - Delivered from its first message. E becomes s + c. Its first message carries the session flag.
+   * - Session is new (neither current nor previous)
+     - Session switch (see `Sessions`_).
+   * - s + c <= E
+     - Duplicate, dropped (``DUPLICATE``).
+   * - s <= E < s + c, no pending winner, and no packet of the channel in a lane other than this line's
+     - Delivered direct on its own line's lane. The first E - s messages are skipped. The pending winner records d = E, the end s + c, and the line. E becomes s + c.
+   * - s > E, or a pending winner, or a packet of the channel in another line's lane
+     - Held (*later*, see `Current release`_).
+
+A heartbeat or end-of-session packet follows the same rules with c = 0 and delivers
+nothing. When its s is beyond E, the messages before s are missing.
+
+Decision order
+~~~~~~~~~~~~~~
+
+A packet's decision point is the input beat that holds the last byte of its venue header,
+which is venue payload byte (first-message offset - 1), or the last byte of the UDP
+header (of the FEC header on R) when the first-message offset is 0. Its frame check takes
+effect at its last beat. Headers and frame checks of all lines are applied in the order
+of the cycles of those beats, each a fixed number of cycles later. Within one cycle,
+frame checks are applied first and then headers in the line order A, B, R, recovery, so
+for one channel the first of that order wins and the others see the updated E. A
+packet's own header is always applied before its own frame check.
+
+A direct packet counts as in its lane from its decision until the later of its frame check
+and the output handshake of its last beat (of its cancel record when it has one). Because
+that end depends on output backpressure, an outcome that hinges on it within 4 cycles is
+timing-dependent, and either outcome is correct.
+
+Late frame check
+~~~~~~~~~~~~~~~~
+
+A good frame check of the pending winner clears it. A bad frame check of the pending
+winner makes its lane send a cancel record for [d, s + c) after the packet's last
+delivered message, and E returns to d. The bad frame's s + c is never used again, so a
+corrupted sequence or count field leaves no state behind. The next copy from any line is
+then decided against E = d. A bad check of a packet that was dropped or is still held
+has no effect on the output.
+
+Sessions
+~~~~~~~~
+
+A session is switched only by a packet whose frame check is good. The first packet of a
+session not seen before is delivered with the session flag on its first message, and
+E becomes s + c. The channel's previous session becomes the old current session. If
+that packet's frame check fails, a cancel record for its messages is sent and the
+channel's sessions and E return to what they were before it, so a corrupted session
+field costs only that packet. Packets of the old session that arrive after the switch
+are dropped as previous-session packets. With the hold store (*later*), the first
+packet of a new session is held until its check is good and the old session's ranges are
+released first.
+
+Current release
+~~~~~~~~~~~~~~~
+
+The hold store, gap handling, FEC and retransmission are *later*. Until they are
+built, a packet that would be held is handled as follows:
+
+* s > E with no pending winner and no packet of the channel in another line's lane: it is
+  delivered direct with the gap flag on its first message, and E becomes s + c.
+* Otherwise it is dropped (``HOLD_DROP``), and the channel's next delivered message
+  carries the gap flag if messages were lost.
+
+Output lanes
+~~~~~~~~~~~~
+
+Each source has its own lane: A (TID 0), B (1), R (2), recovery (3), rebuilt packets
+(4, *later*) and hold releases (5, *later*). Within a lane a message is contiguous and ends
+with TLAST, and messages leave in the lane's order. Beats of different lanes interleave
+beat by beat. A channel's messages are in sequence order across lanes, because a
+channel has packets in at most one lane at a time.
+
+A lane buffer takes a message only if the whole message fits. A message that does not fit
+is not delivered. The rest of its packet is dropped (``MSG_OVERFLOW``), and the channel's
+next delivered message carries the gap flag. With the hold store (*later*) the rest of the
+packet goes to hold instead.
+
+Message output
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - TUSER bits
+     - Field
+     - Description
+   * - 5:0
+     - channel
+     - Channel number.
+   * - 69:6
+     - sequence
+     - Sequence of the message, zero-extended. For a cancel record, the first cancelled sequence d.
+   * - 133:70
+     - timestamp
+     - Value of the time counter when the first beat of the packet's frame was accepted.
+   * - 134
+     - recovered
+     - The message was rebuilt by FEC or came on the recovery line (*later* for FEC).
+   * - 135
+     - gap
+     - Messages of this session between the channel's previous delivered message and this one will never be delivered.
+   * - 136
+     - cancel
+     - This transfer is a cancel record.
+   * - 137
+     - session
+     - First message of a session on the channel, including the first message after any reset.
+
+A message is the bytes from its length field to its end, starting in byte lane 0. A
+message of L bytes takes ceil(L / 8) beats, and its last beat has the low L mod 8 (or 8)
+bytes kept.
+
+A cancel record is one beat with TLAST, TKEEP 0xFF, the cancel flag, the channel in
+TUSER, d in the sequence field, the cancelled packet's timestamp, and the exclusive end
+sequence s + c zero-extended in TDATA. TID is the lane of the cancelled packet. It
+retracts every message of that channel with a sequence in [d, s + c) that was delivered
+before it. Those sequences will be delivered again if a good copy arrives, and a gap is
+flagged otherwise. The sink treats the channel's last delivered sequence as d - 1 after a
+cancel record.
+
+The gap and session flags are never set on a cancel record.
+
+Timestamps
+~~~~~~~~~~
+
+The time counter is 64 bits wide and adds ``TIME_INC`` every cycle. With the reset
+increment 0x0002C71C, the unit is 2^-16 ns at 360 MHz. Software may load the counter
+through ``TIME_LO`` and ``TIME_HI``.
+
+Latency
+~~~~~~~
+
+With the output ready and every other line at line rate, each byte of an in-order packet
+that arrives first on its line leaves the output at most 12 cycles after the input
+handshake of the beat that carried it. We measure it per byte, as the cycle of the output
+handshake of the beat that carries the byte minus the cycle of the input handshake of
+the beat that brought it, and report the maximum over all bytes. Header bytes that are
+not part of a message are not counted.
+
+Requests and replies (*later*)
+------------------------------
+
+A request is an Ethernet II, IPv4, UDP frame built from registers. The payload is a
+MoldUDP64 request: the channel's current session (10 bytes, zero-padded at the end when
+the profile's session is shorter), the first missing sequence (8 bytes, big endian) and
+the message count (2 bytes, big endian). The IPv4 header checksum is computed, the UDP
+checksum is zero, and the source and destination come from the ``REQ_*`` registers and
+the profile's recovery server address. Replies arrive on the recovery line as ordinary
+venue packets and are matched to channels through the recovery line's table.
+
+Resets
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - Started by
+     - Effect
+   * - Hardware
+     - ``rst_n`` low
+     - Every register and every unit returns to reset. All ``s_*_tready`` are low and ``pready`` is low until two cycles after ``rst_n`` rises. Outputs are idle.
+   * - Datapath
+     - ``CTRL.SW_RESET`` written 1
+     - The block stops admitting packets. Every lane finishes the message it is sending and sends no other. When the output and the request output are between frames, every unit but the register file is cleared, and ``s_*_tready`` is low for the 16 clear cycles. Then ``CTRL.SW_RESET`` reads 0 again and ``IRQ_STATUS.DP_RESET_DONE`` is set. Registers, tables and counters keep their values.
+   * - Channel
+     - ``CHAN_RESET`` written with ``GO``
+     - ``tready`` is not touched. The channel's packets already in the output lanes finish, with their cancel records if their checks fail. New packets of the channel are dropped (``CHAN_RESET_DROP``). When none of the channel's packets is in flight, its state is cleared (E, sessions, pending winner), ``CHAN_RESET.BUSY`` falls and ``IRQ_STATUS.CHAN_RESET_DONE`` is set.
+
+After any reset every receiver discards beats up to and including the next ``tlast``
+unless the reset ended between frames, so a frame cut by a reset is never parsed. No
+input accepts a transfer while the logic behind it is in reset. A transfer in the first
+cycle after a reset ends is accepted normally.
+
+Register map
+------------
+
+Registers are 32 bits. Unused bits read 0. An access to an unmapped address completes
+with ``pslverr`` high, reads 0 and writes nothing. Reads of most registers complete with no
+wait state. Channel status reads take one wait state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x48464831
+     - Identification.
+   * - 0x0004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - Major in 31:16, minor in 15:0.
+   * - 0x0008
+     - ``CTRL``
+     - RW
+     - 0
+     - 0 ``ENABLE``: lines accept packets. While 0, every frame is accepted and discarded at the receivers (``DISABLED``). 1 ``SW_RESET``: write 1 to start a datapath reset, reads 1 until it is done. Writing 0 has no effect.
+   * - 0x000C
+     - ``STATUS``
+     - RO
+     - 0
+     - 0 datapath reset busy. 1 channel reset busy.
+   * - 0x0010
+     - ``CHAN_RESET``
+     - RW
+     - 0
+     - 5:0 channel. 31 ``GO`` when written, ``BUSY`` when read. A write while busy is ignored and ends with ``pslverr``.
+   * - 0x0014
+     - ``TIME_INC``
+     - RW
+     - 0x0002C71C
+     - Time counter increment per cycle.
+   * - 0x0018
+     - ``TIME_LO``
+     - RW
+     - 0
+     - Read returns the low word and latches the high word for the next ``TIME_HI`` read. Write stores the low word to load.
+   * - 0x001C
+     - ``TIME_HI``
+     - RW
+     - 0
+     - Read returns the latched high word. Write loads {written value, stored low word} into the counter.
+   * - 0x0020
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - 0 ``DP_RESET_DONE``, 1 ``CHAN_RESET_DONE``, 2 ``HOLD_DROP``, 3 ``MSG_OVERFLOW``, 4 ``PARSE_ERROR`` (any receiver drop other than ``NO_CHANNEL`` and ``DISABLED``), 5 ``CANCEL``, 6 ``STALE`` (*later*), 7 ``DECODE_FAIL`` (*later*), 8 ``SLOT_SHORTAGE`` (*later*).
+   * - 0x0024
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Same bits as ``IRQ_STATUS``.
+   * - 0x0028
+     - ``COUNTER_CLEAR``
+     - WO
+     - n/a
+     - Any write clears every counter.
+   * - 0x0030 to 0x007C
+     - gap, FEC, hold and request settings
+     - RW
+     - n/a
+     - *Later*. Reads 0, writes ignored, no ``pslverr``.
+   * - 0x0100 + 4 ch
+     - ``CHAN_CFG``
+     - RW
+     - 0
+     - 2:0 profile. 8 ``FEC_EN`` (*later*).
+   * - 0x0400 + 0x20 p
+     - ``PROF_SESSION``
+     - RW
+     - 0x00000A00
+     - 7:0 offset, 11:8 width.
+   * - 0x0404 + 0x20 p
+     - ``PROF_SEQ``
+     - RW
+     - 0x0000080A
+     - 7:0 offset, 11:8 width, 16 little endian.
+   * - 0x0408 + 0x20 p
+     - ``PROF_COUNT``
+     - RW
+     - 0x00000212
+     - 7:0 offset, 9:8 width, 16 little endian.
+   * - 0x040C + 0x20 p
+     - ``PROF_MSG``
+     - RW
+     - 0x00000214
+     - 7:0 first-message offset, 9:8 length width, 16 little endian, 17 ``LEN_INCL``.
+   * - 0x0410 + 0x20 p
+     - ``PROF_EOS``
+     - RW
+     - 0x0001FFFF
+     - 15:0 ``EOS_VAL``, 16 ``EOS_EN``.
+   * - 0x1000 + 0x400 line + 8 e
+     - ``TBL_ADDR``
+     - RW
+     - 0
+     - Destination IPv4 address of entry e of line (0 A, 1 B, 2 R, 3 recovery).
+   * - 0x1004 + 0x400 line + 8 e
+     - ``TBL_PORT``
+     - RW
+     - 0
+     - 15:0 destination UDP port, 31 valid.
+   * - 0x2000 + 0x40 line + 4 i
+     - line counters
+     - RO
+     - 0
+     - Counter i of a receiver (table below).
+   * - 0x2100 + 4 i
+     - block counters
+     - RO
+     - 0
+     - Counter i of arbitration and output (table below).
+   * - 0x3000 + 0x10 ch
+     - ``CHAN_EXPECT_LO``
+     - RO
+     - 0
+     - E bits 31:0.
+   * - 0x3004 + 0x10 ch
+     - ``CHAN_EXPECT_HI``
+     - RO
+     - 0
+     - E bits 63:32.
+   * - 0x3008 + 0x10 ch
+     - ``CHAN_STATE``
+     - RO
+     - 0
+     - 0 state valid, 1 resetting, 2 pending winner, 5:3 packets of the channel in the lanes.
+
+Counters are 32 bits and wrap. A counter event in the same cycle as ``COUNTER_CLEAR``
+is lost.
+
+.. list-table:: Receiver counters
+   :header-rows: 1
+
+   * - i
+     - Name
+     - Counts
+   * - 0
+     - ``FRAMES``
+     - Frames seen.
+   * - 1
+     - ``FCS_BAD``
+     - Frames with a bad frame check.
+   * - 2
+     - ``NOT_UDP``
+     - Not IPv4 or not UDP.
+   * - 3
+     - ``IP_CSUM``
+     - Bad IPv4 header checksum.
+   * - 4
+     - ``FRAGMENT``
+     - IPv4 fragments.
+   * - 5
+     - ``NO_CHANNEL``
+     - No table entry matched.
+   * - 6
+     - ``MALFORMED``
+     - Inconsistent lengths, payload too short for the profile.
+   * - 7
+     - ``FEC_HDR``
+     - Bad radio FEC header (R only).
+   * - 8
+     - ``PARITY``
+     - Radio parity packets (R only).
+   * - 9
+     - ``ACCEPTED``
+     - Packets passed to arbitration.
+   * - 10
+     - ``FEC_MISMATCH``
+     - Radio data packets whose FEC header disagrees with the venue header.
+   * - 11
+     - ``TRUNCATED``
+     - Frames that ended inside the UDP payload.
+   * - 12
+     - ``OVERSIZE``
+     - Frames over the line's maximum.
+   * - 13
+     - ``DISABLED``
+     - Frames discarded while ``CTRL.ENABLE`` is 0.
+
+.. list-table:: Block counters
+   :header-rows: 1
+
+   * - i
+     - Name
+     - Counts
+   * - 0
+     - ``DIRECT``
+     - Packets delivered direct.
+   * - 1
+     - ``DUPLICATE``
+     - Duplicate packets dropped.
+   * - 2
+     - ``OLD_SESSION``
+     - Previous-session packets dropped.
+   * - 3
+     - ``SESSION``
+     - Session switches.
+   * - 4
+     - ``CANCEL``
+     - Cancel records sent.
+   * - 5
+     - ``GAP``
+     - Messages sent with the gap flag.
+   * - 6
+     - ``HOLD_DROP``
+     - Packets dropped because they could not be held.
+   * - 7
+     - ``MSG_OVERFLOW``
+     - Packets cut because a message did not fit its lane buffer.
+   * - 8
+     - ``MSG_MALFORMED``
+     - Packets cut at a malformed message length.
+   * - 9
+     - ``HEARTBEAT``
+     - Heartbeats.
+   * - 10
+     - ``EOS``
+     - End-of-session packets.
+   * - 11
+     - ``CHAN_RESET_DROP``
+     - Packets dropped during a channel reset.
+   * - 12
+     - ``MESSAGES``
+     - Messages delivered.
+
+Meeting points
+--------------
+
+These are the places where two requests can meet on one resource, with the outcome.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Headers of two lines for one channel complete in the same cycle
+     - Decided in line order A, B, R, recovery. The first one that is in order is direct. The others see its E.
+   * - A bad frame check and the next header of the same channel in the same cycle
+     - The check is applied first, so the header sees E = d.
+   * - A good copy of a cancelled range arrives on another line while the cancel record waits in its lane
+     - The new copy is held (dropped in the current release) while the cancelled packet is still in its lane, so the cancel record always precedes the redelivery. A copy on the same line follows the cancel record in that lane.
+   * - APB write to a channel table entry while a frame of that entry is being looked up
+     - A frame whose lookup stage is after the write's access phase sees the new entry. A frame already looked up keeps its channel.
+   * - APB write to a profile or ``CHAN_CFG`` while the channel has traffic
+     - Each field of a packet in flight may see the old or the new value, and the order is free. Software changes a channel's profile only while the channel is disabled in every table or right after a channel reset.
+   * - ``CHAN_RESET`` written while a channel reset is busy
+     - Ignored, with ``pslverr``.
+   * - ``CTRL.SW_RESET`` written while a channel reset is busy
+     - The datapath reset also ends the channel reset, and both done bits are set.
+   * - Channel reset while a packet of the channel is delivered and its check is open
+     - The packet completes. A bad check still sends its cancel record before the channel clears.
+   * - ``COUNTER_CLEAR`` and a counter event in the same cycle
+     - The counter reads 0 afterwards.
+   * - ``IRQ_STATUS`` write-one-to-clear and a new event of the same bit in the same cycle
+     - The bit stays set.
+   * - ``TIME_HI`` write and the counter increment in the same cycle
+     - The loaded value wins. The next cycle adds ``TIME_INC``.
