@@ -522,11 +522,11 @@ wait state. Channel status reads take one wait state.
      - WO
      - n/a
      - Any write clears every counter.
-   * - 0x0030 to 0x007C
+   * - 0x0030 to 0x00FC
      - gap, FEC, hold and request settings
      - RW
      - n/a
-     - *Later*. Reads 0, writes ignored, no ``pslverr``.
+     - *Later*, listed in the next table. In the current release they read 0, writes are ignored, and there is no ``pslverr``.
    * - 0x0100 + 4 ch
      - ``CHAN_CFG``
      - RW
@@ -592,6 +592,115 @@ wait state. Channel status reads take one wait state.
      - RO
      - 0
      - 0 state valid, 1 resetting, 2 pending winner, 5:3 packets of the channel in the lanes.
+
+.. list-table:: Registers of later units
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0030
+     - ``SKEW_WINDOW``
+     - RW
+     - 0x00000100
+     - 15:0 cycles a range waits before it is declared, so a slower line can fill it.
+   * - 0x0034
+     - ``FEC_WAIT``
+     - RW
+     - 0x00004E20
+     - 23:0 cycles a declared range on a FEC-enabled channel waits for FEC before a request.
+   * - 0x0038
+     - ``GAP_TIMEOUT``
+     - RW
+     - 0x00030000
+     - 23:0 cycles after declaration when a range is released with the gap flag.
+   * - 0x003C
+     - ``RETRY_LIMIT``
+     - RW
+     - 0x00000003
+     - 3:0 requests per range before it is released.
+   * - 0x0040
+     - ``REQ_RETRY``
+     - RW
+     - 0x00004000
+     - 23:0 cycles between retries of one range.
+   * - 0x0044
+     - ``REQ_RATE``
+     - RW
+     - 0x00000040
+     - 15:0 minimum cycles between two request frames.
+   * - 0x0048
+     - ``FEC_B``
+     - RW
+     - 0
+     - 7:0 first consecutive root b of the generator polynomial.
+   * - 0x004C
+     - ``FEC_SETTLE``
+     - RW
+     - 0x00000400
+     - 15:0 cycles after R moves to a later block before the earlier block is closed.
+   * - 0x0050
+     - ``BLOCK_TIMEOUT``
+     - RW
+     - 0x00010000
+     - 23:0 cycles after a block's first position when it is closed.
+   * - 0x0054
+     - ``STALE_TIMEOUT``
+     - RW
+     - 0
+     - Cycles without a packet before a channel is stale. 0 disables.
+   * - 0x0058, 0x005C
+     - ``CHAN_STALE_LO``, ``CHAN_STALE_HI``
+     - RO
+     - 0
+     - One bit per channel, set while the channel is stale.
+   * - 0x0060
+     - ``HOLD_TIMEOUT``
+     - RW
+     - 0x00030000
+     - 23:0 cycles a held packet may wait before its range is released.
+   * - 0x0064
+     - ``HOLD_FREE``
+     - RO
+     - 0x00002000
+     - 13:0 free 256-bit words of the hold store.
+   * - 0x0068, 0x006C
+     - ``REQ_SRC_MAC_LO``, ``REQ_SRC_MAC_HI``
+     - RW
+     - 0
+     - Source MAC address of requests, bits 31:0 and 47:32.
+   * - 0x0070, 0x0074
+     - ``REQ_DST_MAC_LO``, ``REQ_DST_MAC_HI``
+     - RW
+     - 0
+     - Destination MAC address of requests.
+   * - 0x0078
+     - ``REQ_SRC_ADDR``
+     - RW
+     - 0
+     - Source IPv4 address of requests.
+   * - 0x007C
+     - ``REQ_SRC_PORT``
+     - RW
+     - 0
+     - 15:0 source UDP port of requests.
+   * - 0x0080 + 8 p
+     - ``REQ_SERVER_ADDR``
+     - RW
+     - 0
+     - Recovery server IPv4 address of profile p.
+   * - 0x0084 + 8 p
+     - ``REQ_SERVER_PORT``
+     - RW
+     - 0
+     - 15:0 recovery server UDP port of profile p.
+   * - 0x2180 + 4 i
+     - FEC, hold, gap and request counters
+     - RO
+     - 0
+     - ``SLOT_SHORTAGE``, ``BLOCKS_COMPLETE``, ``BLOCKS_FAST``, ``BLOCKS_SLOW``, ``DECODE_FAIL``, ``CRC_FAIL``, ``REBUILT``, ``HOLD_OVERFLOW``, ``RANGES_RELEASED``, ``REQUESTS``, ``RETRIES``, ``REPLIES``, ``REPLIES_LATE`` for i from 0 to 12. They read 0 with no ``pslverr`` in the current release.
 
 Counters are 32 bits and wrap. A counter event in the same cycle as ``COUNTER_CLEAR``
 is lost.

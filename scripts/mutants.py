@@ -1,0 +1,199 @@
+#!/usr/bin/env python3
+"""Draw and run one-line RTL mutants. These are deliberate test bugs, applied to copies."""
+import argparse
+import csv
+import os
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
+
+# Operators, tried in this order on a drawn line; the first that applies is used.
+OPERATORS = [
+    ("control", r"\bif \((.*)\)", lambda m: "if (!(" + m.group(1) + "))"),
+    ("control", r"==", lambda m: "!="),
+    ("control", r"!=", lambda m: "=="),
+    ("control", r"&&", lambda m: "||"),
+    ("control", r"\|\|", lambda m: "&&"),
+    ("control", r"<=(?=\s*[^\s=])(?<!\s<=)", lambda m: "<"),
+    ("control", r"1'b1", lambda m: "1'b0"),
+    ("control", r"1'b0", lambda m: "1'b1"),
+    ("data", r"\+ 1'b1|\+ 1\b", lambda m: "+ 2"),
+    ("data", r"\s\+\s", lambda m: " - "),
+    ("data", r"\s-\s", lambda m: " + "),
+    ("data", r"\s\^\s", lambda m: " | "),
+    ("data", r"\s&\s", lambda m: " | "),
+    ("data", r"\s\|\s", lambda m: " & "),
+    ("data", r"~", lambda m: ""),
+]
+
+CONTROL_HINT = re.compile(r"\b(if|case|state|valid|ready|busy|pending|_q\s*<=\s*1'b)")
+
+
+def load():
+    if not TABLE.exists():
+        return []
+    with TABLE.open() as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def save(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        for row in rows:
+            writer.writerow(row)
+
+
+def candidate_lines(unit_dir):
+    """Lines of logic in a unit that an operator can change."""
+    out = []
+    for path in sorted((ROOT / unit_dir).glob("*.v")):
+        text = path.read_text().splitlines()
+        for number, line in enumerate(text, 1):
+            code = line.split("//", 1)[0]
+            stripped = code.strip()
+            if not stripped or stripped.startswith(("`", "localparam", "parameter", "input", "output",
+                                                     "wire ", "reg ", "module", "end", "begin", ")")):
+                continue
+            for kind, pattern, _ in OPERATORS:
+                if re.search(pattern, code):
+                    out.append((path.relative_to(ROOT).as_posix(), number, kind, line))
+                    break
+    return out
+
+
+def mutate(line):
+    code, sep, comment = line.partition("//")
+    for kind, pattern, repl in OPERATORS:
+        match = re.search(pattern, code)
+        if match:
+            new = code[:match.start()] + repl(match) + code[match.end():]
+            return kind, new + sep + comment
+    return None, None
+
+
+def shuf(items, count, seed):
+    """Pick with coreutils shuf on a fixed random source."""
+    source = ROOT / "build" / "mutants" / f"seed{seed}"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes((str(seed) * 4096).encode())
+    text = "\n".join(str(i) for i in range(len(items))) + "\n"
+    picked = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                            input=text, capture_output=True, text=True, check=True).stdout.split()
+    return [items[int(i)] for i in picked]
+
+
+def cmd_draw(args):
+    rows = load()
+    have = {(r["file"], r["line"]) for r in rows}
+    lines = [c for c in candidate_lines(args.unit_dir) if (c[0], str(c[1])) not in have]
+    control = [c for c in lines if c[2] == "control" or CONTROL_HINT.search(c[3])]
+    data = [c for c in lines if c not in control]
+    half = args.count // 2
+    chosen = shuf(control, min(len(control), args.count - half), args.seed)
+    chosen += shuf(data, min(len(data), half), args.seed + 1)
+    next_id = max([int(r["id"][1:]) for r in rows] + [0]) + 1
+    for path, number, _, line in chosen:
+        kind, new = mutate(line)
+        if kind is None:
+            continue
+        rows.append({"id": f"M{next_id:02d}", "unit": args.unit, "file": path, "line": str(number),
+                     "class": "control" if CONTROL_HINT.search(line) or kind == "control" else "data",
+                     "old": line.strip(), "new": new.strip(), "test": args.test})
+        next_id += 1
+    save(rows)
+    print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
+
+
+def run_one(row, build):
+    work = pathlib.Path(build) / row["id"]
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    for item in ("rtl", "dv", "scripts", "Makefile"):
+        src = ROOT / item
+        if src.is_dir():
+            shutil.copytree(src, work / item)
+        else:
+            shutil.copy2(src, work / item)
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row["id"], "GONE", "line no longer matches the table"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    result = f"build/results/{row['test']}.res"
+    proc = subprocess.run(["make", "-s", "BUILD=build", "JOBS=1", result], cwd=work,
+                          capture_output=True, text=True, timeout=1800)
+    res = work / result
+    verdict = res.read_text().strip().splitlines()[0] if res.exists() and res.read_text().strip() else ""
+    if not verdict:
+        return row["id"], "ERROR", "no result: " + proc.stderr[-200:]
+    if verdict.startswith("PASS"):
+        return row["id"], "SURVIVED", verdict
+    if "build" in verdict.lower() or "compile" in verdict.lower():
+        return row["id"], "BUILD", verdict
+    return row["id"], "KILLED", verdict
+
+
+def cmd_run(args):
+    rows = load()
+    waived = {}
+    waiver_file = TABLE.parent / "waivers.tsv"
+    if waiver_file.exists():
+        for line in waiver_file.read_text().splitlines()[1:]:
+            parts = line.split("\t")
+            if len(parts) >= 2:
+                waived[parts[0]] = parts[1]
+    active = [r for r in rows if r["unit"] in set(args.units.split(","))] if args.units else rows
+    if not active:
+        print("no mutants to run")
+        return 1
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda r: run_one(r, args.build), active))
+    failed = 0
+    for mid, status, detail in results:
+        note = ""
+        if status == "SURVIVED" and mid in waived:
+            note = " (waived: " + waived[mid] + ")"
+        elif status in ("SURVIVED", "ERROR", "GONE", "BUILD"):
+            failed += 1
+        print(f"{mid}\t{status}\t{detail}{note}")
+    killed = sum(1 for _, s, _ in results if s == "KILLED")
+    print(f"mutants: {killed} killed of {len(results)}")
+    print(f"{killed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="cmd", required=True)
+    draw = sub.add_parser("draw")
+    draw.add_argument("--unit", required=True)
+    draw.add_argument("--unit-dir", required=True)
+    draw.add_argument("--count", type=int, required=True)
+    draw.add_argument("--test", required=True)
+    draw.add_argument("--seed", type=int, default=1)
+    run = sub.add_parser("run")
+    run.add_argument("--build", default="build/mutants")
+    run.add_argument("--units", default=os.environ.get("MUTANT_UNITS", ""))
+    run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    args = parser.parse_args()
+    if args.cmd == "draw":
+        cmd_draw(args)
+        return 0
+    return cmd_run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
