@@ -57,6 +57,8 @@ def candidate_lines(unit_dir):
     out = []
     for path in sorted((ROOT / unit_dir).glob("*.v")):
         text = path.read_text().splitlines()
+        if any("generated" in line.lower() for line in text[:5]):
+            continue
         for number, line in enumerate(text, 1):
             code = line.split("//", 1)[0]
             stripped = code.strip()
@@ -101,13 +103,17 @@ def cmd_draw(args):
     chosen = shuf(control, min(len(control), args.count - half), args.seed)
     chosen += shuf(data, min(len(data), half), args.seed + 1)
     next_id = max([int(r["id"][1:]) for r in rows] + [0]) + 1
+    tests = dict(item.split("=", 1) for item in args.test.split(",") if "=" in item)
     for path, number, _, line in chosen:
         kind, new = mutate(line)
         if kind is None:
             continue
+        stem = pathlib.Path(path).stem
+        test = next((tests[key] for key in sorted(tests, key=len, reverse=True) if stem.startswith(key)),
+                    args.test)
         rows.append({"id": f"M{next_id:02d}", "unit": args.unit, "file": path, "line": str(number),
                      "class": "control" if CONTROL_HINT.search(line) or kind == "control" else "data",
-                     "old": line.strip(), "new": new.strip(), "test": args.test})
+                     "old": line.strip(), "new": new.strip(), "test": test})
         next_id += 1
     save(rows)
     print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
