@@ -32,6 +32,7 @@ help:
 
 # LINT
 lint:
+	$(PYTHON) scripts/gen_gf_tables.py --check
 	bash scripts/lint.sh $(TOP_F)
 
 # ELAB
@@ -50,8 +51,10 @@ model:
 	bash scripts/model.sh $(BUILD)/model
 
 # MUTANTS
+# Units whose own tests pass; their rows of dv/mutants/mutants.tsv run in CI.
+MUTANT_UNITS ?= common
 mutants:
-	$(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants
+	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --build $(abspath $(BUILD))/mutants
 
 clean:
 	rm -rf $(BUILD)
