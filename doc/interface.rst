@@ -126,9 +126,14 @@ A frame is parsed as follows. The first failing check decides its counter.
 #. The venue fields are extracted at the channel's profile offsets. A payload shorter
    than the profile's first-message offset is dropped (``MALFORMED``).
 
-A frame longer than 1,518 bytes (1,536 bytes on R) is dropped (``OVERSIZE``). A frame
-that ends before its UDP length is complete is treated as a frame with a bad frame
-check (``TRUNCATED``). Bytes after the UDP payload (Ethernet padding) are ignored.
+The largest frame is 1,518 bytes (1,536 bytes on R). A frame whose IPv4 total length
+makes it longer is dropped before its payload is passed on (``OVERSIZE``). A frame that
+runs past the largest size anyway (bytes beyond the IPv4 total length) has been passed on
+already, so it is treated as a frame with a bad frame check and counted ``OVERSIZE``. A
+frame that ends before its UDP length is complete is treated as a frame with a bad frame
+check (``TRUNCATED``). Bytes after the UDP payload (Ethernet padding) are ignored. A
+message cut by a truncated frame may be delivered with filler bytes, because its cancel
+record follows.
 
 A frame dropped for a reason found before its UDP payload starts is never seen
 downstream. A frame dropped at field extraction, a truncated frame and a frame with a
@@ -288,7 +293,10 @@ fields are complete:
      - Held (*later*, see `Current release`_).
 
 A heartbeat or end-of-session packet follows the same rules with c = 0 and delivers
-nothing. When its s is beyond E, the messages before s are missing.
+nothing. When its s is beyond E, the messages before s are missing, E becomes s, and the
+channel's next delivered message carries the gap flag. Heartbeat and end-of-session
+packets are counted only by ``HEARTBEAT`` and ``EOS``, never by the outcome counters
+(``DIRECT``, ``DUPLICATE``, ``OLD_SESSION``, ``HOLD_DROP``).
 
 Decision order
 ~~~~~~~~~~~~~~
@@ -314,7 +322,9 @@ A good frame check of the pending winner clears it. A bad frame check of the pen
 winner makes its lane send a cancel record for [d, s + c) after the packet's last
 delivered message, and E returns to d. The bad frame's s + c is never used again, so a
 corrupted sequence or count field leaves no state behind. The next copy from any line is
-then decided against E = d. A bad check of a packet that was dropped or is still held
+then decided against E = d. A packet that started a session (a new session, or the
+first packet after a reset) has d = s, and its bad check returns the channel to the
+state it had before the packet, E included. A bad check of a packet that was dropped or is still held
 has no effect on the output.
 
 Sessions
@@ -396,7 +406,8 @@ sequence s + c zero-extended in TDATA. TID is the lane of the cancelled packet. 
 retracts every message of that channel with a sequence in [d, s + c) that was delivered
 before it. Those sequences will be delivered again if a good copy arrives, and a gap is
 flagged otherwise. The sink treats the channel's last delivered sequence as d - 1 after a
-cancel record.
+cancel record. A cancel record that retracts the first message of a session returns the
+sink to the previous session and to that session's last delivered sequence.
 
 The gap and session flags are never set on a cancel record.
 
