@@ -1,0 +1,525 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import os
+import random
+import sys
+
+import yaml
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+sys.path.insert(0, os.path.join(HERE, "..", "tlm"))
+
+import frames  # noqa: E402
+import radio  # noqa: E402
+import spec  # noqa: E402
+from pacing import line_schedule  # noqa: E402
+from profiles import PROFILES, RESET_PROFILE, encode_payload  # noqa: E402
+
+MAX_UDP_PAYLOAD = 1472
+MIN_FRAME = 60
+CONFIG_START = 20
+APB_STEP = 3
+
+
+# VENUE FEEDS
+def session_name(channel, number, width):
+    if width >= 3:
+        return b"S" + bytes([channel]) + number.to_bytes(width - 2, "big")
+    return bytes([channel, number & 0xFF])[2 - width:]
+
+
+def make_bodies(rng, profile, spec_feed, count, room):
+    low, high = spec_feed.get("body", [1, 40])
+    bodies = []
+    used = 0
+    for _ in range(count):
+        size = min(rng.randint(low, high), profile.max_body)
+        if used + profile.length_width + size > room:
+            break
+        bodies.append(bytes(rng.randrange(256) for _ in range(size)))
+        used += profile.length_width + size
+    return bodies or [b""]
+
+
+def fill_bodies(rng, profile, room):
+    bodies = []
+    lw = profile.length_width
+    while room > 0:
+        if room <= profile.max_body + lw:
+            size = room - lw
+        else:
+            size = min(profile.max_body, room - 2 * lw - 1)
+        bodies.append(bytes(rng.randrange(256) for _ in range(size)))
+        room -= lw + size
+    return bodies
+
+
+def build_feed(rng, channel, feed, profile):
+    """Venue packets of one channel in send order."""
+    packets = []
+    count_range = feed.get("messages", [1, 4])
+    session_number = feed.get("session", 1)
+    seq = feed.get("start_seq", 1) % profile.seq_modulus
+    changes = set(feed.get("session_change_at", []))
+    eos = set(feed.get("eos_at", []))
+    heartbeats = set(feed.get("heartbeat_at", []))
+    full = set(feed.get("max_size_at", []))
+    for i in range(feed.get("packets", 20)):
+        if i in changes and profile.session_width:
+            session_number += 1
+            seq = feed.get("restart_seq", 1)
+        session = session_name(channel, session_number, profile.session_width)
+        room = MAX_UDP_PAYLOAD - profile.first_message
+        kind = "data"
+        bodies = []
+        count_field = None
+        if i in eos and profile.eos_enable and profile.count_width:
+            kind, count_field = "eos", profile.eos_value
+        elif profile.count_width and (i in heartbeats or rng.random() * 100 < feed.get(
+                "heartbeat_pct", 0)):
+            kind, count_field = "heartbeat", 0
+        elif i in full or rng.random() * 100 < feed.get("max_size_pct", 0):
+            bodies = fill_bodies(rng, profile, room)
+            if profile.count_width == 0:
+                bodies = [bytes(rng.randrange(256) for _ in range(profile.max_body))]
+        else:
+            count = rng.randint(*count_range) if profile.count_width else 1
+            bodies = make_bodies(rng, profile, feed, min(count, profile.max_count), room)
+        bodies = bodies[:profile.max_count] if profile.count_width else bodies[:1]
+        payload = encode_payload(profile, session, seq, bodies, count_field)
+        packets.append({"index": i, "session": session, "seq": seq % profile.seq_modulus,
+                        "count": len(bodies), "kind": kind, "bodies": bodies,
+                        "count_field": len(bodies) if count_field is None else count_field,
+                        "payload": payload})
+        seq = (seq + len(bodies)) % profile.seq_modulus
+    return packets
+
+
+def merge_packets(profile, first, second):
+    bodies = first["bodies"] + second["bodies"]
+    merged = dict(first)
+    merged.update(bodies=bodies, count=len(bodies), count_field=len(bodies),
+                  payload=encode_payload(profile, first["session"], first["seq"], bodies))
+    return merged
+
+
+# LINE HELPERS
+def piecewise(value, index):
+    if isinstance(value, list):
+        current = 0
+        for start, amount in value:
+            if index >= start:
+                current = amount
+        return current
+    return value or 0
+
+
+def pick(rng, value, index):
+    if isinstance(value, list):
+        return index in value
+    if isinstance(value, (int, float)):
+        return rng.random() * 100 < value
+    return False
+
+
+def flip_field(rng, payload, offset, width):
+    data = bytearray(payload)
+    position = offset + rng.randrange(max(width, 1))
+    data[position] ^= 1 << rng.randrange(8)
+    return bytes(data)
+
+
+def address(line, channel, spec_channel):
+    given = spec_channel.get("addresses", {}).get(spec.LINES[line])
+    if given:
+        return given[0], given[1]
+    return "239.%d.%d.1" % (10 + line, channel), 30000 + 100 * line + channel
+
+
+def ip_value(text):
+    return int.from_bytes(bytes(int(x) for x in text.split(".")), "big")
+
+
+class Generator:
+    def __init__(self, case):
+        self.case = case
+        self.rng = random.Random(case.get("seed", 1))
+        self.profile_slots = {}
+        for slot, name in enumerate(case.get("profiles", ["mold64"])):
+            self.profile_slots[name] = slot
+        self.channels = {c["ch"]: c for c in case["channels"]}
+        self.frames = {name: [] for name in spec.LINES}
+        self.truth = {}
+        self.feeds = {}
+        self.go_cycle = 0
+
+    def profile_of(self, ch):
+        return PROFILES[self.channels[ch]["profile"]]
+
+    # Frames
+    def encapsulate(self, line, ch, payload, options, packet_index):
+        dst_ip, dst_port = address(line, ch, self.channels[ch])
+        vlan = None
+        words = 0
+        if line != spec.LINE_R:
+            vlan_mode = options.get("vlan", False)
+            if vlan_mode == "alternate":
+                vlan_mode = packet_index % 2 == 1
+            elif vlan_mode == "random":
+                vlan_mode = self.rng.random() < 0.5
+            vlan = 100 + ch if vlan_mode else None
+            words = options.get("ip_options", 0)
+            if words == "cycle":
+                words = (packet_index // 2) % 11
+            elif words == "random":
+                words = self.rng.randint(0, 10)
+            overhead = (18 if vlan is not None else 14) + 20 + 8
+            while words and overhead + 4 * words + len(payload) > 1518:
+                words -= 1
+        frame = frames.udp_frame(dst_ip, dst_port, payload, vlan=vlan, ip_option_words=words,
+                                 ip_id=packet_index & 0xFFFF)
+        return frames.pad_frame(frame, MIN_FRAME)
+
+    def add_frame(self, line, earliest, frame, fcs_bad, meta):
+        self.frames[spec.LINES[line]].append({"earliest": int(earliest), "fcs_bad": int(fcs_bad),
+                                              "hex": frame.hex(), "meta": meta})
+
+    def line_copies(self, line_name, options, base_times):
+        line = spec.LINES.index(line_name)
+        for ch in options.get("channels", []):
+            profile = self.profile_of(ch)
+            feed = self.feeds[ch]
+            per_channel = options.get("per_channel", {}).get(ch, {})
+            merged = dict(options)
+            merged.update(per_channel)
+            blocks = []
+            merges = set(merged.get("merge", []))
+            skip = set()
+            for packet in feed:
+                i = packet["index"]
+                if i in skip:
+                    continue
+                if i in merges and i + 1 < len(feed):
+                    packet = merge_packets(profile, packet, feed[i + 1])
+                    skip.add(i + 1)
+                earliest = base_times[ch][i] + piecewise(merged.get("skew", 0), i)
+                jitter = merged.get("jitter", 0)
+                if jitter:
+                    earliest += self.rng.randint(-jitter, jitter)
+                earliest = max(earliest, self.go_cycle + 1)
+                if line == spec.LINE_R and merged.get("fec"):
+                    blocks = self.radio_packet(ch, packet, merged, earliest, blocks)
+                    continue
+                if pick(self.rng, merged.get("drop", []), i):
+                    continue
+                self.emit(line, ch, packet, merged, earliest, profile, None)
+
+    def emit(self, line, ch, packet, options, earliest, profile, fec_head):
+        i = packet["index"]
+        payload = packet["payload"]
+        fcs_bad = pick(self.rng, options.get("fcs_bad", []), i)
+        meta = {"ch": ch, "packet": i, "seq": packet["seq"], "count": packet["count"],
+                "kind": packet["kind"]}
+        corrupt = None
+        for entry in options.get("corrupt", []):
+            if entry["at"] == i:
+                corrupt = entry["field"]
+        if corrupt == "seq":
+            payload = flip_field(self.rng, payload, profile.seq_offset, profile.seq_width)
+        elif corrupt == "count" and profile.count_width:
+            payload = flip_field(self.rng, payload, profile.count_offset, profile.count_width)
+        elif corrupt == "session" and profile.session_width:
+            payload = flip_field(self.rng, payload, profile.session_offset,
+                                 profile.session_width)
+        if corrupt:
+            fcs_bad = True
+            meta["corrupt"] = corrupt
+        if fec_head is not None:
+            if corrupt == "fec":
+                fec_head = flip_field(self.rng, fec_head, 0, 14)
+            payload = fec_head + payload
+        frame = self.encapsulate(line, ch, payload, options, i)
+        if pick(self.rng, options.get("truncate", []), i) and packet["count"]:
+            last_body = len(packet["bodies"][-1])
+            cut = self.rng.randint(1, max(1, last_body))
+            frame = frame[:frames.udp_payload_offset(frame) + len(payload) - cut]
+            fcs_bad = True
+            meta["truncated"] = cut
+        meta["fcs_bad"] = int(fcs_bad)
+        self.add_frame(line, earliest, frame, fcs_bad, meta)
+
+    def radio_packet(self, ch, packet, options, earliest, block):
+        fec = options["fec"]
+        k, n, b = fec["k"], fec["n"], fec.get("b", 0)
+        block = block + [packet]
+        number = (packet["index"] // k) & 0xFF
+        position = len(block) - 1
+        head = radio.fec_header(False, position, k, n, number, packet["seq"],
+                                packet["count_field"])
+        if not pick(self.rng, options.get("drop", []), packet["index"]):
+            self.emit(spec.LINE_R, ch, packet, options, earliest, self.profile_of(ch), head)
+        if len(block) < k:
+            return block
+        if options.get("parity", True):
+            parity = radio.encode_block([p["payload"] for p in block], n, b)
+            first = block[0]
+            for j, row in enumerate(parity):
+                parity_head = radio.fec_header(True, k + j, k, n, number, first["seq"],
+                                               first["count_field"])
+                frame = self.encapsulate(spec.LINE_R, ch, parity_head + row, {}, k + j)
+                self.add_frame(spec.LINE_R, earliest, frame, False,
+                               {"ch": ch, "parity": k + j, "block": number})
+        return []
+
+    # Noise
+    def extra_frames(self):
+        for entry in self.case.get("extra", []):
+            line = spec.LINES.index(entry["line"])
+            ch = entry.get("ch", 0)
+            kind = entry["kind"]
+            at = self.go_cycle + entry.get("at", 0)
+            profile = self.profile_of(ch)
+            payload = encode_payload(profile, session_name(ch, 1, profile.session_width),
+                                     0, [b"noise"])
+            if line == spec.LINE_R:
+                payload = radio.fec_header(False, 0, 4, 6, 0, 0, 1) + payload
+            dst_ip, dst_port = address(line, ch, self.channels[ch])
+            fcs_bad = entry.get("fcs_bad", False)
+            if kind == "not_udp":
+                frame = frames.non_ip(frames.udp_frame(dst_ip, dst_port, payload))
+            elif kind == "tcp":
+                frame = frames.udp_frame(dst_ip, dst_port, payload, protocol="tcp")
+            elif kind == "ip_csum":
+                frame = frames.break_ip_checksum(frames.udp_frame(dst_ip, dst_port, payload))
+            elif kind == "fragment":
+                frame = frames.udp_frame(dst_ip, dst_port, payload, flags="MF")
+            elif kind == "no_channel":
+                frame = frames.udp_frame(dst_ip, dst_port + 7, payload)
+            elif kind == "udp_length":
+                frame = frames.udp_frame(dst_ip, dst_port, payload)
+                frame = frames.set_udp_length(frame, len(payload) + 9)
+            elif kind == "short_payload":
+                frame = frames.udp_frame(dst_ip, dst_port, payload[:profile.first_message - 1])
+            elif kind == "oversize":
+                size = 1537 if line == spec.LINE_R else 1519
+                body = bytes(size - 42 - len(payload))
+                frame = frames.udp_frame(dst_ip, dst_port, payload + body)
+            elif kind == "fec_hdr":
+                head = bytearray(radio.fec_header(False, 0, 4, 6, 0, 0, 1))
+                head[15] ^= 1
+                frame = frames.udp_frame(dst_ip, dst_port, bytes(head) + payload[16:])
+            elif kind == "fec_mismatch":
+                head = radio.fec_header(False, 0, 4, 6, 0, 5, 1)
+                frame = frames.udp_frame(dst_ip, dst_port, head + payload[16:])
+            else:
+                raise ValueError("unknown extra frame kind %s" % kind)
+            self.add_frame(line, at, frames.pad_frame(frame, MIN_FRAME), fcs_bad,
+                           {"ch": ch, "extra": kind})
+
+    # APB
+    def config_ops(self, cycle):
+        ops = []
+
+        def write(addr, data):
+            nonlocal cycle
+            ops.append("%d W %04x %08x" % (cycle, addr, data))
+            cycle += APB_STEP
+
+        for name, slot in sorted(self.profile_slots.items(), key=lambda x: x[1]):
+            for field, value in PROFILES[name].registers().items():
+                write(spec.profile_reg(slot, field), value)
+        for ch, channel in sorted(self.channels.items()):
+            write(spec.chan_cfg(ch), self.profile_slots[channel["profile"]])
+        for ch, channel in sorted(self.channels.items()):
+            for line in channel.get("lines", spec.LINES):
+                line = spec.LINES.index(line)
+                ip, port = address(line, ch, channel)
+                write(spec.table_addr(line, ch), ip_value(ip))
+                write(spec.table_port(line, ch), port | 1 << 31)
+        if "time_inc" in self.case:
+            write(spec.TIME_INC, self.case["time_inc"])
+        if "time_load" in self.case:
+            write(spec.TIME_LO, self.case["time_load"] & 0xFFFFFFFF)
+            write(spec.TIME_HI, self.case["time_load"] >> 32)
+        write(spec.IRQ_ENABLE, 0x3F)
+        write(spec.CTRL, spec.CTRL_ENABLE)
+        return ops, cycle
+
+    def register_smoke(self, cycle):
+        return ["%d R %04x %08x ffffffff" % (cycle, spec.ID, 0x48464831),
+                "%d R %04x %08x ffffffff" % (cycle + 3, spec.VERSION, 0x00010000),
+                "%d WE 002c 00000001" % (cycle + 6),
+                "%d R 002c 00000000 ffffffff" % (cycle + 9),
+                "%d W 0040 12345678" % (cycle + 12),
+                "%d R 0040 00000000 ffffffff" % (cycle + 15)], cycle + 18
+
+    def final_ops(self, cycle, counts_exact):
+        ops = ["%d IDLE 500" % cycle]
+        if counts_exact:
+            for line, name in enumerate(spec.LINES):
+                total = len(self.frames[name])
+                ops.append("%d POLL %04x %08x ffffffff 1000" % (
+                    cycle, spec.rx_counter(line, "FRAMES"), total))
+        for ch in sorted(self.channels):
+            ops.append("%d POLL %04x 00000000 0000003c 1000" % (cycle, spec.chan_state(ch)))
+        for line in range(4):
+            for name in spec.RX_COUNTERS:
+                ops.append("%d R %04x 00000000 00000000" % (cycle, spec.rx_counter(line, name)))
+        for name in spec.BLOCK_COUNTERS:
+            ops.append("%d R %04x 00000000 00000000" % (cycle, spec.block_counter(name)))
+        for ch in sorted(self.channels):
+            for addr in (spec.chan_expect_lo(ch), spec.chan_expect_hi(ch), spec.chan_state(ch)):
+                ops.append("%d R %04x 00000000 00000000" % (cycle, addr))
+        return ops
+
+    # Whole case
+    def build(self):
+        case = self.case
+        config, cycle = self.config_ops(CONFIG_START)
+        smoke, cycle = self.register_smoke(cycle)
+        self.go_cycle = cycle + 4
+        start = self.go_cycle + case.get("start_delay", 100)
+
+        base_times = {}
+        for ch, channel in sorted(self.channels.items()):
+            profile = self.profile_of(ch)
+            feed_rng = random.Random(self.rng.randrange(2**32))
+            self.feeds[ch] = build_feed(feed_rng, ch, channel.get("feed", {}), profile)
+            low, high = channel.get("feed", {}).get("interval", [300, 600])
+            t = start + channel.get("feed", {}).get("offset", 0)
+            times = []
+            for _ in self.feeds[ch]:
+                times.append(t)
+                t += self.rng.randint(low, high)
+            base_times[ch] = times
+            self.truth[ch] = [{"session": p["session"].hex(), "seq": p["seq"],
+                               "kind": p["kind"],
+                               "messages": [b.hex() for b in p["bodies"]]}
+                              for p in self.feeds[ch]]
+        for name in spec.LINES:
+            options = case.get("lines", {}).get(name)
+            if options:
+                self.line_copies(name, options, base_times)
+        self.extra_frames()
+        for name in spec.LINES:
+            self.frames[name].sort(key=lambda f: f["earliest"])
+
+        # Timing estimate for resets and the final reads
+        estimate = {}
+        end = start
+        for line, name in enumerate(spec.LINES):
+            schedule = line_schedule([(f["earliest"], len(f["hex"]) // 2)
+                                      for f in self.frames[name]], self.go_cycle)
+            estimate[name] = schedule
+            if schedule:
+                end = max(end, schedule[-1][-1])
+            lag = max([beats[0] - f["earliest"] for f, beats in zip(self.frames[name], schedule)]
+                      or [0])
+            if lag > 1500:
+                print("warning: line %s falls %d cycles behind its schedule" % (name, lag),
+                      file=sys.stderr)
+
+        ops = config + smoke + ["%d GO" % self.go_cycle]
+        resets = case.get("resets", [])
+        for reset in resets:
+            at = self.go_cycle + reset.get("at", 0)
+            if "during" in reset:
+                at = self.mid_frame(reset["during"], estimate)
+            if reset["kind"] == "hw":
+                cycles = reset.get("cycles", 8)
+                ops.append("%d RST %d" % (at, cycles))
+                config_again, _ = self.config_ops(at + cycles + 2)
+                ops.extend(config_again)
+            elif reset["kind"] == "dp":
+                ops.append("%d W %04x %08x" % (at, spec.CTRL,
+                                               spec.CTRL_ENABLE | spec.CTRL_SW_RESET))
+                ops.append("%d POLL %04x 00000000 %08x 20000" % (at, spec.CTRL,
+                                                                  spec.CTRL_SW_RESET))
+                ops.append("%d R %04x %08x %08x" % (at, spec.IRQ_STATUS, 1, 1))
+                ops.append("%d W %04x %08x" % (at, spec.IRQ_STATUS, 1))
+            elif reset["kind"] == "chan":
+                ops.append("%d W %04x %08x" % (at, spec.CHAN_RESET,
+                                               spec.CHAN_RESET_GO | reset["ch"]))
+                if reset.get("write_while_busy"):
+                    ops.append("%d WE %04x %08x" % (at, spec.CHAN_RESET,
+                                                    spec.CHAN_RESET_GO | reset["ch"]))
+                ops.append("%d POLL %04x 00000000 %08x 20000" % (at, spec.CHAN_RESET,
+                                                                  spec.CHAN_RESET_GO))
+                ops.append("%d R %04x %08x %08x" % (at, spec.IRQ_STATUS, 2, 2))
+                ops.append("%d W %04x %08x" % (at, spec.IRQ_STATUS, 2))
+        ops.extend(self.final_ops(end + 2000 if resets else start,
+                                  counts_exact=not resets))
+        ops.sort(key=lambda text: int(text.split()[0]))
+        max_cycles = case.get("max_cycles", end + 60000)
+        return ops, max_cycles, estimate
+
+    def mid_frame(self, where, estimate):
+        name = where.get("line", "a")
+        for index, frame in enumerate(self.frames[name]):
+            meta = frame["meta"]
+            if meta.get("ch") == where["ch"] and meta.get("packet") == where["packet"]:
+                beats = estimate[name][index]
+                return beats[int(len(beats) * where.get("fraction", 0.5))]
+        raise ValueError("no frame for reset point %s" % where)
+
+    def case_json(self):
+        profile_registers = {}
+        for slot in range(8):
+            profile_registers[slot] = RESET_PROFILE.registers()
+        for name, slot in self.profile_slots.items():
+            profile_registers[slot] = PROFILES[name].registers()
+        tables = {line: {} for line in range(4)}
+        for ch, channel in self.channels.items():
+            for name in channel.get("lines", spec.LINES):
+                line = spec.LINES.index(name)
+                ip, port = address(line, ch, channel)
+                tables[line][ch] = [ip_value(ip), port]
+        return {
+            "name": self.case.get("name"),
+            "seed": self.case.get("seed", 1),
+            "profile_registers": profile_registers,
+            "profile_names": {slot: name for name, slot in self.profile_slots.items()},
+            "chan_cfg": {ch: self.profile_slots[c["profile"]] for ch, c in self.channels.items()},
+            "tables": tables,
+            "time_inc": self.case.get("time_inc", spec.RESET_TIME_INC),
+            "ready_pct": self.case.get("ready_pct", 100),
+            "frames": self.frames,
+            "truth": self.truth,
+            "checks": self.case.get("checks", {}),
+            "cover": self.case.get("cover", {}),
+            "go_cycle": self.go_cycle,
+        }
+
+
+def write_outputs(generator, out):
+    os.makedirs(out, exist_ok=True)
+    ops, max_cycles, _ = generator.build()
+    for name in spec.LINES:
+        with open(os.path.join(out, "line_%s.txt" % name), "w") as handle:
+            for frame in generator.frames[name]:
+                handle.write("%d %d %s\n" % (frame["earliest"], frame["fcs_bad"], frame["hex"]))
+    with open(os.path.join(out, "apb.txt"), "w") as handle:
+        handle.write("\n".join(ops) + "\n")
+    case = generator.case
+    with open(os.path.join(out, "plusargs.txt"), "w") as handle:
+        handle.write("+ready_pct=%d +seed=%d +max_cycles=%d\n" % (
+            case.get("ready_pct", 100), case.get("seed", 1), max_cycles))
+    with open(os.path.join(out, "case.json"), "w") as handle:
+        json.dump(generator.case_json(), handle, indent=1)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--case", required=True)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    with open(args.case) as handle:
+        case = yaml.safe_load(handle)
+    case.setdefault("name", os.path.splitext(os.path.basename(args.case))[0])
+    write_outputs(Generator(case), args.out)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,608 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import os
+import sys
+import traceback
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import model  # noqa: E402
+import spec  # noqa: E402
+
+MASK64 = 2**64 - 1
+
+
+class CheckError(Exception):
+    pass
+
+
+class Item:
+    __slots__ = ("uid", "tid", "channel", "seq", "timestamp", "recovered", "gap", "cancel",
+                 "session", "data", "end", "first_cycle", "last_cycle", "beat_cycles")
+
+    def __repr__(self):
+        return "<%s ch %d seq %d tid %d @%d>" % ("cancel" if self.cancel else "msg",
+                                               self.channel, self.seq, self.tid,
+                                               self.first_cycle)
+
+
+# FILE READERS
+def read_lines(path):
+    if not os.path.exists(path):
+        raise CheckError("missing file %s" % os.path.basename(path))
+    with open(path) as handle:
+        return [line.rstrip("\n") for line in handle if line.strip()]
+
+
+def parse_out_beats(path):
+    beats = []
+    for number, line in enumerate(read_lines(path), 1):
+        fields = line.split()
+        try:
+            if len(fields) != 6:
+                raise ValueError
+            cycle, tid, keep, last, user, data = fields
+            beats.append((int(cycle), int(tid), int(keep, 16), int(last), int(user, 16),
+                          int(data, 16)))
+        except ValueError:
+            raise CheckError("out_beats.txt line %d not parsed: %r" % (number, line))
+    return beats
+
+
+def parse_in_beats(path):
+    beats = {}
+    for number, line in enumerate(read_lines(path), 1):
+        fields = line.split()
+        try:
+            if len(fields) != 4:
+                raise ValueError
+            cycle, lane, frame, beat = (int(x) for x in fields)
+        except ValueError:
+            raise CheckError("in_beats.txt line %d not parsed: %r" % (number, line))
+        cycles = beats.setdefault((lane, frame), [])
+        while len(cycles) <= beat:
+            cycles.append(None)
+        if cycles[beat] is not None:
+            raise CheckError("in_beats.txt line %d: beat captured twice" % number)
+        cycles[beat] = cycle
+    return beats
+
+
+def parse_apb_log(path):
+    log = []
+    for number, line in enumerate(read_lines(path), 1):
+        fields = line.split()
+        try:
+            if len(fields) != 5 or fields[1] not in ("R", "W"):
+                raise ValueError
+            log.append((int(fields[0]), fields[1], int(fields[2], 16), int(fields[3], 16),
+                        int(fields[4])))
+        except ValueError:
+            raise CheckError("apb_log.txt line %d not parsed: %r" % (number, line))
+    return log
+
+
+def parse_apb_script(path):
+    ops = []
+    for number, line in enumerate(read_lines(path), 1):
+        fields = line.split()
+        try:
+            cycle, op = int(fields[0]), fields[1]
+            args = [int(x, 16) for x in fields[2:]] if op != "RST" else [int(fields[2])]
+        except (ValueError, IndexError):
+            raise CheckError("apb.txt line %d not parsed: %r" % (number, line))
+        ops.append((cycle, op, args))
+    return ops
+
+
+def parse_events(path):
+    events = []
+    for number, line in enumerate(read_lines(path), 1):
+        fields = line.split()
+        try:
+            cycle = int(fields[0])
+            kind = fields[1]
+            if kind == "reset_end":
+                events.append((cycle, kind, fields[2], int(fields[3], 16)))
+            elif kind in ("go", "rst_fall", "rst_rise", "ready_fall", "end"):
+                events.append((cycle, kind, None, 0))
+            else:
+                raise ValueError
+        except (ValueError, IndexError):
+            raise CheckError("events.txt line %d not parsed: %r" % (number, line))
+    return events
+
+
+def reset_windows(events, apb_log, problems):
+    """Hardware, datapath and channel resets as they happened in the run."""
+    resets = []
+    enables = []
+    fall = None
+    ready_fall = None
+    for cycle, kind, which, mask in events:
+        if kind == "rst_fall":
+            fall = cycle
+        elif kind == "ready_fall":
+            ready_fall = cycle
+        elif kind == "reset_end" and which == "hw":
+            start = 0 if fall is None else fall
+            resets.append({"kind": "hw", "start": start, "clear": start, "end": cycle,
+                           "mask": mask})
+            fall = None
+        elif kind == "reset_end" and which == "dp":
+            if ready_fall is None:
+                problems.append("events.txt: datapath reset end at %d without a fall" % cycle)
+                ready_fall = cycle - 16
+            written = [c for c, rw, a, d, e in apb_log if rw == "W" and a == spec.CTRL
+                       and d & spec.CTRL_SW_RESET and c <= ready_fall]
+            if not written:
+                problems.append("datapath reset at %d without a SW_RESET write" % ready_fall)
+            resets.append({"kind": "dp", "start": written[-1] if written else ready_fall,
+                           "clear": ready_fall, "end": cycle, "mask": mask})
+            ready_fall = None
+    for cycle, rw, addr, data, err in apb_log:
+        if rw == "W" and addr == spec.CTRL:
+            enables.append((cycle, bool(data & spec.CTRL_ENABLE)))
+    polls = [(c, a, d) for c, rw, a, d, _ in apb_log if rw == "R"]
+    for cycle, rw, addr, data, err in apb_log:
+        if rw == "W" and addr == spec.CHAN_RESET and data & spec.CHAN_RESET_GO and not err:
+            done = next((c for c, a, d in polls if a == spec.CHAN_RESET and c > cycle
+                         and not d & spec.CHAN_RESET_GO), None)
+            if done is None:
+                problems.append("channel reset at cycle %d never read done" % cycle)
+                done = cycle + 1000
+            resets.append({"kind": "chan", "ch": data & 0x3F, "start": cycle, "end": done})
+    for reset in resets:
+        if reset["kind"] == "hw":
+            enables.append((reset["start"], False))
+    enables.sort()
+    resets.sort(key=lambda r: r["start"])
+    return resets, enables
+
+
+# REASSEMBLY
+def reassemble(beats, hard_resets, problems):
+    items = []
+    open_items = {}
+    for cycle, tid, keep, last, user, data in beats:
+        for reset_start, _ in hard_resets:
+            for lane in list(open_items):
+                if open_items[lane]["cycles"][-1] < reset_start <= cycle:
+                    del open_items[lane]
+        if tid >= spec.LANES:
+            problems.append("cycle %d: TID %d out of range" % (cycle, tid))
+            continue
+        if keep == 0 or keep & (keep + 1):
+            problems.append("cycle %d tid %d: TKEEP %02x not contiguous from byte 0" % (
+                cycle, tid, keep))
+        if not last and keep != 0xFF:
+            problems.append("cycle %d tid %d: TKEEP %02x before TLAST" % (cycle, tid, keep))
+        current = open_items.get(tid)
+        if current is None:
+            current = open_items[tid] = {"user": user, "cycles": [], "data": bytearray()}
+        elif current["user"] != user:
+            problems.append("cycle %d tid %d: TUSER changed inside a message" % (cycle, tid))
+        current["cycles"].append(cycle)
+        width = bin(keep).count("1")
+        current["data"] += data.to_bytes(8, "little")[:width]
+        current.setdefault("raw", []).append(data)
+        if last:
+            items.append(make_item(len(items), tid, current, problems))
+            del open_items[tid]
+    for tid, current in open_items.items():
+        problems.append("tid %d: message started at cycle %d has no TLAST" % (
+            tid, current["cycles"][0]))
+    return items
+
+
+def make_item(uid, tid, current, problems):
+    fields = spec.tuser_fields(current["user"])
+    item = Item()
+    item.uid = uid
+    item.tid = tid
+    item.channel = fields["channel"]
+    item.seq = fields["seq"]
+    item.timestamp = fields["timestamp"]
+    item.recovered = fields["recovered"]
+    item.gap = fields["gap"]
+    item.cancel = fields["cancel"]
+    item.session = fields["session"]
+    item.data = bytes(current["data"])
+    item.beat_cycles = current["cycles"]
+    item.first_cycle = current["cycles"][0]
+    item.last_cycle = current["cycles"][-1]
+    item.end = None
+    if item.cancel:
+        if len(current["cycles"]) != 1 or len(item.data) != 8:
+            problems.append("cycle %d tid %d: cancel record is not one full beat" % (
+                item.first_cycle, tid))
+        item.end = current["raw"][0]
+        if item.gap or item.session:
+            problems.append("cycle %d tid %d: gap or session flag on a cancel record" % (
+                item.first_cycle, tid))
+    return item
+
+
+# INVARIANTS
+def invariants(items, profiles_of, epochs):
+    """Sequence continuity and no double delivery per channel, within each reset epoch."""
+    problems = []
+    by_channel = {}
+    for item in sorted(items, key=lambda i: (i.first_cycle, i.uid)):
+        by_channel.setdefault(item.channel, []).append(item)
+    for ch, stream in by_channel.items():
+        modulus = profiles_of(ch).modulus
+        last = None
+        delivered = set()
+        epoch = None
+        before_session = None
+        session_start = None
+        for item in stream:
+            current_epoch = sum(1 for start in epochs if start <= item.first_cycle)
+            if current_epoch != epoch:
+                epoch, last, delivered = current_epoch, None, set()
+                before_session = session_start = None
+            if item.cancel:
+                span = (item.end - item.seq) % modulus
+                if session_start is not None and (session_start - item.seq) % modulus < span:
+                    # Retracting a session's first message returns the sink to the
+                    # session before it.
+                    last, delivered = before_session
+                    before_session = session_start = None
+                    continue
+                delivered = {x for x in delivered if (x - item.seq) % modulus >= span}
+                last = (item.seq - 1) % modulus
+                continue
+            if item.session:
+                before_session = (last, delivered)
+                session_start = item.seq
+                last, delivered = None, set()
+            if last is not None and item.seq != (last + 1) % modulus and not item.gap:
+                problems.append("ch %d: seq %d follows %d without a gap flag (cycle %d)" % (
+                    ch, item.seq, last, item.first_cycle))
+            if item.seq in delivered:
+                problems.append("ch %d: seq %d delivered twice (cycle %d)" % (
+                    ch, item.seq, item.first_cycle))
+            delivered = delivered | {item.seq}
+            if len(delivered) > modulus // 2:
+                delivered = {x for x in delivered if (item.seq - x) % modulus < modulus // 4}
+            last = item.seq
+    return problems
+
+
+# TIMESTAMPS
+def check_timestamps(items_by_uid, branches, packets, time_inc, epochs):
+    problems = []
+    offsets = {}
+    for branch in branches:
+        for entry in branch.log:
+            if entry[0] not in ("msg", "cancel"):
+                continue
+            item = items_by_uid[entry[1]]
+            pkt = packets[entry[2]]
+            epoch = sum(1 for start in epochs if start <= pkt.first_cycle)
+            zero = (item.timestamp - time_inc * pkt.first_cycle) & MASK64
+            if epoch not in offsets:
+                offsets[epoch] = (zero, item)
+            elif offsets[epoch][0] != zero:
+                problems.append("ch %d seq %d: timestamp %x is %+d cycles off the frame's "
+                                "first beat (cycle %d)" % (
+                                    item.channel, item.seq, item.timestamp,
+                                    signed(zero - offsets[epoch][0]) // max(time_inc, 1),
+                                    pkt.first_cycle))
+    return problems
+
+
+def signed(value):
+    value &= MASK64
+    return value - 2**64 if value >> 63 else value
+
+
+# LATENCY
+def latency(items_by_uid, branch, packets):
+    worst = None
+    samples = 0
+    direct = {}
+    for entry in branch.log:
+        if entry[0] == "direct":
+            direct[entry[1]] = entry
+    for entry in branch.log:
+        if entry[0] != "msg":
+            continue
+        _, uid, key, index = entry
+        info = direct.get(key)
+        if info is None or not info[4]:
+            continue
+        pkt = packets[key]
+        item = items_by_uid[uid]
+        message = pkt.messages[index]
+        for j in range(len(item.data)):
+            byte = message.offset + j
+            if byte // 8 >= len(pkt.beat_cycles):
+                continue
+            value = item.beat_cycles[j // 8] - pkt.beat_cycles[byte // 8]
+            samples += 1
+            if worst is None or value > worst[0]:
+                worst = (value, key, message.seq, j)
+    return worst, samples
+
+
+# MAIN CHECK
+def check(directory):
+    report = []
+    problems = []
+
+    def path(name):
+        return os.path.join(directory, name)
+
+    with open(path("case.json")) as handle:
+        case = json.load(handle)
+    checks = case.get("checks", {})
+
+    status = read_lines(path("tb_status.txt"))
+    if not status or status[0].split()[0] != "PASS":
+        problems.append("testbench status: %s" % (status[0] if status else "empty"))
+
+    beats_out = parse_out_beats(path("out_beats.txt"))
+    beats_in = parse_in_beats(path("in_beats.txt"))
+    apb_log = parse_apb_log(path("apb_log.txt"))
+    script = parse_apb_script(path("apb.txt"))
+    if not beats_in:
+        raise CheckError("in_beats.txt is empty")
+    if not beats_out and checks.get("expect_output", True):
+        raise CheckError("out_beats.txt is empty")
+    if read_lines(path("req_beats.txt")):
+        problems.append("request output is not idle in the current release")
+
+    # Resets and enables
+    events = parse_events(path("events.txt"))
+    resets, enables = reset_windows(events, apb_log, problems)
+    hard = [(r["start"], r["end"]) for r in resets if r["kind"] in ("hw", "dp")]
+    epochs = [end for _, end in hard]
+    report.extend("reset %s written or started at %d, inputs held %d..%d" % (
+        r["kind"], r["start"], r.get("clear", r["start"]), r["end"]) for r in resets
+        if r["kind"] != "chan")
+    report.extend("reset of channel %d written at %d, read done at %d" % (
+        r["ch"], r["start"], r["end"]) for r in resets if r["kind"] == "chan")
+
+    items = reassemble(beats_out, [(r["start"], r["end"]) for r in resets
+                                   if r["kind"] == "hw"], problems)
+    items_by_uid = {item.uid: item for item in items}
+    for item in items:
+        if item.tid in (4, 5):
+            problems.append("cycle %d: TID %d is not used in the current release" % (
+                item.first_cycle, item.tid))
+
+    # Model
+    result = model.run(case, beats_in, items, resets, enables,
+                       checks.get("allow_overflow", False))
+    problems.extend(result["problems"])
+    packets = result["packets"]
+    chosen = {}
+    for ch, outcome in sorted(result["channels"].items()):
+        if outcome["branches"] is None:
+            problems.append("model: %s" % outcome["reason"])
+            continue
+        chosen[ch] = outcome["branches"]
+        report.append("ch %2d: %d messages, %d cancel records, %d outcome(s) fit" % (
+            ch, sum(1 for e in outcome["branches"][0].log if e[0] == "msg"),
+            sum(1 for e in outcome["branches"][0].log if e[0] == "cancel"),
+            len(outcome["branches"])))
+
+    config = model.Config.from_case(case)
+    problems.extend(invariants(items, config.profile, epochs))
+
+    time_inc = case.get("time_inc", spec.RESET_TIME_INC)
+    time_epochs = epochs + [c for c, rw, a, d, e in apb_log if rw == "W" and a == spec.TIME_HI]
+    for ch, branches in chosen.items():
+        problems.extend(check_timestamps(items_by_uid, branches[:1], packets, time_inc,
+                                         time_epochs))
+
+    # Latency
+    worst = None
+    samples = 0
+    for ch, branches in chosen.items():
+        value, count = latency(items_by_uid, branches[0], packets)
+        samples += count
+        if value is not None and (worst is None or value[0] > worst[0]):
+            worst = value
+    limit = checks.get("latency_max")
+    with open(path("latency.txt"), "w") as handle:
+        if worst is None:
+            handle.write("max none\nsamples 0\n")
+        else:
+            handle.write("max %d\nsamples %d\nworst line %s frame %d seq %d byte %d\n" % (
+                worst[0], samples, spec.LINES[worst[1][0]], worst[1][1], worst[2], worst[3]))
+    if worst is not None:
+        report.append("latency: max %d cycles over %d bytes" % (worst[0], samples))
+    if limit is not None:
+        if worst is None:
+            problems.append("latency: no in-order bytes measured")
+        elif worst[0] > limit:
+            problems.append("latency %d cycles over the %d-cycle target (line %s frame %d "
+                            "seq %d byte %d)" % (worst[0], limit, spec.LINES[worst[1][0]],
+                                                worst[1][1], worst[2], worst[3]))
+
+    # Cover points
+    cover = cover_points(result, chosen, items)
+    for reset in resets:
+        if reset["kind"] in ("hw", "dp"):
+            cover["reset_%s" % reset["kind"]] = cover.get("reset_%s" % reset["kind"], 0) + 1
+            full = 0x1F if reset["kind"] == "hw" else 0x0F
+            if reset["mask"] & full == full and reset["start"] > 0:
+                name = "reset_%s_access_every_port" % reset["kind"]
+                cover[name] = cover.get(name, 0) + 1
+        else:
+            cover["reset_chan"] = cover.get("reset_chan", 0) + 1
+    with open(path("cover.txt"), "w") as handle:
+        for name in sorted(cover):
+            handle.write("%s %d\n" % (name, cover[name]))
+    for name, minimum in sorted(case.get("cover", {}).items()):
+        if cover.get(name, 0) < minimum:
+            problems.append("cover point %s hit %d times, case needs %d" % (
+                name, cover.get(name, 0), minimum))
+
+    # Counters and registers
+    go = next((cycle for cycle, kind, _, _ in events if kind == "go"), 0)
+    late_resets = [r for r in resets if r["start"] > go]
+    clears = [c for c, rw, a, d, e in apb_log if rw == "W" and a == spec.COUNTER_CLEAR]
+    if not checks.get("counters", True) or late_resets or clears:
+        report.append("counters not compared: the case resets or clears them")
+    else:
+        problems.extend(check_registers(apb_log, result, chosen, items))
+    for cycle, op, args in script:
+        if op in ("W", "R", "WE", "POLL") and not any(
+                c >= cycle and a == args[0] for c, rw, a, d, e in apb_log):
+            problems.append("apb.txt %s %04x at cycle %d has no log entry" % (op, args[0],
+                                                                           cycle))
+            break
+
+    return problems, report
+
+
+def cover_points(result, chosen, items):
+    cover = {}
+
+    def hit(name, amount=1):
+        cover[name] = cover.get(name, 0) + amount
+
+    packets = result["packets"]
+    headers = {}
+    for pkt in packets.values():
+        if pkt.state == "parsed" and pkt.drop is None:
+            headers.setdefault(pkt.beat_cycles[pkt.decision_beat], []).append(pkt)
+        if pkt.state != "parsed":
+            continue
+        hit("frames_line_%s" % spec.LINES[pkt.line])
+        if pkt.frame[12:14] == b"\x81\x00":
+            hit("vlan_frames")
+        l3 = 18 if pkt.frame[12:14] == b"\x81\x00" else 14
+        if len(pkt.frame) > l3 and pkt.frame[l3] & 0xF > 5:
+            hit("ip_option_frames")
+        if pkt.drop is not None:
+            hit("drop_%s" % pkt.drop)
+        if len(pkt.frame) > 1500:
+            hit("frames_over_1500_line_%s" % spec.LINES[pkt.line])
+        if pkt.line == spec.LINE_R and len(pkt.frame) == 1536:
+            hit("radio_frames_1536")
+        if pkt.truncated:
+            hit("truncated_frames")
+        if pkt.malformed:
+            hit("malformed_messages")
+        if pkt.drop is None and pkt.kind != "data":
+            hit("decided_%s" % pkt.kind)
+    for cycle, group in headers.items():
+        if len(group) < 2:
+            continue
+        channels = [pkt.channel for pkt in group]
+        if len(set(channels)) < len(channels):
+            hit("same_cycle_headers_same_channel")
+        if len(set(channels)) > 1:
+            hit("same_cycle_headers_other_channels")
+        if len(group) >= 3:
+            hit("same_cycle_headers_three_lines")
+    for ch, outcome in result["channels"].items():
+        if outcome.get("open_outcomes"):
+            hit("open_lane_outcomes", outcome["open_outcomes"])
+    for ch, branches in chosen.items():
+        branch = branches[0]
+        for entry in branch.log:
+            hit("log_%s" % entry[0])
+            if entry[0] == "direct":
+                pkt = packets[entry[1]]
+                if entry[3]:
+                    hit("direct_with_skip")
+                if pkt.line == spec.LINE_REC:
+                    hit("direct_recovery_line")
+            if entry[0] == "msg":
+                pkt = packets[entry[2]]
+                hit("message_offset_mod8_%d" % (pkt.messages[entry[3]].offset % 8))
+        for i, name in enumerate(spec.BLOCK_COUNTERS):
+            if branch.low[i]:
+                hit("counter_%s" % name, branch.low[i])
+    last = {}
+    for item in sorted(items, key=lambda i: i.first_cycle):
+        if item.cancel:
+            hit("cancel_records")
+            continue
+        if item.gap:
+            hit("gap_flags")
+        if item.session:
+            hit("session_flags")
+        previous = last.get(item.channel)
+        if previous is not None and item.seq < previous and not item.session:
+            hit("sequence_wraps")
+        last[item.channel] = item.seq
+    return cover
+
+
+def check_registers(apb_log, result, chosen, items):
+    problems = []
+    rx = result["rx"]
+    low = [0] * len(spec.BLOCK_COUNTERS)
+    high = [0] * len(spec.BLOCK_COUNTERS)
+    for ch, branches in chosen.items():
+        for i in range(len(low)):
+            low[i] += min(b.low[i] for b in branches)
+            high[i] += max(b.high[i] for b in branches)
+    messages = [item for item in items if not item.cancel]
+    exact = {"GAP": sum(item.gap for item in messages), "MESSAGES": len(messages),
+             "CANCEL": sum(item.cancel for item in items)}
+    registers = {}
+    for line in range(4):
+        for name in spec.RX_COUNTERS:
+            registers[spec.rx_counter(line, name)] = (
+                "%s %s" % (spec.LINES[line], name), rx[line][name], rx[line][name])
+    for i, name in enumerate(spec.BLOCK_COUNTERS):
+        value = exact.get(name)
+        registers[spec.block_counter(name)] = (
+            name, low[i] if value is None else value, high[i] if value is None else value)
+    for ch, branches in chosen.items():
+        values = {b.expect for b in branches if b.has_state}
+        if len(values) == 1 and all(b.has_state for b in branches):
+            expect = values.pop()
+            registers[spec.chan_expect_lo(ch)] = ("ch %d CHAN_EXPECT_LO" % ch,
+                                                  expect & 0xFFFFFFFF, expect & 0xFFFFFFFF)
+            registers[spec.chan_expect_hi(ch)] = ("ch %d CHAN_EXPECT_HI" % ch,
+                                                  expect >> 32, expect >> 32)
+    final = {}
+    for cycle, rw, addr, data, err in apb_log:
+        if rw == "R" and addr in registers:
+            final[addr] = (cycle, data)
+    for addr, (cycle, data) in sorted(final.items()):
+        name, low_value, high_value = registers[addr]
+        if not low_value <= data <= high_value:
+            problems.append("%s reads %d at cycle %d, model %s" % (
+                name, data, cycle, low_value if low_value == high_value
+                else "%d..%d" % (low_value, high_value)))
+    return problems
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--dir", required=True)
+    args = parser.parse_args()
+    try:
+        problems, report = check(args.dir)
+    except CheckError as error:
+        problems, report = [str(error)], []
+    except Exception as error:  # noqa: BLE001
+        # A crash must still leave a FAIL verdict behind.
+        traceback.print_exc()
+        problems, report = ["checker error: %s: %s" % (type(error).__name__, error)], []
+    for line in report:
+        print(line)
+    for problem in problems[:50]:
+        print("FAIL:", problem)
+    if len(problems) > 50:
+        print("FAIL: %d more" % (len(problems) - 50))
+    verdict = "PASS" if not problems else "FAIL %s" % problems[0]
+    with open(os.path.join(args.dir, "verdict.txt"), "w") as handle:
+        handle.write(verdict + "\n")
+    print(verdict)
+    return 0 if not problems else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,154 @@
+import os
+import shutil
+
+import pytest
+
+import check
+import gen
+import synth
+
+BASE = {
+    "seed": 21,
+    "profiles": ["mold64", "short8"],
+    "checks": {"allow_overflow": False, "latency_max": 12},
+    "channels": [
+        {"ch": 2, "profile": "mold64",
+         "feed": {"packets": 12, "start_seq": 1, "messages": [1, 4], "body": [1, 30],
+                  "interval": [300, 400]}},
+        {"ch": 3, "profile": "short8",
+         "feed": {"packets": 12, "start_seq": 250, "messages": [1, 4], "body": [1, 30],
+                  "interval": [300, 400], "offset": 150}},
+    ],
+    "lines": {"a": {"channels": [2, 3], "fcs_bad": [4]},
+              "b": {"channels": [2, 3], "skew": 700}},
+}
+
+
+@pytest.fixture(scope="module")
+def golden(tmp_path_factory):
+    directory = str(tmp_path_factory.mktemp("golden"))
+    gen.write_outputs(gen.Generator(dict(BASE, name="golden")), directory)
+    synth.synthesize(directory)
+    return directory
+
+
+def run(directory):
+    problems, _ = check.check(directory)
+    return problems
+
+
+def copy(golden, tmp_path):
+    target = str(tmp_path / "case")
+    shutil.copytree(golden, target)
+    return target
+
+
+def edit(directory, name, change):
+    path = os.path.join(directory, name)
+    lines = open(path).read().splitlines()
+    lines = change(lines)
+    open(path, "w").write("".join(line + "\n" for line in lines))
+
+
+def message_lines(lines, channel):
+    """Indexes of the first beats of the channel's messages."""
+    out = []
+    started = set()
+    for i, line in enumerate(lines):
+        _, tid, _, last, user, _ = line.split()
+        user = int(user, 16)
+        if tid not in started and user & 0x3F == channel and not user >> 136 & 1:
+            out.append(i)
+        if last == "1":
+            started.discard(tid)
+        else:
+            started.add(tid)
+    return out
+
+
+def test_golden_passes(golden):
+    assert run(golden) == []
+
+
+def mutate_tuser(lines, index, bit):
+    tid = lines[index].split()[1]
+    for i in range(index, len(lines)):
+        fields = lines[i].split()
+        if fields[1] != tid:
+            continue
+        fields[4] = "%035x" % (int(fields[4], 16) ^ 1 << bit)
+        lines[i] = " ".join(fields)
+        if fields[3] == "1":
+            break
+    return lines
+
+
+MUTATIONS = {
+    "drop_beat": lambda lines: lines[:40] + lines[41:],
+    "flip_byte": lambda lines: lines[:30] + [" ".join(lines[30].split()[:5] + [
+        "%016x" % (int(lines[30].split()[5], 16) ^ 0xFF)])] + lines[31:],
+    "gap_flag": lambda lines: mutate_tuser(lines, message_lines(lines, 2)[20], 135),
+    "session_flag": lambda lines: mutate_tuser(lines, message_lines(lines, 3)[15], 137),
+    "recovered_flag": lambda lines: mutate_tuser(lines, message_lines(lines, 3)[9], 134),
+    "timestamp": lambda lines: mutate_tuser(lines, message_lines(lines, 2)[-1], 75),
+    "channel": lambda lines: mutate_tuser(lines, message_lines(lines, 2)[-1], 0),
+    "duplicate_tail": lambda lines: lines + [" ".join(
+        [str(int(lines[-1].split()[0]) + 5)] + lines[-1].split()[1:])],
+    "late_output": lambda lines: [" ".join([str(int(l.split()[0]) + 20)] + l.split()[1:])
+                                  for l in lines],
+    "garbage_line": lambda lines: lines + ["x y z"],
+    "empty": lambda lines: [],
+}
+
+
+@pytest.mark.parametrize("name", sorted(MUTATIONS))
+def test_mutated_capture_fails(golden, tmp_path, name):
+    directory = copy(golden, tmp_path)
+    edit(directory, "out_beats.txt", MUTATIONS[name])
+    problems = run(directory) if name not in ("garbage_line", "empty") else None
+    if problems is None:
+        with pytest.raises(check.CheckError):
+            run(directory)
+    else:
+        assert problems, name
+
+
+def test_cancel_record_removed_fails(golden, tmp_path):
+    directory = copy(golden, tmp_path)
+    edit(directory, "out_beats.txt",
+         lambda lines: [l for l in lines if not int(l.split()[4], 16) >> 136 & 1])
+    assert run(directory)
+
+
+def test_missing_in_beat_fails(golden, tmp_path):
+    directory = copy(golden, tmp_path)
+    edit(directory, "in_beats.txt", lambda lines: lines[:100] + lines[101:])
+    assert run(directory)
+
+
+def test_testbench_failure_fails(golden, tmp_path):
+    directory = copy(golden, tmp_path)
+    edit(directory, "tb_status.txt", lambda lines: ["FAIL watchdog"])
+    assert run(directory)
+
+
+def test_counter_mismatch_fails(golden, tmp_path):
+    directory = copy(golden, tmp_path)
+
+    def change(lines):
+        out = []
+        for line in lines:
+            fields = line.split()
+            if fields[1] == "R" and fields[2] == "2104":
+                fields[3] = "%08x" % (int(fields[3], 16) + 1)
+            out.append(" ".join(fields))
+        return out
+    edit(directory, "apb_log.txt", change)
+    assert run(directory)
+
+
+def test_missing_file_fails(golden, tmp_path):
+    directory = copy(golden, tmp_path)
+    os.remove(os.path.join(directory, "apb_log.txt"))
+    with pytest.raises(check.CheckError):
+        run(directory)
