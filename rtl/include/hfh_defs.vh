@@ -41,6 +41,9 @@ localparam HFH_ETYPE_IPV4  = 16'h0800;
 localparam HFH_ETYPE_VLAN  = 16'h8100;
 localparam HFH_IP_PROTO_UDP = 8'd17;
 
+// PIPELINE
+localparam HFH_RX_HDR_LAT    = 3;        // decision beat to header record
+
 // RADIO FEC HEADER
 localparam HFH_FEC_HDR_BYTES = 16;
 localparam HFH_FEC_TYPE_DATA   = 1'b0;
