@@ -135,6 +135,12 @@ check (``TRUNCATED``). Bytes after the UDP payload (Ethernet padding) are ignore
 message cut by a truncated frame may be delivered with filler bytes, because its cancel
 record follows.
 
+A frame that ends before a check can be decided is counted ``TRUNCATED``. ``FCS_BAD``
+counts every frame with a bad verdict, including frames discarded while the block is
+disabled. On R, a UDP payload shorter than the FEC header is dropped (``FEC_HDR``). R
+frames with a VLAN tag or IP options are parsed like any other, within the 1,536-byte
+limit.
+
 A frame dropped for a reason found before its UDP payload starts is never seen
 downstream. A frame dropped at field extraction, a truncated frame and a frame with a
 bad frame check are seen downstream only as described in `Ordering and delivery`_.
@@ -197,7 +203,8 @@ where w is the profile's sequence width in bytes. The sequence reported on the o
 is zero-extended to 64 bits.
 
 A packet with count 0 is a heartbeat. When ``EOS_EN`` is set, a packet whose count
-equals ``EOS_VAL`` is an end-of-session packet and holds no messages. Both carry the
+equals ``EOS_VAL`` is an end-of-session packet and holds no messages. With ``EOS_VAL``
+0, a packet with count 0 is an end-of-session packet. Both carry the
 next sequence number the venue will send.
 
 A message's length field is part of the message and is delivered with it. A message
@@ -225,7 +232,7 @@ big endian.
      - Description
    * - 0
      - type and position
-     - Bit 7 is the type (0 data, 1 parity), bit 6 is zero, bits 5:0 are the position p in the block.
+     - Bit 7 is the type (0 data, 1 parity), bit 6 is sent as zero and ignored on receive, bits 5:0 are the position p in the block.
    * - 1
      - k
      - Data packets in the block, 1 to 63.
@@ -303,7 +310,9 @@ Decision order
 
 A packet's decision point is the input beat that holds the last byte of its venue header,
 which is venue payload byte (first-message offset - 1), or the last byte of the UDP
-header (of the FEC header on R) when the first-message offset is 0. Its frame check takes
+header (of the FEC header on R) when the first-message offset is 0. For a radio packet
+with a bad FEC header and for a parity packet it is the beat that holds FEC header byte
+15. For a frame that ends before its decision byte it is the last beat. Its frame check takes
 effect at its last beat. Headers and frame checks of all lines are applied in the order
 of the cycles of those beats, each a fixed number of cycles later. Within one cycle,
 frame checks are applied first and then headers in the line order A, B, R, recovery, so
@@ -458,8 +467,11 @@ Resets
      - ``CHAN_RESET`` written with ``GO``
      - ``tready`` is not touched. The channel's packets already in the output lanes finish, with their cancel records if their checks fail. New packets of the channel are dropped (``CHAN_RESET_DROP``). When none of the channel's packets is in flight, its state is cleared (E, sessions, pending winner), ``CHAN_RESET.BUSY`` falls and ``IRQ_STATUS.CHAN_RESET_DONE`` is set.
 
-After any reset every receiver discards beats up to and including the next ``tlast``
-unless the reset ended between frames, so a frame cut by a reset is never parsed. No
+After a datapath reset every receiver discards beats up to and including the next
+``tlast`` unless the reset ended between frames, so a frame cut by the reset is never
+parsed. The receivers cannot see where a MAC is in its frame across a hardware reset,
+so the MACs must be reset with the block, and after a hardware reset the first beat is
+taken as a frame start. No
 input accepts a transfer while the logic behind it is in reset. A transfer in the first
 cycle after a reset ends is accepted normally.
 
