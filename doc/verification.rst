@@ -58,7 +58,9 @@ body lengths, heartbeats, end of session, session changes, maximum-size packets 
 1,472-byte payload) and says which lines carry it, with skew, jitter, drops, bad frame
 checks, field corruption, truncation, merged packets, tags and options per line. Directed
 frames (not IPv4, TCP, bad IP checksum, fragment, no channel, bad UDP length, short venue
-payload, oversize, bad FEC header, FEC mismatch) can be added at given times. The
+payload, oversize by IPv4 length, a frame padded past the line's maximum, a radio
+payload shorter than the FEC header, bad FEC header, FEC mismatch) can be added at given
+times, and a line can pad chosen packets past its maximum. The
 generator warns when a line falls more than 1,500 cycles behind its schedule, because a
 1-byte sequence cannot tell an old copy from a new one after 128 messages.
 
@@ -73,9 +75,13 @@ and errors. In the current release parity packets are only counted.
 The APB script writes the profiles, ``CHAN_CFG``, the tables of every line, ``TIME_INC``
 and ``TIME_LO``/``TIME_HI`` where the case asks, ``IRQ_ENABLE`` and ``CTRL.ENABLE``,
 reads ``ID`` and ``VERSION``, writes an unmapped address (``pslverr``) and a *later*
-register (ignored), and then releases the lines. After ``IDLE`` it polls ``FRAMES`` of
-every line for the exact frame count, polls ``CHAN_STATE`` for no pending winner and no
-packet in the lanes, and reads every counter and ``CHAN_EXPECT`` for the checker.
+register (ignored), and then releases the lines. A scenario can add its own transfers
+at a cycle after ``GO``, inside a chosen beat of a frame, right after a datapath reset
+completes, or after the final reads, and can pass extra run-time options. After ``IDLE``
+it polls ``FRAMES`` of every line for the exact frame count (unless the case clears the
+counters), polls ``CHAN_STATE`` for no pending winner and no packet in the lanes, and
+reads every counter and ``CHAN_EXPECT`` for the checker. After a hardware reset the
+configuration is written again from the first cycle the APB master can use.
 
 Model
 -----
@@ -88,6 +94,29 @@ packet are known exactly, and applies headers and frame checks in the decision o
 the specification. Per channel it keeps E, the current and previous session, the pending
 winner with d and its state before admission, the pending session and gap flags, and
 the channel's packets in the lanes.
+
+The model follows these rules of the specification that are easy to get wrong:
+
+* Heartbeat and end-of-session packets count in ``HEARTBEAT`` and ``EOS`` only, never
+  in ``DIRECT``, ``DUPLICATE``, ``OLD_SESSION`` or ``HOLD_DROP``. With ``EOS_EN`` set
+  and ``EOS_VAL`` 0, count 0 is an end-of-session packet.
+* A frame whose IPv4 total length puts it past the line's maximum is dropped as
+  ``OVERSIZE`` and never reaches arbitration. A frame whose bytes run past the maximum
+  with a consistent IPv4 length is parsed and delivered, then treated as a bad frame
+  check, and counts ``OVERSIZE`` and ``ACCEPTED``.
+* A frame that ends before a check can be decided counts ``TRUNCATED``. On R a UDP
+  payload shorter than the FEC header is ``FEC_HDR``, and bit 6 of FEC header byte 0 is
+  ignored. ``FCS_BAD`` counts every bad verdict, frames of a disabled block included.
+* A packet that started a session, or was the first after a reset, has d = s, and its
+  bad check returns the channel to its state before it, E included.
+* A frame cut by a hardware reset must be abandoned by its line. A capture that shows
+  its later beats fails, because the receiver takes the first beat after the reset as a
+  frame start.
+* After ``COUNTER_CLEAR``, a counter event within 32 cycles of the write may or may not
+  be counted, and earlier events are not. Receiver events are placed anywhere from the
+  first to the last beat of their frame, and output events at their message's beats.
+* A channel table write within 16 cycles of a frame's beats may or may not be seen by
+  that frame's lookup. The model parses the frame with both tables and accepts either.
 
 Where the specification leaves an outcome open, the model follows every allowed outcome
 and keeps the ones that the capture agrees with. It never picks one outcome ahead of
@@ -107,20 +136,18 @@ the capture. The open points are:
   8 cycles of a change of ``CTRL.ENABLE``.
 * Packets of a channel under reset within 16 cycles of the ``CHAN_RESET`` write, and
   until the channel has nothing in flight.
-* The message cut by the end of a truncated frame may come out with any fill after the
-  received bytes, or not at all, and the cancel record must follow.
+* The message cut by the end of a truncated frame may come out with any filler after
+  the received bytes, or not at all, and the cancel record must follow.
 * A cancel record is optional for a pending winner that delivered no message (a
   heartbeat ahead of E, or a packet whose first message did not fit).
 * The gap flag of the first message after a cancel is free when the cancelled packet
   had consumed a pending gap.
-* The d of a cancel record for a packet that switched the session, or that was the first
-  after a reset, may be its own s or the previous E.
 * The gap flag on the first message of a new session is free when an earlier packet of
   that session was dropped as ``HOLD_DROP``.
 * ``MSG_MALFORMED`` may or may not count a direct packet whose frame was truncated inside
   a message.
-* ``HEARTBEAT`` and ``EOS`` may or may not count such packets that were dropped, and
-  ``SESSION`` may or may not count the first packet after a reset.
+* ``HEARTBEAT`` and ``EOS`` may or may not count such packets dropped during a channel
+  reset, and ``SESSION`` may or may not count the first packet after a reset.
 
 We also made these readings of the specification, and a design that differs fails:
 
@@ -131,12 +158,11 @@ We also made these readings of the specification, and a design that differs fail
   bad check of a session switch restores the sessions.
 * ``HOLD_DROP`` alone does not set the gap flag. The next delivered message carries it
   only if its sequence is ahead of E.
-* A frame over the line's maximum is dropped before any message goes out.
+* ``OVERSIZE`` by IPv4 total length is decided after the IPv4 header checks and before
+  the UDP checks.
+* A heartbeat ahead of E that is dropped as ``HOLD_DROP`` leaves E where it was.
 * ``FCS_BAD`` counts every frame with a bad verdict, whatever else it counts, and
   ``ACCEPTED`` counts packets that reach arbitration (not parity, not oversize).
-* A heartbeat or end-of-session packet takes the row counter of the decision table like
-  any packet (``DUPLICATE``, ``OLD_SESSION``, ``DIRECT``, ``HOLD_DROP``), because the
-  specification applies the same rules with c = 0.
 * The sink's last delivered sequence after a cancel record is d - 1, except when the
   record retracts the first message of a session, where the sink returns to the session
   before it.
@@ -160,7 +186,11 @@ empty input or output capture, or a ``FAIL`` in ``tb_status.txt``. It then:
   from the input handshake of its beat to the output handshake of its beat, and writes
   the maximum to ``latency.txt``;
 * compares the final counter and ``CHAN_EXPECT`` reads with the model (receiver counters
-  exactly, block counters within the model's range) when the case has no reset;
+  exactly, block counters within the model's range, both widened only around a
+  ``COUNTER_CLEAR``) when the case has no reset;
+* with ``checks: {irq: true}``, checks at every ``IRQ_STATUS`` read that ``irq`` equals
+  the OR of the status and ``IRQ_ENABLE`` within two cycles, from ``irq`` lines in
+  ``events.txt`` (a case that asks for it fails while the capture has none);
 * counts cover points into ``cover.txt`` and fails a case whose ``cover`` minimums are not
   met.
 
@@ -221,6 +251,15 @@ Tests
    * - ``reset_traffic``
      - Hardware reset, datapath reset and two channel resets inside long frames, a handshake on every port in the first cycle after each reset, a channel reset whose packet then fails its check, ``CHAN_RESET`` written while busy.
      - R4, S4
+   * - ``counters_irq``
+     - ``COUNTER_CLEAR`` in traffic, ``IRQ_STATUS`` set, one-write clear and ``IRQ_ENABLE``, the ``irq`` output, B's table entry of a channel invalidated and restored while its frames are looked up, a frame padded past the maximum, heartbeats outside the outcome counters.
+     -
+   * - ``reset_apb_access``
+     - APB transfers in the first cycle after a hardware reset and after a datapath reset, each inside a long frame, with every line busy. Channel state cleared and registers kept after the datapath reset.
+     - R4
+   * - ``wrap_in_drop``
+     - Sequence wrap of the 8-, 4- and 1-byte profiles inside packets lost on both lines, with a heartbeat across the wrap inside the loss on two channels.
+     -
    * - ``random_soak``
      - Random mix on a fixed seed: drops, bad checks, heartbeats, session changes, tags, options, directed bad frames, backpressure 80 %.
      - 
@@ -251,8 +290,8 @@ The checker counts these in every run. A case lists the minimums it needs in ``c
      - Output flags and wraps.
    * - ``truncated_frames``, ``malformed_messages``, ``decided_heartbeat``, ``decided_eos``
      - Special packets that reached arbitration.
-   * - ``reset_hw``, ``reset_dp``, ``reset_chan``, ``reset_*_access_every_port``
-     - Resets, and resets after which every line (and APB after a hardware reset) had a handshake in the first cycle.
+   * - ``reset_hw``, ``reset_dp``, ``reset_chan``, ``reset_*_access_every_port``, ``reset_*_apb_first_cycle``
+     - Resets, resets after which every line (and APB after a hardware reset) had a handshake in the first cycle, and resets after which an APB transfer completed in that cycle.
    * - ``open_lane_outcomes``
      - Decisions inside the open lane-occupancy window.
 
@@ -266,11 +305,16 @@ Not covered yet
 * Counters are not compared in cases with a reset, because events at a reset boundary
   are not predicted.
 * The APB script cannot place a transfer in the first cycle after a datapath reset,
-  whose end depends on the drain. The lines are kept busy instead, so the input ports
-  are exercised there.
-* No case uses the counter clear, the interrupt output or a table write during traffic.
+  whose end depends on the drain, and the testbench does not log ``irq``. The cases
+  ``reset_apb_access`` and ``counters_irq`` ask for both and fail until the testbench
+  provides them.
+* The testbench completes a frame cut by a hardware reset after the reset, which the
+  specification no longer allows, so ``reset_traffic`` and ``reset_apb_access`` fail on
+  it until the line model abandons such a frame.
 * The protocol-model counterexamples become cases once the protocol model note lists
-  them.
+  them. No such note exists yet.
+* The model never checks the exact cycle of a counter event against ``COUNTER_CLEAR``,
+  only the 32-cycle window around it.
 
 Self-test
 ---------

@@ -247,6 +247,9 @@ class Generator:
             frame = frame[:frames.udp_payload_offset(frame) + len(payload) - cut]
             fcs_bad = True
             meta["truncated"] = cut
+        if pick(self.rng, options.get("overrun", []), i):
+            frame = frame + bytes(spec.MAX_FRAME[line] + 8 - len(frame))
+            meta["overrun"] = len(frame)
         meta["fcs_bad"] = int(fcs_bad)
         self.add_frame(line, earliest, frame, fcs_bad, meta)
 
@@ -306,6 +309,11 @@ class Generator:
                 size = 1537 if line == spec.LINE_R else 1519
                 body = bytes(size - 42 - len(payload))
                 frame = frames.udp_frame(dst_ip, dst_port, payload + body)
+            elif kind == "overrun":
+                frame = frames.udp_frame(dst_ip, dst_port, payload)
+                frame = frame + bytes(spec.MAX_FRAME[line] + 8 - len(frame))
+            elif kind == "fec_short":
+                frame = frames.udp_frame(dst_ip, dst_port, payload[:15])
             elif kind == "fec_hdr":
                 head = bytearray(radio.fec_header(False, 0, 4, 6, 0, 0, 1))
                 head[15] ^= 1
@@ -430,13 +438,17 @@ class Generator:
             if reset["kind"] == "hw":
                 cycles = reset.get("cycles", 8)
                 ops.append("%d RST %d" % (at, cycles))
-                config_again, _ = self.config_ops(at + cycles + 2)
+                # The master holds the next operation until the rise, so this puts the
+                # first write in the first cycle after the reset.
+                config_again, _ = self.config_ops(at + 1)
                 ops.extend(config_again)
             elif reset["kind"] == "dp":
                 ops.append("%d W %04x %08x" % (at, spec.CTRL,
                                                spec.CTRL_ENABLE | spec.CTRL_SW_RESET))
                 ops.append("%d POLL %04x 00000000 %08x 20000" % (at, spec.CTRL,
                                                                   spec.CTRL_SW_RESET))
+                for entry in reset.get("after", []):
+                    ops.extend(self.case_op(dict(entry, at=at - self.go_cycle), estimate))
                 ops.append("%d R %04x %08x %08x" % (at, spec.IRQ_STATUS, 1, 1))
                 ops.append("%d W %04x %08x" % (at, spec.IRQ_STATUS, 1))
             elif reset["kind"] == "chan":
@@ -449,8 +461,14 @@ class Generator:
                                                                   spec.CHAN_RESET_GO))
                 ops.append("%d R %04x %08x %08x" % (at, spec.IRQ_STATUS, 2, 2))
                 ops.append("%d W %04x %08x" % (at, spec.IRQ_STATUS, 2))
-        ops.extend(self.final_ops(end + 2000 if resets else start,
-                                  counts_exact=not resets))
+        final = end + 2000 if resets else start
+        for entry in case.get("apb", []):
+            ops.extend(self.case_op(entry, estimate))
+            final = max(final, int(ops[-1].split()[0]) + 1)
+        clears = any(entry.get("addr") == spec.COUNTER_CLEAR for entry in case.get("apb", []))
+        ops.extend(self.final_ops(final, counts_exact=not resets and not clears))
+        for entry in case.get("apb_end", []):
+            ops.extend(self.case_op(dict(entry, at=final - self.go_cycle), estimate))
         ops.sort(key=lambda text: int(text.split()[0]))
         max_cycles = case.get("max_cycles", end + 60000)
         return ops, max_cycles, estimate
@@ -461,8 +479,32 @@ class Generator:
             meta = frame["meta"]
             if meta.get("ch") == where["ch"] and meta.get("packet") == where["packet"]:
                 beats = estimate[name][index]
+                if "beat" in where:
+                    return beats[min(where["beat"], len(beats) - 1)]
                 return beats[int(len(beats) * where.get("fraction", 0.5))]
         raise ValueError("no frame for reset point %s" % where)
+
+    def case_op(self, entry, estimate):
+        """One APB operation of the scenario, at a cycle after GO or inside a frame."""
+        at = self.go_cycle + entry.get("at", 0)
+        if "during" in entry:
+            at = self.mid_frame(entry["during"], estimate) + entry.get("offset", 0)
+        op = entry["op"]
+        if op == "table_valid":
+            line = spec.LINES.index(entry["line"])
+            _, port = address(line, entry["ch"], self.channels[entry["ch"]])
+            valid = 1 << 31 if entry.get("valid", True) else 0
+            return ["%d W %04x %08x" % (at, spec.table_port(line, entry["ch"]), port | valid)]
+        if op in ("W", "WE"):
+            return ["%d %s %04x %08x" % (at, op, entry["addr"], entry["data"])]
+        if op == "R":
+            return ["%d R %04x %08x %08x" % (at, entry["addr"], entry["expect"],
+                                             entry.get("mask", 0xFFFFFFFF))]
+        if op == "POLL":
+            return ["%d POLL %04x %08x %08x %d" % (at, entry["addr"], entry["expect"],
+                                                   entry.get("mask", 0xFFFFFFFF),
+                                                   entry.get("max", 20000))]
+        raise ValueError("unknown APB operation %s" % op)
 
     def case_json(self):
         profile_registers = {}
@@ -504,8 +546,9 @@ def write_outputs(generator, out):
         handle.write("\n".join(ops) + "\n")
     case = generator.case
     with open(os.path.join(out, "plusargs.txt"), "w") as handle:
-        handle.write("+ready_pct=%d +seed=%d +max_cycles=%d\n" % (
-            case.get("ready_pct", 100), case.get("seed", 1), max_cycles))
+        handle.write("+ready_pct=%d +seed=%d +max_cycles=%d%s\n" % (
+            case.get("ready_pct", 100), case.get("seed", 1), max_cycles,
+            "".join(" " + arg for arg in case.get("plusargs", []))))
     with open(os.path.join(out, "case.json"), "w") as handle:
         json.dump(generator.case_json(), handle, indent=1)
 

@@ -105,6 +105,8 @@ def parse_events(path):
             kind = fields[1]
             if kind == "reset_end":
                 events.append((cycle, kind, fields[2], int(fields[3], 16)))
+            elif kind == "irq":
+                events.append((cycle, kind, None, int(fields[2])))
             elif kind in ("go", "rst_fall", "rst_rise", "ready_fall", "end"):
                 events.append((cycle, kind, None, 0))
             else:
@@ -375,8 +377,14 @@ def check(directory):
                 item.first_cycle, item.tid))
 
     # Model
+    go = next((cycle for cycle, kind, _, _ in events if kind == "go"), 0)
+    clears = [c for c, rw, a, d, e in apb_log if rw == "W" and a == spec.COUNTER_CLEAR]
+    table_writes = [(c, (a >> 10) & 3, (a >> 3) & 0x3F, "port" if a & 4 else "addr", d)
+                    for c, rw, a, d, e in apb_log
+                    if rw == "W" and 0x1000 <= a < 0x2000 and c > go]
     result = model.run(case, beats_in, items, resets, enables,
-                       checks.get("allow_overflow", False))
+                       checks.get("allow_overflow", False), table_writes,
+                       clears[-1] if clears else None)
     problems.extend(result["problems"])
     packets = result["packets"]
     chosen = {}
@@ -433,6 +441,9 @@ def check(directory):
             if reset["mask"] & full == full and reset["start"] > 0:
                 name = "reset_%s_access_every_port" % reset["kind"]
                 cover[name] = cover.get(name, 0) + 1
+            if reset["mask"] & 0x10 and reset["start"] > 0:
+                name = "reset_%s_apb_first_cycle" % reset["kind"]
+                cover[name] = cover.get(name, 0) + 1
         else:
             cover["reset_chan"] = cover.get("reset_chan", 0) + 1
     with open(path("cover.txt"), "w") as handle:
@@ -444,13 +455,16 @@ def check(directory):
                 name, cover.get(name, 0), minimum))
 
     # Counters and registers
-    go = next((cycle for cycle, kind, _, _ in events if kind == "go"), 0)
     late_resets = [r for r in resets if r["start"] > go]
-    clears = [c for c, rw, a, d, e in apb_log if rw == "W" and a == spec.COUNTER_CLEAR]
-    if not checks.get("counters", True) or late_resets or clears:
-        report.append("counters not compared: the case resets or clears them")
+    if not checks.get("counters", True) or late_resets:
+        report.append("counters not compared: the case resets them")
     else:
-        problems.extend(check_registers(apb_log, result, chosen, items))
+        problems.extend(check_registers(apb_log, result, chosen, items,
+                                        clears[-1] if clears else None))
+
+    # Interrupt
+    if checks.get("irq"):
+        problems.extend(check_irq(events, apb_log, resets))
     for cycle, op, args in script:
         if op in ("W", "R", "WE", "POLL") and not any(
                 c >= cycle and a == args[0] for c, rw, a, d, e in apb_log):
@@ -537,27 +551,64 @@ def cover_points(result, chosen, items):
     return cover
 
 
-def check_registers(apb_log, result, chosen, items):
+def check_irq(events, apb_log, resets):
+    """irq follows IRQ_STATUS and IRQ_ENABLE at every IRQ_STATUS read."""
+    changes = [(cycle, value) for cycle, kind, _, value in events if kind == "irq"]
+    if not changes:
+        return ["irq: events.txt has no irq lines, so the interrupt output is not checked"]
     problems = []
-    rx = result["rx"]
+    enable = 0
+    writes = sorted((c, d) for c, rw, a, d, e in apb_log if rw == "W" and a == spec.IRQ_ENABLE)
+    hw_ends = [r["end"] for r in resets if r["kind"] == "hw"]
+
+    def level(cycle):
+        value = 0
+        for at, level_value in changes:
+            if at <= cycle:
+                value = level_value
+        return value
+
+    for cycle, rw, addr, data, err in apb_log:
+        if rw != "R" or addr != spec.IRQ_STATUS:
+            continue
+        enable = 0
+        for at, value in writes:
+            if at < cycle and not any(at < end <= cycle for end in hw_ends):
+                enable = value
+        expected = int(bool(data & enable & 0x1FF))
+        # The read and the irq level are compared within two cycles, because the
+        # specification does not give the delay from a status bit to irq.
+        if all(level(c) != expected for c in range(cycle - 2, cycle + 3)):
+            problems.append("irq: %d at cycle %d, IRQ_STATUS %03x with IRQ_ENABLE %03x "
+                            "gives %d" % (level(cycle), cycle, data, enable, expected))
+    return problems
+
+
+def check_registers(apb_log, result, chosen, items, clear=None):
+    problems = []
+    rx_low, rx_high = result["rx"]
     low = [0] * len(spec.BLOCK_COUNTERS)
     high = [0] * len(spec.BLOCK_COUNTERS)
     for ch, branches in chosen.items():
         for i in range(len(low)):
             low[i] += min(b.low[i] for b in branches)
             high[i] += max(b.high[i] for b in branches)
-    messages = [item for item in items if not item.cancel]
-    exact = {"GAP": sum(item.gap for item in messages), "MESSAGES": len(messages),
-             "CANCEL": sum(item.cancel for item in items)}
+    exact = {}
+    for name, keep in (("GAP", lambda i: not i.cancel and i.gap),
+                       ("MESSAGES", lambda i: not i.cancel), ("CANCEL", lambda i: i.cancel)):
+        chosen_items = [item for item in items if keep(item)]
+        windows = [model.clear_window(clear, item.first_cycle - model.CLEAR_MARGIN,
+                                      item.last_cycle) for item in chosen_items]
+        exact[name] = (windows.count("after"), windows.count("after") + windows.count("open"))
     registers = {}
     for line in range(4):
         for name in spec.RX_COUNTERS:
             registers[spec.rx_counter(line, name)] = (
-                "%s %s" % (spec.LINES[line], name), rx[line][name], rx[line][name])
+                "%s %s" % (spec.LINES[line], name), rx_low[line][name], rx_high[line][name])
     for i, name in enumerate(spec.BLOCK_COUNTERS):
         value = exact.get(name)
         registers[spec.block_counter(name)] = (
-            name, low[i] if value is None else value, high[i] if value is None else value)
+            name, low[i] if value is None else value[0], high[i] if value is None else value[1])
     for ch, branches in chosen.items():
         values = {b.expect for b in branches if b.has_state}
         if len(values) == 1 and all(b.has_state for b in branches):

@@ -8,6 +8,10 @@ from parse import Config, parse_frame, rx_counts
 DECIDE_EARLY = 4
 DECIDE_LATE = 16
 
+# A counter event within this many cycles of a COUNTER_CLEAR write may or may not be
+# counted, because the specification does not give the cycle of each event.
+CLEAR_MARGIN = 32
+
 # A reset cuts the output of packets decided before it. Packets decided up to this many
 # cycles before a reset may have been delivered in part.
 RESET_HORIZON = 4000
@@ -99,12 +103,29 @@ class Branch:
 
 # CHANNEL RUN
 class ChannelRun:
-    def __init__(self, ch, queues, allow_overflow):
+    def __init__(self, ch, queues, allow_overflow, clear=None):
         self.ch = ch
+        self.clear = clear
+        self.now = 0
         self.queues = queues              # lane -> list of items of this channel
         self.allow_overflow = allow_overflow
         self.best_failure = (-1, "")
         self.open_outcomes = 0
+
+    # COUNTERS
+    def count(self, branch, name, low=1, high=None):
+        high = low if high is None else high
+        if self.clear is not None:
+            if self.now < self.clear - CLEAR_MARGIN:
+                return
+            if self.now <= self.clear + CLEAR_MARGIN:
+                low = 0
+        branch.count(name, low, high)
+
+    def outcome(self, branch, pkt, name):
+        """Heartbeat and end-of-session packets never count in the outcome counters."""
+        if pkt.kind == "data":
+            self.count(branch, name)
 
     def fail(self, branch, reason):
         if branch.progress >= self.best_failure[0]:
@@ -195,7 +216,7 @@ class ChannelRun:
             if cut_ok or (pkt.truncated and len(remaining) == 1 and remaining[0].partial):
                 pass
             elif self.allow_overflow:
-                branch.count("MSG_OVERFLOW")
+                self.count(branch, "MSG_OVERFLOW")
                 branch.gap_pending = True
             else:
                 item = self.peek(branch, lane)
@@ -209,19 +230,19 @@ class ChannelRun:
 
     def admit(self, branch, pkt, cycle, first, ahead, snapshot, d, d_choices, cut_ok):
         modulus = pkt.profile.modulus
-        branch.count("DIRECT")
+        self.outcome(branch, pkt, "DIRECT")
         result = self.deliver(branch, pkt, first, ahead, cut_ok)
         if isinstance(result, str):
             return self.fail(branch, result)
         branch, delivered, last_output = result
         if pkt.malformed:
-            branch.count("MSG_MALFORMED")
+            self.count(branch, "MSG_MALFORMED")
             branch.gap_pending = True
         elif pkt.truncated:
             # Whether a message cut by the end of a truncated frame counts as malformed
             # is not specified, so either count is accepted.
-            branch.count("MSG_MALFORMED", 0, 1)
-        branch.count("MESSAGES", delivered)
+            self.count(branch, "MSG_MALFORMED", 0, 1)
+        self.count(branch, "MESSAGES", delivered)
         branch.expect = (pkt.seq + pkt.count) % modulus
         branch.pending = (pkt.key, d, pkt.end, pkt.line, snapshot, delivered, d_choices)
         branch.lanes = branch.lanes + ((pkt.line, pkt.key, last_output, False),)
@@ -232,17 +253,16 @@ class ChannelRun:
     # HEADER
     def header(self, branch, pkt, cycle, cut_ok):
         modulus = pkt.profile.modulus
-        if pkt.kind == "heartbeat":
-            branch.count("HEARTBEAT", 0, 1)
-        elif pkt.kind == "eos":
-            branch.count("EOS", 0, 1)
-
         if branch.resetting is not None:
             return self.during_reset(branch, pkt, cycle, cut_ok)
+        if pkt.kind == "heartbeat":
+            self.count(branch, "HEARTBEAT")
+        elif pkt.kind == "eos":
+            self.count(branch, "EOS")
 
         session = pkt.session if pkt.profile.session_width else None
         if session is not None and branch.previous is not None and session == branch.previous:
-            branch.count("OLD_SESSION")
+            self.outcome(branch, pkt, "OLD_SESSION")
             branch.add_log("old_session", pkt.key, cycle)
             return [branch]
 
@@ -255,7 +275,7 @@ class ChannelRun:
         for row in sorted(classes(pkt.seq, pkt.count, branch.expect, modulus)):
             fork = branch.clone()
             if row == "duplicate":
-                fork.count("DUPLICATE")
+                self.outcome(fork, pkt, "DUPLICATE")
                 fork.add_log("duplicate", pkt.key, cycle)
                 out.append(fork)
                 continue
@@ -269,7 +289,7 @@ class ChannelRun:
         out = []
         if conflict in ("yes", "maybe"):
             fork = branch.clone()
-            fork.count("HOLD_DROP")
+            self.outcome(fork, pkt, "HOLD_DROP")
             fork.add_log("hold_drop", pkt.key, cycle)
             out.append(fork)
         if conflict in ("no", "maybe"):
@@ -286,7 +306,7 @@ class ChannelRun:
         out = []
         if conflict in ("yes", "maybe"):
             fork = branch.clone()
-            fork.count("HOLD_DROP")
+            self.outcome(fork, pkt, "HOLD_DROP")
             if new_session:
                 fork.gap_either = True
             fork.add_log("hold_drop", pkt.key, cycle)
@@ -294,12 +314,12 @@ class ChannelRun:
         if conflict in ("no", "maybe"):
             fork = branch.clone()
             snapshot = fork.snapshot()
-            d_choices = (pkt.seq, fork.expect) if fork.has_state else (pkt.seq,)
+            d_choices = (pkt.seq,)
             if new_session:
-                fork.count("SESSION")
+                self.count(fork, "SESSION")
                 fork.previous = fork.current
             else:
-                fork.count("SESSION", 0, 1)
+                self.count(fork, "SESSION", 0, 1)
                 fork.previous = None
             fork.current = session
             fork.has_state = True
@@ -340,7 +360,7 @@ class ChannelRun:
         if item.gap or item.session:
             return self.fail(branch, "ch %d: gap or session flag on a cancel record" % self.ch)
         self.advance(branch, line)
-        branch.count("CANCEL")
+        self.count(branch, "CANCEL")
         branch.add_log("cancel", item.uid, pkt.key)
         gap_before = snapshot[5]
         branch.restore(snapshot)
@@ -369,7 +389,9 @@ class ChannelRun:
                 busy = "maybe"
         if busy in ("yes", "maybe"):
             fork = branch.clone()
-            fork.count("CHAN_RESET_DROP")
+            if pkt.kind != "data":
+                self.count(fork, "HEARTBEAT" if pkt.kind == "heartbeat" else "EOS", 0, 1)
+            self.count(fork, "CHAN_RESET_DROP")
             fork.add_log("chan_reset_drop", pkt.key, cycle)
             out.append(fork)
         if busy in ("no", "maybe"):
@@ -394,6 +416,7 @@ class ChannelRun:
         branches = [Branch()]
         for step, event in enumerate(events):
             kind, cycle = event[0], event[1]
+            self.now = cycle
             nxt = {}
             for branch in branches:
                 branch.progress = step
@@ -445,14 +468,16 @@ class ChannelRun:
 
 
 # EVENTS
-def build_events(case, config, beats, resets, enables):
+def build_events(case, config, beats, resets, enables, table_writes=(), clear=None):
     """Parses every frame and orders the header and frame-check events.
 
     A hard reset (hardware or datapath) has a start (rst_n low, or the SW_RESET write),
-    a clear window [clear, end) in which no input accepts beats, and its end.
+    a clear window [clear, end) in which no input accepts beats, and its end. Receiver
+    counters come back as a low and a high count per line.
     """
     packets = {}
-    rx = {line: {name: 0 for name in spec.RX_COUNTERS} for line in range(4)}
+    rx_low = {line: {name: 0 for name in spec.RX_COUNTERS} for line in range(4)}
+    rx_high = {line: {name: 0 for name in spec.RX_COUNTERS} for line in range(4)}
     uncertain = {line: set() for line in range(4)}
     events = []
     problems = []
@@ -460,18 +485,38 @@ def build_events(case, config, beats, resets, enables):
     for line, name in enumerate(spec.LINES):
         for index, frame in enumerate(case["frames"][name]):
             data = bytes.fromhex(frame["hex"])
-            beat_cycles = beats.get((line, index))
+            beat_cycles = beats.get((line, index)) or []
             nbeats = (len(data) + 7) // 8
-            if beat_cycles is None or len(beat_cycles) < nbeats or None in beat_cycles[:nbeats]:
-                problems.append("line %s frame %d: %s beats captured, %d expected" % (
-                    name, index, 0 if beat_cycles is None else
-                    sum(c is not None for c in beat_cycles), nbeats))
+            captured = [c for c in beat_cycles[:nbeats] if c is not None]
+            abandoned = abandoned_at(beat_cycles, nbeats, resets)
+            if abandoned is not None:
+                # The MACs are reset with the block, so the line drops the rest of a
+                # frame cut by a hardware reset and the receiver never sees it as a frame.
+                late = [c for c in beat_cycles[abandoned:] if c is not None]
+                if late:
+                    problems.append("line %s frame %d: beats after the hardware reset at "
+                                    "%d, the line must abandon a frame cut by it" % (
+                                        name, index, late[0]))
+                uncertain[line].add((line, index))
+                for counter in ("FRAMES", "FCS_BAD", "TRUNCATED"):
+                    rx_high[line][counter] += 1
+                continue
+            if len(captured) < nbeats or None in beat_cycles[:nbeats]:
+                problems.append("line %s frame %d: %d beats captured, %d expected" % (
+                    name, index, len(captured), nbeats))
                 continue
             if len(beat_cycles) > nbeats:
                 problems.append("line %s frame %d: %d beats captured, %d expected" % (
                     name, index, len(beat_cycles), nbeats))
             first, last = beat_cycles[0], beat_cycles[nbeats - 1]
-            pkt = parse_frame(config, line, index, data, frame["fcs_bad"])
+            versions = [parse_frame(table_config, line, index, data, frame["fcs_bad"])
+                        for table_config in config_versions(config, table_writes, line,
+                                                            first, last)]
+            pkt = versions[0]
+            if len({(v.drop, v.channel) for v in versions}) > 1:
+                accepted = [v for v in versions if v.drop is None]
+                pkt = accepted[0] if accepted else versions[0]
+                pkt.lookup_open = True
             pkt.first_cycle = first
             pkt.beat_cycles = beat_cycles[:nbeats]
             packets[pkt.key] = pkt
@@ -485,19 +530,31 @@ def build_events(case, config, beats, resets, enables):
                 pkt.state = "disabled"
             else:
                 pkt.state = "parsed"
+
+            # Receiver counters
             if pkt.state == "parsed":
-                for counter, value in rx_counts(pkt).items():
-                    rx[line][counter] += value
+                options = [rx_counts(v) for v in versions]
             elif pkt.state == "disabled":
-                rx[line]["FRAMES"] += 1
-                rx[line]["DISABLED"] += 1
+                options = [disabled_counts(pkt)]
+            elif pkt.state == "maybe_disabled":
+                options = [rx_counts(v) for v in versions] + [disabled_counts(pkt)]
             else:
+                options = [{}, {"FRAMES": 1, "FCS_BAD": int(pkt.fcs_bad), "TRUNCATED": 1}]
+            if len(options) > 1:
                 uncertain[line].add(pkt.key)
+            window = clear_window(clear, first, last)
+            for counter in spec.RX_COUNTERS:
+                values = [o.get(counter, 0) for o in options]
+                if window == "before":
+                    continue
+                rx_low[line][counter] += 0 if window == "open" else min(values)
+                rx_high[line][counter] += max(values)
+
             if pkt.drop is not None or pkt.state == "disabled":
                 continue
             header_cycle = beat_cycles[pkt.decision_beat]
             check_cycle = last
-            optional = pkt.state == "maybe_disabled"
+            optional = pkt.state == "maybe_disabled" or getattr(pkt, "lookup_open", False)
             skip = False
             for r in hard:
                 if r["start"] - DECIDE_LATE <= header_cycle <= r["start"] + DECIDE_LATE:
@@ -516,7 +573,43 @@ def build_events(case, config, beats, resets, enables):
                 phase = 0 if check_cycle > header_cycle else 2
                 events.append((check_cycle, phase, line, "check", pkt, cut_ok))
     events.sort(key=lambda e: e[:3])
-    return packets, rx, events, problems, uncertain
+    return packets, (rx_low, rx_high), events, problems, uncertain
+
+
+def abandoned_at(beat_cycles, nbeats, resets):
+    """First beat lost by a frame that a hardware reset cut, or None."""
+    for r in resets:
+        if r["kind"] != "hw":
+            continue
+        before = [c for c in beat_cycles[:nbeats] if c is not None and c < r["start"]]
+        if before and len(before) < nbeats:
+            return len(before)
+    return None
+
+
+def disabled_counts(pkt):
+    return {"FRAMES": 1, "DISABLED": 1, "FCS_BAD": int(pkt.fcs_bad)}
+
+
+def clear_window(clear, first, last):
+    """Where a frame's counter events fall against the last COUNTER_CLEAR write."""
+    if clear is None or first > clear + CLEAR_MARGIN:
+        return "after"
+    if last < clear - CLEAR_MARGIN:
+        return "before"
+    return "open"
+
+
+def config_versions(config, table_writes, line, first, last):
+    """Table contents a frame may have looked up, one Config per possible version."""
+    if not table_writes:
+        return [config]
+    before = config.with_writes([w for w in table_writes if w[0] < first - DECIDE_LATE])
+    versions = [before]
+    for write in table_writes:
+        if write[1] == line and first - DECIDE_LATE <= write[0] <= last + DECIDE_LATE:
+            versions.append(config.with_writes([w for w in table_writes if w[0] <= write[0]]))
+    return versions
 
 
 def enabled_at(enables, cycle, margin=8):
@@ -552,10 +645,11 @@ def channel_events(events, resets, ch):
     return [event for _, event in out]
 
 
-def run(case, beats, items, resets, enables, allow_overflow):
+def run(case, beats, items, resets, enables, allow_overflow, table_writes=(),
+        clear=None):
     config = Config.from_case(case)
-    packets, rx, events, problems, uncertain = build_events(case, config, beats, resets,
-                                                            enables)
+    packets, rx, events, problems, uncertain = build_events(
+        case, config, beats, resets, enables, table_writes, clear)
     result = {"rx": rx, "packets": packets, "problems": problems, "channels": {},
               "rx_uncertain": uncertain}
     channels = sorted({pkt.channel for pkt in packets.values() if pkt.channel is not None}
@@ -565,7 +659,7 @@ def run(case, beats, items, resets, enables, allow_overflow):
         for item in items:
             if item.channel == ch:
                 queues.setdefault(item.tid, []).append(item)
-        runner = ChannelRun(ch, queues, allow_overflow)
+        runner = ChannelRun(ch, queues, allow_overflow, clear)
         done, reason = runner.run(channel_events(events, resets, ch))
         result["channels"][ch] = {"branches": done, "reason": reason,
                                   "open_outcomes": runner.open_outcomes}

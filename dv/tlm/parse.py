@@ -58,6 +58,7 @@ class Packet:
     messages: list = field(default_factory=list)
     malformed: bool = False
     truncated: bool = False
+    overrun: bool = False    # runs past the line's maximum, so its check is bad
     decision_byte: int = 0
     payload_offset: int = 0
 
@@ -67,7 +68,7 @@ class Packet:
 
     @property
     def bad_check(self):
-        return self.fcs_bad or self.truncated
+        return self.fcs_bad or self.truncated or self.overrun
 
     @property
     def end(self):
@@ -117,6 +118,20 @@ class Config:
                 config.tables[int(line)][int(entry)] = (addr, port)
         return config
 
+    def with_writes(self, writes):
+        """Copy with APB writes (cycle, line, entry, field, value) applied to the tables."""
+        other = Config()
+        other.profiles, other.chan_cfg = self.profiles, self.chan_cfg
+        raw = {line: {entry: [addr, port | 1 << 31] for entry, (addr, port) in table.items()}
+               for line, table in self.tables.items()}
+        for _, line, entry, name, value in writes:
+            row = raw[line].setdefault(entry, [0, 0])
+            row[0 if name == "addr" else 1] = value
+        for line, table in raw.items():
+            other.tables[line] = {entry: (addr, port & 0xFFFF)
+                                  for entry, (addr, port) in table.items() if port >> 31}
+        return other
+
     def lookup(self, line, addr, port):
         for entry in sorted(self.tables[line]):
             if self.tables[line][entry] == (addr, port):
@@ -132,21 +147,24 @@ def parse_frame(config, line, index, frame, fcs_bad):
     data = pkt.frame
     size = len(data)
 
-    def drop(reason):
+    def drop(reason, decision_byte=None):
         pkt.drop = reason
+        if decision_byte is not None:
+            pkt.decision_byte = min(decision_byte, size - 1)
         return pkt
 
-    if size > spec.MAX_FRAME[line]:
-        return drop("OVERSIZE")
+    # A frame that ends before a check can be decided is truncated, decided at its end.
+    def drop_short():
+        return drop("TRUNCATED", size - 1)
 
     # ETHERNET
     if size < 14:
-        return drop("MALFORMED")
+        return drop_short()
     l3 = 14
     ethertype = get(data, 12, 2, False)
     if ethertype == 0x8100:
         if size < 18:
-            return drop("MALFORMED")
+            return drop_short()
         ethertype = get(data, 16, 2, False)
         l3 = 18
     if ethertype != 0x0800:
@@ -154,13 +172,13 @@ def parse_frame(config, line, index, frame, fcs_bad):
 
     # IPV4
     if size < l3 + 20:
-        return drop("MALFORMED")
+        return drop_short()
     version, ihl = data[l3] >> 4, data[l3] & 0xF
     if version != 4 or ihl < 5:
         return drop("NOT_UDP")
     l4 = l3 + 4 * ihl
     if size < l4:
-        return drop("MALFORMED")
+        return drop_short()
     if ones_sum(data[l3:l4]) != 0xFFFF:
         return drop("IP_CSUM")
     flags_frag = get(data, l3 + 6, 2, False)
@@ -168,11 +186,14 @@ def parse_frame(config, line, index, frame, fcs_bad):
         return drop("FRAGMENT")
     if data[l3 + 9] != 17:
         return drop("NOT_UDP")
+    total_length = get(data, l3 + 2, 2, False)
+    if l3 + total_length > spec.MAX_FRAME[line]:
+        return drop("OVERSIZE")
+    pkt.overrun = size > spec.MAX_FRAME[line]
 
     # UDP
     if size < l4 + 8:
-        return drop("MALFORMED")
-    total_length = get(data, l3 + 2, 2, False)
+        return drop_short()
     udp_length = get(data, l4 + 4, 2, False)
     if udp_length < 8 or udp_length > total_length - 4 * ihl:
         return drop("MALFORMED")
@@ -194,17 +215,19 @@ def parse_frame(config, line, index, frame, fcs_bad):
     venue = l4 + 8
     fec = None
     if line == spec.LINE_R:
-        if udp_end < venue + spec.FEC_HEADER_BYTES or available_end < venue + 16:
-            return drop("MALFORMED")
+        if udp_end < venue + spec.FEC_HEADER_BYTES:
+            return drop("FEC_HDR", venue + spec.FEC_HEADER_BYTES - 1)
+        if available_end < venue + spec.FEC_HEADER_BYTES:
+            return drop_short()
         head = data[venue:venue + 16]
         parity, position, k, n = head[0] >> 7, head[0] & 0x3F, head[1], head[2]
-        good = (fec_crc_ok(head) and head[0] & 0x40 == 0 and 1 <= k <= 63
+        good = (fec_crc_ok(head) and 1 <= k <= 63
                 and k + 1 <= n <= 64 and n - k <= 16 and position < n
                 and bool(parity) == (position >= k))
         if not good:
-            return drop("FEC_HDR")
+            return drop("FEC_HDR", venue + spec.FEC_HEADER_BYTES - 1)
         if parity:
-            return drop("PARITY")
+            return drop("PARITY", venue + spec.FEC_HEADER_BYTES - 1)
         fec = (get(head, 4, 8, False), get(head, 12, 2, False))
         venue += spec.FEC_HEADER_BYTES
     pkt.payload_offset = venue
@@ -213,11 +236,10 @@ def parse_frame(config, line, index, frame, fcs_bad):
     # VENUE FIELDS
     fmo = profile.first_message
     if venue_length < fmo:
-        return drop("MALFORMED")
+        return drop("MALFORMED", venue + fmo - 1 if fmo else venue - 1)
     pkt.decision_byte = venue + fmo - 1 if fmo else venue - 1
     if available_end <= pkt.decision_byte:
-        # Header never completes, so the frame is never decided.
-        return drop("TRUNCATED")
+        return drop_short()
     pkt.session = bytes(data[venue + profile.session_offset:
                              venue + profile.session_offset + profile.session_width])
     pkt.seq = get(data, venue + profile.seq_offset, profile.seq_width, profile.seq_little)
@@ -277,6 +299,8 @@ def rx_counts(pkt):
         counts["FCS_BAD"] = 1
     if pkt.drop is not None:
         counts[pkt.drop] = 1
+    elif pkt.overrun:
+        counts["OVERSIZE"] = 1
     elif pkt.truncated:
         counts["TRUNCATED"] = 1
     if pkt.drop is None:

@@ -94,14 +94,14 @@ class Device:
             counters["EOS"] += 1
         session = pkt.session if pkt.profile.session_width else None
         if session is not None and st["prev"] is not None and session == st["prev"]:
-            counters["OLD_SESSION"] += 1
+            counters["OLD_SESSION"] += pkt.kind == "data"
             return
         fresh = not st["valid"] or (session is not None and session != st["cur"])
         blocked = st["pending"] is not None or self.busy(ch, line)
         snap = {k: v for k, v in st.items() if k != "pending"}
         if fresh:
             if blocked:
-                counters["HOLD_DROP"] += 1
+                counters["HOLD_DROP"] += pkt.kind == "data"
                 return
             counters["SESSION"] += 1
             if st["valid"]:
@@ -111,17 +111,17 @@ class Device:
         else:
             end = (pkt.seq + pkt.count) % modulus
             if not serial_less(st["E"], end, modulus):
-                counters["DUPLICATE"] += 1
+                counters["DUPLICATE"] += pkt.kind == "data"
                 return
             if blocked:
-                counters["HOLD_DROP"] += 1
+                counters["HOLD_DROP"] += pkt.kind == "data"
                 return
             ahead = serial_less(st["E"], pkt.seq, modulus)
             first = 0 if ahead else (st["E"] - pkt.seq) % modulus
             d = st["E"]
         if ahead:
             st["gap_flag"] = True
-        counters["DIRECT"] += 1
+        counters["DIRECT"] += pkt.kind == "data"
         st["E"] = (pkt.seq + pkt.count) % modulus
         st["pending"] = (pkt.key, d, st["E"], line, snap)
         ts = (pkt.beat_cycles[0] * self.time_inc) & (2**64 - 1)

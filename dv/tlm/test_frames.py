@@ -5,6 +5,7 @@ from scapy.layers.l2 import Ether
 
 import frames
 import radio
+import spec
 from parse import Config, Profile as ParsedProfile, parse_frame
 from profiles import PROFILES, encode_payload
 
@@ -87,3 +88,36 @@ def test_drop_reasons():
         assert parse_frame(config, 0, 0, frame, False).drop == reason, reason
     tcp = frames.udp_frame("239.1.2.3", 31000, payload, protocol="tcp")
     assert parse_frame(config, 0, 0, tcp, False).drop == "NOT_UDP"
+
+
+def test_oversize_by_length_and_overrun():
+    profile = PROFILES["mold64"]
+    config = config_for(profile)
+    payload = encode_payload(profile, b"S1", 5, [b"abc"])
+    long_payload = payload + bytes(1519 - 42 - len(payload))
+    dropped = parse_frame(config, 0, 0, frames.udp_frame("239.1.2.3", 31000, long_payload),
+                          False)
+    assert dropped.drop == "OVERSIZE"
+    frame = frames.udp_frame("239.1.2.3", 31000, payload)
+    overrun = parse_frame(config, 0, 0, frame + bytes(1526 - len(frame)), False)
+    assert overrun.drop is None and overrun.overrun and overrun.bad_check
+    assert len(overrun.messages) == 1
+
+
+def test_short_radio_payload_and_early_end():
+    profile = PROFILES["mold64"]
+    config = config_for(profile, line=2)
+    head = radio.fec_header(False, 0, 4, 6, 0, 5, 1)
+    short = frames.pad_frame(frames.udp_frame("239.1.2.3", 31000, head[:15]), 60)
+    assert parse_frame(config, 2, 0, short, False).drop == "FEC_HDR"
+    ignored_bit = bytearray(head)
+    ignored_bit[0] |= 0x40
+    ignored_bit[14:16] = spec.fec_crc(ignored_bit).to_bytes(2, "big")
+    body = bytes(ignored_bit) + encode_payload(profile, b"S1", 5, [b"abc"])
+    assert parse_frame(config, 2, 0, frames.udp_frame("239.1.2.3", 31000, body),
+                       False).drop is None
+    good = frames.udp_frame("239.1.2.3", 31000, head + encode_payload(profile, b"S1", 5,
+                                                                      [b"abc"]))
+    assert parse_frame(config, 2, 0, good, False).drop is None
+    cut = parse_frame(config, 2, 0, good[:40], False)
+    assert cut.drop == "TRUNCATED" and cut.decision_byte == 39
