@@ -360,6 +360,61 @@ built, a packet that would be held is handled as follows:
 * Otherwise it is dropped (``HOLD_DROP``), and the channel's next delivered message
   carries the gap flag if messages were lost.
 
+Ordering with the hold store (*later*)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These rules take effect with the hold store and the gap unit. They were settled in the
+Murphi models (``doc/protocol_models.rst``), which found two faults in earlier wording.
+
+Decisions:
+
+* A packet with s + c <= E that overlaps the pending winner's [d, s + c) is kept in hold
+  as its shadow. This applies to a copy arriving on a line and to a held copy that hold
+  offers. Any other packet with s + c <= E is dropped. Every other packet of the current
+  session that cannot go direct is held.
+* The pending-winner record keeps d, s + c, the line, and the gap and session flags its
+  first message carried. A bad check restores those flags with E, so a replacement copy
+  carries them again.
+* A good check frees the winner's shadows. A bad check turns every shadow whose check is
+  open or good into a held packet. Held packets are offered lowest sequence first. A
+  packet released from hold after its check passed is never a pending winner.
+
+Ranges:
+
+* The ranges of a channel are the holes between E and the held packets of the current
+  session. A range ends at the first sequence of a held packet and starts at E or at the
+  end of a held packet. A packet whose check fails is freed at once, so its fields never
+  bound a range.
+* A range is tentative until any held packet beyond it passes its check, and then it is
+  real. When a held packet fails, its span joins the ranges on either side. A range with
+  no held packet beyond it is withdrawn.
+* Only a real range is declared, requested or released. Only the head range is
+  released, and not while the channel has a pending winner. A release sets E to the
+  range end and flags the next message as a gap.
+* Hold offers a packet only when no range lies before it.
+
+Sessions:
+
+* A packet of a session that is neither current nor previous is held. The session
+  changes only when a held packet of that session passes its check. If it fails, it is
+  freed and nothing changes.
+* On that good check, the current session becomes the previous one and the old
+  session's ranges are released. The old session's held packets then drain in order,
+  and all new-session packets are held while they do.
+* When no old packet is held, no winner is pending and no packet of the channel is in
+  the lanes, E takes the first sequence of the lowest held new-session packet whose check
+  has passed, once no held new-session packet below it has an open check. Its first
+  message carries the session flag.
+
+Arbiter pipeline:
+
+* The decision stage sees every write of the previous cycle through a bypass (E, the
+  pending winner and its flags), whether it came from a header, a frame check, a hold
+  grant or a range release.
+* Hold offers and range releases take cycles with no line event.
+* The count of a channel's packets in the lanes may be read one cycle late, because
+  that can only make it read high.
+
 Output lanes
 ~~~~~~~~~~~~
 
