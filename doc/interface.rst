@@ -199,7 +199,8 @@ rule gives undefined field values but never hangs the block.
 
 Sequence numbers count messages, so message i of a packet (i from 0) has sequence
 s + i. Sequence arithmetic and compares are serial-number arithmetic modulo 2^(8w),
-where w is the profile's sequence width in bytes. The sequence reported on the output
+where w is the profile's sequence width in bytes. A sequence exactly half the space away counts
+as behind. The sequence reported on the output
 is zero-extended to 64 bits.
 
 A packet with count 0 is a heartbeat. When ``EOS_EN`` is set, a packet whose count
