@@ -8,25 +8,66 @@ is a scenario file in ``dv/tests/cases/`` and runs in three steps:
 
 #. ``python3 dv/stim/gen.py --case dv/tests/cases/NAME.yaml --out DIR`` writes the
    stimulus files below.
-#. ``build/top/Vtb_top +dir=DIR`` plays them and writes the capture files.
+#. ``build/top/obj/Vtb_top +dir=DIR`` plays them and writes the capture files.
 #. ``python3 dv/tlm/check.py --dir DIR`` compares, checks the invariants and the
    latency, prints a report and writes ``DIR/verdict.txt`` (first line ``PASS`` or
    ``FAIL <reason>``).
 
 Cycles are counted from the first rising edge of ``clk`` after time 0, starting at 0.
-Hex strings are lower case without a prefix. Byte strings are written first byte first.
+A signal is "in cycle c" when it is sampled at rising edge c, and a handshake in cycle c
+is ``tvalid`` and ``tready`` both high at that edge. Hex strings are lower case without a
+prefix. Byte strings are written first byte first.
+
+Structure
+---------
+
+``tb_top`` instantiates ``hfh_top`` and one model per port. Every model drives its
+outputs with nonblocking assignments right after a rising edge and samples at the edge,
+so the design sees a change one cycle later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Role
+   * - ``hfh_tb_reset``
+     - Drives ``rst_n``: the power-on reset and the ``RST`` pulses of the APB script.
+   * - ``hfh_tb_apb``
+     - APB3 master running ``apb.txt``. Releases the line models at ``GO``.
+   * - ``hfh_tb_line`` (x4)
+     - Plays ``line_*.txt`` on A, B, R and recovery at line rate.
+   * - ``hfh_tb_sink``
+     - Message sink with random backpressure. Follows each lane's messages by TID.
+   * - ``hfh_tb_req``
+     - Request-frame capture and pcap writer.
+   * - ``hfh_tb_protocol``
+     - Reset and handshake rules on the input ports, APB and ``irq``.
+
+The top module also keeps the cycle counter, the input beat log, the watchdog and the
+run status. Every check reports through ``tb_top.fail``. The first failure is written to
+``tb_status.txt``, and the run goes on so that the checker still gets a whole capture
+(``+stop_on_fail`` ends it at once). The first 20 failures are printed. A run ends
+normally when the APB script is done, every line model has sent its last frame and both
+outputs have had ``tvalid`` low for ``drain_cycles`` cycles.
 
 Stimulus files
 --------------
 
 ``line_a.txt``, ``line_b.txt``, ``line_r.txt``, ``line_rec.txt``
-   One frame per line: ``<earliest_cycle> <fcs_bad> <frame_hex>``. The line model sends
-   frames in file order. A frame starts at the later of its earliest cycle and the end of
-   the previous frame plus the inter-frame gap (20 byte times). Beats are paced at
-   10 Gb/s (156.25 M beats/s against 360 MHz, a beat every 2 or 3 cycles, from a
-   phase accumulator that carries over between frames). ``fcs_bad`` is driven on
-   ``tuser`` with the last beat. A beat offered while ``tready`` is low (only in reset)
-   waits, which delays the rest of the line's frames.
+   One frame per line: ``<earliest_cycle> <fcs_bad> <frame_hex>``. Empty lines and lines
+   starting with ``#`` are skipped. Every file must exist, and an empty file means no
+   frames. The line model sends frames in file order. ``fcs_bad`` is driven on ``tuser``
+   with the last beat. The frame-check verdict is therefore late by construction, since
+   the payload beats have been accepted before it.
+
+``replies.txt`` (optional)
+   Recovery-server replies, one per line: ``<request_index> <delay_cycles> <fcs_bad>
+   <frame_hex>``. The recovery line model queues the frame once request frame
+   ``request_index`` (counted from 0 on ``m_req``) has ended, to start ``delay_cycles``
+   after that request's last beat. When a reply and the next frame of ``line_rec.txt``
+   are both due, the file frame goes first. Reply i is logged in ``in_beats.txt`` with
+   frame index N + i, where N is the number of frames in ``line_rec.txt``. A reply whose
+   request never comes keeps the run open until the watchdog.
 
 ``apb.txt``
    One operation per line, run in order, each no earlier than its cycle:
@@ -39,16 +80,150 @@ Stimulus files
      until it matches, fail after ``max_cycles``.
    * ``<cycle> RST <cycles>``: hold ``rst_n`` low for that many cycles.
    * ``<cycle> GO``: release the line models (traffic starts after configuration).
+   * ``<cycle> WAIT_DP``: wait for the next datapath reset to start (``s_*_tready``
+     falling with ``rst_n`` high), so that the next transfer's access phase is the first
+     cycle after its ``clear_cycles`` clear cycles. Put it between the ``SW_RESET``
+     write and that transfer.
+   * ``<cycle> IDLE <cycles>``: wait until every line model has sent its last frame and
+     both outputs have had ``tvalid`` low for that many cycles. Counter reads at the end
+     of a case go after it.
+
+   For a transfer, "no earlier than its cycle" applies to the setup phase. Transfers run
+   back to back when they are due. After ``RST`` the next transfer's access phase is the
+   first cycle after the reset (r + ``ready_delay``) when it is due by then. ``pslverr``
+   is checked on every write and ignored on reads.
 
 ``plusargs.txt``
    Extra run-time options on one line, for example ``+ready_pct=70 +seed=5
-   +max_cycles=200000``. ``ready_pct`` is the sink's chance of ``tready`` per cycle
-   (100 means always ready). ``max_cycles`` is the watchdog.
+   +max_cycles=200000``.
 
 ``case.json``
    Everything the checker needs that is not in the capture: profiles, channel tables,
    the venue's per-channel truth (sequence to message bytes and session), the frames
    per line with their metadata, and the checks the case asks for.
+
+Run-time options
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Default
+     - Meaning
+   * - ``+dir=DIR``
+     - none
+     - Run directory holding the stimulus. The run fails without it.
+   * - ``+seed=N``
+     - 1
+     - Seed of ``$urandom`` (backpressure, reset timing, idle bus contents). The run
+       script also passes it to ``+verilator+seed+N`` for the random initial state.
+   * - ``+max_cycles=N``
+     - 1,000,000
+     - Watchdog. Reaching it fails the run and names what was still pending.
+   * - ``+ready_pct=N``
+     - 100
+     - Chance in percent that ``m_msg_tready`` is high in a cycle.
+   * - ``+stall_period=P`` ``+stall_len=L``
+     - 0, 0
+     - Long stalls on top of ``ready_pct``: ``m_msg_tready`` is low in the first L cycles
+       of every P.
+   * - ``+req_ready_pct=N``
+     - 100
+     - Chance in percent that ``m_req_tready`` is high in a cycle.
+   * - ``+reset_cycles=N``
+     - 8
+     - Length of the power-on reset.
+   * - ``+power_on_high=N``
+     - 0
+     - Edges with ``rst_n`` high before the power-on reset falls.
+   * - ``+drain_cycles=N``
+     - 2000
+     - Quiet output cycles that end a run.
+   * - ``+ready_delay=N``
+     - 2
+     - Cycles from the ``rst_n`` rise to ``s_*_tready`` and ``pready`` high.
+   * - ``+clear_cycles=N``
+     - 16
+     - Cycles that ``s_*_tready`` is low in a datapath reset.
+   * - ``+reset_pull=0``
+     - 1
+     - Turns off the early frame start in a reset (see `Line timing`_).
+   * - ``+line_junk=0``
+     - 1
+     - Drives zeros instead of random bits on idle line signals.
+   * - ``+require_reset_access=1``
+     - 0
+     - Fails the run unless every line, and APB after a hardware reset, has a handshake
+       in the first cycle after each reset ends.
+   * - ``+stop_on_fail``
+     - off
+     - Ends the run at the first failed check.
+
+Line timing
+~~~~~~~~~~~
+
+The line model keeps wire time in units of 1/36 of a byte time, so a cycle is 125
+units, a beat of 8 bytes is 288 units and the inter-frame gap of 20 byte times (preamble
+included) is 720 units. This is a phase accumulator of 156.25 M beats/s against 360 MHz
+that never resets, and it puts a beat every 2 or 3 cycles.
+
+* A frame starts at the latest of its earliest cycle, the cycle after ``GO`` and the end
+  of the previous frame on the wire plus the gap.
+* Beat j of a frame is offered in the first cycle at or after its start plus 288 j
+  units.
+* The previous frame ends on the wire at its last beat's start plus 36 units per byte of
+  that beat.
+* A beat offered while ``tready`` is low (only in a datapath reset, or just after a
+  hardware reset) waits. Its wire start moves to the cycle of its handshake, which
+  delays the rest of the line's frames. A frame cut by a datapath reset is completed
+  after it, and the receiver discards it.
+* The line is reset with the block, as the interface specification requires of the
+  MACs. While ``rst_n`` is low it offers nothing, and a frame that has lost beats to the
+  reset is dropped, so its remaining beats never appear in ``in_beats.txt``. A frame
+  whose first beat was not yet accepted is kept and offered again.
+* While ``tready`` is low and ``rst_n`` is high, an idle line with frames left starts
+  its next frame at once. Its first beat then waits for ``tready``, so every line with
+  frames left has a handshake in the first cycle after each reset ends.
+
+While ``tvalid`` is low, and on ``tuser`` of beats without ``tlast``, the line drives
+random bits, because the interface specification gives them no meaning.
+
+Resets
+~~~~~~
+
+``rst_n`` starts high and falls before the first edge (after ``power_on_high`` edges
+when that option is given), then rises so that it is sampled high first
+``reset_cycles`` cycles after it fell. An ``RST n`` operation asserts ``rst_n`` at
+a random point inside a cycle, to exercise the asynchronous path, and releases it
+right after an edge, so ``rst_n`` is sampled low in exactly n cycles. We call the first
+cycle with ``rst_n`` sampled high the rise cycle r. The APB master waits for the rise
+before its next operation, whose setup phase is then cycle r + ``ready_delay`` - 1.
+
+Checks in the testbench
+-----------------------
+
+The testbench fails the run on any of these, in addition to the APB expectations. The
+reset rules are not checked in cycle 0. From a random initial state a synchronized reset
+net can start low and so see no falling edge, which leaves its flops unreset until the
+first edge in simulation, whereas the clear pins of real flops are level-sensitive.
+
+* ``s_*_tready``, ``pready`` or ``irq`` high in a cycle with ``rst_n`` low.
+* ``s_*_tready`` or ``pready`` high before cycle r + ``ready_delay``, or
+  ``s_*_tready`` low in that cycle.
+* The four ``s_*_tready`` differ in any cycle.
+* A datapath reset holds ``s_*_tready`` low for other than ``clear_cycles`` cycles.
+* ``m_msg_tvalid`` or ``m_req_tvalid`` high with ``rst_n`` low, or unknown out of reset.
+  Unknown values are only seen by a four-state simulator. Verilator is two-state, and
+  there the random initial state stands in for them.
+* On either output, ``tvalid`` dropped before ``tready``, or TDATA, TKEEP, TLAST, TID or
+  TUSER changed while waiting.
+* ``m_msg_tid`` above 5, TKEEP not contiguous from byte 0 or not all ones before
+  TLAST, TUSER changing inside a lane's message, a cancel record that is not one full
+  beat or that carries the gap or session flag. The same byte rules hold on ``m_req``.
+* The watchdog.
+
+Message contents, order, flags, timestamps, counters and latency are the checker's.
 
 Capture files
 -------------
@@ -65,11 +240,50 @@ Capture files
 ``req_beats.txt``
    One request-output handshake per line, same format without ``tid`` and ``tuser``.
 
+``req.pcap``
+   The request frames in pcap format (nanosecond timestamps from the cycle of the first
+   beat, Ethernet link type) for tshark.
+
 ``apb_log.txt``
    One completed APB transfer per line: ``<cycle> <R|W> <addr_hex> <data_hex>
-   <pslverr>``.
+   <pslverr>``, where the cycle is the one that sampled ``pready`` high.
+
+``events.txt``
+   Resets, the start of traffic and the interrupt as they happened, one per line:
+
+   * ``<cycle> go``: first cycle with ``GO`` seen by the line models.
+   * ``<cycle> rst_fall``: first cycle with ``rst_n`` sampled low.
+   * ``<cycle> rst_rise``: the rise cycle r.
+   * ``<cycle> ready_fall``: ``s_*_tready`` fell with ``rst_n`` high (datapath reset).
+   * ``<cycle> reset_end <hw|dp> <mask_hex>``: first cycle with ``s_*_tready`` high
+     after a reset. Mask bits 0 to 3 are the lines with a handshake in that cycle and bit
+     4 is a completed APB transfer.
+   * ``<cycle> irq <0|1>``: ``irq`` changed. It is taken as 0 before its first line.
+   * ``<cycle> end``: the run ended.
 
 ``tb_status.txt``
-   ``PASS`` or ``FAIL <reason>`` from the testbench's own checks (watchdog, APB
-   expectations, protocol assertions). A failing bound assertion stops the simulation
-   with a non-zero exit code.
+   ``PASS`` or ``FAIL <reason>`` from the testbench's own checks. It reads ``FAIL
+   simulation did not finish`` until the run ends. A failing bound assertion stops the
+   simulation with a non-zero exit code.
+
+The checker also writes ``latency.txt``. Its first line is ``max <cycles>``, or ``max
+none`` when no byte was measured.
+
+Make targets
+------------
+
+Every scenario file ``NAME.yaml`` is the test ``top_NAME`` of ``make test``. The
+testbench is compiled once into ``build/top/obj/`` with the shipped file list, and each
+case runs in ``build/top/NAME/`` through ``scripts/run_case.sh``. Its verdict is the
+first of these that applies:
+
+#. the build failed, or the stimulus generation failed or left a file out;
+#. the simulation timed out on the wall clock, crashed or left no ``tb_status.txt``;
+#. ``tb_status.txt`` reads ``FAIL``;
+#. the checker timed out or wrote no ``verdict.txt``;
+#. the first line of ``verdict.txt``.
+
+The checker runs after a testbench failure as well, so its report is in
+``build/top/NAME/check.log``. ``make latency`` runs the cases whose scenario sets
+``latency_max`` and prints the largest ``max`` of their ``latency.txt`` against the
+12-cycle target. A missing figure fails it.
