@@ -1,0 +1,214 @@
+Message unit
+============
+
+The message unit (``hfh_msg``) turns the payload beats of direct packets into messages
+on the output stream. It has six lanes, one per source, a shared store of per-channel
+flags and an output scheduler. Lanes 0 to 3 take the beats of lines A, B, R and recovery,
+which cannot be stalled. Lanes 4 (rebuilt packets) and 5 (hold releases) are the same
+lane module with a ready output. They are tied off at the top level in the current
+release and are exercised by the unit testbench only.
+
+Lane
+----
+
+A lane pairs each decision with the next packet in its input queue. A direct packet is
+split into messages, every message is shifted so its length field lands in byte lane 0,
+and its beats enter the lane buffer with their TUSER word. A discarded packet is popped
+from the queue without output.
+
+.. list-table:: Lane storage
+   :header-rows: 1
+
+   * - Block
+     - Size
+     - Built from
+   * - Input queue
+     - 16 beats, each with a 5-bit arrival stamp
+     - flops
+   * - Packet ends
+     - 32 entries (beats and frame end of each queued packet)
+     - flops
+   * - Decision and check queues
+     - 8 entries each, plus the packet context
+     - ``hfh_fifo``
+   * - Beat RAM
+     - 512 beats of 73 bits (data, keep, last)
+     - ``hfh_ram_1r1w``
+   * - Sideband FIFO
+     - 16 messages of 138 bits (TUSER)
+     - ``hfh_fifo``
+   * - Head
+     - 4 beats with TUSER and stamp
+     - ``hfh_fifo``
+   * - Done tokens
+     - 32 entries
+     - ``hfh_fifo``
+
+The beat RAM holds 4,096 bytes, so two maximum messages of 1,472 bytes fit with room for
+a cancel record.
+
+Splitter
+~~~~~~~~
+
+The splitter keeps a byte pointer into the packet's beats (``poff`` plus the payload
+offset) and works on a 16-byte window made of the beat under the pointer and the next
+one. Every cycle it either starts a message or sends the next beat of the current one.
+A start reads the length field from the window, checks it, and skips or admits the
+message. An admitted message also sends its first output beat in the same cycle. The
+output beat is the window shifted by the pointer's low three bits, so there is one
+16-byte select by a 3-bit offset and no second shifter.
+
+The beat that arrives in a cycle is part of the window in that cycle, while it is also
+written to the input queue, which saves a cycle of latency. Beats are popped one cycle
+after the pointer has passed them, which keeps the pop count off the admission path.
+
+The field is compared, before any adder, with limits that come from registers: the
+payload left (``plen``), the frame left once the packet's last beat is known, the
+buffer space in bytes, and the bytes left in the window. The message length itself is
+added only for the register updates. Buffer credits for an admitted message are taken
+one cycle later, and the buffer subtracts the pending count from the space it reports.
+The frame ends at the last beat's TKEEP, which is read from the beat in the cycle it
+arrives, so bytes past it are never parsed as a length field.
+
+One message starts per cycle and one output beat leaves per cycle. An input beat is
+therefore consumed every cycle while each input beat completes at most one output beat,
+for example with messages whose length is a multiple of 8. Lengths of 9 to 15 bytes need
+up to 16 output beats per 9 input beats, more than the output port could send. At line
+rate (0.434 beats per cycle) the splitter keeps up with every message of 4 bytes or
+more. With shorter messages the input backlog grows. When 12 queued beats lie beyond the
+pointer at a message start, the packet is cut there and counted as ``MSG_OVERFLOW``.
+
+Lane buffer
+~~~~~~~~~~~
+
+A message is admitted only when the RAM has ``ceil(L / 8)`` beats not yet promised and a
+sideband entry is free. A beat goes straight to the head when the RAM holds nothing for
+the lane, otherwise it is written to the RAM and read back into the head in order. A
+message that has a beat in the RAM keeps to the RAM, and its sideband entry is pushed
+with its first RAM beat and popped with its last. RAM data is written straight into the
+head flops.
+
+A direct packet reserves one beat and one sideband entry for its cancel record when it
+is loaded. The reservation is given back by a good check result. On lanes 0 to 3 a
+packet that finds no room for the reservation delivers nothing. On lanes 4 and 5 the
+lane waits for room instead of cutting, and ``*_beat_ready`` falls when the input queue
+is full or the decision queue holds 6 entries.
+
+Scheduler
+---------
+
+The scheduler sends one beat per cycle through an ``hfh_skid`` output register, so
+TVALID and TDATA come from flops and ``m_tready`` reaches only the register. Lanes 0 to 3
+go first. Among them the head beat that arrived first wins, by its 5-bit arrival stamp,
+and round robin order breaks ties. A beat that passed through the RAM counts as oldest.
+Lanes 4 and 5 share the remaining cycles in round robin order. TID is the lane number.
+Beats of different lanes interleave beat by beat, and a lane's messages never
+interleave.
+
+Latency
+-------
+
+A beat that arrives at the unit in cycle t and completes an output beat leaves with the
+output handshake in cycle t + 2 when the output is ready and nothing waits ahead of it.
+One cycle is the splitter and head, the other the output register. The unit's share of
+the 12-cycle target is 7 cycles per byte (3 in the receiver and 2 in the arbiter come
+before it), which includes waiting for the next input beat when an output beat spans
+two.
+
+.. list-table:: Measured latency, decisions with the decision-point beat
+   :header-rows: 1
+
+   * - Test
+     - Traffic
+     - Worst byte
+     - Worst output beat after its newest input beat
+   * - ``msg_latency_solo``
+     - lane 0 only, line rate, every offset mod 8
+     - 5
+     - 3
+   * - ``msg_latency``
+     - lanes 0 and 2 direct in order, lanes 1 and 3 discarded, all at line rate, 400
+       packets per line
+     - 8 (lane 0), 7 (lane 2)
+     - 6
+
+The output beat figure reaches 3 without other traffic when one input beat completes two
+output beats of a lane. With two direct lanes at line rate and messages of 8 to 120
+bytes, the output is about 60% busy on average, but at a message end each lane can
+complete two output beats from one input beat, and when both lanes do so in the same
+cycle a beat waits up to 4 cycles. In ``msg_latency`` 3 of about 11,000 output beats of
+lane 0 carry a byte 8 cycles old, one over the unit's share, so the test fails. On 20
+other seeds of the same test, 6 stayed within 7 cycles, 12 reached 8 and 2 reached 9.
+A third direct lane at line rate exceeds the output bandwidth.
+
+The lane's splitter path (queue read, byte select, field compares, buffer write) has not
+been timed by the project's synthesis flow yet.
+
+Channel flags
+-------------
+
+``hfh_msg_flags`` keeps a pending gap and a pending session bit per channel. A cut
+packet (overflow or malformed) sets the gap bit, and also the session bit when its
+first delivered message carried the session flag and was not sent. A direct packet that
+delivers no message adds its decision's gap and session flags. The channel's next
+admitted message takes both bits and clears them. Each lane records the channel's bits
+when it starts a direct packet, and a bad check result restores them, because the cancel
+record retracts everything the packet sent. ``arb_chan_clear_valid`` and ``clear`` reset
+the bits. The recovered flag is set on every message of a packet whose decision has it.
+
+Special cases
+-------------
+
+* Skipped messages are parsed and checked but not sent. The pointer jumps over them.
+* A malformed length, or a payload that ends before ``c`` messages, cuts the packet and
+  counts ``MSG_MALFORMED``.
+* When a frame ends before a message that was already admitted is complete, the message
+  is finished with zero bytes and the packet is cut. Such a frame has a bad frame check,
+  so its cancel record follows.
+* A cancel record is sent after the packet's last message once its check result is bad
+  and the reservation is held.
+* ``msg_done`` pulses once the packet's last beat (or its cancel record) has been
+  handshaken and its check result has been taken. A packet that put no beat in the buffer
+  pulses as soon as it finishes, so pulses of one lane need not follow packet order.
+* While ``quiesce`` is high, the splitter finishes the message it is on and then drops
+  every queued beat, decision and check result. The scheduler sends only the rest of
+  messages already started, and ``msg_idle`` rises when none is left and the output
+  register is empty.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/msg``) plays stimulus from a Python generator, records
+every transfer and checks it against a reference model written from the interface
+specification. The bound checker ``hfh_msg_chk`` checks the output handshake, TKEEP,
+cancel records, whole messages per TID, ``msg_done`` counts, the lane buffer range and
+input beats lost at a full queue. Every test runs on a fixed seed.
+
+.. list-table:: Unit tests
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``msg_offsets``
+     - every payload offset and message start mod 8, three length formats
+   * - ``msg_skip``
+     - skips, 1-byte sequence wrap, decisions after the packet's last beat
+   * - ``msg_cancel``
+     - bad checks after partial messages, heartbeats, truncated frames
+   * - ``msg_malformed``
+     - malformed lengths, short payloads, gap and session carry, channel clear, a channel
+       moving to another lane
+   * - ``msg_overflow``
+     - buffer overflow under 4,000-cycle output stalls
+   * - ``msg_short``
+     - 1 to 3-byte messages at line rate, input backlog cuts
+   * - ``msg_lanes``
+     - four lanes at once with discards and random backpressure
+   * - ``msg_side``
+     - lanes 4 and 5 at one beat per cycle with backpressure on both sides
+   * - ``msg_quiesce``
+     - datapath reset in mid-message, then traffic from the first cycle after the clear
+   * - ``msg_reset``
+     - hardware reset in mid-traffic, then traffic from the first cycle after it
+   * - ``msg_latency``, ``msg_latency_solo``
+     - the latency figures above

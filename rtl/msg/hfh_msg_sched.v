@@ -1,0 +1,200 @@
+// Output scheduler: one beat per cycle, oldest direct lane beat first, then fix and hold.
+
+module hfh_msg_sched (
+    clk,
+    rst_n,
+    clear,
+    quiesce,
+    now,
+    lane_valid,
+    lane_data,
+    lane_stamp,
+    lane_pop,
+    lane_sent,
+    m_tdata,
+    m_tkeep,
+    m_tlast,
+    m_tid,
+    m_tuser,
+    m_tvalid,
+    m_tready,
+    msg_idle,
+    ev_cancel,
+    ev_gap,
+    ev_message
+);
+
+  `include "hfh_defs.vh"
+
+  localparam BEAT_W = HFH_DATA_W + HFH_KEEP_W + 1;
+  localparam HEAD_W = HFH_OUT_USER_W + BEAT_W;
+  localparam OUT_W = HFH_LANE_W + HEAD_W;
+  localparam DIRECT_LANES = 4;
+  localparam STAMP_W = 5;
+  localparam [STAMP_W-1:0] AGE_STALE = {STAMP_W{1'b1}};
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+  input wire quiesce;
+  input wire [STAMP_W-1:0] now;
+
+  input wire [HFH_LANES-1:0] lane_valid;
+  input wire [HFH_LANES*HEAD_W-1:0] lane_data;
+  input wire [HFH_LANES*(STAMP_W+1)-1:0] lane_stamp;  // {fresh, arrival} per lane
+  output wire [HFH_LANES-1:0] lane_pop;
+  output wire [HFH_LANES-1:0] lane_sent;
+
+  output wire [HFH_DATA_W-1:0] m_tdata;
+  output wire [HFH_KEEP_W-1:0] m_tkeep;
+  output wire m_tlast;
+  output wire [HFH_LANE_W-1:0] m_tid;
+  output wire [HFH_OUT_USER_W-1:0] m_tuser;
+  output wire m_tvalid;
+  input wire m_tready;
+
+  output wire msg_idle;
+  output wire ev_cancel;
+  output wire ev_gap;
+  output wire ev_message;
+
+  reg     [ HFH_LANES-1:0] mid_q;  // lane has sent part of a message
+  reg     [           1:0] rr_direct_q;
+  reg                      rr_side_q;
+  reg                      ev_cancel_q;
+  reg                      ev_gap_q;
+  reg                      ev_message_q;
+
+  wire    [ HFH_LANES-1:0] eligible;
+  reg     [ HFH_LANES-1:0] grant;
+  reg     [HFH_LANE_W-1:0] grant_lane;
+  reg     [           1:0] cand;
+  reg     [   STAMP_W-1:0] age                                       [0:DIRECT_LANES-1];
+  reg     [   STAMP_W-1:0] best_age;
+  reg                      best_found;
+  wire                     skid_ready;
+  wire                     any_grant;
+  wire    [    HEAD_W-1:0] grant_data;
+  wire    [     OUT_W-1:0] out_word;
+  wire                     handshake;
+
+  integer                  step;
+
+  // ELIGIBILITY
+  // While a datapath reset is pending, only a lane in the middle of a message may send.
+  assign eligible = lane_valid & (~{HFH_LANES{quiesce}} | mid_q);
+
+  // AGES
+  // A beat that has waited in the RAM is older than any age the stamps can tell.
+  always @* begin
+    for (step = 0; step < DIRECT_LANES; step = step + 1) begin
+      if (lane_stamp[step*(STAMP_W+1)+STAMP_W]) begin
+        age[step] = now - lane_stamp[step*(STAMP_W+1)+:STAMP_W];
+      end else begin
+        age[step] = AGE_STALE;
+      end
+    end
+  end
+
+  // ARBITRATION
+  // The direct lane whose head beat arrived first wins, and round robin order breaks ties,
+  // so the worst byte latency is kept down when two direct lanes collide.
+  always @* begin
+    grant      = {HFH_LANES{1'b0}};
+    grant_lane = {HFH_LANE_W{1'b0}};
+    cand       = 2'd0;
+    best_age   = {STAMP_W{1'b0}};
+    best_found = 1'b0;
+    if (skid_ready) begin
+      if (|eligible[DIRECT_LANES-1:0]) begin
+        for (step = 1; step <= DIRECT_LANES; step = step + 1) begin
+          cand = rr_direct_q + step[1:0];
+          if (eligible[{1'b0, cand}] && (!best_found || (age[cand] > best_age))) begin
+            grant = {HFH_LANES{1'b0}};
+            grant[{1'b0, cand}] = 1'b1;
+            grant_lane = {1'b0, cand};
+            best_age = age[cand];
+            best_found = 1'b1;
+          end
+        end
+      end else if (eligible[HFH_LANE_FIX] && (!eligible[HFH_LANE_HOLD] || rr_side_q)) begin
+        grant[HFH_LANE_FIX] = 1'b1;
+        grant_lane = HFH_LANE_FIX;
+      end else if (eligible[HFH_LANE_HOLD]) begin
+        grant[HFH_LANE_HOLD] = 1'b1;
+        grant_lane = HFH_LANE_HOLD;
+      end
+    end
+  end
+
+  assign any_grant  = |grant;
+  assign lane_pop   = grant;
+  assign grant_data = lane_data[grant_lane*HEAD_W+:HEAD_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mid_q       <= {HFH_LANES{1'b0}};
+      rr_direct_q <= 2'd3;
+      rr_side_q   <= 1'b1;
+    end else if (clear) begin
+      mid_q       <= {HFH_LANES{1'b0}};
+      rr_direct_q <= 2'd3;
+      rr_side_q   <= 1'b1;
+    end else if (any_grant) begin
+      mid_q[grant_lane] <= ~grant_data[HFH_DATA_W+HFH_KEEP_W];
+      if (grant_lane < DIRECT_LANES) begin
+        rr_direct_q <= grant_lane[1:0];
+      end else begin
+        rr_side_q <= (grant_lane == HFH_LANE_HOLD);
+      end
+    end
+  end
+
+  // OUTPUT REGISTER
+  hfh_skid #(
+      .WIDTH(OUT_W)
+  ) u_out (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (clear),
+      .s_valid(any_grant),
+      .s_ready(skid_ready),
+      .s_data ({grant_lane, grant_data}),
+      .m_valid(m_tvalid),
+      .m_ready(m_tready),
+      .m_data (out_word)
+  );
+
+  assign {m_tid, m_tuser, m_tlast, m_tkeep, m_tdata} = out_word;
+  assign handshake = m_tvalid & m_tready;
+
+  genvar g;
+  generate
+    for (g = 0; g < HFH_LANES; g = g + 1) begin : g_sent
+      assign lane_sent[g] = handshake & (m_tid == g);
+    end
+  endgenerate
+
+  // EVENTS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_cancel_q  <= 1'b0;
+      ev_gap_q     <= 1'b0;
+      ev_message_q <= 1'b0;
+    end else if (clear) begin
+      ev_cancel_q  <= 1'b0;
+      ev_gap_q     <= 1'b0;
+      ev_message_q <= 1'b0;
+    end else begin
+      ev_cancel_q  <= handshake & m_tlast & m_tuser[HFH_OU_CANCEL];
+      ev_gap_q     <= handshake & m_tlast & ~m_tuser[HFH_OU_CANCEL] & m_tuser[HFH_OU_GAP];
+      ev_message_q <= handshake & m_tlast & ~m_tuser[HFH_OU_CANCEL];
+    end
+  end
+
+  assign ev_cancel = ev_cancel_q;
+  assign ev_gap = ev_gap_q;
+  assign ev_message = ev_message_q;
+  assign msg_idle = ~m_tvalid & ~(|mid_q);
+
+endmodule
