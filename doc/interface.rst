@@ -474,7 +474,16 @@ flagged otherwise. The sink treats the channel's last delivered sequence as d - 
 cancel record. A cancel record that retracts the first message of a session returns the
 sink to the previous session and to that session's last delivered sequence.
 
-The gap and session flags are never set on a cancel record.
+The gap and session flags are never set on a cancel record. The recovered flag is set
+on every message of a packet rebuilt by FEC or received on the recovery line. When a
+message that carries the session or gap flag is not delivered (its packet was cut), the
+channel's next delivered message carries the flag. After a cancel record, the channel's
+pending gap and session flags are what they were before the cancelled packet.
+
+A message already started on the output when its frame turns out truncated is
+completed with zero bytes, and the cancel record follows because the frame check of a
+truncated frame is bad. A packet that finds no room in its lane buffer for its cancel
+record delivers nothing, so no cancel record is needed for it.
 
 Timestamps
 ~~~~~~~~~~
@@ -866,7 +875,7 @@ is lost.
      - Packets dropped because they could not be held.
    * - 7
      - ``MSG_OVERFLOW``
-     - Packets cut because a message did not fit its lane buffer.
+     - Packets cut because a message did not fit its lane buffer, or because 12 input beats waited behind a message start (messages under 4 bytes at line rate).
    * - 8
      - ``MSG_MALFORMED``
      - Packets cut at a malformed message length.

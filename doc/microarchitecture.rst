@@ -217,6 +217,11 @@ direct packet for that compare. ``msg_gap_channel`` events are not needed: a lan
 (overflow, malformed message) marks the channel in its own per-channel gap flags, kept
 in the message unit, so the channel's next delivered message carries the gap flag.
 
+The message unit counts ``CANCEL``, ``GAP`` and ``MESSAGES`` at the output handshake.
+The ``msg_done`` pulses of one lane need not follow packet order. On the fix and hold
+lanes, a packet's decision may come only after its first beat is accepted, and
+``*_beat_ready`` falls while the lane's input queue is full or six decisions wait.
+
 ``msg_idle`` is high when no lane holds a message partly sent and the output is
 between messages. ``hfh_csr`` uses it for the datapath reset.
 
