@@ -98,7 +98,8 @@ last byte:
 #. EtherType after an optional 802.1Q tag is 0x0800 (``NOT_UDP``).
 #. IPv4 version 4 and IHL at least 5 (``NOT_UDP``).
 #. Header checksum (``IP_CSUM``), MF or fragment offset (``FRAGMENT``), protocol 17
-   (``NOT_UDP``).
+   (``NOT_UDP``), and the IPv4 total length plus the Ethernet header (14 or 18 bytes) at
+   most 1,518 bytes, or 1,536 on R (``OVERSIZE``).
 #. UDP length from 8 to the IPv4 total length minus the header (``MALFORMED``), channel
    found (``NO_CHANNEL``), and on R a UDP payload of at least 16 bytes (``FEC_HDR``).
 
@@ -180,7 +181,8 @@ raised twice in a cycle.
      - A frame dropped as truncated, or a passed packet whose frame ends before its UDP
        length is complete.
    * - ``OVERSIZE``
-     - Every frame that is not disabled and exceeds the line's maximum, whatever its fate.
+     - A frame dropped by its IPv4 total length, and every frame that is not disabled and
+       exceeds the line's maximum, whatever its fate.
 
 Resets and enable
 -----------------
@@ -213,7 +215,7 @@ check against its input handshake. ``hfh_rx_chk`` is bound to both instances.
      - Contents
    * - ``rx_frames``
      - All eight profiles, with and without VLAN, IHL 5 to 15, heartbeat, end of
-       session, duplicate table keys, channel 63, minimum and 1,518-byte frames.
+       session, duplicate table keys, channel 63, minimum and 1,514-byte frames.
    * - ``rx_errors``
      - Bad checksum, fragments, other protocols, other EtherTypes, bad version and IHL,
        UDP length errors, no channel, short payloads, truncation at ten points,
@@ -225,3 +227,63 @@ check against its input handshake. ``hfh_rx_chk`` is bound to both instances.
    * - ``rx_reset``
      - Clear and reset after beats 0 to 12 and in the last beat, back to back and paced,
        then the next frames; frames while disabled.
+   * - ``rx_random``, ``rx_random_r``
+     - 600 frames each on eight random profiles with random channel profiles, with bit
+       flips, cuts, appended bytes and bad frame checks (on R also parity and sequence
+       mismatches).
+   * - ``rx_oversize``, ``rx_oversize_r``
+     - Frames of exactly the largest size and one byte more, with and without VLAN, back to
+       back and paced. Short frames whose IPv4 total length is at the limit, one over and
+       0xFFFF. An oversize total length together with a bad checksum, a fragment, another
+       protocol, a bad UDP length, no channel, a bad frame check, IP options and a cut
+       before the IP header ends. On R also the 1,536-byte parity frame and one byte more.
+
+Mutants
+~~~~~~~
+
+The receiver rows of the mutant table run with ``scripts/mutants.py run --units rx``.
+Three rows survived their first run against ``rx_random`` and were handled as follows:
+
+* M07 (``valid_s2`` set instead of cleared by ``clear``) is caught by ``rx_reset``. A
+  clear after the last beat leaves a stale last beat in stage 2, and the mutant raises
+  a second ``FRAME`` event for it. The row now names ``rx_reset``.
+* M05 (``fec_k`` all ones) and M06 (``fec_count`` all ones) change constants in the
+  ``RADIO = 0`` branch that are read only behind radio-only selects. We proved both
+  equivalent to the unmutated ``hfh_rx`` with ``RADIO = 0`` using eqy.
+
+The proof is run from the repository root:
+
+.. code-block:: sh
+
+   dv/mutants/eqy/prove.sh dv/mutants/eqy/hfh_rx_line.eqy M05 build/eqy
+
+``prove.sh`` copies the RTL to a gold and a gate folder, applies the table row to the
+gate copy and runs eqy on ``hfh_rx_line.eqy`` (``EQY_JOBS`` sets its job count). Both
+sides are flattened with ``prep -flatten``. The mutated wires and the radio-only selects
+behind them (``fec_done``, ``fec_stop``, ``kind``, ``parity_fields``) are left unmatched,
+because a matched net is a free input to the partitions it drives. Every other net and
+register is matched by name, and each of the 11,502 partitions is proven with the
+``sat`` strategy (temporal induction, depth 10). eqy must report
+``Successfully proved designs equivalent``, otherwise the script fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Result
+     - Wall time
+     - Process time
+   * - M05
+     - Proven equivalent, 11,502 of 11,502 partitions
+     - 842 s
+     - 1,297 s
+   * - M06
+     - Proven equivalent, 11,502 of 11,502 partitions
+     - 846 s
+     - 1,300 s
+
+Both ran together with ``EQY_JOBS=3`` on a shared 8-core machine, so the wall times
+depend on its load.
+
+``scripts/mutants.py`` itself does not read these proofs, so its run still lists M05 and
+M06 as survivors.

@@ -161,10 +161,22 @@ def cmd_run(args):
             parts = line.split("\t")
             if len(parts) >= 2:
                 waived[parts[0]] = parts[1]
+    proven = {}
+    proven_file = TABLE.parent / "equivalent.tsv"
+    if proven_file.exists():
+        for line in proven_file.read_text().splitlines()[1:]:
+            parts = line.split("\t")
+            if len(parts) >= 3:
+                proven[parts[0]] = parts[2]
     active = [r for r in rows if r["unit"] in set(args.units.split(","))] if args.units else rows
     if not active:
         print("no mutants to run")
         return 1
+    # Rows proven equivalent are not simulated; make mutants-prove runs their proofs again.
+    for row in active:
+        if row["id"] in proven:
+            print(f"{row['id']}\tEQUIVALENT\t{proven[row['id']]}")
+    active = [r for r in active if r["id"] not in proven]
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda r: run_one(r, args.build), active))
     failed = 0
@@ -176,7 +188,8 @@ def cmd_run(args):
             failed += 1
         print(f"{mid}\t{status}\t{detail}{note}")
     killed = sum(1 for _, s, _ in results if s == "KILLED")
-    print(f"mutants: {killed} killed of {len(results)}")
+    print(f"mutants: {killed} killed of {len(results)} run, {len(rows) - len(results)} not run"
+          f" (proven equivalent or of units not in this run)")
     print(f"{killed} passed, {failed} failed")
     return 1 if failed else 0
 

@@ -615,7 +615,7 @@ module hfh_rx #(
         end else begin
           event_next[HFH_RX_EV_TRUNCATED] = 1'b1;
         end
-        event_next[HFH_RX_EV_OVERSIZE] = oversize;
+        event_next[HFH_RX_EV_OVERSIZE] = oversize || reason_now[HFH_RX_EV_OVERSIZE];
       end
     end
   end

@@ -233,6 +233,10 @@ module hfh_rx_parse #(
 
   // EARLY CHECKS
   // Each check is decided at the beat holding its last byte, in stage 2.
+  localparam [15:0] MAX_FRAME = (RADIO != 0) ? HFH_MAX_FRAME_R : HFH_MAX_FRAME;
+  localparam [15:0] IP_MAX = MAX_FRAME - 16'd14;  // largest total length without a tag
+  localparam [15:0] IP_MAX_VLAN = MAX_FRAME - 16'd18;
+
   wire        c1_here;
   wire        c2_here;
   wire        c3_here;
@@ -243,6 +247,17 @@ module hfh_rx_parse #(
   wire [16:0] udp_room;
   wire        udp_long;
   wire        fec_short;
+  reg         ip_long_q;
+
+  // Total length against the largest frame, registered from the beat 2 capture. The
+  // IP header ends at beat 4 at the earliest, two cycles later.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ip_long_q <= 1'b0;
+    end else begin
+      ip_long_q <= ip_len_q > (vlan_q ? IP_MAX_VLAN : IP_MAX);
+    end
+  end
 
   assign c1_here = valid_s2 && (vlan_q ? (index_s2 == 11'd2) && keep_s2[1] :
                                          (index_s2 == 11'd1) && keep_s2[5]);
@@ -269,6 +284,7 @@ module hfh_rx_parse #(
     else if (c3_here && csum_bad) reason[HFH_RX_EV_IP_CSUM] = 1'b1;
     else if (c3_here && (frag_q[13] || (frag_q[12:0] != 13'd0))) reason[HFH_RX_EV_FRAGMENT] = 1'b1;
     else if (c3_here && (proto_q != HFH_IP_PROTO_UDP)) reason[HFH_RX_EV_NOT_UDP] = 1'b1;
+    else if (c3_here && ip_long_q) reason[HFH_RX_EV_OVERSIZE] = 1'b1;
     else if (c4_here && (udp_short || udp_long)) reason[HFH_RX_EV_MALFORMED] = 1'b1;
     else if (c4_here && !lk_found) reason[HFH_RX_EV_NO_CHANNEL] = 1'b1;
     else if (c4_here && fec_short) reason[HFH_RX_EV_FEC_HDR] = 1'b1;

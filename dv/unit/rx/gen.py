@@ -190,11 +190,13 @@ class Model:
             return early("FRAGMENT")
         if fb[l2 + 9] != 17:
             return early("NOT_UDP")
+        ip_len = be16(fb, l2 + 2)
+        if l2 + ip_len > (1536 if radio else 1518):
+            return early("OVERSIZE")
         u = ip_end + 8
         if not has(u - 3):
             return early("TRUNCATED")
         udp_len = be16(fb, u - 4)
-        ip_len = be16(fb, l2 + 2)
         if udp_len < 8 or udp_len > ip_len - 4 * ihl:
             return early("MALFORMED")
         addr = int.from_bytes(fb[l2 + 16:l2 + 20], "big")
@@ -637,6 +639,75 @@ def test_reset(w, cfg, rng):
         w.send(line_frame(cfg, 4, seq=8, count=1, nmsg=40), idle=0)
 
 
+def test_oversize(w, cfg, rng):
+    radio = w.model.radio
+    limit = 1536 if radio else 1518
+
+    def build(ch, nmsg, vlan):
+        if radio:
+            return udp_frame(ip_of(ch, cfg.line), port_of(ch),
+                             fec_header(0, 0, 4, 6, 1, 9, 1) + venue_packet(cfg, ch, 9, 1, nmsg), vlan)
+        return line_frame(cfg, ch, seq=9, count=1, nmsg=nmsg, vlan=vlan)
+
+    def sized(ch, size, vlan):
+        fb = build(ch, size - len(build(ch, 0, vlan)), vlan)
+        assert len(fb) == size, len(fb)
+        return fb
+
+    def set_total(fb, l2, total):
+        fb[l2 + 2:l2 + 4] = struct.pack(">H", total)
+        fix_ip_csum(fb, l2)
+        return fb
+
+    for pace in ("b2b", "line"):
+        w.pace = pace
+        for vlan in (False, True):
+            l2 = 18 if vlan else 14
+            # Frames of the largest size and one byte more, with a matching total length
+            for ch in (0, 1, 3):
+                w.send(sized(ch, limit, vlan), idle=0)
+                w.send(sized(ch, limit + 1, vlan), idle=0)
+                w.send(line_frame(cfg, 2, seq=3, count=1, vlan=vlan) if not radio else
+                       radio_frame(cfg, 2, seq=3, count=1), idle=0)
+            # Short frames whose total length is at the limit and one over
+            for total in (limit - l2, limit - l2 + 1, 0xFFFF):
+                for ch in (0, 4):
+                    w.send(set_total(build(ch, 40, vlan), l2, total), idle=0)
+            # Earlier checks win, later checks lose
+            over = limit - l2 + 1
+            fb = set_total(build(0, 40, vlan), l2, over)
+            fb[l2 + 11] ^= 0x10
+            w.send(fb)
+            fb = set_total(build(0, 40, vlan), l2, over)
+            fb[l2 + 6] |= 0x20
+            fix_ip_csum(fb, l2)
+            w.send(fb)
+            fb = set_total(build(0, 40, vlan), l2, over)
+            fb[l2 + 9] = 6
+            fix_ip_csum(fb, l2)
+            w.send(fb)
+            fb = set_total(build(0, 40, vlan), l2, over)
+            fb[l2 + 24:l2 + 26] = struct.pack(">H", 7)
+            w.send(fb)
+            fb = set_total(udp_frame(ip_of(3, cfg.line), 999, bytes(40), vlan), l2, over)
+            w.send(fb)
+            fb = set_total(build(0, 40, vlan), l2, over)
+            w.send(fb, fcs_bad=1)
+            # IP options move the decision to a later beat; a cut before it is truncated
+            fb = udp_frame(ip_of(1, cfg.line), port_of(1), venue_packet(cfg, 1, 9, 1, 40), vlan, 10)
+            w.send(set_total(fb, l2, over + 40))
+            w.send(set_total(fb, l2, over + 40)[:l2 + 50])
+            w.send(set_total(fb, l2, over + 40)[:l2 + 30])
+            # Within the total length but longer than the largest frame
+            w.send(sized(0, limit, vlan) + bytes(1))
+    if radio:
+        # Parity frames are exactly the largest size
+        fb = radio_frame(cfg, 1, parity=1, pos=12, k=10, n=14)
+        assert len(fb) == limit
+        w.send(fb)
+        w.send(radio_frame(cfg, 1, parity=1, pos=12, k=10, n=14, body=bytes(1479)))
+
+
 def random_profile(rng):
     moff = rng.choice([1, 2, 3, 5, 8, 10, 11, 16, 20, 33, 64, rng.randrange(1, 65)])
     seq_w = rng.randrange(1, min(8, moff) + 1)
@@ -692,7 +763,8 @@ def test_random(w, cfg, rng):
 
 TESTS = {"rx_frames": (0, test_frames), "rx_errors": (0, test_errors),
          "rx_radio": (2, test_radio), "rx_reset": (0, test_reset),
-         "rx_random": (0, test_random), "rx_random_r": (2, test_random)}
+         "rx_random": (0, test_random), "rx_random_r": (2, test_random),
+         "rx_oversize": (0, test_oversize), "rx_oversize_r": (2, test_oversize)}
 
 
 def main():

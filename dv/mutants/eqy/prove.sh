@@ -1,0 +1,51 @@
+#!/usr/bin/env bash
+# Usage: prove.sh EQY_FILE MUTANT_ID WORK_DIR (from the repository root, EQY_JOBS optional)
+set -euo pipefail
+
+eqy_file=$(realpath "${1:?usage: prove.sh EQY_FILE MUTANT_ID WORK_DIR}")
+id=${2:?missing mutant id}
+work=${3:?missing work dir}
+table=dv/mutants/mutants.tsv
+
+row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+if [ -z "$row" ]; then
+  echo "prove: $id not in $table"
+  exit 1
+fi
+IFS=$'\t' read -r _ _ file line _ old new _ <<< "$row"
+
+# GOLD AND GATE COPIES
+rm -rf "$work/$id"
+mkdir -p "$work/$id/gold" "$work/$id/gate"
+for side in gold gate; do
+  cp rtl/include/*.vh rtl/common/*.v rtl/rx/*.v "$work/$id/$side/"
+done
+
+target="$work/$id/gate/$(basename "$file")"
+if [ "$(sed -n "${line}p" "$target" | sed 's/^[[:space:]]*//')" != "$old" ]; then
+  echo "prove: $file line $line does not match the table"
+  exit 1
+fi
+OLD="$old" NEW="$new" awk -v n="$line" \
+  'NR == n { match($0, /^[ \t]*/); print substr($0, 1, RLENGTH) ENVIRON["NEW"]; next } { print }' \
+  "$target" > "$target.new"
+mv "$target.new" "$target"
+if diff -q "$work/$id/gold/$(basename "$file")" "$target" > /dev/null; then
+  echo "prove: mutation of $id changed nothing"
+  exit 1
+fi
+
+# PROOF
+cp "$eqy_file" "$work/$id/proof.eqy"
+cd "$work/$id"
+start=$(date +%s.%N)
+status=0
+eqy -j "${EQY_JOBS:-1}" -f proof.eqy -d eqy > eqy.log 2>&1 || status=$?
+end=$(date +%s.%N)
+tail -n 3 eqy.log
+printf 'prove: %s eqy exit %d, %.1f s\n' "$id" "$status" "$(echo "$end - $start" | bc)"
+if [ "$status" -ne 0 ] || ! grep -q "Successfully proved designs equivalent" eqy.log; then
+  echo "prove: $id NOT PROVEN"
+  exit 1
+fi
+echo "prove: $id PROVEN EQUIVALENT"
