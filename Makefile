@@ -19,7 +19,7 @@ VRUN_ARGS    := +verilator+rand+reset+2
 
 TESTS        :=
 
-.PHONY: all lint test elab model mutants clean help latency
+.PHONY: all lint test elab model mutants clean help latency synth
 
 all: lint test elab
 
@@ -46,15 +46,26 @@ test:
 	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(RES)/,$(addsuffix .res,$(TESTS)))
 	@$(PYTHON) scripts/summary.py $(RES) $(BUILD)/results.list
 
+# SYNTH
+# The stock OpenROAD flow synthesizes the full design for ASAP7 and reports timing at the slow corner.
+FLOW_HOME ?= /opt/orfs/flow
+synth:
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(BUILD))/syn \
+	  NUM_CORES=$(JOBS) synth-report
+
 # MODEL
 model:
 	bash scripts/model.sh $(BUILD)/model
 
 # MUTANTS
 # Units whose own tests pass; their rows of dv/mutants/mutants.tsv run in CI.
-MUTANT_UNITS ?= common
+MUTANT_UNITS ?= common,rx,msg
 mutants:
 	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --build $(abspath $(BUILD))/mutants
+
+# Equivalence proofs of the mutants listed in dv/mutants/equivalent.tsv, outside CI
+mutants-prove:
+	tail -n +2 dv/mutants/equivalent.tsv | cut -f2 | while read -r cmd; do echo "$$cmd"; $$cmd || exit 1; done
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,31 @@
+export PLATFORM          = asap7
+export DESIGN_NAME       = hfh_top
+export DESIGN_NICKNAME   = hfh_top
+
+export SYN_ROOT         := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+export REPO_ROOT        := $(abspath $(SYN_ROOT)/..)
+
+export VERILOG_FILES     = $(shell sed -e '/^\s*$$/d' -e '/^+incdir/d' -e '/^-f/d' $(REPO_ROOT)/rtl/hfh_top.f | sed 's|^|$(REPO_ROOT)/|') \
+                           $(shell sed -e '/^\s*$$/d' $(REPO_ROOT)/rtl/common/hfh_common.f | sed 's|^|$(REPO_ROOT)/|')
+export VERILOG_INCLUDE_DIRS = $(REPO_ROOT)/rtl/include
+export VERILOG_DEFINES   = -DHFH_ASAP7_MACROS
+export SDC_FILE          = $(SYN_ROOT)/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS        = -noabc
+export SYNTH_HIERARCHICAL = 1
+
+export SYN_MACROS        = fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 fakeram7_2048x39 fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64
+export ADDITIONAL_LEFS   = $(foreach m,$(SYN_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS   = $(foreach m,$(SYN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+export CORNER            = WC
+export CORNERS           = WC BC
+export WC_LIB_FILES      = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES      = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export ADDER_MAP_FILE   :=
+export MACRO_PLACE_HALO  = 2 2
+export GDS_ALLOW_EMPTY   = fake.*
+
+export CORE_UTILIZATION  = 40
+export PLACE_DENSITY     = 0.55
