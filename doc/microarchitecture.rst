@@ -285,7 +285,13 @@ Latency path
 ------------
 
 The in-order path is budgeted at 8 cycles from input register to output register:
-receiver fields 3, arbiter decision 2 while the payload beats wait in a matching delay,
-message shift and lane buffer bypass 2, output register 1. Up to 3 more cycles are spent
-waiting for the next input beat when an output beat spans two input beats, and 1 on a
-beat collision with another direct lane.
+receiver fields 3, arbiter decision 2 while the payload beats wait in the lane, message
+shift and lane buffer bypass 2, output register 1. Up to 3 more cycles are spent waiting
+for the next input beat when an output beat spans two input beats, and 1 on a beat
+collision with another direct lane.
+
+The message unit beats this budget by one cycle with a cut-through path. In a cycle when
+no head beat is sent, one direct lane whose buffer is empty may put the beat its splitter
+writes straight into the output register. An input beat then reaches the output 4 cycles
+after its input handshake when nothing else competes. Bursts of short messages on three
+lanes at once use the saved cycle to stay within 12.

@@ -99,21 +99,29 @@ Scheduler
 
 The scheduler sends one beat per cycle through an ``hfh_skid`` output register, so
 TVALID and TDATA come from flops and ``m_tready`` reaches only the register. Lanes 0 to 3
-go first. Among them the head beat that arrived first wins, by its 5-bit arrival stamp,
-and round robin order breaks ties. A beat that passed through the RAM counts as oldest.
-Lanes 4 and 5 share the remaining cycles in round robin order. TID is the lane number.
-Beats of different lanes interleave beat by beat, and a lane's messages never
-interleave.
+go first. Among them the head beat whose first byte arrived first wins, by its 5-bit
+arrival stamp, and round robin order breaks ties. A beat that passed through the RAM
+counts as oldest. Lanes 4 and 5 share the remaining cycles in round robin order. TID is
+the lane number. Beats of different lanes interleave beat by beat, and a lane's messages
+never interleave.
+
+When no head beat is sent in a cycle, one of lanes 0 to 3 may cut through: the beat its
+splitter writes in that cycle goes straight into the output register instead of the
+head. A lane offers its beat (``fast_valid``) only when its head, RAM and RAM read are
+empty, so the beat cannot pass an older beat of its own lane. The lane is picked in
+round robin order from the offers, which come late in the cycle, and the pick also
+selects the data. The lane buffer shows the splitter's beat on ``head_data`` while its
+head is empty, and a pop of an empty head means the beat was taken and is not written to
+the head. Cut-through is off while ``quiesce`` is high.
 
 Latency
 -------
 
 A beat that arrives at the unit in cycle t and completes an output beat leaves with the
-output handshake in cycle t + 2 when the output is ready and nothing waits ahead of it.
-One cycle is the splitter and head, the other the output register. The unit's share of
-the 12-cycle target is 7 cycles per byte (3 in the receiver and 2 in the arbiter come
-before it), which includes waiting for the next input beat when an output beat spans
-two.
+output handshake in cycle t + 1 when it cuts through, and in t + 2 when it waits one
+cycle in the head. The unit's share of the 12-cycle target is 7 cycles per byte (3 in
+the receiver and 2 in the arbiter come before it), which includes waiting for the next
+input beat when an output beat spans two.
 
 .. list-table:: Measured latency, decisions with the decision-point beat
    :header-rows: 1
@@ -124,25 +132,61 @@ two.
      - Worst output beat after its newest input beat
    * - ``msg_latency_solo``
      - lane 0 only, line rate, every offset mod 8
-     - 5
-     - 3
+     - 4
+     - 2
    * - ``msg_latency``
      - lanes 0 and 2 direct in order, lanes 1 and 3 discarded, all at line rate, 400
        packets per line
-     - 8 (lane 0), 7 (lane 2)
-     - 6
+     - 7 (lane 0), 6 (lane 2)
+     - 5
 
-The output beat figure reaches 3 without other traffic when one input beat completes two
-output beats of a lane. With two direct lanes at line rate and messages of 8 to 120
-bytes, the output is about 60% busy on average, but at a message end each lane can
-complete two output beats from one input beat, and when both lanes do so in the same
-cycle a beat waits up to 4 cycles. In ``msg_latency`` 3 of about 11,000 output beats of
-lane 0 carry a byte 8 cycles old, one over the unit's share, so the test fails. On 20
-other seeds of the same test, 6 stayed within 7 cycles, 12 reached 8 and 2 reached 9.
-A third direct lane at line rate exceeds the output bandwidth.
+Without cut-through the same tests measured 5 and 8 cycles per byte. With two direct
+lanes at line rate and messages of 8 to 120 bytes the output is about 60% busy on
+average, but at a message end each lane can complete two output beats from one input
+beat, and when both lanes do so in the same cycle a beat waits for the output. With
+cut-through only the test's own seed was run. Without it, 20 other seeds reached up to 9.
+
+At the top level the latency cases measure:
+
+.. list-table:: Top-level worst byte latency, cycles
+   :header-rows: 1
+
+   * - Case
+     - Without cut-through
+     - With cut-through
+   * - ``same_cycle_headers``
+     - 13
+     - 12
+   * - ``basic_ab``
+     - 11
+     - 10
+   * - ``latency``
+     - 10
+     - 9
+   * - ``unique_first_copies``
+     - 10
+     - 9
+   * - ``vlan_offsets``
+     - 9
+     - 8
+   * - ``late_bad_fcs``
+     - 9
+     - 8
+
+In ``same_cycle_headers`` lines A, B and R deliver two 18-byte messages each from the
+same six input beats, which makes 18 output beats from input that arrives within 12
+cycles. The output is busy in every cycle of that burst, so the last beat leaves 17
+cycles after the first beat can. Its byte arrived 9 cycles after the first output beat's
+bytes were complete, so it takes 8 cycles more than the path from input to first output,
+which is 5 cycles through the head and 4 with cut-through. The 12 is therefore met with
+no cycle to spare, and only because the scheduler sends the oldest byte first. This is a
+burst effect. Three lines of unique data at line rate with short messages need more
+output beats than one per cycle, and then the latency grows without bound.
 
 The lane's splitter path (queue read, byte select, field compares, buffer write) has not
-been timed by the project's synthesis flow yet.
+been timed by the project's synthesis flow yet. Cut-through extends the end of that
+path by the scheduler's round robin pick over four late offers, the lane data select and
+the output register's input select.
 
 Channel flags
 -------------
@@ -212,3 +256,14 @@ input beats lost at a full queue. Every test runs on a fixed seed.
      - hardware reset in mid-traffic, then traffic from the first cycle after it
    * - ``msg_latency``, ``msg_latency_solo``
      - the latency figures above
+
+Mutants
+~~~~~~~
+
+Mutant M14 (a channel clear sets the pending session bit) is caught by ``msg_malformed``,
+which clears a channel between a cut packet and the channel's next message. Mutant M15
+(a clear or flush sets ``direct_q``) is equivalent, because every read of ``direct_q`` is
+gated by ``ctx_valid_q`` and every context load writes it. eqy proves it with
+``dv/mutants/eqy/msg_lane.eqy``, with ``direct_q`` left unmatched and every partition
+proven by the ``sat`` strategy at depth 10 (6 minutes with one job). The proof script
+must copy the ``rtl/msg`` sources into its gold and gate folders for this.

@@ -278,6 +278,7 @@ module hfh_msg (
   wire [HFH_LANES-1:0] head_valid;
   wire [HFH_LANES*HEAD_W-1:0] head_data;
   wire [HFH_LANES*(STAMP_W+1)-1:0] head_stamp;
+  wire [HFH_LANES-1:0] fast_valid;
   reg [STAMP_W-1:0] now_q;
 
   // ARRIVAL CLOCK
@@ -346,6 +347,7 @@ module hfh_msg (
           .head_data         (head_data[g*HEAD_W+:HEAD_W]),
           .head_stamp        (head_stamp[g*(STAMP_W+1)+:STAMP_W+1]),
           .head_pop          (head_pop[g]),
+          .fast_valid        (fast_valid[g]),
           .beat_sent         (beat_sent[g]),
           .done_valid        (msg_done_valid[g]),
           .done_channel      (msg_done_channel[g*HFH_CH_W+:HFH_CH_W]),
@@ -391,6 +393,7 @@ module hfh_msg (
       .lane_valid(head_valid),
       .lane_data (head_data),
       .lane_stamp(head_stamp),
+      .lane_fast (fast_valid),
       .lane_pop  (head_pop),
       .lane_sent (beat_sent),
       .m_tdata   (m_tdata),

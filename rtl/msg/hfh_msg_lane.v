@@ -41,6 +41,7 @@ module hfh_msg_lane (
     head_data,
     head_stamp,
     head_pop,
+    fast_valid,
     beat_sent,
     done_valid,
     done_channel,
@@ -124,6 +125,7 @@ module hfh_msg_lane (
   output wire [HEAD_W-1:0] head_data;
   output wire [STAMP_W:0] head_stamp;  // {fresh, arrival of the first byte}
   input wire head_pop;
+  output wire fast_valid;  // the beat on head_data may be sent in this cycle
   input wire beat_sent;
 
   output wire done_valid;
@@ -153,8 +155,7 @@ module hfh_msg_lane (
   wire                  side_pop;
   reg  [   IN_ADDR_W:0] pop_count;
 
-  assign beat_take  = beat_valid & ~flushing & ((STALL_EN == 0) | beat_ready);
-  assign in_dropped = beat_drop;
+  assign beat_take = beat_valid & ~flushing & ((STALL_EN == 0) | beat_ready);
 
   hfh_msg_inq #(
       .DEPTH  (IN_DEPTH),
@@ -218,7 +219,6 @@ module hfh_msg_lane (
   reg                        snap_wait_q;
   reg  [                1:0] snap_q;  // channel flags before the packet
   reg                        trunc_q;  // the frame ended inside the message being sent
-  reg  [ HFH_OUT_USER_W-1:0] user_q;
 
   wire [          DEC_W-1:0] dec_word;
   wire [          DEC_W-1:0] dec_head;
@@ -782,6 +782,8 @@ module hfh_msg_lane (
   end
 
   // Data registers without reset, written with the context
+  reg [HFH_OUT_USER_W-1:0] user_q;
+
   always @(posedge clk) begin
     if (ctx_load) begin
       chan_q <= nx_channel;
@@ -879,6 +881,7 @@ module hfh_msg_lane (
       .head_data   (head_data),
       .head_stamp  (head_stamp),
       .head_pop    (head_pop),
+      .fast_valid  (fast_valid),
       .ram_count   (lbuf_ram_count),
       .path_idle   (lbuf_path_idle)
   );
@@ -934,6 +937,7 @@ module hfh_msg_lane (
   assign done_channel = done_channel_q;
   assign ev_overflow  = ev_overflow_q;
   assign ev_malformed = ev_malformed_q;
+  assign in_dropped   = beat_drop;
 
   wire unused_lane = beat_first ^ dec_full ^ chk_full ^ (^chk_count_fifo) ^ (^token_count) ^
       lbuf_path_idle ^ (^lbuf_ram_count) ^

@@ -21,6 +21,7 @@ module hfh_msg_lbuf (
     head_data,
     head_stamp,
     head_pop,
+    fast_valid,
     ram_count,
     path_idle
 );
@@ -66,7 +67,8 @@ module hfh_msg_lbuf (
   output wire head_valid;
   output wire [HEAD_W-1:0] head_data;
   output wire [STAMP_W:0] head_stamp;
-  input wire head_pop;
+  input wire head_pop;  // with the head empty, the cut-through beat was taken
+  output wire fast_valid;
 
   output wire [CREDIT_W-1:0] ram_count;
   output wire path_idle;
@@ -97,6 +99,8 @@ module hfh_msg_lbuf (
   wire                      head_empty;
   wire [     HEAD_ADDR_W:0] head_count;
   wire                      msg_done_bypassed;
+  wire                      fast_take;
+  wire                      head_read;
 
   // WRITE ROUTING
   // A message that has put a beat in the RAM keeps to the RAM, so its sideband entry is
@@ -183,7 +187,7 @@ module hfh_msg_lbuf (
   // HEAD
   // RAM data goes straight into the head flops, so nothing follows the macro in its cycle.
   // A beat that went through the RAM has waited long, and is marked stale for the scheduler.
-  assign head_push = bypass | inflight_q;
+  assign head_push = (bypass & ~fast_take) | inflight_q;
   assign head_push_data = bypass ? {1'b1, wr_stamp, wr_user, wr_last, wr_keep, wr_data} :
       {1'b0, {STAMP_W{1'b0}}, sb_head, ram_rdata};
 
@@ -197,14 +201,22 @@ module hfh_msg_lbuf (
       .push     (head_push),
       .push_data(head_push_data),
       .full     (head_full),
-      .pop      (head_pop),
+      .pop      (head_read),
       .pop_data (head_entry),
       .empty    (head_empty),
       .count    (head_count)
   );
 
   assign head_valid = ~head_empty;
-  assign {head_stamp, head_data} = head_entry;
+  assign head_read  = head_pop & ~head_empty;
+  assign head_stamp = head_entry[ENTRY_W-1:HEAD_W];
+  assign head_data  = head_empty ? {wr_user, wr_last, wr_keep, wr_data} : head_entry[HEAD_W-1:0];
+
+  // CUT-THROUGH
+  // A beat written while the lane holds nothing else may go straight to the output
+  // register. It is shown on head_data while the head is empty and leaves no head entry.
+  assign fast_valid = wr_valid & path_idle & ~msg_in_ram_q & head_empty;
+  assign fast_take  = head_pop & head_empty;
 
   // CREDITS
   // Credits count free beats and sideband entries not yet promised to an admitted message

@@ -9,6 +9,7 @@ module hfh_msg_sched (
     lane_valid,
     lane_data,
     lane_stamp,
+    lane_fast,
     lane_pop,
     lane_sent,
     m_tdata,
@@ -42,6 +43,7 @@ module hfh_msg_sched (
   input wire [HFH_LANES-1:0] lane_valid;
   input wire [HFH_LANES*HEAD_W-1:0] lane_data;
   input wire [HFH_LANES*(STAMP_W+1)-1:0] lane_stamp;  // {fresh, arrival} per lane
+  input wire [HFH_LANES-1:0] lane_fast;  // splitter beat shown on lane_data, head empty
   output wire [HFH_LANES-1:0] lane_pop;
   output wire [HFH_LANES-1:0] lane_sent;
 
@@ -69,16 +71,23 @@ module hfh_msg_sched (
   reg     [ HFH_LANES-1:0] grant;
   reg     [HFH_LANE_W-1:0] grant_lane;
   reg     [           1:0] cand;
+  reg     [           1:0] fast_cand;
   reg     [   STAMP_W-1:0] age                                       [0:DIRECT_LANES-1];
   reg     [   STAMP_W-1:0] best_age;
   reg                      best_found;
   wire                     skid_ready;
   wire                     any_grant;
-  wire    [    HEAD_W-1:0] grant_data;
+  reg     [ HFH_LANES-1:0] fast_grant;
+  reg     [HFH_LANE_W-1:0] fast_lane;
+  reg                      fast_found;
+  wire                     send;
+  wire    [HFH_LANE_W-1:0] send_lane;
+  wire    [    HEAD_W-1:0] send_data;
   wire    [     OUT_W-1:0] out_word;
   wire                     handshake;
 
   integer                  step;
+  integer                  turn;
 
   // ELIGIBILITY
   // While a datapath reset is pending, only a lane in the middle of a message may send.
@@ -127,10 +136,15 @@ module hfh_msg_sched (
     end
   end
 
-  assign any_grant  = |grant;
-  assign lane_pop   = grant;
-  assign grant_data = lane_data[grant_lane*HEAD_W+:HEAD_W];
+  assign any_grant = |grant;
 
+  // SENT BEAT
+  assign lane_pop  = grant | fast_grant;
+  assign send      = any_grant | fast_found;
+  assign send_lane = any_grant ? grant_lane : fast_lane;
+  assign send_data = lane_data[send_lane*HEAD_W+:HEAD_W];
+
+  // MESSAGE STATE AND TURN
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mid_q       <= {HFH_LANES{1'b0}};
@@ -140,12 +154,38 @@ module hfh_msg_sched (
       mid_q       <= {HFH_LANES{1'b0}};
       rr_direct_q <= 2'd3;
       rr_side_q   <= 1'b1;
-    end else if (any_grant) begin
-      mid_q[grant_lane] <= ~grant_data[HFH_DATA_W+HFH_KEEP_W];
-      if (grant_lane < DIRECT_LANES) begin
-        rr_direct_q <= grant_lane[1:0];
+    end else if (send) begin
+      mid_q[send_lane] <= ~send_data[HFH_DATA_W+HFH_KEEP_W];
+      if (send_lane < DIRECT_LANES) begin
+        rr_direct_q <= send_lane[1:0];
       end else begin
-        rr_side_q <= (grant_lane == HFH_LANE_HOLD);
+        rr_side_q <= (send_lane == HFH_LANE_HOLD);
+      end
+    end
+  end
+
+  // OUTPUT
+  assign {m_tid, m_tuser, m_tlast, m_tkeep, m_tdata} = out_word;
+  assign handshake = m_tvalid & m_tready;
+
+  // CUT-THROUGH
+  // When no head beat is sent, a direct lane with an empty head may send the beat its
+  // splitter writes in this cycle, which saves the head register cycle. The lane is picked
+  // after the splitters decide, by round robin order alone, so the late path is one small
+  // priority select and the data select behind it.
+  always @* begin
+    fast_grant = {HFH_LANES{1'b0}};
+    fast_lane  = {HFH_LANE_W{1'b0}};
+    fast_found = 1'b0;
+    fast_cand  = 2'd0;
+    if (skid_ready & ~quiesce & ~any_grant) begin
+      for (turn = 1; turn <= DIRECT_LANES; turn = turn + 1) begin
+        fast_cand = rr_direct_q + turn[1:0];
+        if (lane_fast[{1'b0, fast_cand}] && !fast_found) begin
+          fast_grant[{1'b0, fast_cand}] = 1'b1;
+          fast_lane = {1'b0, fast_cand};
+          fast_found = 1'b1;
+        end
       end
     end
   end
@@ -157,16 +197,13 @@ module hfh_msg_sched (
       .clk    (clk),
       .rst_n  (rst_n),
       .clear  (clear),
-      .s_valid(any_grant),
+      .s_valid(send),
       .s_ready(skid_ready),
-      .s_data ({grant_lane, grant_data}),
+      .s_data ({send_lane, send_data}),
       .m_valid(m_tvalid),
       .m_ready(m_tready),
       .m_data (out_word)
   );
-
-  assign {m_tid, m_tuser, m_tlast, m_tkeep, m_tdata} = out_word;
-  assign handshake = m_tvalid & m_tready;
 
   genvar g;
   generate
@@ -196,5 +233,7 @@ module hfh_msg_sched (
   assign ev_gap = ev_gap_q;
   assign ev_message = ev_message_q;
   assign msg_idle = ~m_tvalid & ~(|mid_q);
+
+  wire unused_sched = ^lane_fast[HFH_LANES-1:DIRECT_LANES];
 
 endmodule
