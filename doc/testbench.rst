@@ -89,8 +89,9 @@ Stimulus files
      of a case go after it.
 
    For a transfer, "no earlier than its cycle" applies to the setup phase. Transfers run
-   back to back when they are due. After ``RST`` the next transfer's access phase is the
-   first cycle after the reset (r + ``ready_delay``) when it is due by then. ``pslverr``
+   back to back when they are due. After ``RST`` the next transfer's setup phase is the
+   first cycle after the reset (r + ``ready_delay``) when it is due by then, and its
+   access phase must complete in the next cycle with no wait state. ``pslverr``
    is checked on every write and ignored on reads.
 
 ``plusargs.txt``
@@ -198,7 +199,7 @@ when that option is given), then rises so that it is sampled high first
 a random point inside a cycle, to exercise the asynchronous path, and releases it
 right after an edge, so ``rst_n`` is sampled low in exactly n cycles. We call the first
 cycle with ``rst_n`` sampled high the rise cycle r. The APB master waits for the rise
-before its next operation, whose setup phase is then cycle r + ``ready_delay`` - 1.
+before its next operation, whose setup phase is then cycle r + ``ready_delay``.
 
 Checks in the testbench
 -----------------------
@@ -257,7 +258,8 @@ Capture files
    * ``<cycle> ready_fall``: ``s_*_tready`` fell with ``rst_n`` high (datapath reset).
    * ``<cycle> reset_end <hw|dp> <mask_hex>``: first cycle with ``s_*_tready`` high
      after a reset. Mask bits 0 to 3 are the lines with a handshake in that cycle and bit
-     4 is a completed APB transfer.
+     4 is an APB setup phase in that cycle (whose transfer must then complete with no
+     wait state).
    * ``<cycle> irq <0|1>``: ``irq`` changed. It is taken as 0 before its first line.
    * ``<cycle> end``: the run ended.
 

@@ -179,7 +179,7 @@ module hfh_tb_apb (
           while (rst_n) tick();
           while (!rst_n) tick();
           start_cycle = cycle;
-          while (cycle + 2 < start_cycle + tb_top.ready_delay) tick();
+          while (cycle + 1 < start_cycle + tb_top.ready_delay) tick();
         end
 
         "GO": begin
@@ -187,11 +187,11 @@ module hfh_tb_apb (
         end
 
         "WAIT_DP": begin
-          // The next transfer's access phase lands in the first cycle after the clear,
+          // The next transfer's setup phase lands in the first cycle after the clear,
           // which the interface specification fixes at clear_cycles after the fall.
           start_cycle = cycle;
           while (!(ready_fall_cycle > start_cycle && !input_ready)) tick();
-          while (cycle + 2 < ready_fall_cycle + clear_cycles) tick();
+          while (cycle + 1 < ready_fall_cycle + clear_cycles) tick();
         end
 
         "IDLE": begin

@@ -22,6 +22,7 @@ module hfh_tb_protocol #(
 );
 
   bit              require_access = 1'b0;
+  bit              apb_first_pending = 1'b0;
   bit              rst_seen_low = 1'b0;
   bit              in_hw_reset = 1'b1;     // from rst_n low until tready returns
   longint unsigned rst_rise_cycle = 0;
@@ -43,7 +44,15 @@ module hfh_tb_protocol #(
       all_ready = all_ready & line_tready[line];
       access[line] = line_tvalid[line] && line_tready[line];
     end
-    access[LINES] = psel && penable && pready;
+    // An APB transfer counts when its setup phase is in this cycle. One that starts in the
+    // first cycle after a reset must then complete without a wait state.
+    access[LINES] = psel && !penable;
+    if (apb_first_pending) begin
+      apb_first_pending = 1'b0;
+      if (!(psel && penable && pready)) begin
+        tb_top.fail("APB transfer started in the first cycle after a reset took a wait state");
+      end
+    end
 
     if (cycle != 0 && irq !== irq_seen) begin
       irq_seen = irq;
@@ -111,6 +120,7 @@ module hfh_tb_protocol #(
         tb_top.fail($sformatf("no access on every port in the first cycle after a reset (%02h)",
                               access));
       end
+      apb_first_pending = access[LINES];
       in_hw_reset = 1'b0;
     end else if (!ready_low && !any_ready) begin
       ready_low = 1'b1;
