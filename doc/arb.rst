@@ -1,0 +1,213 @@
+Sequence arbiter (hfh_arb)
+==========================
+
+The arbiter decides every header record of the four lines against its channel's
+sequence state and sends one decision per header to the lane of the header's line. It
+also resolves frame checks against the pending winners, sends the check results to the
+lanes and runs channel resets. The decision latency is 2 cycles for every line, and up to
+four headers and four frame checks are taken in every cycle.
+
+The unit is split into four modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``hfh_arb``
+     - Stage 0 field and profile lookup, serial compares, forwarding into stage 1,
+       output registers.
+   * - ``hfh_arb_cmp``
+     - One serial-number compare of a candidate E against a header's s and s + c.
+   * - ``hfh_arb_decide``
+     - Stage 1 decisions of the cycle's four headers, in line order.
+   * - ``hfh_arb_state``
+     - Channel state, pending-winner records, channel reset and status read.
+
+State
+-----
+
+Every channel keeps its state in flops:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - valid
+     - 1
+     - The channel has state. Cleared by any reset and by a failed first packet.
+   * - E
+     - 64
+     - Next expected sequence, within the profile's width.
+   * - session slots
+     - 3 x 80
+     - Current, previous, and the slot that keeps the older session while a switch is
+       tentative.
+   * - current, previous
+     - 2 + 2 + 1
+     - Slot numbers of the current and previous session, and whether a previous one exists.
+   * - gap pending
+     - 1
+     - E moved without a delivery (a heartbeat beyond E), so the next delivered message
+       carries the gap flag.
+   * - packets in lanes
+     - 8
+     - Direct decisions minus ``msg_done`` events.
+   * - lane
+     - 3
+     - Lane of the channel's last direct packet.
+
+A switch writes the new session into the free slot and moves the current and previous
+pointers, so undoing it only moves the pointers back and no session value is copied.
+
+Pending winners are kept per line, not per channel. A line has at most one packet whose
+frame check is open, because the receiver sends a packet's frame check before or with the
+next header of that line. The record holds the channel, the tag, d, s + c, the restore
+value of E, the timestamp, the saved previous-session slot, the saved gap-pending bit,
+and whether the packet is direct, the channel's first packet or a session switch. A channel
+has a pending winner when a record names it. A frame check is matched by its line and tag.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycle
+     - Work
+   * - 0
+     - t
+     - Profile lookup, sequence mask, s + c, own-check detection, session compares between
+       the cycle's headers, 64-bit serial compares, forwarding select.
+   * - 1
+     - t + 1
+     - Frame checks, then headers in line order A, B, R, recovery. State and records are
+       written at the end of the cycle.
+   * - 2
+     - t + 2
+     - Decisions, check results and counter events leave registered.
+
+Stage 0 compares each header's s and s + c with every value its E can have by the time
+it is decided: the stored E, the restore value of the channel's pending winner, the ends of
+the four headers in stage 1, and the ends of the earlier headers of its own cycle. Each
+compare subtracts once (the multi-operand sums are one carry-save adder and one
+carry-propagate adder) and takes the sign at bit 8w - 1 of the difference. This is the
+same as shifting both operands so the width's top bit sits at bit 63.
+
+At the end of stage 0 the E of each header's channel is picked after the writes that stage
+1 makes in the same cycle. The picked value and its compare results are registered, so
+stage 1 only selects among precomputed results: the forwarded E, the restore value (a bad
+check of this cycle), or the end of an earlier header of the same cycle. Stage 1 reads the
+other channel fields directly, because they are written one cycle before the read and need
+no arithmetic. Session equality is computed in stage 1 against the stored slots, with the
+cycle's header-to-header session compares from stage 0.
+
+Latency and timing seen at the ports
+------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event in cycle t
+     - Effect
+   * - ``rx_hdr_valid``
+     - ``arb_dec_valid`` on the line's lane in cycle t + 2.
+   * - ``rx_fc_valid``, header already decided
+     - ``arb_chk_valid`` in cycle t + 2.
+   * - ``rx_fc_valid`` with its own header in the same cycle
+     - ``arb_chk_valid`` in cycle t + 3, one cycle after the decision.
+   * - ``msg_done_valid``
+     - Seen by headers of cycle t and later.
+   * - ``chan_rst_valid``
+     - Headers of cycle t and later are dropped. ``chan_rst_busy`` is high from t + 1.
+   * - ``stat_channel``
+     - ``stat_expect`` and ``stat_state`` in cycle t + 1, showing the state written by
+       headers up to cycle t - 2.
+   * - ``clear``
+     - Headers and checks of cycles t - 1 and t are lost with every state.
+
+A channel reset completes in the first cycle in which its channel has no record and no
+packet in the lanes, judged on the state before that cycle's writes. The state is cleared
+at the end of that cycle, ``arb_chan_clear_valid`` pulses in the next cycle and
+``chan_rst_busy`` falls with it. Headers of that next cycle see the cleared channel.
+
+Decisions
+---------
+
+The rules are those of the interface specification. We decided the following cases
+that it leaves open.
+
+* A frame check that arrives with its own header is applied right after that header and
+  before the next line's header. The lane gets the result one cycle after the decision.
+* A heartbeat or end-of-session packet only moves E forward, and only in the current
+  session with no pending winner. Its move is tentative like a direct packet: it takes its
+  line's record without a lane, and a bad frame check restores E and gap pending. It sends
+  no check result. On a channel without state, or in another session, it changes nothing.
+* A header whose line still has an open record (the receiver broke its order) is not
+  direct and is counted as ``HOLD_DROP``.
+* The first packet after a reset records d = s. A bad check returns the channel to no
+  state, so the next packet is again a first packet with the session flag.
+* A session switch records d = s and keeps the old E apart, so the cancel record covers
+  the switched packet's own range and E returns to the old session's value.
+* A direct packet with the session flag has no gap flag.
+* Every direct decision (first packet, switch, in order or with a gap) needs no pending
+  winner, no packet of the channel in another lane and a free record on its line.
+* ``SESSION`` counts switches when they are decided, including those undone later. The
+  first packet after a reset is not a switch. Headers of a resetting channel count
+  ``CHAN_RESET_DROP`` only for data, heartbeat and end-of-session kinds, and headers
+  during ``quiesce`` count nothing.
+* A sequence width outside 1 to 8 bytes is taken as 8 bytes.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/arb``) drives the four lines with a reference model in
+SystemVerilog (``arb_ref_pkg``) and a model of the message unit that sends ``msg_done``
+after a random delay once a packet's decision and check result have arrived. Every
+decision, check result, counter event and channel clear is compared in its cycle, and the
+directed tests also compare hand-written values. The assertions in
+``dv/checkers/hfh_arb_chk.sv`` are bound in every run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``arb_decide``
+     - Every decision kind on one channel, heartbeats and end of session, recovery flag.
+   * - ``arb_same_cycle``
+     - Headers of several lines in one cycle for one and for different channels, and
+       back-to-back cycles through the stage 1 forwarding.
+   * - ``arb_check_meet``
+     - A frame check and a header of the same channel in one cycle.
+   * - ``arb_partial_cancel``
+     - A winner [100, 110) admitted at E = 105 fails: cancel [105, 110), E back to 105.
+   * - ``arb_session_lag``
+     - A lagging line's previous-session copy is dropped, a failed switch is undone.
+   * - ``arb_corrupt``
+     - Bad checks with corrupted session, count and sequence leave no state.
+   * - ``arb_wrap``
+     - Sequence wrap at 1-byte and 2-byte widths.
+   * - ``arb_heartbeat``
+     - Heartbeats beyond E with good, bad and same-cycle checks.
+   * - ``arb_chan_reset``
+     - Channel reset with a direct packet whose check fails after the request, and a
+       header in the first cycle after the reset ends.
+   * - ``arb_quiesce``
+     - Quiesce, datapath clear and hardware reset in mid-traffic.
+   * - ``arb_random_1`` to ``arb_random_3``
+     - Twelve channels of mixed widths on four lines with drops, skew, duplicates,
+       replays, bad checks with corrupted fields and session changes.
+   * - ``arb_random_reset``
+     - The same with channel resets and quiesce windows.
+   * - ``arb_random_skew``
+     - The same with every line leading some packets and long lane stalls.
+
+The module parameter ``CHANNELS`` (64) sets how many channels keep state. It is meant
+for formal runs at a small size, where channel numbers must stay below it. With
+``FORMAL`` defined the checker leaves out its X checks, and every other property is one
+boolean expression per clock. The checker elaborates with Yosys and the slang frontend at
+``CHANNELS`` = 2, but no proof has been run.

@@ -1,0 +1,269 @@
+module hfh_arb_chk #(
+    parameter int CHANNELS = 64
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic [3:0] rx_hdr_valid,
+    input logic [4*6-1:0] rx_hdr_channel,
+    input logic [5:0] msg_done_valid,
+    input logic [6*6-1:0] msg_done_channel,
+    input logic chan_rst_valid,
+    input logic [5:0] chan_rst_channel,
+    input logic [3:0] arb_dec_valid,
+    input logic [4*2-1:0] arb_dec_action,
+    input logic [4*6-1:0] arb_dec_channel,
+    input logic [4*64-1:0] arb_dec_seq,
+    input logic [4*16-1:0] arb_dec_skip,
+    input logic [4*16-1:0] arb_dec_count,
+    input logic [4*11-1:0] arb_dec_plen,
+    input logic [4*3-1:0] arb_dec_poff,
+    input logic [4*8-1:0] arb_dec_moff,
+    input logic [4*4-1:0] arb_dec_lenfmt,
+    input logic [4*4-1:0] arb_dec_seqw,
+    input logic [4*64-1:0] arb_dec_time,
+    input logic [4*3-1:0] arb_dec_flags,
+    input logic [3:0] arb_chk_valid,
+    input logic [3:0] arb_chk_bad,
+    input logic [4*6-1:0] arb_chk_channel,
+    input logic [4*64-1:0] arb_chk_first,
+    input logic [4*64-1:0] arb_chk_end,
+    input logic [4*64-1:0] arb_chk_time,
+    input logic chan_rst_busy,
+    input logic arb_chan_clear_valid,
+    input logic [5:0] arb_chan_clear_channel,
+    input logic [7:0] stat_state,
+    input logic [63:0] stat_expect,
+    input logic [13*3-1:0] arb_event,
+    input logic [3:0] rec_valid,
+    input logic [4*6-1:0] rec_channel,
+    input logic [CHANNELS*8-1:0] chan_count
+);
+
+  localparam int LINES = 4;
+  localparam int LANES = 6;
+  localparam logic [1:0] ACT_DIRECT = 2'd1;
+
+  // REFERENCE COUNTS FROM THE PORTS
+  logic [LINES-1:0] hdr_stage1;
+  logic [LINES-1:0] hdr_stage2;
+  logic [LINES*6-1:0] hdr_channel1;
+  logic [LINES*6-1:0] hdr_channel2;
+  logic [15:0] hdr_count[LINES];
+  logic [15:0] dec_count[LINES];
+  logic [LINES-1:0] open_direct;  // direct decision whose check result has not come
+  logic [7:0] in_lane[LANES][CHANNELS];
+  logic reset_busy_seen;
+  logic [5:0] reset_channel;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_stage1   <= '0;
+      hdr_stage2   <= '0;
+      hdr_channel1 <= '0;
+      hdr_channel2 <= '0;
+      open_direct  <= '0;
+      for (int l = 0; l < LINES; l++) begin
+        hdr_count[l] <= '0;
+        dec_count[l] <= '0;
+      end
+      for (int m = 0; m < LANES; m++) for (int c = 0; c < CHANNELS; c++) in_lane[m][c] <= '0;
+      reset_busy_seen <= 1'b0;
+      reset_channel   <= '0;
+    end else if (clear) begin
+      hdr_stage1  <= '0;
+      hdr_stage2  <= '0;
+      open_direct <= '0;
+      for (int l = 0; l < LINES; l++) begin
+        hdr_count[l] <= '0;
+        dec_count[l] <= '0;
+      end
+      for (int m = 0; m < LANES; m++) for (int c = 0; c < CHANNELS; c++) in_lane[m][c] <= '0;
+      reset_busy_seen <= 1'b0;
+    end else begin
+      hdr_stage1   <= rx_hdr_valid;
+      hdr_stage2   <= hdr_stage1;
+      hdr_channel1 <= rx_hdr_channel;
+      hdr_channel2 <= hdr_channel1;
+      for (int l = 0; l < LINES; l++) begin
+        hdr_count[l] <= hdr_count[l] + 16'(rx_hdr_valid[l]);
+        dec_count[l] <= dec_count[l] + 16'(arb_dec_valid[l]);
+        if (arb_dec_valid[l] && arb_dec_action[l*2+:2] == ACT_DIRECT) open_direct[l] <= 1'b1;
+        else if (arb_chk_valid[l]) open_direct[l] <= 1'b0;
+      end
+      for (int m = 0; m < LANES; m++) begin
+        for (int c = 0; c < CHANNELS; c++) begin
+          in_lane[m][c] <= in_lane[m][c] +
+              8'(m < LINES && arb_dec_valid[m] && arb_dec_action[m*2+:2] == ACT_DIRECT &&
+                 arb_dec_channel[m*6+:6] == c) -
+              8'(msg_done_valid[m] && msg_done_channel[m*6+:6] == c);
+        end
+      end
+      if (chan_rst_valid && !chan_rst_busy) reset_channel <= chan_rst_channel;
+      reset_busy_seen <= chan_rst_busy;
+    end
+  end
+
+  function automatic logic [9:0] channel_in_lanes(logic [5:0] c);
+    logic [9:0] sum;
+    sum = '0;
+    for (int m = 0; m < LANES; m++) sum += 10'(in_lane[m][c]);
+    return sum;
+  endfunction
+
+  function automatic logic channel_pending(logic [5:0] c);
+    for (int l = 0; l < LINES; l++) if (rec_valid[l] && rec_channel[l*6+:6] == c) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // DECISIONS
+  // Every property is one boolean expression per clock, so formal tools take it as is.
+  generate
+    for (genvar l = 0; l < LINES; l++) begin : g_line
+      logic direct;
+      assign direct = arb_dec_valid[l] && arb_dec_action[l*2+:2] == ACT_DIRECT;
+
+      // One decision per header on its own lane, two cycles later and in order.
+      a_dec_latency :
+      assert property (@(posedge clk) disable iff (!rst_n || clear)
+          arb_dec_valid[l] == hdr_stage2[l] &&
+          (!arb_dec_valid[l] || arb_dec_channel[l*6+:6] == hdr_channel2[l*6+:6]));
+
+      a_dec_count :
+      assert property (@(posedge clk) disable iff (!rst_n || clear)
+          hdr_count[l] - dec_count[l] <= 16'd2);
+
+      // A check result follows its direct decision, once, and before the lane's next one.
+      a_chk_after_direct :
+      assert property (@(posedge clk) disable iff (!rst_n || clear)
+          !arb_chk_valid[l] || open_direct[l]);
+
+      a_chk_before_next_direct :
+      assert property (@(posedge clk) disable iff (!rst_n || clear)
+          !direct || !open_direct[l] || arb_chk_valid[l]);
+
+      // A channel has packets in at most one lane.
+      for (genvar m = 0; m < LANES; m++) begin : g_other
+        if (m != l) begin : g_ne
+          a_one_lane :
+          assert property (@(posedge clk) disable iff (!rst_n || clear)
+              !direct || in_lane[m][arb_dec_channel[l*6+:6]] == 8'd0);
+        end
+        if (m < LINES && m > l) begin : g_same_cycle
+          a_one_lane_cycle :
+          assert property (@(posedge clk) disable iff (!rst_n || clear)
+              !(direct && arb_dec_valid[m] && arb_dec_action[m*2+:2] == ACT_DIRECT &&
+                arb_dec_channel[l*6+:6] == arb_dec_channel[m*6+:6]));
+        end
+      end
+
+      // At most one pending winner per channel.
+      for (genvar k = l + 1; k < LINES; k++) begin : g_pair
+        a_one_pending :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !(rec_valid[l] && rec_valid[k] && rec_channel[l*6+:6] == rec_channel[k*6+:6]));
+      end
+
+`ifndef FORMAL
+      a_dec_known :
+      assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+          {arb_dec_valid[l], arb_chk_valid[l]}
+      ));
+
+      a_dec_fields_known :
+      assert property (@(posedge clk) disable iff (!rst_n) !arb_dec_valid[l] || !$isunknown(
+          {arb_dec_action[l*2+:2], arb_dec_channel[l*6+:6],
+              arb_dec_seq[l*64+:64], arb_dec_skip[l*16+:16], arb_dec_count[l*16+:16],
+              arb_dec_plen[l*11+:11], arb_dec_poff[l*3+:3], arb_dec_moff[l*8+:8],
+              arb_dec_lenfmt[l*4+:4], arb_dec_seqw[l*4+:4], arb_dec_time[l*64+:64],
+              arb_dec_flags[l*3+:3]}
+      ));
+
+      a_chk_fields_known :
+      assert property (@(posedge clk) disable iff (!rst_n) !arb_chk_valid[l] || !$isunknown(
+          {arb_chk_bad[l], arb_chk_channel[l*6+:6],
+              arb_chk_first[l*64+:64], arb_chk_end[l*64+:64], arb_chk_time[l*64+:64]}
+      ));
+`endif
+    end
+
+    // Environment: the message unit reports only packets it holds.
+    for (genvar m = 0; m < LANES; m++) begin : g_lane
+      a_done_known_packet :
+      assert property (@(posedge clk) disable iff (!rst_n || clear)
+          !msg_done_valid[m] || in_lane[m][msg_done_channel[m*6+:6]] != 8'd0);
+    end
+
+    for (genvar c = 0; c < CHANNELS; c++) begin : g_chan
+      a_count_range :
+      assert property (@(posedge clk) disable iff (!rst_n) chan_count[c*8+:8] != 8'hFF);
+    end
+  endgenerate
+
+  // CHANNEL RESET
+  // Busy falls only with nothing of the channel in flight, and with the clear pulse.
+  logic reset_fall;
+  assign reset_fall = reset_busy_seen && !chan_rst_busy;
+
+  a_reset_fall_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) !reset_fall || (channel_in_lanes(
+      reset_channel
+  ) == 10'd0 && !channel_pending(
+      reset_channel
+  )));
+
+  a_reset_clear_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      arb_chan_clear_valid == reset_fall &&
+      (!arb_chan_clear_valid || arb_chan_clear_channel == reset_channel));
+
+`ifndef FORMAL
+  a_status_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {chan_rst_busy, arb_chan_clear_valid, arb_event, stat_state, stat_expect}
+  ));
+`endif
+
+endmodule
+
+bind hfh_arb hfh_arb_chk #(
+    .CHANNELS(CHANNELS)
+) u_hfh_arb_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .clear                 (clear),
+    .rx_hdr_valid          (rx_hdr_valid),
+    .rx_hdr_channel        (rx_hdr_channel),
+    .msg_done_valid        (msg_done_valid),
+    .msg_done_channel      (msg_done_channel),
+    .chan_rst_valid        (chan_rst_valid),
+    .chan_rst_channel      (chan_rst_channel),
+    .arb_dec_valid         (arb_dec_valid),
+    .arb_dec_action        (arb_dec_action),
+    .arb_dec_channel       (arb_dec_channel),
+    .arb_dec_seq           (arb_dec_seq),
+    .arb_dec_skip          (arb_dec_skip),
+    .arb_dec_count         (arb_dec_count),
+    .arb_dec_plen          (arb_dec_plen),
+    .arb_dec_poff          (arb_dec_poff),
+    .arb_dec_moff          (arb_dec_moff),
+    .arb_dec_lenfmt        (arb_dec_lenfmt),
+    .arb_dec_seqw          (arb_dec_seqw),
+    .arb_dec_time          (arb_dec_time),
+    .arb_dec_flags         (arb_dec_flags),
+    .arb_chk_valid         (arb_chk_valid),
+    .arb_chk_bad           (arb_chk_bad),
+    .arb_chk_channel       (arb_chk_channel),
+    .arb_chk_first         (arb_chk_first),
+    .arb_chk_end           (arb_chk_end),
+    .arb_chk_time          (arb_chk_time),
+    .chan_rst_busy         (chan_rst_busy),
+    .arb_chan_clear_valid  (arb_chan_clear_valid),
+    .arb_chan_clear_channel(arb_chan_clear_channel),
+    .stat_state            (stat_state),
+    .stat_expect           (stat_expect),
+    .arb_event             (arb_event),
+    .rec_valid             (rec_valid),
+    .rec_channel           (rec_channel),
+    .chan_count            (chan_count)
+);

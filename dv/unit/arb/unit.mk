@@ -1,0 +1,33 @@
+ARB_TESTS := arb_decide arb_same_cycle arb_check_meet arb_partial_cancel arb_session_lag \
+             arb_corrupt arb_wrap arb_heartbeat arb_chan_reset arb_quiesce \
+             arb_random_1 arb_random_2 arb_random_3 arb_random_reset arb_random_skew
+TESTS += $(ARB_TESTS)
+
+ARB_BUILD := $(BUILD)/arb
+ARB_RTL   := rtl/arb/hfh_arb_cmp.v rtl/arb/hfh_arb_decide.v rtl/arb/hfh_arb_state.v rtl/arb/hfh_arb.v
+ARB_DV    := dv/unit/arb/arb_ref_pkg.sv dv/checkers/hfh_arb_chk.sv dv/unit/arb/tb_arb.sv
+ARB_BIN   := $(ARB_BUILD)/obj/Vtb_arb
+
+arb_seed_arb_random_1     := 11
+arb_seed_arb_random_2     := 22
+arb_seed_arb_random_3     := 33
+arb_seed_arb_random_reset := 44
+arb_seed_arb_random_skew  := 55
+
+# The build never fails make: its status is read by every test rule. The testbench's
+# generated C++ is large and takes minutes at -O1, so it is compiled at -O0.
+$(ARB_BUILD)/build.status: $(ARB_RTL) $(ARB_DV) dv/unit/arb/arb_tests.svh rtl/include/hfh_defs.vh dv/unit/arb/unit.mk
+	@mkdir -p $(ARB_BUILD)
+	@if $(VERILATOR) $(VFLAGS_SIM) -CFLAGS -O0 -Idv/unit/arb --top-module tb_arb --timescale 1ns/1ps \
+	    -j 0 -Mdir $(ARB_BUILD)/obj \
+	    $(ARB_RTL) $(ARB_DV) > $(ARB_BUILD)/build.log 2>&1; \
+	then echo ok > $@; else echo "build failed, see $(ARB_BUILD)/build.log" > $@; fi
+
+$(addprefix $(RES)/,$(addsuffix .res,$(ARB_TESTS))): $(RES)/%.res: $(ARB_BUILD)/build.status
+	@mkdir -p $(RES)
+	@if [ "$$(cat $<)" != ok ]; then echo "FAIL $$(cat $<)" > $@; \
+	else echo "FAIL did not finish" > $@; \
+	  timeout 600 $(ARB_BIN) +test=$* +seed=$(or $(arb_seed_$*),1) +res=$(abspath $@) $(VRUN_ARGS) \
+	    > $(ARB_BUILD)/$*.log 2>&1; rc=$$?; \
+	  if [ $$rc -ne 0 ]; then echo "FAIL exit code $$rc, see $(ARB_BUILD)/$*.log" > $@; fi; \
+	fi; head -1 $@ | sed 's/^/$*: /'

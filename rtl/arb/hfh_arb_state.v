@@ -1,0 +1,543 @@
+// Per-channel sequence state, pending-winner records per line and the channel reset.
+
+module hfh_arb_state (
+    clk,
+    rst_n,
+    clear,
+    read0_channel,
+    read0_expect,
+    read0_restore,
+    read1_channel,
+    read1_session,
+    read1_valid,
+    read1_gap,
+    read1_cur,
+    read1_prev,
+    read1_prev_ok,
+    read1_busy,
+    read1_lane,
+    read1_resetting,
+    read1_slot_eq,
+    rec_valid,
+    rec_channel,
+    rec_tag,
+    rec_deliver,
+    rec_first,
+    rec_switch,
+    rec_cancel_first,
+    rec_end,
+    rec_restore,
+    rec_time,
+    rec_prev_slot,
+    rec_prev_ok,
+    rec_gap,
+    fc_hit,
+    fc_bad,
+    wr_channel,
+    wr_direct,
+    wr_commit,
+    wr_set_record,
+    wr_first,
+    wr_switch,
+    wr_advance,
+    wr_slot,
+    wr_end,
+    wr_session,
+    wr_tag,
+    wr_time,
+    wr_cancel_first,
+    wr_restore,
+    wr_prev_slot,
+    wr_prev_ok,
+    wr_gap,
+    msg_done_valid,
+    msg_done_channel,
+    chan_rst_valid,
+    chan_rst_channel,
+    chan_rst_busy,
+    chan_clear_valid,
+    chan_clear_channel,
+    chan_count,
+    stat_channel,
+    stat_expect,
+    stat_state
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "hfh_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Channels kept in state; smaller only for formal runs
+  parameter integer CHANNELS = HFH_CHANNELS;
+
+  localparam SLOT_W = 2;
+  localparam PKT_W = 8;  // packets of one channel in the lanes
+  localparam [PKT_W-1:0] PKT_SAT = 8'd7;
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+
+  // READ PORTS
+  input wire [HFH_LINES*HFH_CH_W-1:0] read0_channel;
+  output reg [HFH_LINES*HFH_SEQ_W-1:0] read0_expect;
+  output reg [HFH_LINES*HFH_SEQ_W-1:0] read0_restore;
+  input wire [HFH_LINES*HFH_CH_W-1:0] read1_channel;
+  input wire [HFH_LINES*HFH_SESS_W-1:0] read1_session;
+  output reg [HFH_LINES-1:0] read1_valid;
+  output reg [HFH_LINES-1:0] read1_gap;
+  output reg [HFH_LINES*SLOT_W-1:0] read1_cur;
+  output reg [HFH_LINES*SLOT_W-1:0] read1_prev;
+  output reg [HFH_LINES-1:0] read1_prev_ok;
+  output reg [HFH_LINES-1:0] read1_busy;
+  output reg [HFH_LINES*HFH_LANE_W-1:0] read1_lane;
+  output reg [HFH_LINES-1:0] read1_resetting;
+  output reg [HFH_LINES*3-1:0] read1_slot_eq;
+
+  // PENDING-WINNER RECORDS
+  output reg [HFH_LINES-1:0] rec_valid;
+  output reg [HFH_LINES*HFH_CH_W-1:0] rec_channel;
+  output reg [HFH_LINES*HFH_TAG_W-1:0] rec_tag;
+  output reg [HFH_LINES-1:0] rec_deliver;  // direct packet, its check goes to the lane
+  output reg [HFH_LINES-1:0] rec_first;  // first packet after a reset
+  output reg [HFH_LINES-1:0] rec_switch;  // tentative session switch
+  output reg [HFH_LINES*HFH_SEQ_W-1:0] rec_cancel_first;
+  output reg [HFH_LINES*HFH_SEQ_W-1:0] rec_end;
+  output reg [HFH_LINES*HFH_SEQ_W-1:0] rec_restore;
+  output reg [HFH_LINES*HFH_TS_W-1:0] rec_time;
+  output reg [HFH_LINES*SLOT_W-1:0] rec_prev_slot;
+  output reg [HFH_LINES-1:0] rec_prev_ok;
+  output reg [HFH_LINES-1:0] rec_gap;
+
+  // UPDATES
+  input wire [HFH_LINES-1:0] fc_hit;
+  input wire [HFH_LINES-1:0] fc_bad;
+  input wire [HFH_LINES*HFH_CH_W-1:0] wr_channel;
+  input wire [HFH_LINES-1:0] wr_direct;
+  input wire [HFH_LINES-1:0] wr_commit;
+  input wire [HFH_LINES-1:0] wr_set_record;
+  input wire [HFH_LINES-1:0] wr_first;
+  input wire [HFH_LINES-1:0] wr_switch;
+  input wire [HFH_LINES-1:0] wr_advance;
+  input wire [HFH_LINES*SLOT_W-1:0] wr_slot;
+  input wire [HFH_LINES*HFH_SEQ_W-1:0] wr_end;
+  input wire [HFH_LINES*HFH_SESS_W-1:0] wr_session;
+  input wire [HFH_LINES*HFH_TAG_W-1:0] wr_tag;
+  input wire [HFH_LINES*HFH_TS_W-1:0] wr_time;
+  input wire [HFH_LINES*HFH_SEQ_W-1:0] wr_cancel_first;
+  input wire [HFH_LINES*HFH_SEQ_W-1:0] wr_restore;
+  input wire [HFH_LINES*SLOT_W-1:0] wr_prev_slot;
+  input wire [HFH_LINES-1:0] wr_prev_ok;
+  input wire [HFH_LINES-1:0] wr_gap;
+  input wire [HFH_LANES-1:0] msg_done_valid;
+  input wire [HFH_LANES*HFH_CH_W-1:0] msg_done_channel;
+
+  // CHANNEL RESET AND STATUS
+  input wire chan_rst_valid;
+  input wire [HFH_CH_W-1:0] chan_rst_channel;
+  output wire chan_rst_busy;
+  output wire chan_clear_valid;
+  output wire [HFH_CH_W-1:0] chan_clear_channel;
+  output wire [CHANNELS*PKT_W-1:0] chan_count;
+  input wire [HFH_CH_W-1:0] stat_channel;
+  output wire [HFH_SEQ_W-1:0] stat_expect;
+  output wire [7:0] stat_state;
+
+  // CHANNEL STATE
+  reg [CHANNELS-1:0] valid_q;
+  reg [CHANNELS*HFH_SEQ_W-1:0] expect_q;
+  reg [CHANNELS*HFH_SESS_W-1:0] slot0_q;
+  reg [CHANNELS*HFH_SESS_W-1:0] slot1_q;
+  reg [CHANNELS*HFH_SESS_W-1:0] slot2_q;
+  reg [CHANNELS*SLOT_W-1:0] cur_q;
+  reg [CHANNELS*SLOT_W-1:0] prev_q;
+  reg [CHANNELS-1:0] prev_ok_q;
+  reg [CHANNELS-1:0] gap_q;
+  reg [CHANNELS*PKT_W-1:0] count_q;
+  reg [CHANNELS*HFH_LANE_W-1:0] lane_q;
+
+  reg [CHANNELS-1:0] valid_d;
+  reg [CHANNELS*HFH_SEQ_W-1:0] expect_d;
+  reg [CHANNELS*HFH_SESS_W-1:0] slot0_d;
+  reg [CHANNELS*HFH_SESS_W-1:0] slot1_d;
+  reg [CHANNELS*HFH_SESS_W-1:0] slot2_d;
+  reg [CHANNELS*SLOT_W-1:0] cur_d;
+  reg [CHANNELS*SLOT_W-1:0] prev_d;
+  reg [CHANNELS-1:0] prev_ok_d;
+  reg [CHANNELS-1:0] gap_d;
+  reg [CHANNELS*PKT_W-1:0] count_d;
+  reg [CHANNELS*HFH_LANE_W-1:0] lane_d;
+
+  reg [HFH_LINES-1:0] rec_valid_d;
+  reg [HFH_LINES*HFH_CH_W-1:0] rec_channel_d;
+  reg [HFH_LINES*HFH_TAG_W-1:0] rec_tag_d;
+  reg [HFH_LINES-1:0] rec_deliver_d;
+  reg [HFH_LINES-1:0] rec_first_d;
+  reg [HFH_LINES-1:0] rec_switch_d;
+  reg [HFH_LINES*HFH_SEQ_W-1:0] rec_cancel_first_d;
+  reg [HFH_LINES*HFH_SEQ_W-1:0] rec_end_d;
+  reg [HFH_LINES*HFH_SEQ_W-1:0] rec_restore_d;
+  reg [HFH_LINES*HFH_TS_W-1:0] rec_time_d;
+  reg [HFH_LINES*SLOT_W-1:0] rec_prev_slot_d;
+  reg [HFH_LINES-1:0] rec_prev_ok_d;
+  reg [HFH_LINES-1:0] rec_gap_d;
+
+  reg reset_active_q;
+  reg [HFH_CH_W-1:0] reset_channel_q;
+  reg clear_valid_q;
+  reg [HFH_CH_W-1:0] clear_channel_q;
+  reg [HFH_SEQ_W-1:0] stat_expect_q;
+  reg [7:0] stat_state_q;
+
+  reg reset_active_d;
+  reg [HFH_CH_W-1:0] reset_channel_d;
+  reg reset_done;
+  reg reset_pending;
+
+  reg [HFH_CH_W-1:0] channel;
+  reg [2:0] count_up;
+  reg [2:0] count_down;
+  reg [HFH_SESS_W-1:0] slot_value;
+  reg stat_pending;
+  reg [PKT_W-1:0] stat_count;
+  reg [HFH_SEQ_W-1:0] stat_value;
+  reg stat_valid;
+
+  // READ PORTS
+  always @* begin : b_read
+    integer i;
+    integer l;
+    integer c;
+
+    read0_expect = {(HFH_LINES * HFH_SEQ_W) {1'b0}};
+    read0_restore = {(HFH_LINES * HFH_SEQ_W) {1'b0}};
+    read1_valid = {HFH_LINES{1'b0}};
+    read1_gap = {HFH_LINES{1'b0}};
+    read1_cur = {(HFH_LINES * SLOT_W) {1'b0}};
+    read1_prev = {(HFH_LINES * SLOT_W) {1'b0}};
+    read1_prev_ok = {HFH_LINES{1'b0}};
+    read1_busy = {HFH_LINES{1'b0}};
+    read1_lane = {(HFH_LINES * HFH_LANE_W) {1'b0}};
+    read1_resetting = {HFH_LINES{1'b0}};
+    read1_slot_eq = {(HFH_LINES * 3) {1'b0}};
+    for (i = 0; i < HFH_LINES; i = i + 1) begin
+      for (c = 0; c < CHANNELS; c = c + 1) begin
+        if (read0_channel[i*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0]) begin
+          read0_expect[i*HFH_SEQ_W+:HFH_SEQ_W] = expect_q[c*HFH_SEQ_W+:HFH_SEQ_W];
+        end
+        if (read1_channel[i*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0]) begin
+          read1_valid[i] = valid_q[c];
+          read1_gap[i] = gap_q[c];
+          read1_cur[i*SLOT_W+:SLOT_W] = cur_q[c*SLOT_W+:SLOT_W];
+          read1_prev[i*SLOT_W+:SLOT_W] = prev_q[c*SLOT_W+:SLOT_W];
+          read1_prev_ok[i] = prev_ok_q[c];
+          read1_busy[i] = |count_q[c*PKT_W+:PKT_W];
+          read1_lane[i*HFH_LANE_W+:HFH_LANE_W] = lane_q[c*HFH_LANE_W+:HFH_LANE_W];
+          read1_slot_eq[i*3+0] = slot0_q[c*HFH_SESS_W+:HFH_SESS_W] ==
+              read1_session[i*HFH_SESS_W+:HFH_SESS_W];
+          read1_slot_eq[i*3+1] = slot1_q[c*HFH_SESS_W+:HFH_SESS_W] ==
+              read1_session[i*HFH_SESS_W+:HFH_SESS_W];
+          read1_slot_eq[i*3+2] = slot2_q[c*HFH_SESS_W+:HFH_SESS_W] ==
+              read1_session[i*HFH_SESS_W+:HFH_SESS_W];
+        end
+      end
+      read1_resetting[i] = reset_active_q &&
+          (read1_channel[i*HFH_CH_W+:HFH_CH_W] == reset_channel_q);
+      for (l = 0; l < HFH_LINES; l = l + 1) begin
+        if (rec_valid[l] &&
+            rec_channel[l*HFH_CH_W+:HFH_CH_W] == read0_channel[i*HFH_CH_W+:HFH_CH_W]) begin
+          read0_restore[i*HFH_SEQ_W+:HFH_SEQ_W] = rec_restore[l*HFH_SEQ_W+:HFH_SEQ_W];
+        end
+      end
+    end
+  end
+
+  // CHANNEL RESET PROGRESS
+  always @* begin : b_reset_progress
+    integer l;
+    integer c;
+
+    reset_pending = 1'b0;
+    for (l = 0; l < HFH_LINES; l = l + 1) begin
+      if (rec_valid[l] && rec_channel[l*HFH_CH_W+:HFH_CH_W] == reset_channel_q) begin
+        reset_pending = 1'b1;
+      end
+    end
+    for (c = 0; c < CHANNELS; c = c + 1) begin
+      if (reset_channel_q == c[HFH_CH_W-1:0] && count_q[c*PKT_W+:PKT_W] != {PKT_W{1'b0}}) begin
+        reset_pending = 1'b1;
+      end
+    end
+    reset_done = reset_active_q && !reset_pending;
+  end
+
+  // NEXT STATE
+  // Frame checks are applied before the headers, and headers in line order, so for one
+  // channel the last writer of a field wins.
+  always @* begin : b_next
+    integer i;
+    integer l;
+    integer c;
+
+    valid_d = valid_q;
+    expect_d = expect_q;
+    slot0_d = slot0_q;
+    slot1_d = slot1_q;
+    slot2_d = slot2_q;
+    cur_d = cur_q;
+    prev_d = prev_q;
+    prev_ok_d = prev_ok_q;
+    gap_d = gap_q;
+    count_d = count_q;
+    lane_d = lane_q;
+    rec_valid_d = rec_valid;
+    rec_channel_d = rec_channel;
+    rec_tag_d = rec_tag;
+    rec_deliver_d = rec_deliver;
+    rec_first_d = rec_first;
+    rec_switch_d = rec_switch;
+    rec_cancel_first_d = rec_cancel_first;
+    rec_end_d = rec_end;
+    rec_restore_d = rec_restore;
+    rec_time_d = rec_time;
+    rec_prev_slot_d = rec_prev_slot;
+    rec_prev_ok_d = rec_prev_ok;
+    rec_gap_d = rec_gap;
+    reset_active_d = reset_active_q;
+    reset_channel_d = reset_channel_q;
+    channel = {HFH_CH_W{1'b0}};
+    count_up = 3'd0;
+    count_down = 3'd0;
+    slot_value = {HFH_SESS_W{1'b0}};
+
+    // FRAME CHECKS
+    for (l = 0; l < HFH_LINES; l = l + 1) begin
+      if (fc_hit[l]) begin
+        rec_valid_d[l] = 1'b0;
+      end
+      for (c = 0; c < CHANNELS; c = c + 1) begin
+        if (fc_hit[l] && fc_bad[l] && rec_channel[l*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0]) begin
+          gap_d[c] = rec_gap[l];
+          if (rec_first[l]) begin
+            valid_d[c] = 1'b0;
+          end else begin
+            expect_d[c*HFH_SEQ_W+:HFH_SEQ_W] = rec_restore[l*HFH_SEQ_W+:HFH_SEQ_W];
+          end
+          if (rec_switch[l]) begin
+            cur_d[c*SLOT_W+:SLOT_W] = prev_q[c*SLOT_W+:SLOT_W];
+            prev_d[c*SLOT_W+:SLOT_W] = rec_prev_slot[l*SLOT_W+:SLOT_W];
+            prev_ok_d[c] = rec_prev_ok[l];
+          end
+        end
+      end
+    end
+
+    // HEADERS
+    for (i = 0; i < HFH_LINES; i = i + 1) begin
+      channel = wr_channel[i*HFH_CH_W+:HFH_CH_W];
+      slot_value = wr_session[i*HFH_SESS_W+:HFH_SESS_W];
+      for (c = 0; c < CHANNELS; c = c + 1) begin
+        if (channel == c[HFH_CH_W-1:0]) begin
+          if (wr_commit[i]) begin
+            expect_d[c*HFH_SEQ_W+:HFH_SEQ_W] = wr_end[i*HFH_SEQ_W+:HFH_SEQ_W];
+            gap_d[c] = wr_advance[i];
+            if (wr_first[i]) begin
+              valid_d[c] = 1'b1;
+              cur_d[c*SLOT_W+:SLOT_W] = 2'd0;
+              prev_d[c*SLOT_W+:SLOT_W] = 2'd0;
+              prev_ok_d[c] = 1'b0;
+            end
+            if (wr_switch[i]) begin
+              prev_d[c*SLOT_W+:SLOT_W] = cur_d[c*SLOT_W+:SLOT_W];
+              cur_d[c*SLOT_W+:SLOT_W] = wr_slot[i*SLOT_W+:SLOT_W];
+              prev_ok_d[c] = 1'b1;
+            end
+            if ((wr_first[i] || wr_switch[i]) && wr_slot[i*SLOT_W+:SLOT_W] == 2'd0) begin
+              slot0_d[c*HFH_SESS_W+:HFH_SESS_W] = slot_value;
+            end
+            if (wr_switch[i] && wr_slot[i*SLOT_W+:SLOT_W] == 2'd1) begin
+              slot1_d[c*HFH_SESS_W+:HFH_SESS_W] = slot_value;
+            end
+            if (wr_switch[i] && wr_slot[i*SLOT_W+:SLOT_W] == 2'd2) begin
+              slot2_d[c*HFH_SESS_W+:HFH_SESS_W] = slot_value;
+            end
+          end
+          if (wr_direct[i]) begin
+            lane_d[c*HFH_LANE_W+:HFH_LANE_W] = i[HFH_LANE_W-1:0];
+          end
+        end
+      end
+      if (wr_set_record[i]) begin
+        rec_valid_d[i] = 1'b1;
+        rec_channel_d[i*HFH_CH_W+:HFH_CH_W] = channel;
+        rec_tag_d[i*HFH_TAG_W+:HFH_TAG_W] = wr_tag[i*HFH_TAG_W+:HFH_TAG_W];
+        rec_deliver_d[i] = wr_direct[i];
+        rec_first_d[i] = wr_first[i];
+        rec_switch_d[i] = wr_switch[i];
+        rec_cancel_first_d[i*HFH_SEQ_W+:HFH_SEQ_W] = wr_cancel_first[i*HFH_SEQ_W+:HFH_SEQ_W];
+        rec_end_d[i*HFH_SEQ_W+:HFH_SEQ_W] = wr_end[i*HFH_SEQ_W+:HFH_SEQ_W];
+        rec_restore_d[i*HFH_SEQ_W+:HFH_SEQ_W] = wr_restore[i*HFH_SEQ_W+:HFH_SEQ_W];
+        rec_time_d[i*HFH_TS_W+:HFH_TS_W] = wr_time[i*HFH_TS_W+:HFH_TS_W];
+        rec_prev_slot_d[i*SLOT_W+:SLOT_W] = wr_prev_slot[i*SLOT_W+:SLOT_W];
+        rec_prev_ok_d[i] = wr_prev_ok[i];
+        rec_gap_d[i] = wr_gap[i];
+      end
+    end
+
+    // PACKETS IN THE LANES
+    for (c = 0; c < CHANNELS; c = c + 1) begin
+      count_up   = 3'd0;
+      count_down = 3'd0;
+      for (i = 0; i < HFH_LINES; i = i + 1) begin
+        if (wr_direct[i] && wr_channel[i*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0]) begin
+          count_up = count_up + 3'd1;
+        end
+      end
+      for (i = 0; i < HFH_LANES; i = i + 1) begin
+        if (msg_done_valid[i] && msg_done_channel[i*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0]) begin
+          count_down = count_down + 3'd1;
+        end
+      end
+      count_d[c*PKT_W+:PKT_W] = count_q[c*PKT_W+:PKT_W] + {{(PKT_W - 3) {1'b0}}, count_up} -
+          {{(PKT_W - 3) {1'b0}}, count_down};
+    end
+
+    // CHANNEL RESET
+    // The resetting channel's headers are discarded, so nothing above writes it when it clears.
+    for (c = 0; c < CHANNELS; c = c + 1) begin
+      if (reset_done && reset_channel_q == c[HFH_CH_W-1:0]) begin
+        valid_d[c] = 1'b0;
+        expect_d[c*HFH_SEQ_W+:HFH_SEQ_W] = {HFH_SEQ_W{1'b0}};
+        cur_d[c*SLOT_W+:SLOT_W] = 2'd0;
+        prev_d[c*SLOT_W+:SLOT_W] = 2'd0;
+        prev_ok_d[c] = 1'b0;
+        gap_d[c] = 1'b0;
+      end
+    end
+    if (reset_done) begin
+      reset_active_d = 1'b0;
+    end
+    if (chan_rst_valid && !reset_active_q) begin
+      reset_active_d  = 1'b1;
+      reset_channel_d = chan_rst_channel;
+    end
+  end
+
+  // STATUS
+  always @* begin : b_status
+    integer l;
+    integer c;
+
+    stat_pending = 1'b0;
+    stat_count   = {PKT_W{1'b0}};
+    stat_value   = {HFH_SEQ_W{1'b0}};
+    stat_valid   = 1'b0;
+    for (l = 0; l < HFH_LINES; l = l + 1) begin
+      if (rec_valid[l] && rec_channel[l*HFH_CH_W+:HFH_CH_W] == stat_channel) begin
+        stat_pending = 1'b1;
+      end
+    end
+    for (c = 0; c < CHANNELS; c = c + 1) begin
+      if (stat_channel == c[HFH_CH_W-1:0]) begin
+        stat_count = count_q[c*PKT_W+:PKT_W];
+        stat_value = expect_q[c*HFH_SEQ_W+:HFH_SEQ_W];
+        stat_valid = valid_q[c];
+      end
+    end
+  end
+
+  // REGISTERS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= {CHANNELS{1'b0}};
+      expect_q <= {(CHANNELS * HFH_SEQ_W) {1'b0}};
+      slot0_q <= {(CHANNELS * HFH_SESS_W) {1'b0}};
+      slot1_q <= {(CHANNELS * HFH_SESS_W) {1'b0}};
+      slot2_q <= {(CHANNELS * HFH_SESS_W) {1'b0}};
+      cur_q <= {(CHANNELS * SLOT_W) {1'b0}};
+      prev_q <= {(CHANNELS * SLOT_W) {1'b0}};
+      prev_ok_q <= {CHANNELS{1'b0}};
+      gap_q <= {CHANNELS{1'b0}};
+      count_q <= {(CHANNELS * PKT_W) {1'b0}};
+      lane_q <= {(CHANNELS * HFH_LANE_W) {1'b0}};
+      rec_valid <= {HFH_LINES{1'b0}};
+      rec_channel <= {(HFH_LINES * HFH_CH_W) {1'b0}};
+      rec_tag <= {(HFH_LINES * HFH_TAG_W) {1'b0}};
+      rec_deliver <= {HFH_LINES{1'b0}};
+      rec_first <= {HFH_LINES{1'b0}};
+      rec_switch <= {HFH_LINES{1'b0}};
+      rec_cancel_first <= {(HFH_LINES * HFH_SEQ_W) {1'b0}};
+      rec_end <= {(HFH_LINES * HFH_SEQ_W) {1'b0}};
+      rec_restore <= {(HFH_LINES * HFH_SEQ_W) {1'b0}};
+      rec_time <= {(HFH_LINES * HFH_TS_W) {1'b0}};
+      rec_prev_slot <= {(HFH_LINES * SLOT_W) {1'b0}};
+      rec_prev_ok <= {HFH_LINES{1'b0}};
+      rec_gap <= {HFH_LINES{1'b0}};
+      reset_active_q <= 1'b0;
+      reset_channel_q <= {HFH_CH_W{1'b0}};
+      clear_valid_q <= 1'b0;
+      clear_channel_q <= {HFH_CH_W{1'b0}};
+      stat_expect_q <= {HFH_SEQ_W{1'b0}};
+      stat_state_q <= 8'd0;
+    end else if (clear) begin
+      valid_q <= {CHANNELS{1'b0}};
+      expect_q <= {(CHANNELS * HFH_SEQ_W) {1'b0}};
+      cur_q <= {(CHANNELS * SLOT_W) {1'b0}};
+      prev_q <= {(CHANNELS * SLOT_W) {1'b0}};
+      prev_ok_q <= {CHANNELS{1'b0}};
+      gap_q <= {CHANNELS{1'b0}};
+      count_q <= {(CHANNELS * PKT_W) {1'b0}};
+      lane_q <= {(CHANNELS * HFH_LANE_W) {1'b0}};
+      rec_valid <= {HFH_LINES{1'b0}};
+      reset_active_q <= 1'b0;
+      clear_valid_q <= 1'b0;
+      stat_expect_q <= {HFH_SEQ_W{1'b0}};
+      stat_state_q <= 8'd0;
+    end else begin
+      valid_q <= valid_d;
+      expect_q <= expect_d;
+      slot0_q <= slot0_d;
+      slot1_q <= slot1_d;
+      slot2_q <= slot2_d;
+      cur_q <= cur_d;
+      prev_q <= prev_d;
+      prev_ok_q <= prev_ok_d;
+      gap_q <= gap_d;
+      count_q <= count_d;
+      lane_q <= lane_d;
+      rec_valid <= rec_valid_d;
+      rec_channel <= rec_channel_d;
+      rec_tag <= rec_tag_d;
+      rec_deliver <= rec_deliver_d;
+      rec_first <= rec_first_d;
+      rec_switch <= rec_switch_d;
+      rec_cancel_first <= rec_cancel_first_d;
+      rec_end <= rec_end_d;
+      rec_restore <= rec_restore_d;
+      rec_time <= rec_time_d;
+      rec_prev_slot <= rec_prev_slot_d;
+      rec_prev_ok <= rec_prev_ok_d;
+      rec_gap <= rec_gap_d;
+      reset_active_q <= reset_active_d;
+      reset_channel_q <= reset_channel_d;
+      clear_valid_q <= reset_done;
+      clear_channel_q <= reset_channel_q;
+      stat_expect_q <= stat_value;
+      stat_state_q <= {
+        2'b00,
+        (stat_count > PKT_SAT) ? PKT_SAT[2:0] : stat_count[2:0],
+        stat_pending,
+        reset_active_q && (reset_channel_q == stat_channel),
+        stat_valid
+      };
+    end
+  end
+
+  assign chan_rst_busy = reset_active_q;
+  assign chan_clear_valid = clear_valid_q;
+  assign chan_clear_channel = clear_channel_q;
+  assign chan_count = count_q;
+  assign stat_expect = stat_expect_q;
+  assign stat_state = stat_state_q;
+
+endmodule
