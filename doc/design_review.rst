@@ -21,7 +21,7 @@ First review
    * - R1. A lagging line's copy of the old session flips the session back, so E falls back and messages repeat.
      - Data corruption
      - Keep current and previous session, drop previous-session packets, switch only on a session not seen before.
-     - ``arb_session`` (unit), ``top_session_lagging``. The hold part (old ranges drained first) is not built yet.
+     - ``arb_session_lag`` (unit), ``top_session_lagging``. The hold part (old ranges drained first) is not built yet.
    * - R2. A winner fails while its shadow is still arriving, so the range opens needlessly and the shadow leaks hold space.
      - Wrong output, then hold exhaustion
      - Promote the oldest shadow whose check is open or good, the next if it fails, free the rest.
@@ -105,8 +105,8 @@ Second review
    * - S5. When the radio leads, A and B copies of packets it lost never enter the syndromes.
      - Target missed (FEC)
      - Keep the first and end sequence of each known position of a live block, and place an A or B packet behind the tracker where it meets a neighbour's boundary.
-     - Not built yet (FEC). Rule to be added to the specification with the syndrome unit.
+     - Not built yet (FEC). The rule is in the specification (Positions and rebuild), and the case is a planned test in the verification plan.
    * - S6. A second block waits about 237 cycles for its first rebuilt beat against 64.
      - Target missed
      - A newly frozen block interrupts the rebuild at a word boundary, with a rebuild buffer, word index and CRC state per slot.
-     - Not built yet (FEC).
+     - Not built yet (FEC). The rule is in the specification (Positions and rebuild), and the case is a planned test in the verification plan.

@@ -274,6 +274,33 @@ column is a systematic Reed-Solomon codeword with the data first. The field is G
 with polynomial x^8+x^4+x^3+x^2+1 and primitive element alpha = 0x02. The generator
 polynomial has the roots alpha^b to alpha^(b+n-k-1), where b is the ``FEC_B`` register.
 
+Positions and rebuild (FEC, *later*)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every received copy of a block's position enters that block's syndromes exactly once,
+whichever line it came on. R copies carry their position. A and B copies are placed by
+rules that hold whichever line leads:
+
+* Per channel, a tracker holds the block, its next position and the sequence expected
+  there. It advances on the first copy, from any line, whose s equals that sequence.
+* An R header sets the tracker only when the tracker is invalid or behind R. An R copy
+  behind the tracker is placed by its own header and does not move the tracker.
+* For every live block the first and end sequence of each known position is kept. An A
+  or B copy that the tracker cannot place is placed where its s equals the end of a known
+  position or its s + c equals the start of one. For example, with k = 16, n = 20 and R
+  leading but losing positions 3, 5, 7, 9 and 11, A's copies of 3, 5, 7 and 9 are placed
+  from their neighbours, so 19 positions are in and position 11 is rebuilt.
+* A copy that cannot be placed is not added, and its position counts as not received.
+* A block's last finished block number is kept per channel. Positions of that block or
+  an older one are discarded without taking a slot.
+
+A rebuild does not wait for another block's rebuild. When a block freezes while the
+rebuild datapath is busy with another block, the datapath switches at the next word
+boundary, and every slot keeps its own rebuild buffer, word index and CRC state, so the
+interrupted packet resumes where it stopped. The first rebuilt beat of every block
+leaves the correction datapath within 64 cycles of the completion of its k-th position,
+and later beats follow at 8 bytes a cycle.
+
 Ordering and delivery
 ---------------------
 
