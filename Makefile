@@ -19,7 +19,7 @@ VRUN_ARGS    := +verilator+rand+reset+2
 
 TESTS        :=
 
-.PHONY: all lint test elab model mutants clean help latency synth
+.PHONY: all lint test elab model mutants clean help latency synth formal
 
 all: lint test elab
 
@@ -52,6 +52,11 @@ FLOW_HOME ?= /opt/orfs/flow
 synth:
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(BUILD))/syn \
 	  NUM_CORES=$(JOBS) synth-report
+
+# FORMAL
+# Bounded proof of the arbiter's checker properties; the depth is in the .sby file.
+formal:
+	sby -f formal/arb/arb.sby -d $(abspath $(BUILD))/formal/arb
 
 # MODEL
 model:

@@ -199,7 +199,7 @@ rule gives undefined field values but never hangs the block.
 
 Sequence numbers count messages, so message i of a packet (i from 0) has sequence
 s + i. Sequence arithmetic and compares are serial-number arithmetic modulo 2^(8w),
-where w is the profile's sequence width in bytes. A sequence exactly half the space away counts
+where w is the profile's sequence width in bytes (a width outside 1 to 8 is taken as 8). A sequence exactly half the space away counts
 as behind. The sequence reported on the output
 is zero-extended to 64 bits.
 
@@ -327,9 +327,15 @@ fields are complete:
    * - s > E, or a pending winner, or a packet of the channel in another line's lane
      - Held (*later*, see `Current release`_).
 
-A heartbeat or end-of-session packet follows the same rules with c = 0 and delivers
-nothing. When its s is beyond E, the messages before s are missing, E becomes s, and the
-channel's next delivered message carries the gap flag. Heartbeat and end-of-session
+Every outcome that delivers a packet direct, including the first packet after a reset
+and a session switch, needs no pending winner and no packet of the channel in another
+line's lane. Otherwise the packet is held (dropped in the current release).
+
+A heartbeat or end-of-session packet delivers nothing. It never gives a channel state
+and never switches its session. In the current session, with no pending winner, one
+whose s is beyond E moves E to s and is the channel's pending winner until its frame
+check, whose failure returns E to its earlier value. The channel's next delivered message
+then carries the gap flag. Otherwise it changes nothing. Heartbeat and end-of-session
 packets are counted only by ``HEARTBEAT`` and ``EOS``, never by the outcome counters
 (``DIRECT``, ``DUPLICATE``, ``OLD_SESSION``, ``HOLD_DROP``).
 
@@ -345,7 +351,9 @@ effect at its last beat. Headers and frame checks of all lines are applied in th
 of the cycles of those beats, each a fixed number of cycles later. Within one cycle,
 frame checks are applied first and then headers in the line order A, B, R, recovery, so
 for one channel the first of that order wins and the others see the updated E. A
-packet's own header is always applied before its own frame check.
+packet's own header is always applied before its own frame check. A frame check that
+arrives in the same cycle as its own header is applied right after that header, before
+the next line's header.
 
 A direct packet counts as in its lane from its decision until the later of its frame check
 and the output handshake of its last beat (of its cancel record when it has one). Because
@@ -501,7 +509,8 @@ flagged otherwise. The sink treats the channel's last delivered sequence as d - 
 cancel record. A cancel record that retracts the first message of a session returns the
 sink to the previous session and to that session's last delivered sequence.
 
-The gap and session flags are never set on a cancel record. The recovered flag is set
+The gap and session flags are never set on a cancel record, and a message with the
+session flag never has the gap flag. The recovered flag is set
 on every message of a packet rebuilt by FEC or received on the recovery line. When a
 message that carries the session or gap flag is not delivered (its packet was cut), the
 channel's next delivered message carries the flag. After a cancel record, the channel's
@@ -890,7 +899,7 @@ is lost.
      - Previous-session packets dropped.
    * - 3
      - ``SESSION``
-     - Session switches.
+     - Session switches when decided, including those undone later. The first packet after a reset is not a switch.
    * - 4
      - ``CANCEL``
      - Cancel records sent.
@@ -908,13 +917,13 @@ is lost.
      - Packets cut at a malformed message length.
    * - 9
      - ``HEARTBEAT``
-     - Heartbeats.
+     - Heartbeats, whatever their outcome. No arbitration counter counts while a datapath reset is pending.
    * - 10
      - ``EOS``
      - End-of-session packets.
    * - 11
      - ``CHAN_RESET_DROP``
-     - Packets dropped during a channel reset.
+     - Data, heartbeat and end-of-session packets dropped during a channel reset.
    * - 12
      - ``MESSAGES``
      - Messages delivered.

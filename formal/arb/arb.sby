@@ -1,0 +1,20 @@
+[options]
+mode bmc
+depth 22
+
+[engines]
+smtbmc yices
+
+[script]
+plugin -i slang
+read_slang -DFORMAL -I. --top fv_top hfh_arb_cmp.v hfh_arb_decide.v hfh_arb_state.v hfh_arb.v hfh_arb_chk.sv fv_top.sv
+prep -top fv_top
+
+[files]
+fv_top.sv
+../../rtl/include/hfh_defs.vh
+../../rtl/arb/hfh_arb_cmp.v
+../../rtl/arb/hfh_arb_decide.v
+../../rtl/arb/hfh_arb_state.v
+../../rtl/arb/hfh_arb.v
+../../dv/checkers/hfh_arb_chk.sv

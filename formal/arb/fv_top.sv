@@ -1,0 +1,184 @@
+// Formal harness of the arbiter with two lines, two channels and one-byte sequences.
+
+module fv_top (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic quiesce,
+    input logic [1:0] hdr_valid,
+    input logic [2*3-1:0] hdr_kind,
+    input logic [1:0] hdr_channel,
+    input logic [1:0] hdr_session,
+    input logic [2*8-1:0] hdr_seq,
+    input logic [2*2-1:0] hdr_count,
+    input logic [1:0] fc_valid,
+    input logic [1:0] fc_bad,
+    input logic [2*4-1:0] fc_tag,
+    input logic [1:0] done_valid,
+    input logic [1:0] done_channel,
+    input logic rst_valid,
+    input logic rst_channel
+);
+  `include "hfh_defs.vh"
+
+  logic [3:0] rx_hdr_valid;
+  logic [4*3-1:0] rx_hdr_kind;
+  logic [4*6-1:0] rx_hdr_channel;
+  logic [4*80-1:0] rx_hdr_session;
+  logic [4*64-1:0] rx_hdr_seq;
+  logic [4*16-1:0] rx_hdr_count;
+  logic [4*4-1:0] rx_hdr_tag;
+  logic [3:0] rx_fc_valid;
+  logic [3:0] rx_fc_bad;
+  logic [4*4-1:0] rx_fc_tag;
+  logic [5:0] msg_done_valid;
+  logic [6*6-1:0] msg_done_channel;
+  logic [3:0] next_tag[2];
+  logic [1:0] open;
+  logic [3:0] open_tag[2];
+  logic [1:0] lane_count[2][2];
+  logic [8*HFH_PROF_W-1:0] prof;
+  logic [HFH_PROF_W-1:0] prof0;
+
+  wire [3:0] arb_dec_valid;
+  wire [4*2-1:0] arb_dec_action;
+  wire [4*6-1:0] arb_dec_channel;
+  wire chan_rst_busy;
+
+  always_comb begin
+    prof0 = '0;
+    prof0[HFH_PF_SEQ_W+:4] = 4'd1;
+    prof = {8{prof0}};
+    rx_hdr_valid = {2'b00, hdr_valid};
+    rx_fc_valid = {2'b00, fc_valid};
+    rx_fc_bad = {2'b00, fc_bad};
+    rx_hdr_kind = '0;
+    rx_hdr_channel = '0;
+    rx_hdr_session = '0;
+    rx_hdr_seq = '0;
+    rx_hdr_count = '0;
+    rx_hdr_tag = '0;
+    rx_fc_tag = '0;
+    msg_done_valid = {4'b0, done_valid};
+    msg_done_channel = '0;
+    for (int l = 0; l < 2; l++) begin
+      rx_hdr_kind[l*3+:3] = hdr_kind[l*3+:3];
+      rx_hdr_channel[l*6+:6] = {5'd0, hdr_channel[l]};
+      rx_hdr_session[l*80+:80] = {79'd0, hdr_session[l]};
+      rx_hdr_seq[l*64+:64] = {56'd0, hdr_seq[l*8+:8]};
+      rx_hdr_count[l*16+:16] = {14'd0, hdr_count[l*2+:2]};
+      rx_hdr_tag[l*4+:4] = next_tag[l];
+      rx_fc_tag[l*4+:4] = fc_tag[l*4+:4];
+      msg_done_channel[l*6+:6] = {5'd0, done_channel[l]};
+    end
+  end
+
+  hfh_arb #(
+      .CHANNELS(2)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .quiesce(quiesce),
+      .rx_hdr_valid(rx_hdr_valid),
+      .rx_hdr_kind(rx_hdr_kind),
+      .rx_hdr_channel(rx_hdr_channel),
+      .rx_hdr_session(rx_hdr_session),
+      .rx_hdr_seq(rx_hdr_seq),
+      .rx_hdr_count(rx_hdr_count),
+      .rx_hdr_plen('0),
+      .rx_hdr_poff('0),
+      .rx_hdr_time('0),
+      .rx_hdr_tag(rx_hdr_tag),
+      .rx_hdr_fec('0),
+      .rx_fc_valid(rx_fc_valid),
+      .rx_fc_bad(rx_fc_bad),
+      .rx_fc_tag(rx_fc_tag),
+      .chan_prof('0),
+      .prof(prof),
+      .arb_dec_valid(arb_dec_valid),
+      .arb_dec_action(arb_dec_action),
+      .arb_dec_channel(arb_dec_channel),
+      .arb_dec_seq(),
+      .arb_dec_skip(),
+      .arb_dec_count(),
+      .arb_dec_plen(),
+      .arb_dec_poff(),
+      .arb_dec_moff(),
+      .arb_dec_lenfmt(),
+      .arb_dec_seqw(),
+      .arb_dec_time(),
+      .arb_dec_flags(),
+      .arb_chk_valid(),
+      .arb_chk_bad(),
+      .arb_chk_channel(),
+      .arb_chk_first(),
+      .arb_chk_end(),
+      .arb_chk_time(),
+      .msg_done_valid(msg_done_valid),
+      .msg_done_channel(msg_done_channel),
+      .chan_rst_valid(rst_valid),
+      .chan_rst_channel({5'd0, rst_channel}),
+      .chan_rst_busy(chan_rst_busy),
+      .arb_chan_clear_valid(),
+      .arb_chan_clear_channel(),
+      .stat_channel('0),
+      .stat_expect(),
+      .stat_state(),
+      .arb_event()
+  );
+
+  logic seen_a_direct;
+  always_ff @(posedge clk) begin
+    if (!rst_n) seen_a_direct <= 1'b0;
+    else if (arb_dec_valid[0] && arb_dec_action[1:0] == 2'd1) seen_a_direct <= 1'b1;
+  end
+
+  // ENVIRONMENT
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      open <= '0;
+      for (int l = 0; l < 2; l++) begin
+        next_tag[l] <= '0;
+        for (int c = 0; c < 2; c++) lane_count[l][c] <= '0;
+      end
+    end else begin
+      for (int l = 0; l < 2; l++) begin
+        if (hdr_valid[l]) next_tag[l] <= next_tag[l] + 4'd1;
+        if (hdr_valid[l] && !(fc_valid[l] && fc_tag[l*4+:4] == next_tag[l])) begin
+          open[l] <= 1'b1;
+          open_tag[l] <= next_tag[l];
+        end else if (fc_valid[l]) begin
+          open[l] <= 1'b0;
+        end
+        for (int c = 0; c < 2; c++) begin
+          lane_count[l][c] <= lane_count[l][c] +
+              2'(arb_dec_valid[l] && arb_dec_action[l*2+:2] == 2'd1 && arb_dec_channel[l*6+:6] == c) -
+              2'(done_valid[l] && done_channel[l] == c);
+        end
+      end
+    end
+  end
+
+  logic init = 1'b1;
+  always_ff @(posedge clk) init <= 1'b0;
+
+  always_comb assume (rst_n == !init);
+  always @(posedge clk) begin
+    for (int l = 0; l < 2; l++) begin
+      assume (hdr_kind[l*3+:3] <= 3'd2);
+      // a header only after the line's previous check, a check only for the open packet
+      assume (!hdr_valid[l] || !open[l] || (fc_valid[l] && fc_tag[l*4+:4] == open_tag[l]));
+      assume (!fc_valid[l] || (open[l] && fc_tag[l*4+:4] == open_tag[l]) ||
+              (!open[l] && hdr_valid[l] && fc_tag[l*4+:4] == next_tag[l]));
+      assume (!done_valid[l] || lane_count[l][done_channel[l]] != 2'd0);
+      assume (lane_count[l][0] != 2'd3 && lane_count[l][1] != 2'd3);
+    end
+    assume (!rst_valid || !chan_rst_busy);
+`ifdef VACUITY
+    // B gets a direct packet of a channel after A had one: must be reachable
+    assert (!(arb_dec_valid[1] && arb_dec_action[3:2] == 2'd1 && seen_a_direct));
+`endif
+
+  end
+endmodule
