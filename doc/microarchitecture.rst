@@ -37,7 +37,9 @@ A receiver has no ready on its output. For every packet it passes on, it sends, 
 order of first appearance: the payload beats, exactly one header record, and exactly one
 frame-check event. The header record may come before, during or after the beats. The
 frame-check event comes in the same cycle as the header record or later, and never
-before the packet's last beat.
+before the packet's last beat. It comes no later than the cycle of the next header
+record of the same line, which the arbiter relies on (a header that finds its line's
+previous check still open is dropped as ``HOLD_DROP``).
 
 .. list-table:: Beat stream (per line)
    :header-rows: 1
@@ -271,7 +273,7 @@ Register unit outputs
      - 6
      - Channel whose state the register unit reads.
 
-The arbiter answers with ``arb_chan_rst_busy`` (high until the channel reset completes),
+The arbiter answers with ``chan_rst_busy`` (high until the channel reset completes),
 ``arb_stat_expect[63:0]`` and ``arb_stat_state[7:0]`` one cycle after
 ``csr_stat_channel``, and ``arb_event[HFH_AM_EV_N-1:0]``. The message unit adds its
 ``msg_event[HFH_AM_EV_N-1:0]`` to the same vector at the top level by OR. The arbiter
