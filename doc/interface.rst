@@ -572,7 +572,8 @@ After a datapath reset every receiver discards beats up to and including the nex
 ``tlast`` unless the reset ended between frames, so a frame cut by the reset is never
 parsed. Reset ends in cycle r + 2, where r is the first cycle in which ``rst_n`` is
 sampled high. An input beat offered in cycle r + 2 is accepted, and an APB transfer whose
-setup phase is in cycle r + 2 completes in r + 3 with no wait state. A setup phase
+setup phase is in cycle r + 2 completes as at any other time (in r + 3, or in r + 4 for a
+channel status read). A setup phase
 before r + 2 falls in reset and is not seen, so its access phase takes one wait state.
 The receivers cannot see where a MAC is in its frame across a hardware reset,
 so the MACs must be reset with the block, and after a hardware reset the first beat is

@@ -56,7 +56,8 @@ come from ``dv/stim/profiles.py``, which holds four profiles:
 A scenario gives each channel a venue feed (sessions, start sequence, message counts and
 body lengths, heartbeats, end of session, session changes, maximum-size packets of a
 1,472-byte payload) and says which lines carry it, with skew, jitter, drops, bad frame
-checks, field corruption, truncation, merged packets, tags and options per line. Directed
+checks, field corruption (a random bit, or a fixed pattern XORed into the field),
+truncation, merged packets, tags and options per line. Directed
 frames (not IPv4, TCP, bad IP checksum, fragment, no channel, bad UDP length, short venue
 payload, oversize by IPv4 length, a frame padded past the line's maximum, a radio
 payload shorter than the FEC header, bad FEC header, FEC mismatch) can be added at given
@@ -77,7 +78,9 @@ and ``TIME_LO``/``TIME_HI`` where the case asks, ``IRQ_ENABLE`` and ``CTRL.ENABL
 reads ``ID`` and ``VERSION``, writes an unmapped address (``pslverr``) and a *later*
 register (ignored), and then releases the lines. A scenario can add its own transfers
 at a cycle after ``GO``, inside a chosen beat of a frame, right after a datapath reset
-completes, or after the final reads, and can pass extra run-time options. After ``IDLE``
+completes, or after the final reads, and can pass extra run-time options. Transfers after
+a datapath reset follow ``WAIT_DP``, so the first of them has its setup phase in the
+first cycle after the clear, and ``CTRL`` is polled only after them. After ``IDLE``
 it polls ``FRAMES`` of every line for the exact frame count (unless the case clears the
 counters), polls ``CHAN_STATE`` for no pending winner and no packet in the lanes, and
 reads every counter and ``CHAN_EXPECT`` for the checker. After a hardware reset the
@@ -260,6 +263,24 @@ Tests
    * - ``wrap_in_drop``
      - Sequence wrap of the 8-, 4- and 1-byte profiles inside packets lost on both lines, with a heartbeat across the wrap inside the loss on two channels.
      -
+   * - ``ce1_session_cancel``
+     - Protocol model CE1 without hold. B's copy of a session's first packet switches the session and fails after delivery, and A's good copy sweeps from 10 cycles ahead of B's header to 250 cycles behind. A copy decided after the cancel carries the session flag again.
+     -
+   * - ``ce1_gap_cancel``
+     - Protocol model CE1 after a release, without hold. Both lines lose a packet, B's gap-flagged copy of the next one fails, and A's copy sweeps across the check. A copy decided after the cancel carries the gap flag again, and no gap is flagged twice.
+     -
+   * - ``ce2_gap_two_cancels``
+     - Protocol model CE2 without hold. Two gap-flagged A winners in a row fail, B lost the first of them, and B's copy of the second lags by 0 to 300 cycles. After the second cancel B's copy carries the gap flag.
+     -
+   * - ``ce3_min_frame_check``
+     - Protocol model CE3. Minimum-size frames with the header and the frame check in adjacent beats, or in one beat for frames cut inside their message. The bad copy on A or B meets the other line's copy in the same cycle, within three cycles either side, or after the cancel.
+     -
+   * - ``review_corrupt_session``
+     - Protocol model review case 1 without hold. A's copy reads session 5 instead of 7 and fails, B's good copy comes in the same cycle, while A is pending or after the cancel. Session 7 is kept.
+     - S1
+   * - ``review_corrupt_count``
+     - Protocol model review case 2 without hold. A's count reads 32,778 (and other values) and fails, B loses the packet. The cancel retracts only A's messages, the next packet carries the gap flag, and later traffic is delivered.
+     - S2
    * - ``random_soak``
      - Random mix on a fixed seed: drops, bad checks, heartbeats, session changes, tags, options, directed bad frames, backpressure 80 %.
      - 
@@ -295,26 +316,129 @@ The checker counts these in every run. A case lists the minimums it needs in ``c
    * - ``open_lane_outcomes``
      - Decisions inside the open lane-occupancy window.
 
+Resets and interrupt
+--------------------
+
+The testbench logs ``irq`` in ``events.txt``, and the APB script has ``WAIT_DP`` to
+place a transfer in the first cycle after a datapath reset and ``IDLE`` to wait for the
+end of traffic before the final reads. A line abandons a frame cut by a hardware reset.
+After a hardware reset the first APB transfer has its setup phase in cycle r + 2, and the
+testbench requires every transfer that starts in the first cycle after a reset to
+complete with no wait state. We ran the three cases that depend on this:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Case
+     - Result
+     - Notes
+   * - ``counters_irq``
+     - pass
+     - The ``irq`` check is on. Three ``irq`` changes were logged and compared at five ``IRQ_STATUS`` reads.
+   * - ``reset_traffic``
+     - pass
+     - Every line and APB had a handshake in the first cycle after the hardware and the datapath reset.
+   * - ``reset_apb_access``
+     - fail
+     - The first transfer after the datapath reset is a ``CHAN_STATE`` read, which the register map gives one wait state, and the testbench fails it for taking that wait state. The hardware reset part passes.
+
+The interface specification states the no-wait-state rule for the first transfer after
+a hardware reset and says only that a transfer after any reset is accepted normally. It
+does not say which rule wins for a channel status read in that cycle. The case stays as
+it is until this is settled.
+
 Not covered yet
 ---------------
 
 * FEC rebuild, the syndrome and rebuild invariants, and the column decoder against
   captures wait for the FEC units. The decoder is unit tested only.
 * Hold, gap handling and retransmission (``replies.txt``, request frames and tshark)
-  wait for those units.
+  wait for those units. Their tests are listed in `Planned tests`_.
+* The protocol-model counterexamples run in their current-release form, in which a
+  copy that would be held goes direct with the gap flag or is dropped. Their forms with
+  the hold store are planned.
 * Counters are not compared in cases with a reset, because events at a reset boundary
   are not predicted.
-* The APB script cannot place a transfer in the first cycle after a datapath reset,
-  whose end depends on the drain, and the testbench does not log ``irq``. The cases
-  ``reset_apb_access`` and ``counters_irq`` ask for both and fail until the testbench
-  provides them.
-* The testbench completes a frame cut by a hardware reset after the reset, which the
-  specification no longer allows, so ``reset_traffic`` and ``reset_apb_access`` fail on
-  it until the line model abandons such a frame.
-* The protocol-model counterexamples become cases once the protocol model note lists
-  them. No such note exists yet.
+* A packet of a channel in the first cycle after its channel reset clears is not placed
+  on purpose. The script polls ``CHAN_RESET`` and continues when ``BUSY`` reads 0.
 * The model never checks the exact cycle of a counter event against ``COUNTER_CLEAR``,
   only the 32-cycle window around it.
+
+Planned tests
+-------------
+
+These tests need units that are not built yet. Each is written once its unit is at the
+top level. The last column names the finding of the design review note that the test
+covers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - Test
+     - Checks
+     - Design review
+   * - ``hold_shadow_arriving``
+     - The winner fails while its shadow is still arriving. The shadow is promoted and delivered once its check passes, no range opens and hold space is freed.
+     - R2
+   * - ``hold_bad_shadow``
+     - The winner and its shadow both fail. The next shadow is tried, the rest are freed, and a range opens only when no copy is left.
+     - R2
+   * - ``hold_soak``
+     - Random shadows, bad checks and releases on a fixed seed. ``HOLD_FREE`` reads 0x2000 again once traffic ends.
+     - R2
+   * - ``hold_release_order``
+     - A direct packet of a channel arrives while that channel's hold release is in its lane. Order is kept across lanes.
+     - R6 (hold part)
+   * - ``hold_ce1_session``
+     - Protocol model CE1 with hold. A's good copy of a new session waits in hold while B's bad copy is the winner. A's copy follows the cancel with the session flag.
+     - 
+   * - ``hold_ce1_release``
+     - Protocol model CE1 after a release. 101 from B with the gap flag, the cancel, then 101 from A's held copy with the gap flag, and no second gap at 101.
+     - 
+   * - ``hold_ce2``
+     - Protocol model CE2. B's held copy of 102 follows A's cancel with the gap flag after the range [100,102) was released.
+     - 
+   * - ``hold_corrupt_count``
+     - Protocol model review case 2 with ranges. The range [100,110) opens on [110,120) and is real only after its good check. No range ends at 32,878.
+     - S2
+   * - ``hold_session_gap``
+     - A session change with held packets inside an open gap. The old session's ranges are released first, then its held packets drain, then the new session starts with the session flag.
+     - R1 (hold part), S1 (held form)
+   * - ``gap_withdrawn_range``
+     - Protocol model review case 3. A tentative range stays open when the copy that opened it fails and becomes real with another held copy's good check. No stall.
+     - S3
+   * - ``gap_wrap_session``
+     - A sequence wrap and a session change inside an open gap, with 1-, 4- and 8-byte sequences.
+     - 
+   * - ``chan_reset_inflight``
+     - A channel reset with held packets, a rebuild and a reply in flight. Each finishes or is dropped, and the channel clears once nothing is left.
+     - R4 (hold part)
+   * - ``fec_late_parity``
+     - Parity of a block arrives after the block completed, and after a fast-path rebuild with all four slots busy. No slot is taken and no position enters the syndromes twice.
+     - R5
+   * - ``fec_two_freeze``
+     - Two blocks freeze within one rebuild. The first rebuilt beat of each leaves within 64 cycles of its block's k-th position.
+     - R11, S6
+   * - ``fec_slow_path``
+     - Slow path with e = 0 and n - k = 16, and with e = 14. All 1,478 columns finish within 9,000 cycles, and the result matches the independent decoder.
+     - R13
+   * - ``fec_ab_lead``
+     - A and B lead R with losses on A and B. Only the positions that A and B lost enter the syndromes, and no delivered packet is rebuilt.
+     - R14
+   * - ``fec_radio_lead``
+     - R leads A and B and loses positions 3, 5, 7, 9 and 11 of a block with k = 16 and n = 20. A's copies are placed, and position 11 is rebuilt.
+     - S5
+   * - ``fec_parity_first``
+     - Parity arrives before the data of its block. The block completes and rebuilds as usual.
+     - 
+   * - ``req_tshark``
+     - Request frames are read back with tshark: Ethernet, IPv4 checksum, UDP and the MoldUDP64 request fields.
+     - 
+   * - ``req_reply_after_fec``
+     - A reply arrives after FEC already filled the gap. Nothing is delivered twice, and the reply counts in ``REPLIES_LATE``.
+     - 
 
 Self-test
 ---------

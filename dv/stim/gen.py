@@ -131,6 +131,14 @@ def flip_field(rng, payload, offset, width):
     return bytes(data)
 
 
+def xor_field(payload, offset, width, little, value):
+    data = bytearray(payload)
+    mask = (value & ((1 << (8 * width)) - 1)).to_bytes(width, "little" if little else "big")
+    for j, byte in enumerate(mask):
+        data[offset + j] ^= byte
+    return bytes(data)
+
+
 def address(line, channel, spec_channel):
     given = spec_channel.get("addresses", {}).get(spec.LINES[line])
     if given:
@@ -223,10 +231,22 @@ class Generator:
         meta = {"ch": ch, "packet": i, "seq": packet["seq"], "count": packet["count"],
                 "kind": packet["kind"]}
         corrupt = None
+        pattern = None
         for entry in options.get("corrupt", []):
             if entry["at"] == i:
                 corrupt = entry["field"]
-        if corrupt == "seq":
+                pattern = entry.get("xor")
+
+        # Fixed corruption pattern
+        if pattern is not None and corrupt in ("seq", "count", "session"):
+            offset, width, little = {
+                "seq": (profile.seq_offset, profile.seq_width, profile.seq_little),
+                "count": (profile.count_offset, profile.count_width, profile.count_little),
+                "session": (profile.session_offset, profile.session_width, False),
+            }[corrupt]
+            if width:
+                payload = xor_field(payload, offset, width, little, pattern)
+        elif corrupt == "seq":
             payload = flip_field(self.rng, payload, profile.seq_offset, profile.seq_width)
         elif corrupt == "count" and profile.count_width:
             payload = flip_field(self.rng, payload, profile.count_offset, profile.count_width)
@@ -445,10 +465,15 @@ class Generator:
             elif reset["kind"] == "dp":
                 ops.append("%d W %04x %08x" % (at, spec.CTRL,
                                                spec.CTRL_ENABLE | spec.CTRL_SW_RESET))
+                after = reset.get("after", [])
+                if after:
+                    # A poll would hold the bus at the end of the clear, so the master waits
+                    # for the clear instead and the first transfer follows it at once.
+                    ops.append("%d WAIT_DP" % at)
+                for entry in after:
+                    ops.extend(self.case_op(dict(entry, at=at - self.go_cycle), estimate))
                 ops.append("%d POLL %04x 00000000 %08x 20000" % (at, spec.CTRL,
                                                                   spec.CTRL_SW_RESET))
-                for entry in reset.get("after", []):
-                    ops.extend(self.case_op(dict(entry, at=at - self.go_cycle), estimate))
                 ops.append("%d R %04x %08x %08x" % (at, spec.IRQ_STATUS, 1, 1))
                 ops.append("%d W %04x %08x" % (at, spec.IRQ_STATUS, 1))
             elif reset["kind"] == "chan":

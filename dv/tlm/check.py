@@ -539,6 +539,7 @@ def cover_points(result, chosen, items):
     for item in sorted(items, key=lambda i: i.first_cycle):
         if item.cancel:
             hit("cancel_records")
+            last[item.channel] = item.seq - 1
             continue
         if item.gap:
             hit("gap_flags")

@@ -283,6 +283,8 @@ module tb_top;
       .m_req_tvalid(m_req_tvalid),
       .psel        (psel),
       .penable     (penable),
+      .pwrite      (pwrite),
+      .paddr       (paddr),
       .pready      (pready),
       .pslverr     (pslverr),
       .irq         (irq),

@@ -15,6 +15,8 @@ module hfh_tb_protocol #(
     input logic            m_req_tvalid,
     input logic            psel,
     input logic            penable,
+    input logic            pwrite,
+    input logic [15:0]     paddr,
     input logic            pready,
     input logic            pslverr,
     input logic            irq,
@@ -23,6 +25,7 @@ module hfh_tb_protocol #(
 
   bit              require_access = 1'b0;
   bit              apb_first_pending = 1'b0;
+  bit              apb_status_wait = 1'b0;
   bit              rst_seen_low = 1'b0;
   bit              in_hw_reset = 1'b1;     // from rst_n low until tready returns
   longint unsigned rst_rise_cycle = 0;
@@ -45,13 +48,18 @@ module hfh_tb_protocol #(
       access[line] = line_tvalid[line] && line_tready[line];
     end
     // An APB transfer counts when its setup phase is in this cycle. One that starts in the
-    // first cycle after a reset must then complete without a wait state.
+    // first cycle after a reset must then complete as at any other time: with no wait
+    // state, except a channel status read, which takes one.
     access[LINES] = psel && !penable;
     if (apb_first_pending) begin
       apb_first_pending = 1'b0;
       if (!(psel && penable && pready)) begin
         tb_top.fail("APB transfer started in the first cycle after a reset took a wait state");
       end
+    end
+    if (apb_status_wait) begin
+      apb_status_wait = 1'b0;
+      apb_first_pending = 1'b1;
     end
 
     if (cycle != 0 && irq !== irq_seen) begin
@@ -120,7 +128,8 @@ module hfh_tb_protocol #(
         tb_top.fail($sformatf("no access on every port in the first cycle after a reset (%02h)",
                               access));
       end
-      apb_first_pending = access[LINES];
+      apb_status_wait = access[LINES] && !pwrite && paddr >= 16'h3000 && paddr < 16'h3400;
+      apb_first_pending = access[LINES] && !apb_status_wait;
       in_hw_reset = 1'b0;
     end else if (!ready_low && !any_ready) begin
       ready_low = 1'b1;
