@@ -147,7 +147,7 @@ def run_one(row, build):
         return row["id"], "ERROR", "no result: " + proc.stderr[-200:]
     if verdict.startswith("PASS"):
         return row["id"], "SURVIVED", verdict
-    if "build" in verdict.lower() or "compile" in verdict.lower():
+    if re.match(r"FAIL (build error|build failed|testbench build)", verdict):
         return row["id"], "BUILD", verdict
     return row["id"], "KILLED", verdict
 
