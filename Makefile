@@ -56,7 +56,7 @@ synth:
 # FORMAL
 # Bounded proof of the arbiter's checker properties; the depth is in the .sby file.
 formal:
-	sby -f formal/arb/arb.sby -d $(abspath $(BUILD))/formal/arb
+	cd formal/arb && sby -f arb.sby -d $(abspath $(BUILD))/formal/arb
 
 # MODEL
 model:

@@ -71,13 +71,46 @@ Verilator 5.052, slang, Yosys with `read_slang`, and rumur.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| In-order latency per byte | 12 cycles | pending | `make latency` |
+| In-order latency per byte, B and R carrying copies (`latency`) | 12 cycles | 9 cycles | `make latency` |
+| Same, R and A carrying unique first copies (`unique_first_copies`) | 12 cycles | 9 cycles | `make latency` |
+| Same, with and without VLAN, every message offset mod 8 (`vlan_offsets`) | 12 cycles | 8 cycles | `make latency` |
+| Same, A, B and R headers completing in one cycle (`same_cycle_headers`) | 12 cycles | 12 cycles | `make latency` |
+| Ordering protocol model, two lines, 3-bit sequences | no error, under 5 minutes | no error, 6,818,297 states | `make model` |
+| Arbiter pipeline model | no error, under 5 minutes | no error, 2,040,154 states | `make model` |
+
+Latency is measured per byte, from the input handshake of the beat that brought it to the
+output handshake of the beat that carries it, with the output ready. The first three
+cases pass with margin. The three-lane burst case meets the target with no cycle to
+spare, and three lines of unique short messages sustained at line rate exceed the
+output's bandwidth, so no latency can be bounded for them.
+
+Not measured yet: timing and area on ASAP7 (`make synth` has the configuration, but no
+run has finished), the FEC, hold and request figures (units not built), coverage.
+
+## Verification
+
+- Unit testbenches for every unit (`dv/unit/`), each with an independent reference, and
+  bound SystemVerilog checkers on every unit (`dv/checkers/`), on in every test.
+- Top-level scenarios (`dv/tests/cases/`) run through the line, APB, sink and request
+  bus-functional models and are checked against the Python transaction-level model
+  (`dv/tlm/`), including the invariants on sequence order and duplicates.
+- `make formal` runs a bounded proof (depth 22) of the arbiter's checker properties with
+  two lines, two channels and one-byte sequences. It is not in CI yet.
+- `make mutants` runs the mutant table (`dv/mutants/mutants.tsv`, deliberate test bugs
+  applied to copies) for the units listed in the Makefile. Rows proven equivalent by
+  eqy are listed in `dv/mutants/equivalent.tsv`, and `make mutants-prove` reruns those
+  proofs.
 
 ## Known issues
 
-See `dv/known_issues.txt` for tests that fail and are kept in the suite, each with its
+Tests that fail are kept in the suite and listed in `dv/known_issues.txt` with their
 reason. Open items:
 
-- The hold store, gap unit, FEC units and request unit are not built (see above).
-- No synthesis, timing or layout run has been made yet (`syn/` holds the configuration).
-- Coverage, formal proofs and the full mutant run are not in CI yet.
+- The hold store, gap unit, FEC units and request unit are not built (see Features), so
+  packets that must wait are dropped and flagged as gaps.
+- No synthesis or timing run of the full design has finished. The arbiter's stage-1
+  decision path (about 40 cells deep) and the message unit's cut-through path are the
+  likeliest timing problems at 360 MHz.
+- The arbiter's unit reference model was written by the arbiter's designer. The
+  top-level model was written from the specification alone.
+- Coverage is not measured, and formal is not in CI.
