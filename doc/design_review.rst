@@ -25,7 +25,7 @@ First review
    * - R2. A winner fails while its shadow is still arriving, so the range opens needlessly and the shadow leaks hold space.
      - Wrong output, then hold exhaustion
      - Promote the oldest shadow whose check is open or good, the next if it fails, free the rest.
-     - Not built yet (hold store). Planned: bad winner with the shadow arriving, bad winner and bad shadow, hold soak.
+     - Not built yet (hold store). Planned tests are in the verification plan. ``top_late_bad_fcs`` covers the bad winner without hold.
    * - R3. A cancel of a partly skipped winner retracts good messages.
      - Wrong output, duplicates
      - The pending winner keeps d = E at admission. Cancel [d, s+c) and roll back to d.
@@ -33,7 +33,7 @@ First review
    * - R4. A channel reset stalls every line and loses a cancel.
      - Data corruption
      - A channel reset leaves TREADY alone, lets in-flight packets finish and resolve, drops new traffic, then clears.
-     - ``arb_chan_reset`` (unit), ``top_reset_traffic``. Rebuild and reply in flight are not built yet.
+     - ``arb_chan_reset`` (unit), ``top_reset_traffic``, ``top_reset_apb_access``. Rebuild and reply in flight are not built yet.
    * - R5. A finished block takes a slot again for its late parity.
      - Target missed
      - Keep the last finished block per channel and discard its positions and older ones.
@@ -41,7 +41,7 @@ First review
    * - R6. A direct packet overtakes its channel's hold release.
      - Wrong output (order)
      - Count each channel's packets inside the message unit and send nothing of that channel direct on another lane while it is non-zero.
-     - The count and lane rule are built (``arb_decide``). The hold release case is not built yet.
+     - The count and lane rule are built (``arb_decide``, ``top_pending_hold``). The hold release case is not built yet.
    * - R7. A corrupted copy changes state before its frame check and silences the channel.
      - Hang
      - State opened by a packet is undone by its bad check, rollback uses the saved d, and the radio FEC header has a CRC and the venue fields.
@@ -89,11 +89,11 @@ Second review
    * - S1. A bad frame whose session field is corrupted switches the session, and the restore of E alone leaves the good session as the previous one, so the channel falls silent.
      - Hang
      - A session switch is undone when the switching packet's check fails (sessions and E). With the hold store, the first packet of an unseen session is held until its check is good.
-     - ``arb_corrupt`` (unit), ``top_corrupt_fields``. The held form is not built yet.
+     - ``arb_corrupt`` (unit), ``top_corrupt_fields``, ``top_review_corrupt_session``, ``top_ce1_session_cancel``. The held form is not built yet.
    * - S2. A failed frame's count opens a false range whose end lies far ahead, and releasing it drops good packets.
      - Data loss
      - A failed frame's s + c is never used. A range end comes from a later packet with a good check.
-     - ``arb_corrupt`` (unit), ``top_corrupt_fields``. Ranges are not built yet, so the rule is in the specification and the protocol model.
+     - ``arb_corrupt`` (unit), ``top_corrupt_fields``, ``top_review_corrupt_count``. Ranges are not built yet, so the rule is in the specification and the protocol model.
    * - S3. Withdrawing a tentative range when its opener fails leaves a real gap with no owner.
      - Hang
      - A range is tied to every held packet beyond it, any good check makes it real, and it is withdrawn only when none remains.
