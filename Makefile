@@ -64,7 +64,7 @@ model:
 
 # MUTANTS
 # Units whose own tests pass; their rows of dv/mutants/mutants.tsv run in CI.
-MUTANT_UNITS ?= common,rx,msg
+MUTANT_UNITS ?= common,rx,msg,arb,csr
 mutants:
 	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --build $(abspath $(BUILD))/mutants
 

@@ -169,7 +169,9 @@ SystemVerilog (``arb_ref_pkg``) and a model of the message unit that sends ``msg
 after a random delay once a packet's decision and check result have arrived. Every
 decision, check result, counter event and channel clear is compared in its cycle, and the
 directed tests also compare hand-written values. The assertions in
-``dv/checkers/hfh_arb_chk.sv`` are bound in every run.
+``dv/checkers/hfh_arb_chk.sv`` are bound in every run. Among them, ``arb_event`` must be
+zero in the cycle after a cycle with ``clear`` high, because the headers lost with the
+clear count nothing.
 
 .. list-table::
    :header-rows: 1

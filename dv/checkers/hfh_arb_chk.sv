@@ -217,6 +217,18 @@ module hfh_arb_chk #(
       arb_chan_clear_valid == reset_fall &&
       (!arb_chan_clear_valid || arb_chan_clear_channel == reset_channel));
 
+  // COUNTER EVENTS
+  // Headers in stage 1 are lost with a datapath clear, so they count nothing.
+  logic clear_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) clear_seen <= 1'b0;
+    else clear_seen <= clear;
+  end
+
+  a_event_after_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) !clear_seen || arb_event == '0);
+
 `ifndef FORMAL
   a_status_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

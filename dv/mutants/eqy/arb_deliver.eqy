@@ -1,0 +1,196 @@
+[gold]
+verilog_defaults -add -Igold
+read_verilog gold/hfh_arb_cmp.v gold/hfh_arb_decide.v gold/hfh_arb_state.v gold/hfh_arb.v
+
+[gate]
+verilog_defaults -add -Igate
+read_verilog gate/hfh_arb_cmp.v gate/hfh_arb_decide.v gate/hfh_arb_state.v gate/hfh_arb.v
+
+# The proof starts from reset, because the two designs differ in a reset value that is
+# never read, and from any other state they do differ. The wrapper holds reset in the
+# first cycle, and its start bit stays unmatched so that every partition keeps it.
+# CHANNELS is 2 to keep the partitions small.
+[script]
+read_verilog -sv <<EOT
+module arb_start (
+    clk,
+    rst_n,
+    clear,
+    quiesce,
+    rx_hdr_valid,
+    rx_hdr_kind,
+    rx_hdr_channel,
+    rx_hdr_session,
+    rx_hdr_seq,
+    rx_hdr_count,
+    rx_hdr_plen,
+    rx_hdr_poff,
+    rx_hdr_time,
+    rx_hdr_tag,
+    rx_hdr_fec,
+    rx_fc_valid,
+    rx_fc_bad,
+    rx_fc_tag,
+    chan_prof,
+    prof,
+    arb_dec_valid,
+    arb_dec_action,
+    arb_dec_channel,
+    arb_dec_seq,
+    arb_dec_skip,
+    arb_dec_count,
+    arb_dec_plen,
+    arb_dec_poff,
+    arb_dec_moff,
+    arb_dec_lenfmt,
+    arb_dec_seqw,
+    arb_dec_time,
+    arb_dec_flags,
+    arb_chk_valid,
+    arb_chk_bad,
+    arb_chk_channel,
+    arb_chk_first,
+    arb_chk_end,
+    arb_chk_time,
+    msg_done_valid,
+    msg_done_channel,
+    chan_rst_valid,
+    chan_rst_channel,
+    chan_rst_busy,
+    arb_chan_clear_valid,
+    arb_chan_clear_channel,
+    stat_channel,
+    stat_expect,
+    stat_state,
+    arb_event
+);
+  `include "hfh_defs.vh"
+  localparam L = HFH_LINES;
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+  input wire quiesce;
+  input wire [L-1:0] rx_hdr_valid;
+  input wire [L*HFH_KIND_W-1:0] rx_hdr_kind;
+  input wire [L*HFH_CH_W-1:0] rx_hdr_channel;
+  input wire [L*HFH_SESS_W-1:0] rx_hdr_session;
+  input wire [L*HFH_SEQ_W-1:0] rx_hdr_seq;
+  input wire [L*HFH_CNT_W-1:0] rx_hdr_count;
+  input wire [L*HFH_PLEN_W-1:0] rx_hdr_plen;
+  input wire [L*HFH_POFF_W-1:0] rx_hdr_poff;
+  input wire [L*HFH_TS_W-1:0] rx_hdr_time;
+  input wire [L*HFH_TAG_W-1:0] rx_hdr_tag;
+  input wire [L*32-1:0] rx_hdr_fec;
+  input wire [L-1:0] rx_fc_valid;
+  input wire [L-1:0] rx_fc_bad;
+  input wire [L*HFH_TAG_W-1:0] rx_fc_tag;
+  input wire [HFH_CHANNELS*HFH_PROF_IDX_W-1:0] chan_prof;
+  input wire [HFH_PROFILES*HFH_PROF_W-1:0] prof;
+  output wire [L-1:0] arb_dec_valid;
+  output wire [L*HFH_ACT_W-1:0] arb_dec_action;
+  output wire [L*HFH_CH_W-1:0] arb_dec_channel;
+  output wire [L*HFH_SEQ_W-1:0] arb_dec_seq;
+  output wire [L*HFH_SKIP_W-1:0] arb_dec_skip;
+  output wire [L*HFH_CNT_W-1:0] arb_dec_count;
+  output wire [L*HFH_PLEN_W-1:0] arb_dec_plen;
+  output wire [L*HFH_POFF_W-1:0] arb_dec_poff;
+  output wire [L*HFH_MOFF_W-1:0] arb_dec_moff;
+  output wire [L*4-1:0] arb_dec_lenfmt;
+  output wire [L*4-1:0] arb_dec_seqw;
+  output wire [L*HFH_TS_W-1:0] arb_dec_time;
+  output wire [L*3-1:0] arb_dec_flags;
+  output wire [L-1:0] arb_chk_valid;
+  output wire [L-1:0] arb_chk_bad;
+  output wire [L*HFH_CH_W-1:0] arb_chk_channel;
+  output wire [L*HFH_SEQ_W-1:0] arb_chk_first;
+  output wire [L*HFH_SEQ_W-1:0] arb_chk_end;
+  output wire [L*HFH_TS_W-1:0] arb_chk_time;
+  input wire [HFH_LANES-1:0] msg_done_valid;
+  input wire [HFH_LANES*HFH_CH_W-1:0] msg_done_channel;
+  input wire chan_rst_valid;
+  input wire [HFH_CH_W-1:0] chan_rst_channel;
+  output wire chan_rst_busy;
+  output wire arb_chan_clear_valid;
+  output wire [HFH_CH_W-1:0] arb_chan_clear_channel;
+  input wire [HFH_CH_W-1:0] stat_channel;
+  output wire [HFH_SEQ_W-1:0] stat_expect;
+  output wire [7:0] stat_state;
+  output wire [HFH_AM_EV_N*HFH_EV_CNT_W-1:0] arb_event;
+  reg started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+  hfh_arb #(
+      .CHANNELS(2)
+  ) u_arb (
+      .clk(clk),
+      .rst_n(rst_n & started),
+      .clear(clear),
+      .quiesce(quiesce),
+      .rx_hdr_valid(rx_hdr_valid),
+      .rx_hdr_kind(rx_hdr_kind),
+      .rx_hdr_channel(rx_hdr_channel),
+      .rx_hdr_session(rx_hdr_session),
+      .rx_hdr_seq(rx_hdr_seq),
+      .rx_hdr_count(rx_hdr_count),
+      .rx_hdr_plen(rx_hdr_plen),
+      .rx_hdr_poff(rx_hdr_poff),
+      .rx_hdr_time(rx_hdr_time),
+      .rx_hdr_tag(rx_hdr_tag),
+      .rx_hdr_fec(rx_hdr_fec),
+      .rx_fc_valid(rx_fc_valid),
+      .rx_fc_bad(rx_fc_bad),
+      .rx_fc_tag(rx_fc_tag),
+      .chan_prof(chan_prof),
+      .prof(prof),
+      .arb_dec_valid(arb_dec_valid),
+      .arb_dec_action(arb_dec_action),
+      .arb_dec_channel(arb_dec_channel),
+      .arb_dec_seq(arb_dec_seq),
+      .arb_dec_skip(arb_dec_skip),
+      .arb_dec_count(arb_dec_count),
+      .arb_dec_plen(arb_dec_plen),
+      .arb_dec_poff(arb_dec_poff),
+      .arb_dec_moff(arb_dec_moff),
+      .arb_dec_lenfmt(arb_dec_lenfmt),
+      .arb_dec_seqw(arb_dec_seqw),
+      .arb_dec_time(arb_dec_time),
+      .arb_dec_flags(arb_dec_flags),
+      .arb_chk_valid(arb_chk_valid),
+      .arb_chk_bad(arb_chk_bad),
+      .arb_chk_channel(arb_chk_channel),
+      .arb_chk_first(arb_chk_first),
+      .arb_chk_end(arb_chk_end),
+      .arb_chk_time(arb_chk_time),
+      .msg_done_valid(msg_done_valid),
+      .msg_done_channel(msg_done_channel),
+      .chan_rst_valid(chan_rst_valid),
+      .chan_rst_channel(chan_rst_channel),
+      .chan_rst_busy(chan_rst_busy),
+      .arb_chan_clear_valid(arb_chan_clear_valid),
+      .arb_chan_clear_channel(arb_chan_clear_channel),
+      .stat_channel(stat_channel),
+      .stat_expect(stat_expect),
+      .stat_state(stat_state),
+      .arb_event(arb_event)
+  );
+endmodule
+EOT
+prep -flatten -top arb_start
+
+# The deliver bit is read only through the frame check hit, which needs the record's valid
+# bit. All three stay unmatched and are proved together in the partitions that read them.
+# So does the inner reset, or it would be a free input that never starts the flops in reset.
+[match arb_start]
+gold-nomatch started
+gold-nomatch u_arb.*rst_n
+gold-nomatch *fc_hit*
+gold-nomatch *rec_valid*
+gold-nomatch *rec_deliver*
+
+[strategy sat]
+use sat
+depth 5
+
+# Partitions that k-induction cannot close go to PDR, which needs no depth.
+[strategy pdr]
+use sby
+engine abc pdr
