@@ -94,12 +94,14 @@ run has finished), the FEC, hold and request figures (units not built), coverage
 - Top-level scenarios (`dv/tests/cases/`) run through the line, APB, sink and request
   bus-functional models and are checked against the Python transaction-level model
   (`dv/tlm/`), including the invariants on sequence order and duplicates.
-- `make formal` runs a bounded proof (depth 22) of the arbiter's checker properties with
-  two lines, two channels and one-byte sequences. It is not in CI yet.
+- `make formal` runs a bounded proof of the arbiter's checker properties with two lines,
+  two channels and one-byte sequences. It passed at depth 22 (about 25 minutes). It is
+  not in CI yet.
 - `make mutants` runs the mutant table (`dv/mutants/mutants.tsv`, deliberate test bugs
-  applied to copies) for the units listed in the Makefile. Rows proven equivalent by
-  eqy are listed in `dv/mutants/equivalent.tsv`, and `make mutants-prove` reruns those
-  proofs.
+  applied to copies) for the units listed in the Makefile. All 30 rows run in CI: 26 are
+  killed by their tests and 4 were proven equivalent by eqy. Those 4 are listed in
+  `dv/mutants/equivalent.tsv` and are not simulated, and `make mutants-prove` reruns
+  their proofs (6 to 15 minutes each).
 
 ## Known issues
 
