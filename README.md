@@ -84,8 +84,10 @@ cases pass with margin. The three-lane burst case meets the target with no cycle
 spare, and three lines of unique short messages sustained at line rate exceed the
 output's bandwidth, so no latency can be bounded for them.
 
-Not measured yet: timing and area on ASAP7 (`make synth` has the configuration, but no
-run has finished), the FEC, hold and request figures (units not built), coverage.
+Not measured yet: timing and area on ASAP7, the FEC, hold and request figures (units
+not built), and coverage. One `make synth` run produced a netlist after about an hour of
+Yosys and ABC, then stopped reading the constraints, which have been fixed since, so no
+synthesis figure exists.
 
 ## Verification
 
