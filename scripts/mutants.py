@@ -65,10 +65,9 @@ def candidate_lines(unit_dir):
             if not stripped or stripped.startswith(("`", "localparam", "parameter", "input", "output",
                                                      "wire ", "reg ", "module", "end", "begin", ")")):
                 continue
-            for kind, pattern, _ in OPERATORS:
-                if re.search(pattern, code):
-                    out.append((path.relative_to(ROOT).as_posix(), number, kind, line))
-                    break
+            kind, _ = mutate(line)
+            if kind is not None:
+                out.append((path.relative_to(ROOT).as_posix(), number, kind, line))
     return out
 
 
@@ -80,6 +79,17 @@ def mutate(line):
             new = code[:match.start()] + repl(match) + code[match.end():]
             return kind, new + sep + comment
     return None, None
+
+
+def read_column(path, column):
+    """First column to another column of a tab-separated table with a header line."""
+    table = {}
+    if path.exists():
+        for line in path.read_text().splitlines()[1:]:
+            parts = line.split("\t")
+            if len(parts) > column:
+                table[parts[0]] = parts[column]
+    return table
 
 
 def shuf(items, count, seed):
@@ -112,7 +122,7 @@ def cmd_draw(args):
         test = next((tests[key] for key in sorted(tests, key=len, reverse=True) if stem.startswith(key)),
                     args.test)
         rows.append({"id": f"M{next_id:02d}", "unit": args.unit, "file": path, "line": str(number),
-                     "class": "control" if CONTROL_HINT.search(line) or kind == "control" else "data",
+                     "class": "control" if (path, number, kind, line) in control else "data",
                      "old": line.strip(), "new": new.strip(), "test": test})
         next_id += 1
     save(rows)
@@ -154,20 +164,8 @@ def run_one(row, build):
 
 def cmd_run(args):
     rows = load()
-    waived = {}
-    waiver_file = TABLE.parent / "waivers.tsv"
-    if waiver_file.exists():
-        for line in waiver_file.read_text().splitlines()[1:]:
-            parts = line.split("\t")
-            if len(parts) >= 2:
-                waived[parts[0]] = parts[1]
-    proven = {}
-    proven_file = TABLE.parent / "equivalent.tsv"
-    if proven_file.exists():
-        for line in proven_file.read_text().splitlines()[1:]:
-            parts = line.split("\t")
-            if len(parts) >= 3:
-                proven[parts[0]] = parts[2]
+    waived = read_column(TABLE.parent / "waivers.tsv", 1)
+    proven = read_column(TABLE.parent / "equivalent.tsv", 2)
     active = [r for r in rows if r["unit"] in set(args.units.split(","))] if args.units else rows
     if not active:
         print("no mutants to run")
