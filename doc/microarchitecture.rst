@@ -297,3 +297,338 @@ no head beat is sent, one direct lane whose buffer is empty may put the beat its
 writes straight into the output register. An input beat then reaches the output 4 cycles
 after its input handshake when nothing else competes. Bursts of short messages on three
 lanes at once use the saved cycle to stay within 12.
+
+Hold, gap, FEC and request interfaces
+-------------------------------------
+
+The units added beside the main path meet at the interfaces below. Widths are in
+``rtl/include/hfh_defs.vh``. Every event output is a one-cycle pulse, and a port with a
+ready transfers when valid and ready are both high.
+
+::
+
+   rx x4 ─ beats, headers, checks ─┬─► hfh_arb ─ decisions, handles ─► hfh_hold ─► hold lane
+                                   │     ▲ ▲ offers, grants, E writes  │  ▲ ▲
+                                   │     │ └───── fix headers ◄──┐     │  │ └ suspect rows
+                                   ├─► hfh_fec ─ rebuilt beats ──┴─────┼──┘
+                                   │   (syn, era, kes, fix)            │ range events
+                                   │     │ busy, failures              ▼
+                                   │     └────────────────────────► hfh_gap ─► hfh_req ─► m_req
+                                   └── recovery headers and decisions ───────────┘
+
+Sources
+~~~~~~~
+
+Packets enter the hold store from five sources, the four lines and ``hfh_fix``, which
+we number like the lanes (A 0, B 1, R 2, recovery 3, fix 4). The hold lane (5) is the
+output of the store. Every packet of a source that the arbiter does not discard is
+written to the store under a handle, including direct packets. A direct packet keeps
+its handle until its lane reports that every message was admitted, so a lane whose
+buffer fills can hand the rest of the packet to hold without copying it.
+
+Arbiter decisions to hfh_msg and the hold store
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The per-line decision bus ``arb_dec_*`` keeps its fields and gains a handle. The fix
+lane has the same bus as ``fix_dec_*`` (see `Rebuilt packets`_).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``arb_dec_action``
+     - 2
+     - ``HFH_ACT_DISCARD``, ``HFH_ACT_DIRECT``, ``HFH_ACT_HOLD`` or ``HFH_ACT_SHADOW``.
+       The lane delivers only ``DIRECT``. The store keeps every packet that is not
+       ``DISCARD``.
+   * - ``arb_dec_handle``
+     - 10
+     - Store handle of the packet when the action is not ``DISCARD``.
+
+Message admission (hfh_msg to hfh_arb)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A lane takes a message into its buffer only when the whole message fits. For every
+direct packet each lane (0 to 5) reports once, in packet order, how far it got.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``msg_admit_valid``
+     - 6
+     - The lane is done admitting its oldest direct packet that has not reported.
+   * - ``msg_admit_divert``
+     - 6
+     - 0: every message the lane was to deliver was admitted, or the packet was cut
+       (malformed, truncated). 1: message ``msg_admit_index`` did not fit, and neither it
+       nor any later message of the packet was admitted.
+   * - ``msg_admit_index``
+     - 6 x 16
+     - Message index within the packet (from 0, counting skipped messages) of the first
+       message not admitted. ``c`` when none is left.
+   * - ``msg_admit_channel``
+     - 6 x 6
+     - Channel, for checking.
+
+On a diversion the arbiter moves E and the pending winner's end back to ``s + index``,
+and the packet stays in the store as a held packet whose first undelivered message is
+``index``. A diversion on the hold lane leaves the packet at the head of its channel in
+hold. The lane sends no gap flag for a diverted packet, and its ``msg_done`` follows as
+for any direct packet.
+
+Hold store (hfh_hold_store)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The store keeps packet bytes in pages of the 8,192 x 256-bit single-port memory. It
+knows nothing of sequences. The ordering part of hfh_hold owns the handles, the
+per-channel segments, the shadows and the ranges, and drives the store through these
+ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``src_beat_valid`` ``src_beat_data`` ``src_beat_keep`` ``src_beat_first`` ``src_beat_last``
+     - in
+     - 5, 5 x 64, 5 x 8, 5, 5
+     - Beat streams of the five sources, as ``rx_beat_*``. Lines 0 to 3 cannot be
+       stalled. Source 4 transfers only while ``fix_beat_ready`` is high.
+   * - ``fix_beat_ready``
+     - out
+     - 1
+     - The fix gatherer can take a beat. Never depends on ``src_beat_valid``.
+   * - ``src_dec_valid`` ``src_dec_keep`` ``src_dec_handle``
+     - in
+     - 5, 5, 5 x 10
+     - One decision per packet of a source, in packet order, paired like the lanes pair
+       theirs. ``keep`` 0 drops the packet's beats. A decision may arrive before, during
+       or after the packet's beats.
+   * - ``st_done_valid`` ``st_done_handle`` ``st_done_ok`` ``st_done_beats``
+     - out
+     - 1, 10, 1, 8
+     - A kept packet is completely written (``ok`` 1, its beat count), or it could not be
+       stored because the memory was full (``ok`` 0, its pages are already free). One per
+       cycle, queued inside.
+   * - ``st_free_valid`` ``st_free_ready`` ``st_free_handle``
+     - in, out, in
+     - 1, 1, 10
+     - Return a handle's pages. A handle that is still being written is freed when its
+       last beat arrives.
+   * - ``st_rel_valid`` ``st_rel_ready`` ``st_rel_handle``
+     - in, out, in
+     - 1, 1, 10
+     - Start reading a handle out on the hold lane. The read may start before the
+       packet is completely written and never overtakes the writer. A release does not
+       free the handle.
+   * - ``st_rel_first``
+     - out
+     - 1
+     - Pulses in the cycle the first beat of a release is accepted by the hold lane, so
+       that its decision may follow.
+   * - ``hold_beat_valid`` ``hold_beat_ready`` ``hold_beat_data`` ``hold_beat_keep`` ``hold_beat_first`` ``hold_beat_last``
+     - out, in, out
+     - 1, 1, 64, 8, 1, 1
+     - Released beats to the hold lane of hfh_msg, the same beats as written.
+   * - ``sus_wr_valid`` ``sus_wr_ready`` ``sus_wr_row`` ``sus_wr_data`` ``sus_wr_last``
+     - in, out, in
+     - 1, 1, 6, 64, 1
+     - Suspect row writes from hfh_syn, beats 0 to 184 of one row in order, 8 columns a
+       beat, column 8i in bits 7:0 of beat i.
+   * - ``sus_done_valid`` ``sus_done_row`` ``sus_done_ok``
+     - out
+     - 1, 6, 1
+     - A row is stored, or it was dropped because the memory was full.
+   * - ``sus_free_valid`` ``sus_free_row``
+     - in
+     - 1, 6
+     - Return a row's pages.
+   * - ``sus_rd_valid`` ``sus_rd_ready`` ``sus_rd_row`` ``sus_rd_word``
+     - in, out, in, in
+     - 1, 1, 6, 6
+     - Read word w (columns 32w to 32w + 31) of a stored row, for hfh_fix.
+   * - ``sus_rsp_valid`` ``sus_rsp_data``
+     - out
+     - 1, 256
+     - Read data, in request order, column 32w in bits 7:0.
+   * - ``hold_free_words``
+     - out
+     - 14
+     - Free words of the memory, shown in ``HOLD_FREE``.
+
+Write gathering of the four lines has priority on the memory port, so a line beat is
+never lost while pages are free. Suspect writes, suspect reads and the release reader
+share the remaining cycles in a fixed order.
+
+Ranges (hfh_hold to hfh_gap)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ranges of a channel are the holes between E and its held packets of the current
+session. hfh_hold derives them and keeps each in one of four range slots per channel for
+as long as it exists, so hfh_gap can keep its timers by slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``rng_valid`` ``rng_kind`` ``rng_channel`` ``rng_slot`` ``rng_first`` ``rng_end``
+     - hold to gap and req
+     - 1, 2, 6, 2, 64, 64
+     - ``HFH_RNG_OPEN`` (new tentative range), ``HFH_RNG_REAL`` (a held packet beyond it
+       passed its check), ``HFH_RNG_UPDATE`` (bounds moved), ``HFH_RNG_CLOSE`` (filled,
+       withdrawn or released). Bounds are ``[first, end)`` at the profile's sequence
+       width. One event per cycle.
+   * - ``rng_force_valid`` ``rng_force_channel``
+     - hold to gap
+     - 1, 6
+     - The store overflowed for this channel, or it needed a fifth range. The gap unit
+       releases the channel's head range at once.
+   * - ``gap_rel_valid`` ``gap_rel_ready`` ``gap_rel_channel`` ``gap_rel_slot`` ``gap_rel_reason``
+     - gap to hold
+     - 1, 1, 6, 2, 2
+     - Release a real range with the gap flag. Hold releases it and every range before
+       it, as soon as the channel has no pending winner, by setting E to its end through
+       the arbiter. Each released range is closed with ``HFH_RNG_CLOSE``.
+   * - ``gap_req_valid`` ``gap_req_ready`` ``gap_req_channel`` ``gap_req_slot`` ``gap_req_first`` ``gap_req_count`` ``gap_req_retry``
+     - gap to req
+     - 1, 1, 6, 2, 64, 16, 1
+     - Ask for a retransmission of ``count`` messages from ``first`` (the range, cut to
+       65,535 messages). ``retry`` marks a repeated request of the same range.
+
+The gap unit also takes ``fec_busy`` (64, a block of the channel is in flight in
+hfh_syn) and ``fec_fail_valid`` with ``fec_fail_channel`` (hfh_fix could not rebuild a
+packet of the channel), after which the channel's ranges stop waiting for FEC.
+
+Rebuilt packets
+~~~~~~~~~~~~~~~
+
+hfh_fix offers each checked rebuilt packet to the arbiter as a header, and streams its
+venue payload from byte 0 (``poff`` 0) to the fix lane of hfh_msg and to gatherer 4 of
+the store. A beat transfers only when both are ready.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``fix_hdr_valid`` ``fix_hdr_ready``
+     - fix to arb, arb to fix
+     - 1, 1
+     - Header offer. The arbiter takes it in a cycle with no line header in its first
+       stage.
+   * - ``fix_hdr_kind`` ``fix_hdr_channel`` ``fix_hdr_session`` ``fix_hdr_seq`` ``fix_hdr_count`` ``fix_hdr_plen`` ``fix_hdr_time``
+     - fix to arb
+     - 3, 6, 80, 64, 16, 11, 64
+     - As the fields of ``rx_hdr_*``, extracted from the rebuilt payload with the
+       channel's profile. The time is the time counter when the rebuild finished.
+   * - ``fix_beat_valid`` ``fix_beat_ready`` ``fix_beat_data`` ``fix_beat_keep`` ``fix_beat_first`` ``fix_beat_last``
+     - fix to msg and store
+     - 1, 1, 64, 8, 1, 1
+     - Rebuilt payload beats. ``first`` on the first beat.
+
+The arbiter answers on ``fix_dec_*`` (the decision bus, with handle) and, for a direct
+rebuilt packet, sends a good check result on ``fix_chk_*`` at once, because a rebuilt
+packet is released only after its CRC-32 passed. It sets the recovered flag.
+
+Suspect rows and FEC state
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+hfh_syn writes a suspect copy's column bytes to the store as row ``{slot, index}`` and
+frees the rows of a slot when the slot is freed. hfh_fix reads them by word. Inside
+``hfh_fec`` the units meet as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From, to
+     - Contents
+   * - syn to era and fix
+     - Per block job: slot, channel, block, n, k, b, fast or slow path, the mask of
+       positions to erase (fast: every position not in; slow: the lost positions), the
+       suspect mask and each suspect position's row index, and each data position's first
+       sequence and count where known.
+   * - era to fix
+     - Fast path: 16 weights per erased data position, first position first, then done.
+   * - era to kes
+     - Slow path: the erasure locator of the lost positions and its degree e.
+   * - fix and kes to syn
+     - Read (fix, kes) and write (kes) of one 1,024-bit slot word by slot and word index.
+       Column j of the word is bits ``[128j +: 128]`` and syndrome i of that column is
+       ``[128j + 8i +: 8]``, S_i = sum over positions p of r_p alpha^((b+i)(n-1-p)).
+   * - kes to fix
+     - Slow path done for a slot, and one fail bit per column.
+   * - fix to syn
+     - Slot finished (rebuilt, complete or abandoned), so the slot and its suspect rows
+       are freed and the block becomes the channel's last finished block.
+
+After the slow path a column's 16 bytes hold its e erasure values in increasing position
+order, followed by up to t pairs (position with bit 7 set, error value), and zero bytes.
+
+Register unit additions
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``hfh_csr`` drives the settings of the later-units table of the interface specification
+as ``csr_skew_window`` (16), ``csr_fec_wait`` (24), ``csr_gap_timeout`` (24),
+``csr_retry_limit`` (4), ``csr_req_retry`` (24), ``csr_req_rate`` (16), ``csr_fec_b``
+(8), ``csr_fec_settle`` (16), ``csr_block_timeout`` (24), ``csr_hold_timeout`` (24),
+``csr_stale_timeout`` (32), ``csr_req_src_mac`` (48), ``csr_req_dst_mac`` (48),
+``csr_req_src_addr`` (32), ``csr_req_src_port`` (16), ``csr_req_server_addr`` (8 x 32)
+and ``csr_req_server_port`` (8 x 16), and ``csr_chan_fec`` from ``CHAN_CFG.FEC_EN``. It
+takes ``hold_free_words`` (14), the header valid bits and channels of the four lines for
+stale detection, and ``fx_event`` (``HFH_FX_EV_N`` fields of 3 bits) for the counters at
+0x2180, which the units raise disjointly and the top level merges by OR, as with
+``am_event``.
+
+Requests and replies
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``sess_rd_channel`` / ``sess_rd_session``
+     - req to arb / arb to req
+     - 6 / 80
+     - Current session of a channel, one cycle after the channel is given.
+   * - ``req_chan_open``
+     - req to arb
+     - 64
+     - The channel has an outstanding request. The arbiter discards a recovery-line
+       data packet of a channel whose bit is low, unless ``CTRL.REC_UNSOLICITED`` is set,
+       and raises ``HFH_FX_EV_REPLIES_UNMATCHED``.
+   * - ``rx_hdr_*[3]``, ``arb_dec_valid[3]``, ``arb_dec_action[3]``
+     - taps
+     - 
+     - hfh_req pairs each recovery-line header with its decision to match replies against
+       outstanding requests and to count ``REPLIES`` and ``REPLIES_LATE``.
+   * - ``req_idle``
+     - req to csr
+     - 1
+     - No request frame is partly sent. The datapath reset waits for it.
+
+Top-level wrappers
+~~~~~~~~~~~~~~~~~~
+
+``hfh_fec`` holds hfh_syn, hfh_era, hfh_kes and hfh_fix. Toward the top it takes the
+``rx_beat_*``, ``rx_hdr_*`` and ``rx_fc_*`` buses of the four lines, ``csr_chan_fec``,
+``csr_chan_prof``, ``csr_prof``, ``csr_time``, ``csr_fec_b``, ``csr_fec_settle``,
+``csr_block_timeout``, ``quiesce`` and ``arb_chan_clear_valid`` /
+``arb_chan_clear_channel``. It drives ``fix_hdr_*`` and ``fix_beat_*``, the ``sus_*``
+ports of the store, ``fec_busy``, ``fec_fail_valid`` / ``fec_fail_channel``, its share of
+``fx_event``, and ``fec_idle`` (no rebuilt packet partly sent). ``hfh_hold`` holds the
+store and the ordering part, ``hfh_gap`` and ``hfh_req`` stand alone.

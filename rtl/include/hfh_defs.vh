@@ -138,3 +138,69 @@ localparam HFH_TIME_INC_RESET = 32'h0002_C71C;  // 2.7778 ns in 2^-16 ns units
 // IDENTIFICATION
 localparam HFH_ID_VALUE      = 32'h4846_4831;   // "HFH1"
 localparam HFH_VERSION_VALUE = 32'h0001_0000;
+
+// SOURCES OF THE HOLD STORE
+// Gatherer g takes the packets of source g: lines 0 to 3 and the rebuilt packets of hfh_fix.
+localparam HFH_SOURCES       = 5;
+localparam HFH_SRC_FIX       = 3'd4;
+
+// HOLD STORE
+localparam HFH_HOLD_WORDS    = 8192;     // 256 KiB
+localparam HFH_HOLD_WORD_W   = 256;      // four beats
+localparam HFH_HOLD_WADDR_W  = 13;
+localparam HFH_HOLD_FREE_W   = 14;       // free words, 0 to 8192
+localparam HFH_HANDLES       = 1024;     // packet handles of the hold store
+localparam HFH_HANDLE_W      = 10;
+localparam HFH_SEGMENTS      = 4;        // segments, and so ranges, per channel
+localparam HFH_SEG_W         = 2;
+
+// SUSPECT ROWS
+// One row per suspect position of a slot, 16 per slot, each the 1,478 column bytes of the
+// copy as it entered the syndromes, stored as 47 words of 32 columns.
+localparam HFH_SUS_ROWS      = 64;
+localparam HFH_SUS_ROW_W     = 6;        // {slot, index}
+localparam HFH_SUS_BEATS     = 185;      // 1,478 columns, 8 per beat, last beat 6 columns
+localparam HFH_SUS_WORDS     = 47;
+localparam HFH_SUS_BEAT_W    = 8;
+localparam HFH_SUS_WORD_IDX_W = 6;
+
+// FEC SLOTS AND SYNDROMES
+localparam HFH_SLOTS         = 4;
+localparam HFH_SLOT_W        = 2;
+localparam HFH_SYN_PER_COL   = 16;       // n - k at most 16
+localparam HFH_SYN_WORDS     = 185;      // slot words of 8 columns
+localparam HFH_SYN_WORD_IDX_W = 8;
+localparam HFH_SYN_WORD_W    = 1024;     // 8 columns x 16 syndromes x 8 bits
+localparam HFH_COL_PAD_LEN   = 1472;     // column of the 16-bit length
+localparam HFH_COL_CRC       = 1474;     // first column of the CRC-32
+localparam HFH_GF_POLY       = 9'h11D;   // x^8+x^4+x^3+x^2+1
+
+// RANGE EVENTS (hfh_hold to hfh_gap)
+localparam HFH_RNG_W         = 2;
+localparam HFH_RNG_OPEN      = 2'd0;     // new tentative range in a slot
+localparam HFH_RNG_REAL      = 2'd1;     // range became real, bounds updated
+localparam HFH_RNG_UPDATE    = 2'd2;     // bounds changed, state kept
+localparam HFH_RNG_CLOSE     = 2'd3;     // filled, withdrawn or released
+
+// GAP RELEASE REASONS (hfh_gap)
+localparam HFH_REL_W         = 2;
+localparam HFH_REL_TIMEOUT   = 2'd0;
+localparam HFH_REL_RETRIES   = 2'd1;
+localparam HFH_REL_OVERFLOW  = 2'd2;     // hold overflow or a fifth range
+
+// FEC, HOLD, GAP AND REQUEST COUNTER EVENTS
+localparam HFH_FX_EV_SLOT_SHORTAGE   = 0;
+localparam HFH_FX_EV_BLOCKS_COMPLETE = 1;
+localparam HFH_FX_EV_BLOCKS_FAST     = 2;
+localparam HFH_FX_EV_BLOCKS_SLOW     = 3;
+localparam HFH_FX_EV_DECODE_FAIL     = 4;
+localparam HFH_FX_EV_CRC_FAIL        = 5;
+localparam HFH_FX_EV_REBUILT         = 6;
+localparam HFH_FX_EV_HOLD_OVERFLOW   = 7;
+localparam HFH_FX_EV_RANGES_RELEASED = 8;
+localparam HFH_FX_EV_REQUESTS        = 9;
+localparam HFH_FX_EV_RETRIES         = 10;
+localparam HFH_FX_EV_REPLIES         = 11;
+localparam HFH_FX_EV_REPLIES_LATE    = 12;
+localparam HFH_FX_EV_REPLIES_UNMATCHED = 13;
+localparam HFH_FX_EV_N               = 14;
