@@ -585,7 +585,8 @@ as ``csr_skew_window`` (16), ``csr_fec_wait`` (24), ``csr_gap_timeout`` (24),
 (8), ``csr_fec_settle`` (16), ``csr_block_timeout`` (24), ``csr_hold_timeout`` (24),
 ``csr_stale_timeout`` (32), ``csr_req_src_mac`` (48), ``csr_req_dst_mac`` (48),
 ``csr_req_src_addr`` (32), ``csr_req_src_port`` (16), ``csr_req_server_addr`` (8 x 32)
-and ``csr_req_server_port`` (8 x 16), and ``csr_chan_fec`` from ``CHAN_CFG.FEC_EN``. It
+and ``csr_req_server_port`` (8 x 16), ``csr_chan_fec`` from ``CHAN_CFG.FEC_EN`` and
+``csr_rec_unsolicited`` from ``CTRL.REC_UNSOLICITED`` (bit 2). It
 takes ``hold_free_words`` (14), the header valid bits and channels of the four lines for
 stale detection, and ``fx_event`` (``HFH_FX_EV_N`` fields of 3 bits) for the counters at
 0x2180, which the units raise disjointly and the top level merges by OR, as with
