@@ -549,6 +549,30 @@ checksum is zero, and the source and destination come from the ``REQ_*`` registe
 the profile's recovery server address. Replies arrive on the recovery line as ordinary
 venue packets and are matched to channels through the recovery line's table.
 
+A range is declared when it is real and ``SKEW_WINDOW`` has passed. On a channel with
+``FEC_EN`` set and a block in flight it then waits up to ``FEC_WAIT`` for FEC, and
+otherwise it is requested at once. A range is requested again every ``REQ_RETRY``
+cycles until it closes, and after ``RETRY_LIMIT`` requests it is released with the gap
+flag. With ``RETRY_LIMIT`` 0 it is released where it would be requested. A range is also
+released ``GAP_TIMEOUT`` cycles after its declaration and ``HOLD_TIMEOUT`` cycles after it
+became real. A range is never released before it is declared, except when the hold store
+is full or the channel would need a fifth range. Timers are checked in turn, so each of
+these times may be late by up to 260 cycles.
+
+The request names the range's first missing sequence and its length, at most 65,535
+messages. Request frames leave at least ``REQ_RATE`` cycles apart, counted from first beat
+to first beat. With ``m_req_tready`` high and the rate limit not holding it back, the first
+beat of a request leaves within 32 cycles of the cycle the gap unit decides to request it.
+That cycle is internal, so the testbench measures it at the gap unit's request output.
+
+A recovery-line data packet is a reply when its channel has an outstanding request. It is
+decided like a packet of any line and closes the outstanding requests whose ranges it
+overlaps. A reply that finds its range already filled is a duplicate and still closes
+them. A recovery-line data packet of a channel with no outstanding request is discarded
+(``REPLIES_UNMATCHED``) unless ``CTRL.REC_UNSOLICITED`` is set. Channels that share a
+profile without a session cannot be told apart by the recovery server, so software
+enables retransmission only where the profile has a session.
+
 Resets
 ------
 
@@ -610,7 +634,7 @@ wait state. Channel status reads take one wait state.
      - ``CTRL``
      - RW
      - 0
-     - 0 ``ENABLE``: lines accept packets. While 0, every frame is accepted and discarded at the receivers (``DISABLED``). 1 ``SW_RESET``: write 1 to start a datapath reset, reads 1 until it is done. Writing 0 has no effect.
+     - 0 ``ENABLE``: lines accept packets. While 0, every frame is accepted and discarded at the receivers (``DISABLED``). 1 ``SW_RESET``: write 1 to start a datapath reset, reads 1 until it is done. Writing 0 has no effect. 2 ``REC_UNSOLICITED``: while 0, a recovery-line data packet of a channel with no outstanding request is discarded and counted ``REPLIES_UNMATCHED``. While 1 it is decided like a packet of any line.
    * - 0x000C
      - ``STATUS``
      - RO
@@ -640,7 +664,7 @@ wait state. Channel status reads take one wait state.
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - 0 ``DP_RESET_DONE``, 1 ``CHAN_RESET_DONE``, 2 ``HOLD_DROP``, 3 ``MSG_OVERFLOW``, 4 ``PARSE_ERROR`` (any receiver drop other than ``NO_CHANNEL`` and ``DISABLED``), 5 ``CANCEL``, 6 ``STALE`` (*later*), 7 ``DECODE_FAIL`` (*later*), 8 ``SLOT_SHORTAGE`` (*later*).
+     - 0 ``DP_RESET_DONE``, 1 ``CHAN_RESET_DONE``, 2 ``HOLD_DROP``, 3 ``MSG_OVERFLOW``, 4 ``PARSE_ERROR`` (any receiver drop other than ``NO_CHANNEL`` and ``DISABLED``), 5 ``CANCEL``, 6 ``STALE`` (set when any bit of ``CHAN_STALE_LO`` or ``CHAN_STALE_HI`` rises), 7 ``DECODE_FAIL``, 8 ``SLOT_SHORTAGE``.
    * - 0x0024
      - ``IRQ_ENABLE``
      - RW
@@ -779,7 +803,7 @@ wait state. Channel status reads take one wait state.
      - ``STALE_TIMEOUT``
      - RW
      - 0
-     - Cycles without a packet before a channel is stale. 0 disables.
+     - Cycles without a header of the channel on any line (heartbeats included) before the channel is stale. 0 disables. A channel with no header since the last reset is not stale.
    * - 0x0058, 0x005C
      - ``CHAN_STALE_LO``, ``CHAN_STALE_HI``
      - RO
@@ -789,7 +813,7 @@ wait state. Channel status reads take one wait state.
      - ``HOLD_TIMEOUT``
      - RW
      - 0x00030000
-     - 23:0 cycles a held packet may wait before its range is released.
+     - 23:0 cycles after a range becomes real when it is released, whatever its state.
    * - 0x0064
      - ``HOLD_FREE``
      - RO
@@ -829,7 +853,62 @@ wait state. Channel status reads take one wait state.
      - FEC, hold, gap and request counters
      - RO
      - 0
-     - ``SLOT_SHORTAGE``, ``BLOCKS_COMPLETE``, ``BLOCKS_FAST``, ``BLOCKS_SLOW``, ``DECODE_FAIL``, ``CRC_FAIL``, ``REBUILT``, ``HOLD_OVERFLOW``, ``RANGES_RELEASED``, ``REQUESTS``, ``RETRIES``, ``REPLIES``, ``REPLIES_LATE`` for i from 0 to 12. They read 0 with no ``pslverr`` in the current release.
+     - ``SLOT_SHORTAGE``, ``BLOCKS_COMPLETE``, ``BLOCKS_FAST``, ``BLOCKS_SLOW``, ``DECODE_FAIL``, ``CRC_FAIL``, ``REBUILT``, ``HOLD_OVERFLOW``, ``RANGES_RELEASED``, ``REQUESTS``, ``RETRIES``, ``REPLIES``, ``REPLIES_LATE``, ``REPLIES_UNMATCHED`` for i from 0 to 13 (see `FEC, hold, gap and request counters`_).
+
+.. list-table:: FEC, hold, gap and request counters
+   :header-rows: 1
+
+   * - i
+     - Name
+     - Counts
+   * - 0
+     - ``SLOT_SHORTAGE``
+     - Blocks that found no free slot and are unprotected.
+   * - 1
+     - ``BLOCKS_COMPLETE``
+     - Blocks whose data positions all arrived, so no rebuild was needed.
+   * - 2
+     - ``BLOCKS_FAST``
+     - Blocks rebuilt on the fast path.
+   * - 3
+     - ``BLOCKS_SLOW``
+     - Blocks decoded on the slow path.
+   * - 4
+     - ``DECODE_FAIL``
+     - Blocks that could not be decoded, and slow-path blocks with a failed column.
+   * - 5
+     - ``CRC_FAIL``
+     - Rebuilt packets whose length or CRC-32 check failed.
+   * - 6
+     - ``REBUILT``
+     - Rebuilt packets offered to arbitration.
+   * - 7
+     - ``HOLD_OVERFLOW``
+     - Packets lost because the hold store had no free handle or page. ``HOLD_DROP``
+       counts them too, with every other packet that could not be held.
+   * - 8
+     - ``RANGES_RELEASED``
+     - Ranges released with the gap flag, the old session's ranges at a switch included.
+   * - 9
+     - ``REQUESTS``
+     - Request frames, retries included.
+   * - 10
+     - ``RETRIES``
+     - Request frames that repeat an earlier request of the same range.
+   * - 11
+     - ``REPLIES``
+     - Recovery-line data packets matched to an outstanding request.
+   * - 12
+     - ``REPLIES_LATE``
+     - Replies found to be duplicates.
+   * - 13
+     - ``REPLIES_UNMATCHED``
+     - Recovery-line data packets discarded because no request of their channel was
+       outstanding.
+
+A shadow freed by its winner's good check and a held packet found to be a duplicate when
+hold offers it count ``DUPLICATE``. A held packet freed by its own bad check counts
+nothing beyond ``FCS_BAD``.
 
 Counters are 32 bits and wrap. A counter event in the same cycle as ``COUNTER_CLEAR``
 is lost.
@@ -959,5 +1038,7 @@ These are the places where two requests can meet on one resource, with the outco
      - The counter reads 0 afterwards.
    * - ``IRQ_STATUS`` write-one-to-clear and a new event of the same bit in the same cycle
      - The bit stays set.
+   * - A range release and a good copy that fills the range, decided within a few cycles of each other
+     - Either outcome is correct. The copy is delivered and the range closes, or the range is released with the gap flag and the copy is a duplicate.
    * - ``TIME_HI`` write and the counter increment in the same cycle
      - The loaded value wins. The next cycle adds ``TIME_INC``.
