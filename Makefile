@@ -33,6 +33,7 @@ help:
 # LINT
 lint:
 	$(PYTHON) scripts/gen_gf_tables.py --check
+	$(PYTHON) scripts/check_regs.py
 	bash scripts/lint.sh $(TOP_F)
 
 # ELAB
