@@ -565,10 +565,17 @@ to first beat. With ``m_req_tready`` high and the rate limit not holding it back
 beat of a request leaves within 32 cycles of the cycle the gap unit decides to request it.
 That cycle is internal, so the testbench measures it at the gap unit's request output.
 
-A recovery-line data packet is a reply when its channel has an outstanding request. It is
-decided like a packet of any line and closes the outstanding requests whose ranges it
-overlaps. A reply that finds its range already filled is a duplicate and still closes
-them. A recovery-line data packet of a channel with no outstanding request is discarded
+The IPv4 header has identification 0, the DF flag set and TTL 64, and the frame is 62
+bytes. A register write during a request frame does not change it, because the frame
+uses the ``REQ_*`` values of the cycle its build started.
+
+A recovery-line data packet is a reply when its channel has an outstanding request. A
+request is outstanding from the cycle the request unit takes it until its range closes,
+and then for one to two ``REQ_RETRY`` periods more, so that every packet of a
+multi-packet reply and a reply that arrives after FEC or a line copy filled the range
+still find it. A reply is decided like a packet of any line. An accepted reply counts
+``REPLIES``. A reply discarded as a duplicate counts ``REPLIES_LATE`` and ends its
+channel's requests whose ranges have closed. A recovery-line data packet of a channel with no outstanding request is discarded
 (``REPLIES_UNMATCHED``) unless ``CTRL.REC_UNSOLICITED`` is set. Channels that share a
 profile without a session cannot be told apart by the recovery server, so software
 enables retransmission only where the profile has a session.
@@ -675,11 +682,11 @@ wait state. Channel status reads take one wait state.
      - WO
      - n/a
      - Any write clears every counter.
-   * - 0x0030 to 0x00FC
-     - gap, FEC, hold and request settings
+   * - 0x0030 to 0x00BC
+     - hold, gap, FEC and request settings
      - RW
      - n/a
-     - *Later*, listed in the next table. In the current release they read 0, writes are ignored, and there is no ``pslverr``.
+     - Listed in `Registers of later units`_. 0x00C0 to 0x00FC are unmapped.
    * - 0x0100 + 4 ch
      - ``CHAN_CFG``
      - RW
@@ -803,7 +810,7 @@ wait state. Channel status reads take one wait state.
      - ``STALE_TIMEOUT``
      - RW
      - 0
-     - Cycles without a header of the channel on any line (heartbeats included) before the channel is stale. 0 disables. A channel with no header since the last reset is not stale.
+     - Cycles without a header of the channel on any line (heartbeats included) before the channel is stale. 0 disables, and every bit then reads 0. A channel with no header since the last hardware reset is not stale. A bit rises no earlier than ``STALE_TIMEOUT`` cycles and no later than ``STALE_TIMEOUT`` + 66 cycles after the channel's last header or the last ``STALE_TIMEOUT`` write, whichever is later. A timeout above 0xFFFFFF00 may be missed. The next header of the channel clears the bit.
    * - 0x0058, 0x005C
      - ``CHAN_STALE_LO``, ``CHAN_STALE_HI``
      - RO
@@ -1040,5 +1047,9 @@ These are the places where two requests can meet on one resource, with the outco
      - The bit stays set.
    * - A range release and a good copy that fills the range, decided within a few cycles of each other
      - Either outcome is correct. The copy is delivered and the range closes, or the range is released with the gap flag and the copy is a duplicate.
+   * - A header of a channel and the expiry of its stale timeout in the same cycle
+     - The header wins and the bit stays 0.
+   * - A write to a ``REQ_*`` register while a request frame is built
+     - The frame keeps the values of the cycle its build started.
    * - ``TIME_HI`` write and the counter increment in the same cycle
      - The loaded value wins. The next cycle adds ``TIME_INC``.
