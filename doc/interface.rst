@@ -556,7 +556,7 @@ cycles until it closes, and after ``RETRY_LIMIT`` requests it is released with t
 flag. With ``RETRY_LIMIT`` 0 it is released where it would be requested. A range is also
 released ``GAP_TIMEOUT`` cycles after its declaration and ``HOLD_TIMEOUT`` cycles after it
 became real. A range is never released before it is declared, except when the hold store
-is full or the channel would need a fifth range. Timers are checked in turn, so each of
+is full, when the channel would need a fifth range, or when a session switch releases it. Timers are checked in turn, so each of
 these times may be late by up to 260 cycles.
 
 The request names the range's first missing sequence and its length, at most 65,535
