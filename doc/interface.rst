@@ -423,7 +423,12 @@ Ranges:
   bound a range.
 * A range is tentative until any held packet beyond it passes its check, and then it is
   real. When a held packet fails, its span joins the ranges on either side. A range with
-  no held packet beyond it is withdrawn.
+  no held packet beyond it is withdrawn. The gap unit sees a range only once it is real,
+  so a tentative range is never timed, requested or released, and a held packet whose
+  check is still open bounds no range that the gap unit sees.
+* A held packet whose check is still open is offered as soon as no range lies before it,
+  and it may be released while it is still arriving. It is then the channel's pending
+  winner.
 * Only a real range is declared, requested or released. Only the head range is
   released, and not while the channel has a pending winner. A release sets E to the
   range end and flags the next message as a gap.
