@@ -52,10 +52,10 @@ def save(rows):
             writer.writerow(row)
 
 
-def candidate_lines(unit_dir):
+def candidate_lines(unit_dir, pattern="*.v"):
     """Lines of logic in a unit that an operator can change."""
     out = []
-    for path in sorted((ROOT / unit_dir).glob("*.v")):
+    for path in sorted((ROOT / unit_dir).glob(pattern)):
         text = path.read_text().splitlines()
         if any("generated" in line.lower() for line in text[:5]):
             continue
@@ -106,7 +106,7 @@ def shuf(items, count, seed):
 def cmd_draw(args):
     rows = load()
     have = {(r["file"], r["line"]) for r in rows}
-    lines = [c for c in candidate_lines(args.unit_dir) if (c[0], str(c[1])) not in have]
+    lines = [c for c in candidate_lines(args.unit_dir, args.glob) if (c[0], str(c[1])) not in have]
     control = [c for c in lines if c[2] == "control" or CONTROL_HINT.search(c[3])]
     data = [c for c in lines if c not in control]
     half = args.count // 2
@@ -198,6 +198,7 @@ def main():
     draw = sub.add_parser("draw")
     draw.add_argument("--unit", required=True)
     draw.add_argument("--unit-dir", required=True)
+    draw.add_argument("--glob", default="*.v", help="files of the unit within its folder")
     draw.add_argument("--count", type=int, required=True)
     draw.add_argument("--test", required=True)
     draw.add_argument("--seed", type=int, default=1)
