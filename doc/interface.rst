@@ -299,7 +299,15 @@ rebuild datapath is busy with another block, the datapath switches at the next w
 boundary, and every slot keeps its own rebuild buffer, word index and CRC state, so the
 interrupted packet resumes where it stopped. The first rebuilt beat of every block
 leaves the correction datapath within 64 cycles of the completion of its k-th position,
-and later beats follow at 8 bytes a cycle.
+and later beats follow at 8 bytes a cycle. The time runs from the input handshake of the
+last beat of the position that completes the block's k-th to the cycle the block's first
+rebuilt word leaves the dot-product datapath of hfh_fix. A rebuilt packet is injected only
+after its whole length and CRC-32 have been checked, so its first output beat comes later.
+
+A rebuilt packet is released when its length and CRC-32 pass and no failed slow-path
+column lies below its length or in its trailer. A failed column that lies only in the
+zero padding does not stop it. A packet that is not released is reported to the gap unit
+for retransmission.
 
 Ordering and delivery
 ---------------------
@@ -887,10 +895,13 @@ wait state. Channel status reads take one wait state.
      - Blocks decoded on the slow path.
    * - 4
      - ``DECODE_FAIL``
-     - Blocks that could not be decoded, and slow-path blocks with a failed column.
+     - Blocks that could not be decoded (too many positions lost), and slow-path blocks
+       with at least one failed column.
    * - 5
      - ``CRC_FAIL``
-     - Rebuilt packets whose length or CRC-32 check failed.
+     - Rebuilt packets that are not released, because their length or CRC-32 check
+       failed or because a failed slow-path column lies below their length or in their
+       trailer.
    * - 6
      - ``REBUILT``
      - Rebuilt packets offered to arbitration.

@@ -7,11 +7,5 @@ lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'HFH_*"
 // CHAN_STATE defines bits 5:0, and bits 7:6 of the arbiter state are not mapped.
 lint_off -rule UNUSEDSIGNAL -file "*hfh_csr.v" -match "*'arb_stat_state'*"
 
-// The request unit is not built, so the request output never waits for TREADY.
-lint_off -rule UNUSEDSIGNAL -file "*hfh_top.v" -match "*'m_req_tready'*"
-
-// CHAN_CFG.FEC_EN is stored for the FEC units, which are not built.
-lint_off -rule UNUSEDSIGNAL -file "*hfh_top.v" -match "*'csr_chan_fec'*"
-
 // The last synchronizer stage is the released reset, so it is both a flop and an asynchronous reset.
 lint_off -rule SYNCASYNCNET -file "*hfh_rst_sync.v" -match "*sync_q*"

@@ -51,6 +51,7 @@ module hfh_top (
 );
 
   `include "hfh_defs.vh"
+  `include "hfh_regs.vh"
 
   localparam L = HFH_LINES;
   localparam FEC_W = 32;
@@ -136,6 +137,28 @@ module hfh_top (
   wire [HFH_CH_W-1:0] csr_chan_rst_channel;
   wire [HFH_CH_W-1:0] csr_stat_channel;
 
+  // SETTINGS OF THE GAP, FEC AND REQUEST UNITS
+  wire csr_rec_unsolicited;
+  wire [HFH_SKEW_WINDOW_W-1:0] csr_skew_window;
+  wire [HFH_FEC_WAIT_W-1:0] csr_fec_wait;
+  wire [HFH_GAP_TIMEOUT_W-1:0] csr_gap_timeout;
+  wire [HFH_RETRY_LIMIT_W-1:0] csr_retry_limit;
+  wire [HFH_REQ_RETRY_W-1:0] csr_req_retry;
+  wire [HFH_REQ_RATE_W-1:0] csr_req_rate;
+  wire [HFH_FEC_B_W-1:0] csr_fec_b;
+  wire [HFH_FEC_SETTLE_W-1:0] csr_fec_settle;
+  wire [HFH_BLOCK_TIMEOUT_W-1:0] csr_block_timeout;
+  wire [HFH_HOLD_TIMEOUT_W-1:0] csr_hold_timeout;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [HFH_STALE_TIMEOUT_W-1:0] csr_stale_timeout;  // used inside the register unit
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [HFH_MAC_W-1:0] csr_req_src_mac;
+  wire [HFH_MAC_W-1:0] csr_req_dst_mac;
+  wire [HFH_IP_ADDR_W-1:0] csr_req_src_addr;
+  wire [HFH_UDP_PORT_W-1:0] csr_req_src_port;
+  wire [HFH_PROFILES*HFH_IP_ADDR_W-1:0] csr_req_server_addr;
+  wire [HFH_PROFILES*HFH_UDP_PORT_W-1:0] csr_req_server_port;
+
   // RECEIVER OUTPUTS
   wire [L-1:0] rx_beat_valid;
   wire [L*HFH_DATA_W-1:0] rx_beat_data;
@@ -193,6 +216,103 @@ module hfh_top (
   wire [EV_W-1:0] msg_event;
   wire unused_fix_beat_ready;
   wire unused_hold_beat_ready;
+
+  // ADMISSION REPORTS
+  // Taken by the hold unit once it is wired here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [HFH_LANES-1:0] msg_admit_valid;
+  wire [HFH_LANES-1:0] msg_admit_divert;
+  wire [HFH_LANES*HFH_CNT_W-1:0] msg_admit_index;
+  wire [HFH_LANES*HFH_CH_W-1:0] msg_admit_channel;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // REQUEST UNIT OUTPUTS
+  wire [HFH_CHANNELS-1:0] req_chan_open;
+  wire [HFH_CH_W-1:0] sess_rd_channel;
+  wire [HFH_SESS_W-1:0] sess_rd_session;
+  wire [HFH_FX_EV_N*HFH_EV_CNT_W-1:0] arb_fx_event;
+  wire req_idle;
+  wire [HFH_FX_EV_N*HFH_EV_CNT_W-1:0] req_event;
+
+  // GAP UNIT OUTPUTS
+  wire gap_req_valid;
+  wire gap_req_ready;
+  wire [HFH_CH_W-1:0] gap_req_channel;
+  wire [HFH_SEG_W-1:0] gap_req_slot;
+  wire [HFH_SEQ_W-1:0] gap_req_first;
+  wire [HFH_CNT_W-1:0] gap_req_count;
+  wire gap_req_retry;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire gap_rel_valid;  // to the hold unit
+  wire [HFH_CH_W-1:0] gap_rel_channel;
+  wire [HFH_SEG_W-1:0] gap_rel_slot;
+  wire [HFH_REL_W-1:0] gap_rel_reason;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [HFH_FX_EV_N*HFH_EV_CNT_W-1:0] gap_event = {(HFH_FX_EV_N * HFH_EV_CNT_W) {1'b0}};
+
+  // HOLD UNIT OUTPUTS
+  // Driven idle until the hold unit is wired here: no range events, no release taken,
+  // and the suspect-row ports of the store refuse every transfer.
+  wire rng_valid = 1'b0;
+  wire [HFH_RNG_W-1:0] rng_kind = HFH_RNG_OPEN;
+  wire [HFH_CH_W-1:0] rng_channel = {HFH_CH_W{1'b0}};
+  wire [HFH_SEG_W-1:0] rng_slot = {HFH_SEG_W{1'b0}};
+  wire [HFH_SEQ_W-1:0] rng_first = {HFH_SEQ_W{1'b0}};
+  wire [HFH_SEQ_W-1:0] rng_end = {HFH_SEQ_W{1'b0}};
+  wire rng_force_valid = 1'b0;
+  wire [HFH_CH_W-1:0] rng_force_channel = {HFH_CH_W{1'b0}};
+  wire gap_rel_ready = 1'b0;
+  wire sus_wr_ready = 1'b0;
+  wire sus_done_valid = 1'b0;
+  wire [HFH_SUS_ROW_W-1:0] sus_done_row = {HFH_SUS_ROW_W{1'b0}};
+  wire sus_done_ok = 1'b0;
+  wire sus_rd_ready = 1'b0;
+  wire sus_rsp_valid = 1'b0;
+  wire [HFH_HOLD_WORD_W-1:0] sus_rsp_data = {HFH_HOLD_WORD_W{1'b0}};
+
+  // FEC UNIT OUTPUTS
+  // The rebuilt-packet and suspect-row outputs go to the arbiter and the hold unit.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire fix_hdr_valid;
+  wire [HFH_KIND_W-1:0] fix_hdr_kind;
+  wire [HFH_CH_W-1:0] fix_hdr_channel;
+  wire [HFH_SESS_W-1:0] fix_hdr_session;
+  wire [HFH_SEQ_W-1:0] fix_hdr_seq;
+  wire [HFH_CNT_W-1:0] fix_hdr_count;
+  wire [HFH_PLEN_W-1:0] fix_hdr_plen;
+  wire [HFH_TS_W-1:0] fix_hdr_time;
+  wire fix_beat_valid;
+  wire [HFH_DATA_W-1:0] fix_beat_data;
+  wire [HFH_KEEP_W-1:0] fix_beat_keep;
+  wire fix_beat_first;
+  wire fix_beat_last;
+  wire sus_wr_valid;
+  wire [HFH_SUS_ROW_W-1:0] sus_wr_row;
+  wire [HFH_DATA_W-1:0] sus_wr_data;
+  wire sus_wr_last;
+  wire sus_free_valid;
+  wire [HFH_SUS_ROW_W-1:0] sus_free_row;
+  wire sus_rd_valid;
+  wire [HFH_SUS_ROW_W-1:0] sus_rd_row;
+  wire [HFH_SUS_WORD_IDX_W-1:0] sus_rd_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [HFH_CHANNELS-1:0] fec_busy;
+  wire fec_fail_valid;
+  wire [HFH_CH_W-1:0] fec_fail_channel;
+  wire [HFH_FX_EV_N*HFH_EV_CNT_W-1:0] fec_event;
+  wire fec_idle;
+
+  // FIFTH SOURCE
+  // The arbiter takes no rebuilt header and the fix lane no rebuilt beat until the
+  // arbiter's fix ports and the hold store's fix gatherer are wired here.
+  wire fix_hdr_ready = 1'b0;
+  wire fix_beat_ready = 1'b0;
+
+  // COUNTER EVENTS AND HOLD STATUS
+  localparam [HFH_HOLD_FREE_W-1:0] HOLD_FREE_ALL = HFH_HOLD_WORDS;
+
+  wire [HFH_FX_EV_N*HFH_EV_CNT_W-1:0] fx_event;
+  wire [HFH_HOLD_FREE_W-1:0] hold_free_words;
 
   // RECEIVERS
   wire [L*HFH_DATA_W-1:0] s_tdata = {s_rec_tdata, s_r_tdata, s_b_tdata, s_a_tdata};
@@ -308,7 +428,12 @@ module hfh_top (
       .stat_channel          (csr_stat_channel),
       .stat_expect           (arb_stat_expect),
       .stat_state            (arb_stat_state),
-      .arb_event             (arb_event)
+      .arb_event             (arb_event),
+      .req_chan_open         (req_chan_open),
+      .rec_unsolicited       (csr_rec_unsolicited),
+      .sess_rd_channel       (sess_rd_channel),
+      .sess_rd_session       (sess_rd_session),
+      .arb_fx_event          (arb_fx_event)
   );
 
   // MESSAGE UNIT
@@ -404,7 +529,11 @@ module hfh_top (
       .msg_done_valid        (msg_done_valid),
       .msg_done_channel      (msg_done_channel),
       .msg_idle              (msg_idle),
-      .msg_event             (msg_event)
+      .msg_event             (msg_event),
+      .msg_admit_valid       (msg_admit_valid),
+      .msg_admit_divert      (msg_admit_divert),
+      .msg_admit_index       (msg_admit_index),
+      .msg_admit_channel     (msg_admit_channel)
   );
 
   // REGISTER FILE
@@ -436,24 +565,207 @@ module hfh_top (
       .csr_chan_rst_valid  (csr_chan_rst_valid),
       .csr_chan_rst_channel(csr_chan_rst_channel),
       .csr_stat_channel    (csr_stat_channel),
+      .csr_rec_unsolicited (csr_rec_unsolicited),
+      .csr_skew_window     (csr_skew_window),
+      .csr_fec_wait        (csr_fec_wait),
+      .csr_gap_timeout     (csr_gap_timeout),
+      .csr_retry_limit     (csr_retry_limit),
+      .csr_req_retry       (csr_req_retry),
+      .csr_req_rate        (csr_req_rate),
+      .csr_fec_b           (csr_fec_b),
+      .csr_fec_settle      (csr_fec_settle),
+      .csr_block_timeout   (csr_block_timeout),
+      .csr_hold_timeout    (csr_hold_timeout),
+      .csr_stale_timeout   (csr_stale_timeout),
+      .csr_req_src_mac     (csr_req_src_mac),
+      .csr_req_dst_mac     (csr_req_dst_mac),
+      .csr_req_src_addr    (csr_req_src_addr),
+      .csr_req_src_port    (csr_req_src_port),
+      .csr_req_server_addr (csr_req_server_addr),
+      .csr_req_server_port (csr_req_server_port),
       .arb_chan_rst_busy   (arb_chan_rst_busy),
       .arb_stat_expect     (arb_stat_expect),
       .arb_stat_state      (arb_stat_state),
       .rx_event            (rx_event),
       .am_event            (am_event),
+      .fx_event            (fx_event),
+      .hold_free_words     (hold_free_words),
+      .rx_hdr_valid        (rx_hdr_valid),
+      .rx_hdr_channel      (rx_hdr_channel),
       .msg_idle            (msg_idle),
-      .req_idle            (1'b1)
+      .req_idle            (req_idle & fec_idle)
   );
 
-  assign m_msg_tvalid = msg_tvalid & rst_sync_n;
-  assign pready       = csr_pready & rst_sync_n;
-  assign irq          = csr_irq & rst_sync_n;
+  assign m_msg_tvalid    = msg_tvalid & rst_sync_n;
 
-  // REQUEST OUTPUT
-  // The request unit is not built, so the output stays idle.
-  assign m_req_tdata  = {HFH_DATA_W{1'b0}};
-  assign m_req_tkeep  = {HFH_KEEP_W{1'b0}};
-  assign m_req_tlast  = 1'b0;
-  assign m_req_tvalid = 1'b0;
+  // FEC, HOLD, GAP AND REQUEST EVENTS
+  // The units raise disjoint events, so OR merges them. HOLD_FREE shows a full store until
+  // the hold unit is wired here.
+  assign fx_event        = arb_fx_event | gap_event | req_event | fec_event;
+  assign hold_free_words = HOLD_FREE_ALL;
+  assign pready          = csr_pready & rst_sync_n;
+  assign irq             = csr_irq & rst_sync_n;
+
+  // GAP UNIT
+  hfh_gap u_gap (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .clear            (csr_clear),
+      .rng_valid        (rng_valid),
+      .rng_kind         (rng_kind),
+      .rng_channel      (rng_channel),
+      .rng_slot         (rng_slot),
+      .rng_first        (rng_first),
+      .rng_end          (rng_end),
+      .rng_force_valid  (rng_force_valid),
+      .rng_force_channel(rng_force_channel),
+      .fec_busy         (fec_busy),
+      .fec_fail_valid   (fec_fail_valid),
+      .fec_fail_channel (fec_fail_channel),
+      .gap_req_valid    (gap_req_valid),
+      .gap_req_ready    (gap_req_ready),
+      .gap_req_channel  (gap_req_channel),
+      .gap_req_slot     (gap_req_slot),
+      .gap_req_first    (gap_req_first),
+      .gap_req_count    (gap_req_count),
+      .gap_req_retry    (gap_req_retry),
+      .gap_rel_valid    (gap_rel_valid),
+      .gap_rel_ready    (gap_rel_ready),
+      .gap_rel_channel  (gap_rel_channel),
+      .gap_rel_slot     (gap_rel_slot),
+      .gap_rel_reason   (gap_rel_reason),
+      .csr_chan_fec     (csr_chan_fec),
+      .csr_chan_prof    (csr_chan_prof),
+      .csr_prof         (csr_prof),
+      .csr_skew_window  (csr_skew_window),
+      .csr_fec_wait     (csr_fec_wait),
+      .csr_gap_timeout  (csr_gap_timeout),
+      .csr_retry_limit  (csr_retry_limit),
+      .csr_req_retry    (csr_req_retry),
+      .csr_hold_timeout (csr_hold_timeout)
+  );
+
+  // REQUEST UNIT
+  wire req_tvalid;
+
+  hfh_req u_req (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .clear              (csr_clear),
+      .quiesce            (csr_quiesce),
+      .gap_req_valid      (gap_req_valid),
+      .gap_req_ready      (gap_req_ready),
+      .gap_req_channel    (gap_req_channel),
+      .gap_req_slot       (gap_req_slot),
+      .gap_req_first      (gap_req_first),
+      .gap_req_count      (gap_req_count),
+      .gap_req_retry      (gap_req_retry),
+      .rng_valid          (rng_valid),
+      .rng_kind           (rng_kind),
+      .rng_channel        (rng_channel),
+      .rng_slot           (rng_slot),
+      .chan_rst_valid     (csr_chan_rst_valid),
+      .chan_rst_channel   (csr_chan_rst_channel),
+      .chan_clear_valid   (arb_chan_clear_valid),
+      .chan_clear_channel (arb_chan_clear_channel),
+      .sess_rd_channel    (sess_rd_channel),
+      .sess_rd_session    (sess_rd_session),
+      .rec_hdr_valid      (rx_hdr_valid[HFH_LINE_REC]),
+      .rec_hdr_kind       (rx_hdr_kind[HFH_LINE_REC*HFH_KIND_W+:HFH_KIND_W]),
+      .rec_hdr_channel    (rx_hdr_channel[HFH_LINE_REC*HFH_CH_W+:HFH_CH_W]),
+      .rec_dec_valid      (arb_dec_valid[HFH_LINE_REC]),
+      .rec_dec_action     (arb_dec_action[HFH_LINE_REC*HFH_ACT_W+:HFH_ACT_W]),
+      .req_chan_open      (req_chan_open),
+      .m_req_tdata        (m_req_tdata),
+      .m_req_tkeep        (m_req_tkeep),
+      .m_req_tlast        (m_req_tlast),
+      .m_req_tvalid       (req_tvalid),
+      .m_req_tready       (m_req_tready),
+      .req_idle           (req_idle),
+      .req_event          (req_event),
+      .csr_chan_prof      (csr_chan_prof),
+      .csr_req_src_mac    (csr_req_src_mac),
+      .csr_req_dst_mac    (csr_req_dst_mac),
+      .csr_req_src_addr   (csr_req_src_addr),
+      .csr_req_src_port   (csr_req_src_port),
+      .csr_req_server_addr(csr_req_server_addr),
+      .csr_req_server_port(csr_req_server_port),
+      .csr_req_rate       (csr_req_rate),
+      .csr_req_retry      (csr_req_retry)
+  );
+
+  assign m_req_tvalid = req_tvalid & rst_sync_n;
+
+  // FEC UNITS
+  hfh_fec u_fec (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .clear                 (csr_clear),
+      .quiesce               (csr_quiesce),
+      .rx_beat_valid         (rx_beat_valid),
+      .rx_beat_data          (rx_beat_data),
+      .rx_beat_keep          (rx_beat_keep),
+      .rx_beat_first         (rx_beat_first),
+      .rx_beat_last          (rx_beat_last),
+      .rx_hdr_valid          (rx_hdr_valid),
+      .rx_hdr_kind           (rx_hdr_kind),
+      .rx_hdr_channel        (rx_hdr_channel),
+      .rx_hdr_session        (rx_hdr_session),
+      .rx_hdr_seq            (rx_hdr_seq),
+      .rx_hdr_count          (rx_hdr_count),
+      .rx_hdr_plen           (rx_hdr_plen),
+      .rx_hdr_poff           (rx_hdr_poff),
+      .rx_hdr_time           (rx_hdr_time),
+      .rx_hdr_tag            (rx_hdr_tag),
+      .rx_hdr_fec            (rx_hdr_fec),
+      .rx_fc_valid           (rx_fc_valid),
+      .rx_fc_bad             (rx_fc_bad),
+      .rx_fc_tag             (rx_fc_tag),
+      .csr_chan_fec          (csr_chan_fec),
+      .csr_chan_prof         (csr_chan_prof),
+      .csr_prof              (csr_prof),
+      .csr_time              (csr_time),
+      .csr_fec_b             (csr_fec_b),
+      .csr_fec_settle        (csr_fec_settle),
+      .csr_block_timeout     (csr_block_timeout),
+      .arb_chan_clear_valid  (arb_chan_clear_valid),
+      .arb_chan_clear_channel(arb_chan_clear_channel),
+      .fix_hdr_valid         (fix_hdr_valid),
+      .fix_hdr_ready         (fix_hdr_ready),
+      .fix_hdr_kind          (fix_hdr_kind),
+      .fix_hdr_channel       (fix_hdr_channel),
+      .fix_hdr_session       (fix_hdr_session),
+      .fix_hdr_seq           (fix_hdr_seq),
+      .fix_hdr_count         (fix_hdr_count),
+      .fix_hdr_plen          (fix_hdr_plen),
+      .fix_hdr_time          (fix_hdr_time),
+      .fix_beat_valid        (fix_beat_valid),
+      .fix_beat_ready        (fix_beat_ready),
+      .fix_beat_data         (fix_beat_data),
+      .fix_beat_keep         (fix_beat_keep),
+      .fix_beat_first        (fix_beat_first),
+      .fix_beat_last         (fix_beat_last),
+      .sus_wr_valid          (sus_wr_valid),
+      .sus_wr_ready          (sus_wr_ready),
+      .sus_wr_row            (sus_wr_row),
+      .sus_wr_data           (sus_wr_data),
+      .sus_wr_last           (sus_wr_last),
+      .sus_done_valid        (sus_done_valid),
+      .sus_done_row          (sus_done_row),
+      .sus_done_ok           (sus_done_ok),
+      .sus_free_valid        (sus_free_valid),
+      .sus_free_row          (sus_free_row),
+      .sus_rd_valid          (sus_rd_valid),
+      .sus_rd_ready          (sus_rd_ready),
+      .sus_rd_row            (sus_rd_row),
+      .sus_rd_word           (sus_rd_word),
+      .sus_rsp_valid         (sus_rsp_valid),
+      .sus_rsp_data          (sus_rsp_data),
+      .fec_busy              (fec_busy),
+      .fec_fail_valid        (fec_fail_valid),
+      .fec_fail_channel      (fec_fail_channel),
+      .fx_event              (fec_event),
+      .fec_idle              (fec_idle)
+  );
 
 endmodule
