@@ -8,12 +8,112 @@ interrupt status, and it sequences the datapath and channel resets. The register
 the reset behaviour seen by software are in the interface specification (Register map,
 Resets). This note covers how the unit meets them.
 
-The unit is split in two modules:
+The unit is split in four modules:
 
 * ``hfh_csr`` holds the APB logic, the read multiplexer, the control registers, the
   tables, the profiles, the time counter, the interrupts and both reset sequencers.
-* ``hfh_csr_counters`` holds the 56 receiver counters and the 13 block counters with
-  their read port.
+* ``hfh_csr_settings`` holds the settings of the gap, FEC, hold and request units
+  (0x0030 to 0x00BC) and their read multiplexer.
+* ``hfh_csr_stale`` holds the stale-channel detector.
+* ``hfh_csr_counters`` holds the 56 receiver counters, the 13 block counters and the 14
+  FEC, hold, gap and request counters with their read port.
+
+Ports
+-----
+
+The ports toward the datapath that came with the hold, gap, FEC and request units are
+listed below. The older ones are in the microarchitecture notes (Register unit outputs).
+Every output is a flop or a wire from a flop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Source or use
+   * - ``csr_rec_unsolicited``
+     - out
+     - 1
+     - ``CTRL.REC_UNSOLICITED``.
+   * - ``csr_skew_window``
+     - out
+     - 16
+     - ``SKEW_WINDOW``.
+   * - ``csr_fec_wait``
+     - out
+     - 24
+     - ``FEC_WAIT``.
+   * - ``csr_gap_timeout``
+     - out
+     - 24
+     - ``GAP_TIMEOUT``.
+   * - ``csr_retry_limit``
+     - out
+     - 4
+     - ``RETRY_LIMIT``.
+   * - ``csr_req_retry``
+     - out
+     - 24
+     - ``REQ_RETRY``.
+   * - ``csr_req_rate``
+     - out
+     - 16
+     - ``REQ_RATE``.
+   * - ``csr_fec_b``
+     - out
+     - 8
+     - ``FEC_B``.
+   * - ``csr_fec_settle``
+     - out
+     - 16
+     - ``FEC_SETTLE``.
+   * - ``csr_block_timeout``
+     - out
+     - 24
+     - ``BLOCK_TIMEOUT``.
+   * - ``csr_hold_timeout``
+     - out
+     - 24
+     - ``HOLD_TIMEOUT``.
+   * - ``csr_stale_timeout``
+     - out
+     - 32
+     - ``STALE_TIMEOUT``. Also used inside the unit.
+   * - ``csr_req_src_mac`` ``csr_req_dst_mac``
+     - out
+     - 48, 48
+     - ``REQ_SRC_MAC_*`` and ``REQ_DST_MAC_*``, the high word in bits 47:32.
+   * - ``csr_req_src_addr`` ``csr_req_src_port``
+     - out
+     - 32, 16
+     - ``REQ_SRC_ADDR`` and ``REQ_SRC_PORT``.
+   * - ``csr_req_server_addr``
+     - out
+     - 8 x 32
+     - ``REQ_SERVER_ADDR`` of profile p at ``[p*32 +: 32]``.
+   * - ``csr_req_server_port``
+     - out
+     - 8 x 16
+     - ``REQ_SERVER_PORT`` of profile p at ``[p*16 +: 16]``.
+   * - ``fx_event``
+     - in
+     - 14 x 3
+     - Counts per cycle of the ``HFH_FX_EV_*`` events, ORed at the top level from the
+       units that raise them.
+   * - ``hold_free_words``
+     - in
+     - 14
+     - Free words of the hold store, read as ``HOLD_FREE``.
+   * - ``rx_hdr_valid`` ``rx_hdr_channel``
+     - in
+     - 4, 4 x 6
+     - Header records of the four lines, line l at bit l and ``[l*6 +: 6]``, for stale
+       detection.
+   * - ``req_idle``
+     - in
+     - 1
+     - From ``hfh_req``. The datapath reset waits for it.
 
 The unit is never cleared by ``csr_clear``. Only ``rst_n`` resets it.
 
@@ -52,8 +152,10 @@ the clear write would see the old value, so the read port returns 0 in that cycl
 Receiver events are one-cycle pulses per line. Block events are 3-bit counts, so a block
 counter can add up to 7 per cycle.
 
-Counters are flops. Each is a 32-bit incrementer, and the read path is a 69-to-1
-multiplexer inside the setup-phase read.
+Counters are flops. Each is a 32-bit incrementer, and the read path is an 83-to-1
+multiplexer inside the setup-phase read. The FEC, hold, gap and request counters at
+0x2180 take 3-bit counts like the block counters. ``REPLIES_UNMATCHED`` is counter 13
+of that group (0x21B4).
 
 Time counter
 ------------
@@ -75,9 +177,75 @@ as the clear wins. The sources are:
 * ``PARSE_ERROR`` from any receiver event of ``NOT_UDP``, ``IP_CSUM``, ``FRAGMENT``,
   ``MALFORMED``, ``FEC_HDR``, ``FEC_MISMATCH``, ``TRUNCATED`` or ``OVERSIZE`` on any line.
 
-``STALE``, ``DECODE_FAIL`` and ``SLOT_SHORTAGE`` read 0 until their units exist. Their
-enable bits are stored. ``irq`` is registered from ``IRQ_STATUS & IRQ_ENABLE``, so it
+* ``STALE`` when the detector sets any channel's stale bit.
+* ``DECODE_FAIL`` and ``SLOT_SHORTAGE`` from a non-zero ``fx_event`` count of the event of
+  the same name.
+
+``irq`` is registered from ``IRQ_STATUS & IRQ_ENABLE``, so it
 follows the status one cycle later.
+
+Settings
+--------
+
+The settings block is decoded from address bits 7:2. Every register in 0x0030 to 0x00BC
+is mapped, and 0x00C0 to 0x00FC complete with ``pslverr`` like any unmapped address.
+Writes store the field bits only. ``CHAN_STALE_LO``, ``CHAN_STALE_HI`` and ``HOLD_FREE``
+are read-only, and a write to them is ignored without ``pslverr``. ``HOLD_FREE`` shows
+``hold_free_words`` as sampled at the setup phase.
+
+Stale channels
+--------------
+
+We avoid 64 counters of 32 bits. A free-running 32-bit cycle counter is stamped into a
+per-channel register by every header record of the channel, on any line, and a channel
+is watched from its first header record after reset. A scan pipeline visits one channel
+per cycle. It reads the stamp, forms the age against the cycle counter in the next stage,
+and compares it with ``STALE_TIMEOUT`` in the third. A header record of the channel in
+any stage cancels that compare, because the stamp it carries is out of date. A header
+record clears the channel's bit in its own cycle and wins over an expiry in the same
+cycle.
+
+The scan visits each channel every 64 cycles, so a bit rises no earlier than
+``STALE_TIMEOUT`` cycles and no later than ``STALE_TIMEOUT`` + 66 cycles after the cycle of
+the channel's last header record, or after the ``STALE_TIMEOUT`` write, whichever is
+later. The age wraps at 2^32 cycles, so a timeout above 0xFFFFFF00 can miss a scan and
+set the bit up to 2^32 cycles late. While ``STALE_TIMEOUT`` is 0 every bit reads 0 and
+nothing is watched. ``IRQ_STATUS.STALE`` is set in the cycle after a bit rises.
+
+Two writers on one register
+---------------------------
+
+Where software and the hardware write the same state in one cycle, the outcome is fixed
+as below. The interface specification lists the cases software can see (Meeting points).
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Writers in the same cycle
+     - Outcome
+   * - Any counter
+     - ``COUNTER_CLEAR`` write and a counter event
+     - The counter reads 0 afterwards.
+   * - ``IRQ_STATUS`` bit
+     - Write of 1 and a new event of the bit
+     - The bit stays set.
+   * - Time counter
+     - ``TIME_HI`` write and the increment
+     - The loaded value wins, the next cycle adds ``TIME_INC``.
+   * - Stale bit
+     - Header record of the channel and the expiry of its timeout
+     - The header wins and the bit stays 0.
+   * - Stale bit
+     - ``STALE_TIMEOUT`` write of 0 and an expiry
+     - Every bit reads 0.
+   * - ``CHAN_RESET``
+     - Write while a channel reset is busy and the busy flag falling
+     - The write sees the state decoded at its setup phase, so it is rejected with
+       ``pslverr`` if the reset was still busy then.
+   * - ``CTRL.SW_RESET``
+     - Write during a channel reset
+     - The datapath reset also ends the channel reset, and both done bits are set.
 
 Datapath reset
 --------------
@@ -109,7 +277,10 @@ Verification
 register map, and a stub arbiter whose busy flag rises in the cycle after the reset
 pulse and falls when the test releases it or at a datapath clear. Every transfer is
 compared with the model for data, ``pslverr`` and wait states. ``csr_time``, ``irq`` and
-the datapath outputs are compared with the model every cycle. ``hfh_csr_chk`` is bound
+the datapath outputs, the settings outputs included, are compared with the model every
+cycle. Stale bits are not exact in the model, so ``csr_stale`` checks each read of
+``CHAN_STALE_*`` against the window given in `Stale channels`_ and leaves the ``STALE``
+interrupt bit to its own checks. ``hfh_csr_chk`` is bound
 in every test.
 
 .. list-table::
@@ -144,10 +315,18 @@ in every test.
        in the first cycle after each reset, an access phase whose setup fell in reset.
    * - ``csr_random``
      - 4,000 random transfers over the whole map with random events (seed 1).
+   * - ``csr_stale``
+     - Unwatched channels, one channel's bit within its window with the interrupt,
+       clear by the next packet, four lines in one cycle, traffic inside the timeout,
+       timeout 0, random headers on every line, headers in every phase of the scan.
 
-All nine tests pass. The counter wrap test loads the counters through the hierarchy,
+All ten tests pass (``make test`` with the csr tests, seed 1). The top-level cases
+``top_settings_regs`` and ``top_stale_irq``, which are checked against the transaction-level
+model, also pass. The counter wrap test loads the counters through the hierarchy,
 because 2^32 events cannot be simulated.
 
 The tests were also run against six hand-made faults on a scratch copy of the RTL (clear
 losing to an event, clear winning over a set, 15 clear cycles, no wait state on channel
-status, a swapped profile bit, no time load). Every fault failed at least one test.
+status, a swapped profile bit, no time load). Every fault failed at least one test. A seventh fault on a scratch copy, a stale
+compare that ignores a header of its channel in the last scan stage, fails
+``csr_stale`` through the checker's ``a_stale_irq_cause``.

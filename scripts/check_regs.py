@@ -231,7 +231,7 @@ def main():
     try:
         check(problems)
     except (OSError, ValueError, IndexError) as error:
-        problems.append("check_regs: %s" % error)
+        problems.append(str(error))
     for text in problems:
         print("check_regs: " + text)
     if problems:

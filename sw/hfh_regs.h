@@ -1,7 +1,7 @@
 #ifndef HFH_REGS_H
 #define HFH_REGS_H
 
-/* CONTROL BLOCK */
+/* REGISTERS */
 #define HFH_ID                    0x0000u
 #define HFH_VERSION               0x0004u
 #define HFH_CTRL                  0x0008u
@@ -13,20 +13,30 @@
 #define HFH_IRQ_STATUS            0x0020u
 #define HFH_IRQ_ENABLE            0x0024u
 #define HFH_COUNTER_CLEAR         0x0028u
+#define HFH_SKEW_WINDOW           0x0030u
+#define HFH_FEC_WAIT              0x0034u
+#define HFH_GAP_TIMEOUT           0x0038u
+#define HFH_RETRY_LIMIT           0x003Cu
+#define HFH_REQ_RETRY             0x0040u
+#define HFH_REQ_RATE              0x0044u
+#define HFH_FEC_B                 0x0048u
+#define HFH_FEC_SETTLE            0x004Cu
+#define HFH_BLOCK_TIMEOUT         0x0050u
+#define HFH_STALE_TIMEOUT         0x0054u
+#define HFH_CHAN_STALE_LO         0x0058u
+#define HFH_CHAN_STALE_HI         0x005Cu
+#define HFH_HOLD_TIMEOUT          0x0060u
+#define HFH_HOLD_FREE             0x0064u
+#define HFH_REQ_SRC_MAC_LO        0x0068u
+#define HFH_REQ_SRC_MAC_HI        0x006Cu
+#define HFH_REQ_DST_MAC_LO        0x0070u
+#define HFH_REQ_DST_MAC_HI        0x0074u
+#define HFH_REQ_SRC_ADDR          0x0078u
+#define HFH_REQ_SRC_PORT          0x007Cu
 
-#define HFH_ID_VALUE              0x48464831u
-#define HFH_VERSION_VALUE         0x00010000u
-#define HFH_TIME_INC_RESET        0x0002C71Cu
-
-/* ARRAYS */
-#define HFH_CHANNELS              64u
-#define HFH_PROFILES              8u
-#define HFH_LINES                 4u
-#define HFH_LINE_A                0u
-#define HFH_LINE_B                1u
-#define HFH_LINE_R                2u
-#define HFH_LINE_REC              3u
-
+/* REGISTER ARRAYS */
+#define HFH_REQ_SERVER_ADDR(p)    (0x0080u + 0x8u * (p))
+#define HFH_REQ_SERVER_PORT(p)    (0x0084u + 0x8u * (p))
 #define HFH_CHAN_CFG(ch)          (0x0100u + 0x4u * (ch))
 #define HFH_PROF_SESSION(p)       (0x0400u + 0x20u * (p))
 #define HFH_PROF_SEQ(p)           (0x0404u + 0x20u * (p))
@@ -37,13 +47,39 @@
 #define HFH_TBL_PORT(line, e)     (0x1004u + 0x400u * (line) + 0x8u * (e))
 #define HFH_LINE_COUNTER(line, i) (0x2000u + 0x40u * (line) + 0x4u * (i))
 #define HFH_BLOCK_COUNTER(i)      (0x2100u + 0x4u * (i))
+#define HFH_FX_COUNTER(i)         (0x2180u + 0x4u * (i))
 #define HFH_CHAN_EXPECT_LO(ch)    (0x3000u + 0x10u * (ch))
 #define HFH_CHAN_EXPECT_HI(ch)    (0x3004u + 0x10u * (ch))
 #define HFH_CHAN_STATE(ch)        (0x3008u + 0x10u * (ch))
 
+/* RESET VALUES */
+#define HFH_ID_VALUE              0x48464831u
+#define HFH_VERSION_VALUE         0x00010000u
+#define HFH_TIME_INC_RESET        0x0002C71Cu
+#define HFH_SKEW_WINDOW_RESET     0x00000100u
+#define HFH_FEC_WAIT_RESET        0x00004E20u
+#define HFH_GAP_TIMEOUT_RESET     0x00030000u
+#define HFH_RETRY_LIMIT_RESET     0x00000003u
+#define HFH_REQ_RETRY_RESET       0x00004000u
+#define HFH_REQ_RATE_RESET        0x00000040u
+#define HFH_FEC_SETTLE_RESET      0x00000400u
+#define HFH_BLOCK_TIMEOUT_RESET   0x00010000u
+#define HFH_HOLD_TIMEOUT_RESET    0x00030000u
+#define HFH_HOLD_FREE_RESET       0x00002000u
+
+/* SIZES */
+#define HFH_CHANNELS              64u
+#define HFH_PROFILES              8u
+#define HFH_LINES                 4u
+#define HFH_LINE_A                0u
+#define HFH_LINE_B                1u
+#define HFH_LINE_R                2u
+#define HFH_LINE_REC              3u
+
 /* CTRL AND STATUS */
 #define HFH_CTRL_ENABLE           (1u << 0)
 #define HFH_CTRL_SW_RESET         (1u << 1)
+#define HFH_CTRL_REC_UNSOLICITED  (1u << 2)
 #define HFH_STATUS_DP_BUSY        (1u << 0)
 #define HFH_STATUS_CHAN_BUSY      (1u << 1)
 
@@ -132,5 +168,37 @@
 #define HFH_CNT_CHAN_RESET_DROP   11u
 #define HFH_CNT_MESSAGES          12u
 #define HFH_BLOCK_COUNTERS        13u
+
+/* FEC, HOLD, GAP AND REQUEST COUNTER INDEXES */
+#define HFH_CNT_SLOT_SHORTAGE     0u
+#define HFH_CNT_BLOCKS_COMPLETE   1u
+#define HFH_CNT_BLOCKS_FAST       2u
+#define HFH_CNT_BLOCKS_SLOW       3u
+#define HFH_CNT_DECODE_FAIL       4u
+#define HFH_CNT_CRC_FAIL          5u
+#define HFH_CNT_REBUILT           6u
+#define HFH_CNT_HOLD_OVERFLOW     7u
+#define HFH_CNT_RANGES_RELEASED   8u
+#define HFH_CNT_REQUESTS          9u
+#define HFH_CNT_RETRIES           10u
+#define HFH_CNT_REPLIES           11u
+#define HFH_CNT_REPLIES_LATE      12u
+#define HFH_CNT_REPLIES_UNMATCHED 13u
+#define HFH_FX_COUNTERS           14u
+
+/* SETTING FIELDS */
+#define HFH_SKEW_WINDOW_MASK      0x0000FFFFu
+#define HFH_FEC_WAIT_MASK         0x00FFFFFFu
+#define HFH_GAP_TIMEOUT_MASK      0x00FFFFFFu
+#define HFH_RETRY_LIMIT_MASK      0x0000000Fu
+#define HFH_REQ_RETRY_MASK        0x00FFFFFFu
+#define HFH_REQ_RATE_MASK         0x0000FFFFu
+#define HFH_FEC_B_MASK            0x000000FFu
+#define HFH_FEC_SETTLE_MASK       0x0000FFFFu
+#define HFH_BLOCK_TIMEOUT_MASK    0x00FFFFFFu
+#define HFH_HOLD_TIMEOUT_MASK     0x00FFFFFFu
+#define HFH_HOLD_FREE_MASK        0x00003FFFu
+#define HFH_MAC_HI_MASK           0x0000FFFFu
+#define HFH_UDP_PORT_MASK         0x0000FFFFu
 
 #endif

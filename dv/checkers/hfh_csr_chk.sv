@@ -23,7 +23,12 @@ module hfh_csr_chk (
     input logic        wr_time_hi,
     input logic [31:0] time_inc_q,
     input logic [ 8:0] irq_status_q,
-    input logic [ 8:0] irq_enable_q
+    input logic [ 8:0] irq_enable_q,
+    input logic [31:0] csr_stale_timeout,
+    input logic [63:0] chan_stale,
+    input logic        stale_set,
+    input logic [ 3:0] rx_hdr_valid,
+    input logic [23:0] rx_hdr_channel
 );
 
   logic apb_setup;
@@ -157,6 +162,39 @@ module hfh_csr_chk (
   ))
   else $error("%m: irq does not follow status and enable");
 
+  // STALE CHANNELS
+  logic [63:0] seen;
+
+  always_comb begin
+    seen = '0;
+    for (int line = 0; line < 4; line++)
+    if (rx_hdr_valid[line]) seen[rx_hdr_channel[line*6+:6]] = 1'b1;
+  end
+
+  a_stale_off :
+  assert property (@(posedge clk) disable iff (!rst_n) (csr_stale_timeout == 0) |=> chan_stale == '0)
+  else $error("%m: stale bit set with detection off");
+
+  a_stale_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (chan_stale & $past(seen)) == '0)
+  else $error("%m: stale bit left set by a header of its channel");
+
+  a_stale_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) stale_set |=> irq_status_q[6])
+  else $error("%m: STALE interrupt not set");
+
+  a_stale_irq_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) stale_set |-> ((chan_stale & ~$past(
+      chan_stale
+  )) != '0))
+  else $error("%m: STALE interrupt event without a stale bit rising");
+
+  a_stale_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) ((chan_stale & ~$past(
+      chan_stale
+  )) != '0) |-> stale_set)
+  else $error("%m: stale bit rose without the interrupt event");
+
 endmodule
 
 bind hfh_csr hfh_csr_chk u_hfh_csr_chk (
@@ -182,5 +220,10 @@ bind hfh_csr hfh_csr_chk u_hfh_csr_chk (
     .wr_time_hi        (wr_time_hi),
     .time_inc_q        (time_inc_q),
     .irq_status_q      (irq_status_q),
-    .irq_enable_q      (irq_enable_q)
+    .irq_enable_q      (irq_enable_q),
+    .csr_stale_timeout (csr_stale_timeout),
+    .chan_stale        (chan_stale),
+    .stale_set         (stale_set),
+    .rx_hdr_valid      (rx_hdr_valid),
+    .rx_hdr_channel    (rx_hdr_channel)
 );

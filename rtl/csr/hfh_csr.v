@@ -25,11 +25,33 @@ module hfh_csr (
     csr_chan_rst_valid,
     csr_chan_rst_channel,
     csr_stat_channel,
+    csr_rec_unsolicited,
+    csr_skew_window,
+    csr_fec_wait,
+    csr_gap_timeout,
+    csr_retry_limit,
+    csr_req_retry,
+    csr_req_rate,
+    csr_fec_b,
+    csr_fec_settle,
+    csr_block_timeout,
+    csr_hold_timeout,
+    csr_stale_timeout,
+    csr_req_src_mac,
+    csr_req_dst_mac,
+    csr_req_src_addr,
+    csr_req_src_port,
+    csr_req_server_addr,
+    csr_req_server_port,
     arb_chan_rst_busy,
     arb_stat_expect,
     arb_stat_state,
     rx_event,
     am_event,
+    fx_event,
+    hold_free_words,
+    rx_hdr_valid,
+    rx_hdr_channel,
     msg_idle,
     req_idle
 );
@@ -75,12 +97,34 @@ module hfh_csr (
   output wire csr_chan_rst_valid;
   output wire [HFH_CH_W-1:0] csr_chan_rst_channel;
   output wire [HFH_CH_W-1:0] csr_stat_channel;
+  output wire csr_rec_unsolicited;
+  output wire [HFH_SKEW_WINDOW_W-1:0] csr_skew_window;
+  output wire [HFH_FEC_WAIT_W-1:0] csr_fec_wait;
+  output wire [HFH_GAP_TIMEOUT_W-1:0] csr_gap_timeout;
+  output wire [HFH_RETRY_LIMIT_W-1:0] csr_retry_limit;
+  output wire [HFH_REQ_RETRY_W-1:0] csr_req_retry;
+  output wire [HFH_REQ_RATE_W-1:0] csr_req_rate;
+  output wire [HFH_FEC_B_W-1:0] csr_fec_b;
+  output wire [HFH_FEC_SETTLE_W-1:0] csr_fec_settle;
+  output wire [HFH_BLOCK_TIMEOUT_W-1:0] csr_block_timeout;
+  output wire [HFH_HOLD_TIMEOUT_W-1:0] csr_hold_timeout;
+  output wire [HFH_STALE_TIMEOUT_W-1:0] csr_stale_timeout;
+  output wire [HFH_MAC_W-1:0] csr_req_src_mac;
+  output wire [HFH_MAC_W-1:0] csr_req_dst_mac;
+  output wire [HFH_IP_ADDR_W-1:0] csr_req_src_addr;
+  output wire [HFH_UDP_PORT_W-1:0] csr_req_src_port;
+  output wire [HFH_PROFILES*HFH_IP_ADDR_W-1:0] csr_req_server_addr;
+  output wire [HFH_PROFILES*HFH_UDP_PORT_W-1:0] csr_req_server_port;
 
   input wire arb_chan_rst_busy;
   input wire [HFH_SEQ_W-1:0] arb_stat_expect;
   input wire [7:0] arb_stat_state;
   input wire [HFH_LINES*HFH_RX_EV_N-1:0] rx_event;
   input wire [HFH_AM_EV_N*HFH_EV_CNT_W-1:0] am_event;
+  input wire [HFH_FX_EV_N*HFH_EV_CNT_W-1:0] fx_event;
+  input wire [HFH_HOLD_FREE_W-1:0] hold_free_words;
+  input wire [HFH_LINES-1:0] rx_hdr_valid;
+  input wire [HFH_LINES*HFH_CH_W-1:0] rx_hdr_channel;
   input wire msg_idle;
   input wire req_idle;
 
@@ -173,27 +217,31 @@ module hfh_csr (
   // ADDRESS DECODE
   // Decoded in the setup phase from PADDR and registered for the access phase.
   wire [3:0] reg_word = paddr[5:2];  // control block word
+  wire       unused_byte_lane = &{1'b0, paddr[1:0]};  // bits 1:0 are ignored
   wire [5:0] cfg_channel = paddr[7:2];  // CHAN_CFG channel
   wire       hit_control;
-  wire       hit_later;
+  wire       settings_rd_hit;
+  wire       hit_settings;
   wire       hit_chan_cfg;
   wire       hit_prof;
   wire       hit_tbl;
   wire       hit_line_cnt;
   wire       hit_block_cnt;
+  wire       hit_fx_cnt;
   wire       hit_stat;
   wire       hit_any;
 
   assign hit_control = (paddr[15:6] == 10'd0) && (reg_word <= 4'd10);
-  assign hit_later = (paddr[15:7] == 9'd0) && (paddr[6:0] >= HFH_REG_LATER_FIRST[6:0]);
+  assign hit_settings = (paddr[15:8] == 8'd0) && settings_rd_hit;
   assign hit_chan_cfg = (paddr[15:8] == HFH_REG_CHAN_CFG[15:8]);
   assign hit_prof = (paddr[15:8] == HFH_REG_PROF[15:8]) && (paddr[4:2] <= 3'd4);
   assign hit_tbl = (paddr[15:12] == HFH_REG_TBL[15:12]) && !paddr[9];
   assign hit_line_cnt = (paddr[15:8] == HFH_REG_LINE_CNT[15:8]) && (paddr[5:2] < HFH_LINE_CNT_N);
   assign hit_block_cnt = (paddr[15:6] == HFH_REG_BLOCK_CNT[15:6]) && (paddr[5:2] < HFH_BLOCK_CNT_N);
+  assign hit_fx_cnt = (paddr[15:6] == HFH_REG_FX_CNT[15:6]) && (paddr[5:2] < HFH_FX_CNT_N);
   assign hit_stat = (paddr[15:10] == HFH_REG_CHAN_STAT[15:10]) && (paddr[3:2] != 2'd3);
-  assign hit_any = hit_control | hit_later | hit_chan_cfg | hit_prof | hit_tbl | hit_line_cnt |
-      hit_block_cnt | hit_stat;
+  assign hit_any = hit_control | hit_settings | hit_chan_cfg | hit_prof | hit_tbl | hit_line_cnt |
+      hit_block_cnt | hit_fx_cnt | hit_stat;
 
   // APB PHASES
   // A transfer starts at its setup phase, or at an access phase whose setup
@@ -208,6 +256,7 @@ module hfh_csr (
   reg sel_chan_cfg_q;
   reg sel_prof_q;
   reg sel_tbl_q;
+  reg sel_settings_q;
   reg stat_wait_q;
   reg pready_q;
   reg pslverr_q;
@@ -227,9 +276,11 @@ module hfh_csr (
   wire wr_chan_cfg = write_en & sel_chan_cfg_q;
   wire wr_prof = write_en & sel_prof_q;
   wire wr_tbl = write_en & sel_tbl_q;
+  wire wr_settings = write_en & sel_settings_q;
 
   // CONTROL STATE
   reg enable_q;
+  reg rec_unsolicited_q;
   reg [1:0] dp_state_q;
   reg [3:0] dp_count_q;
   wire dp_done;
@@ -249,9 +300,11 @@ module hfh_csr (
   // ENABLE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      enable_q <= 1'b0;
+      enable_q          <= 1'b0;
+      rec_unsolicited_q <= 1'b0;
     end else if (wr_ctrl) begin
-      enable_q <= pwdata[HFH_CTRL_ENABLE];
+      enable_q          <= pwdata[HFH_CTRL_ENABLE];
+      rec_unsolicited_q <= pwdata[HFH_CTRL_REC_UNSOLICITED];
     end
   end
 
@@ -346,6 +399,51 @@ module hfh_csr (
     end
   end
 
+  // SETTINGS AND STALE CHANNELS
+  wire [HFH_CHANNELS-1:0] chan_stale;
+  wire                    stale_set;
+  wire [      WORD_W-1:0] settings_rd_data;
+
+  hfh_csr_settings u_settings (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .wr_valid           (wr_settings),
+      .wr_word            (addr_q[5:0]),
+      .wr_data            (pwdata),
+      .rd_word            (paddr[7:2]),
+      .rd_hit             (settings_rd_hit),
+      .rd_data            (settings_rd_data),
+      .hold_free_words    (hold_free_words),
+      .chan_stale         (chan_stale),
+      .csr_skew_window    (csr_skew_window),
+      .csr_fec_wait       (csr_fec_wait),
+      .csr_gap_timeout    (csr_gap_timeout),
+      .csr_retry_limit    (csr_retry_limit),
+      .csr_req_retry      (csr_req_retry),
+      .csr_req_rate       (csr_req_rate),
+      .csr_fec_b          (csr_fec_b),
+      .csr_fec_settle     (csr_fec_settle),
+      .csr_block_timeout  (csr_block_timeout),
+      .csr_stale_timeout  (csr_stale_timeout),
+      .csr_hold_timeout   (csr_hold_timeout),
+      .csr_req_src_mac    (csr_req_src_mac),
+      .csr_req_dst_mac    (csr_req_dst_mac),
+      .csr_req_src_addr   (csr_req_src_addr),
+      .csr_req_src_port   (csr_req_src_port),
+      .csr_req_server_addr(csr_req_server_addr),
+      .csr_req_server_port(csr_req_server_port)
+  );
+
+  hfh_csr_stale u_stale (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .stale_timeout(csr_stale_timeout),
+      .hdr_valid    (rx_hdr_valid),
+      .hdr_channel  (rx_hdr_channel),
+      .chan_stale   (chan_stale),
+      .stale_set    (stale_set)
+  );
+
   // INTERRUPTS
   reg     [HFH_IRQ_N-1:0] irq_status_q;
   reg     [HFH_IRQ_N-1:0] irq_enable_q;
@@ -360,13 +458,16 @@ module hfh_csr (
       parse_error = parse_error |
           (|(rx_event[line*HFH_RX_EV_N+:HFH_RX_EV_N] & HFH_PARSE_ERROR_EVENTS));
     end
-    irq_set                          = {HFH_IRQ_N{1'b0}};
-    irq_set[HFH_IRQ_DP_RESET_DONE]   = dp_done;
+    irq_set = {HFH_IRQ_N{1'b0}};
+    irq_set[HFH_IRQ_DP_RESET_DONE] = dp_done;
     irq_set[HFH_IRQ_CHAN_RESET_DONE] = chan_done;
-    irq_set[HFH_IRQ_HOLD_DROP]       = |am_event[HFH_AM_EV_HOLD_DROP*HFH_EV_CNT_W+:HFH_EV_CNT_W];
-    irq_set[HFH_IRQ_MSG_OVERFLOW]    = |am_event[HFH_AM_EV_MSG_OVERFLOW*HFH_EV_CNT_W+:HFH_EV_CNT_W];
-    irq_set[HFH_IRQ_PARSE_ERROR]     = parse_error;
-    irq_set[HFH_IRQ_CANCEL]          = |am_event[HFH_AM_EV_CANCEL*HFH_EV_CNT_W+:HFH_EV_CNT_W];
+    irq_set[HFH_IRQ_HOLD_DROP] = |am_event[HFH_AM_EV_HOLD_DROP*HFH_EV_CNT_W+:HFH_EV_CNT_W];
+    irq_set[HFH_IRQ_MSG_OVERFLOW] = |am_event[HFH_AM_EV_MSG_OVERFLOW*HFH_EV_CNT_W+:HFH_EV_CNT_W];
+    irq_set[HFH_IRQ_PARSE_ERROR] = parse_error;
+    irq_set[HFH_IRQ_CANCEL] = |am_event[HFH_AM_EV_CANCEL*HFH_EV_CNT_W+:HFH_EV_CNT_W];
+    irq_set[HFH_IRQ_STALE] = stale_set;
+    irq_set[HFH_IRQ_DECODE_FAIL] = |fx_event[HFH_FX_EV_DECODE_FAIL*HFH_EV_CNT_W+:HFH_EV_CNT_W];
+    irq_set[HFH_IRQ_SLOT_SHORTAGE] = |fx_event[HFH_FX_EV_SLOT_SHORTAGE*HFH_EV_CNT_W+:HFH_EV_CNT_W];
   end
 
   // A new event wins over a clear of the same bit.
@@ -458,7 +559,9 @@ module hfh_csr (
       .count_clear(wr_counter_clear),
       .rx_event   (rx_event),
       .am_event   (am_event),
+      .fx_event   (fx_event),
       .rd_block   (paddr[8]),
+      .rd_fx      (paddr[7]),
       .rd_line    (paddr[7:6]),
       .rd_index   (paddr[5:2]),
       .rd_data    (count_rd_data)
@@ -475,8 +578,9 @@ module hfh_csr (
         HFH_REG_ID[5:2]:         rd_data = HFH_ID_VALUE;
         HFH_REG_VERSION[5:2]:    rd_data = HFH_VERSION_VALUE;
         HFH_REG_CTRL[5:2]: begin
-          rd_data[HFH_CTRL_ENABLE]   = enable_q;
+          rd_data[HFH_CTRL_ENABLE] = enable_q;
           rd_data[HFH_CTRL_SW_RESET] = dp_busy;
+          rd_data[HFH_CTRL_REC_UNSOLICITED] = rec_unsolicited_q;
         end
         HFH_REG_STATUS[5:2]: begin
           rd_data[HFH_STATUS_DP_BUSY]   = dp_busy;
@@ -506,7 +610,9 @@ module hfh_csr (
       end else begin
         rd_data = tbl_addr_q[tbl_rd_index*ADDR_W+:ADDR_W];
       end
-    end else if (hit_line_cnt || hit_block_cnt) begin
+    end else if (hit_settings) begin
+      rd_data = settings_rd_data;
+    end else if (hit_line_cnt || hit_block_cnt || hit_fx_cnt) begin
       rd_data = count_rd_data;
     end
   end
@@ -543,6 +649,7 @@ module hfh_csr (
       sel_chan_cfg_q <= 1'b0;
       sel_prof_q     <= 1'b0;
       sel_tbl_q      <= 1'b0;
+      sel_settings_q <= 1'b0;
       stat_wait_q    <= 1'b0;
       pready_q       <= 1'b0;
       pslverr_q      <= 1'b0;
@@ -554,6 +661,7 @@ module hfh_csr (
       sel_chan_cfg_q <= hit_chan_cfg;
       sel_prof_q <= hit_prof;
       sel_tbl_q <= hit_tbl;
+      sel_settings_q <= hit_settings;
       stat_wait_q <= hit_stat & ~pwrite;
       pready_q <= ~(hit_stat & ~pwrite);
       pslverr_q      <= ~hit_any | (pwrite & hit_control &
@@ -587,5 +695,6 @@ module hfh_csr (
   assign csr_chan_rst_valid   = chan_rst_valid_q;
   assign csr_chan_rst_channel = chan_rst_channel_q;
   assign csr_stat_channel     = paddr[9:4];
+  assign csr_rec_unsolicited  = rec_unsolicited_q;
 
 endmodule

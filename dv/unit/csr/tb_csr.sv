@@ -10,6 +10,9 @@ module tb_csr;
   localparam int CHANNELS = 64;
   localparam int LINE_COUNTERS = 14;
   localparam int BLOCK_COUNTERS = 13;
+  localparam int FX_COUNTERS = 14;
+  localparam int FX_EV_W = HFH_FX_EV_N * HFH_EV_CNT_W;
+  localparam int SETTING_WORDS = 48;  // word indexes 12 to 47 are the settings block
   localparam int RX_EV_W = LINES * HFH_RX_EV_N;
   localparam int AM_EV_W = HFH_AM_EV_N * HFH_EV_CNT_W;
 
@@ -29,7 +32,10 @@ module tb_csr;
   // Register classes of the model
   typedef enum int {
     C_UNMAPPED,
-    C_LATER,
+    C_SETTING,
+    C_CHAN_STALE_LO,
+    C_CHAN_STALE_HI,
+    C_HOLD_FREE,
     C_ID,
     C_VERSION,
     C_CTRL,
@@ -47,6 +53,7 @@ module tb_csr;
     C_TBL_PORT,
     C_LINE_CNT,
     C_BLOCK_CNT,
+    C_FX_CNT,
     C_EXPECT_LO,
     C_EXPECT_HI,
     C_CHAN_STATE
@@ -67,6 +74,37 @@ module tb_csr;
       32'h0000_0214,
       32'h0001_FFFF
   };
+
+  // Writable bits and reset values of the settings block, by word index
+  function automatic logic [31:0] setting_mask(input int word);
+    case (word)
+      12, 17, 19: return 32'h0000_FFFF;  // SKEW_WINDOW, REQ_RATE, FEC_SETTLE
+      13, 14, 16, 20, 24:
+      return 32'h00FF_FFFF;  // FEC_WAIT, GAP_TIMEOUT, REQ_RETRY, BLOCK_TIMEOUT, HOLD_TIMEOUT
+      15: return 32'h0000_000F;  // RETRY_LIMIT
+      18: return 32'h0000_00FF;  // FEC_B
+      21, 26, 28, 30: return 32'hFFFF_FFFF;  // STALE_TIMEOUT, MAC low words, REQ_SRC_ADDR
+      27, 29, 31: return 32'h0000_FFFF;  // MAC high words, REQ_SRC_PORT
+      default:
+      if (word >= 32 && word < 48) return (word % 2 == 0) ? 32'hFFFF_FFFF : 32'h0000_FFFF;
+      else return 32'h0;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] setting_reset(input int word);
+    case (word)
+      12: return 32'h0000_0100;
+      13: return 32'h0000_4E20;
+      14: return 32'h0003_0000;
+      15: return 32'h0000_0003;
+      16: return 32'h0000_4000;
+      17: return 32'h0000_0040;
+      19: return 32'h0000_0400;
+      20: return 32'h0001_0000;
+      24: return 32'h0003_0000;
+      default: return 32'h0;
+    endcase
+  endfunction
 
   // CLOCK AND RESET
   logic   clk = 1'b0;
@@ -112,6 +150,28 @@ module tb_csr;
   logic [                        7:0] arb_stat_state;
   logic [                RX_EV_W-1:0] rx_event = '0;
   logic [                AM_EV_W-1:0] am_event = '0;
+  logic [                FX_EV_W-1:0] fx_event = '0;
+  logic [                       13:0] hold_free_words = 14'h2000;
+  logic [                  LINES-1:0] rx_hdr_valid = '0;
+  logic [                LINES*6-1:0] rx_hdr_channel = '0;
+  logic                               csr_rec_unsolicited;
+  logic [                       15:0] csr_skew_window;
+  logic [                       23:0] csr_fec_wait;
+  logic [                       23:0] csr_gap_timeout;
+  logic [                        3:0] csr_retry_limit;
+  logic [                       23:0] csr_req_retry;
+  logic [                       15:0] csr_req_rate;
+  logic [                        7:0] csr_fec_b;
+  logic [                       15:0] csr_fec_settle;
+  logic [                       23:0] csr_block_timeout;
+  logic [                       23:0] csr_hold_timeout;
+  logic [                       31:0] csr_stale_timeout;
+  logic [                       47:0] csr_req_src_mac;
+  logic [                       47:0] csr_req_dst_mac;
+  logic [                       31:0] csr_req_src_addr;
+  logic [                       15:0] csr_req_src_port;
+  logic [                      255:0] csr_req_server_addr;
+  logic [                      127:0] csr_req_server_port;
   logic                               msg_idle = 1'b1;
   logic                               req_idle = 1'b1;
 
@@ -140,11 +200,33 @@ module tb_csr;
       .csr_chan_rst_valid  (csr_chan_rst_valid),
       .csr_chan_rst_channel(csr_chan_rst_channel),
       .csr_stat_channel    (csr_stat_channel),
+      .csr_rec_unsolicited (csr_rec_unsolicited),
+      .csr_skew_window     (csr_skew_window),
+      .csr_fec_wait        (csr_fec_wait),
+      .csr_gap_timeout     (csr_gap_timeout),
+      .csr_retry_limit     (csr_retry_limit),
+      .csr_req_retry       (csr_req_retry),
+      .csr_req_rate        (csr_req_rate),
+      .csr_fec_b           (csr_fec_b),
+      .csr_fec_settle      (csr_fec_settle),
+      .csr_block_timeout   (csr_block_timeout),
+      .csr_hold_timeout    (csr_hold_timeout),
+      .csr_stale_timeout   (csr_stale_timeout),
+      .csr_req_src_mac     (csr_req_src_mac),
+      .csr_req_dst_mac     (csr_req_dst_mac),
+      .csr_req_src_addr    (csr_req_src_addr),
+      .csr_req_src_port    (csr_req_src_port),
+      .csr_req_server_addr (csr_req_server_addr),
+      .csr_req_server_port (csr_req_server_port),
       .arb_chan_rst_busy   (arb_chan_rst_busy),
       .arb_stat_expect     (arb_stat_expect),
       .arb_stat_state      (arb_stat_state),
       .rx_event            (rx_event),
       .am_event            (am_event),
+      .fx_event            (fx_event),
+      .hold_free_words     (hold_free_words),
+      .rx_hdr_valid        (rx_hdr_valid),
+      .rx_hdr_channel      (rx_hdr_channel),
       .msg_idle            (msg_idle),
       .req_idle            (req_idle)
   );
@@ -211,32 +293,41 @@ module tb_csr;
     $finish;
   endtask
 
+  // CHAN_STALE and the STALE interrupt are checked by csr_stale itself while this is set.
+  logic stale_loose = 1'b0;
+
   // REGISTER MODEL
-  logic        m_enable;
-  logic        m_dp_busy;
-  logic        m_chan_busy;
-  logic        m_chan_seen;
-  logic [ 5:0] m_chan_channel;
+  logic m_enable;
+  logic m_rec_unsolicited;
+  logic [31:0] m_setting[SETTING_WORDS];
+  logic [31:0] m_fx_count[FX_COUNTERS];
+  logic m_dp_busy;
+  logic m_chan_busy;
+  logic m_chan_seen;
+  logic [5:0] m_chan_channel;
   logic [31:0] m_time_inc;
   logic [63:0] m_time;
   logic [31:0] m_time_lo_load;
   logic [31:0] m_time_hi_latch;
-  logic [ 8:0] m_irq_status;
-  logic [ 8:0] m_irq_enable;
-  logic        m_irq_now;
-  logic        m_irq_prev;
-  logic [ 2:0] m_chan_prof     [      CHANNELS];
-  logic        m_chan_fec      [      CHANNELS];
-  logic [31:0] m_prof          [  HFH_PROFILES] [            5];
-  logic [31:0] m_tbl_addr      [         LINES] [     CHANNELS];
-  logic [31:0] m_tbl_port      [         LINES] [     CHANNELS];
-  logic [31:0] m_line_count    [         LINES] [LINE_COUNTERS];
-  logic [31:0] m_block_count   [BLOCK_COUNTERS];
-  int          m_clear_run;
+  logic [8:0] m_irq_status;
+  logic [8:0] m_irq_enable;
+  logic m_irq_now;
+  logic m_irq_prev;
+  logic [2:0] m_chan_prof[CHANNELS];
+  logic m_chan_fec[CHANNELS];
+  logic [31:0] m_prof[HFH_PROFILES][5];
+  logic [31:0] m_tbl_addr[LINES][CHANNELS];
+  logic [31:0] m_tbl_port[LINES][CHANNELS];
+  logic [31:0] m_line_count[LINES][LINE_COUNTERS];
+  logic [31:0] m_block_count[BLOCK_COUNTERS];
+  int m_clear_run;
   logic [63:0] m_time_setup;
 
   function automatic void model_reset();
-    m_enable        = 1'b0;
+    m_enable          = 1'b0;
+    m_rec_unsolicited = 1'b0;
+    for (int w = 0; w < SETTING_WORDS; w++) m_setting[w] = setting_reset(w);
+    for (int i = 0; i < FX_COUNTERS; i++) m_fx_count[i] = '0;
     m_dp_busy       = 1'b0;
     m_chan_busy     = 1'b0;
     m_chan_seen     = 1'b0;
@@ -287,7 +378,15 @@ module tb_csr;
         default: return C_UNMAPPED;
       endcase
     end
-    if (a <= 'h7C) return C_LATER;
+    if (a <= 'hBC) begin
+      index = a / 4;
+      case (a)
+        'h58: return C_CHAN_STALE_LO;
+        'h5C: return C_CHAN_STALE_HI;
+        'h64: return C_HOLD_FREE;
+        default: return C_SETTING;
+      endcase
+    end
     if (a >= 'h100 && a < 'h100 + 4 * CHANNELS) begin
       index = (a - 'h100) / 4;
       return C_CHAN_CFG;
@@ -311,6 +410,10 @@ module tb_csr;
     if (a >= 'h2100 && a < 'h2100 + 4 * BLOCK_COUNTERS) begin
       sub = (a - 'h2100) / 4;
       return C_BLOCK_CNT;
+    end
+    if (a >= 'h2180 && a < 'h2180 + 4 * FX_COUNTERS) begin
+      sub = (a - 'h2180) / 4;
+      return C_FX_CNT;
     end
     if (a >= 'h3000 && a < 'h3000 + 'h10 * CHANNELS) begin
       index = (a - 'h3000) / 'h10;
@@ -336,26 +439,31 @@ module tb_csr;
     int index, sub;
     reg_class_e cls = classify(address, index, sub);
     case (cls)
-      C_ID:         return 32'h4846_4831;
-      C_VERSION:    return 32'h0001_0000;
-      C_CTRL:       return {30'd0, m_dp_busy, m_enable};
-      C_STATUS:     return {30'd0, m_chan_busy, m_dp_busy};
-      C_CHAN_RESET: return {m_chan_busy, 25'd0, m_chan_channel};
-      C_TIME_INC:   return m_time_inc;
-      C_TIME_LO:    return m_time[31:0];
-      C_TIME_HI:    return m_time_hi_latch;
-      C_IRQ_STATUS: return {23'd0, m_irq_status};
-      C_IRQ_ENABLE: return {23'd0, m_irq_enable};
-      C_CHAN_CFG:   return {23'd0, m_chan_fec[index], 5'd0, m_chan_prof[index]};
-      C_PROF:       return m_prof[index][sub];
-      C_TBL_ADDR:   return m_tbl_addr[index][sub];
-      C_TBL_PORT:   return m_tbl_port[index][sub];
-      C_LINE_CNT:   return m_line_count[index][sub];
-      C_BLOCK_CNT:  return m_block_count[sub];
-      C_EXPECT_LO:  return stub_expect[index][31:0];
-      C_EXPECT_HI:  return stub_expect[index][63:32];
-      C_CHAN_STATE: return {26'd0, stub_state[index][5:0]};
-      default:      return 32'd0;
+      C_ID:            return 32'h4846_4831;
+      C_VERSION:       return 32'h0001_0000;
+      C_CTRL:          return {29'd0, m_rec_unsolicited, m_dp_busy, m_enable};
+      C_SETTING:       return m_setting[index];
+      C_CHAN_STALE_LO: return 32'd0;
+      C_CHAN_STALE_HI: return 32'd0;
+      C_HOLD_FREE:     return {18'd0, hold_free_words};
+      C_FX_CNT:        return m_fx_count[sub];
+      C_STATUS:        return {30'd0, m_chan_busy, m_dp_busy};
+      C_CHAN_RESET:    return {m_chan_busy, 25'd0, m_chan_channel};
+      C_TIME_INC:      return m_time_inc;
+      C_TIME_LO:       return m_time[31:0];
+      C_TIME_HI:       return m_time_hi_latch;
+      C_IRQ_STATUS:    return {23'd0, m_irq_status};
+      C_IRQ_ENABLE:    return {23'd0, m_irq_enable};
+      C_CHAN_CFG:      return {23'd0, m_chan_fec[index], 5'd0, m_chan_prof[index]};
+      C_PROF:          return m_prof[index][sub];
+      C_TBL_ADDR:      return m_tbl_addr[index][sub];
+      C_TBL_PORT:      return m_tbl_port[index][sub];
+      C_LINE_CNT:      return m_line_count[index][sub];
+      C_BLOCK_CNT:     return m_block_count[sub];
+      C_EXPECT_LO:     return stub_expect[index][31:0];
+      C_EXPECT_HI:     return stub_expect[index][63:32];
+      C_CHAN_STATE:    return {26'd0, stub_state[index][5:0]};
+      default:         return 32'd0;
     endcase
   endfunction
 
@@ -366,6 +474,7 @@ module tb_csr;
     case (cls)
       C_CTRL: begin
         m_enable = data[0];
+        m_rec_unsolicited = data[2];
         if (data[1]) m_dp_busy = 1'b1;
       end
       C_CHAN_RESET: begin
@@ -385,6 +494,7 @@ module tb_csr;
       C_PROF:       m_prof[index][sub] = data & PROF_MASK[sub];
       C_TBL_ADDR:   m_tbl_addr[index][sub] = data;
       C_TBL_PORT:   m_tbl_port[index][sub] = data & 32'h8000_FFFF;
+      C_SETTING:    m_setting[index] = data & setting_mask(index);
       default:      ;
     endcase
   endfunction
@@ -401,14 +511,16 @@ module tb_csr;
       HFH_RX_EV_OVERSIZE
   };
 
-  function automatic logic [8:0] event_irq(input logic [RX_EV_W-1:0] rx,
-                                           input logic [AM_EV_W-1:0] am);
+  function automatic logic [8:0] event_irq(
+      input logic [RX_EV_W-1:0] rx, input logic [AM_EV_W-1:0] am, input logic [FX_EV_W-1:0] fx);
     logic [8:0] set = '0;
     for (int l = 0; l < LINES; l++)
     for (int k = 0; k < 8; k++) if (rx[l*HFH_RX_EV_N+PARSE_EVENTS[k]]) set[4] = 1'b1;
     set[2] = |am[HFH_AM_EV_HOLD_DROP*3+:3];
     set[3] = |am[HFH_AM_EV_MSG_OVERFLOW*3+:3];
     set[5] = |am[HFH_AM_EV_CANCEL*3+:3];
+    set[7] = |fx[HFH_FX_EV_DECODE_FAIL*3+:3];
+    set[8] = |fx[HFH_FX_EV_SLOT_SHORTAGE*3+:3];
     return set;
   endfunction
 
@@ -421,7 +533,7 @@ module tb_csr;
       automatic logic wr = done && pwrite && !model_error(paddr, 1'b1);
       automatic int index, sub;
       automatic reg_class_e cls = classify(paddr, index, sub);
-      automatic logic [8:0] set = event_irq(rx_event, am_event);
+      automatic logic [8:0] set = event_irq(rx_event, am_event, fx_event);
 
       // Read snapshot of the time counter at setup and access
       if (psel && !penable && !pwrite && cls == C_TIME_LO) m_time_setup = m_time;
@@ -459,7 +571,9 @@ module tb_csr;
         for (int l = 0; l < LINES; l++)
         for (int i = 0; i < LINE_COUNTERS; i++) m_line_count[l][i] = '0;
         for (int i = 0; i < BLOCK_COUNTERS; i++) m_block_count[i] = '0;
+        for (int i = 0; i < FX_COUNTERS; i++) m_fx_count[i] = '0;
       end else begin
+        for (int i = 0; i < FX_COUNTERS; i++) m_fx_count[i] += 32'(fx_event[i*3+:3]);
         for (int l = 0; l < LINES; l++)
         for (int i = 0; i < LINE_COUNTERS; i++)
         m_line_count[l][i] += 32'(rx_event[l*HFH_RX_EV_N+i]);
@@ -478,9 +592,11 @@ module tb_csr;
   always @(negedge clk) begin
     if (rst_n) begin
       if (csr_time !== m_time) fail($sformatf("csr_time %h, model %h", csr_time, m_time));
-      if (irq !== m_irq_now && irq !== m_irq_prev)
+      if (!stale_loose && irq !== m_irq_now && irq !== m_irq_prev)
         fail($sformatf("irq %b, model %b", irq, m_irq_now));
       if (csr_enable !== m_enable) fail("csr_enable differs from CTRL.ENABLE");
+      if (csr_rec_unsolicited !== m_rec_unsolicited)
+        fail("csr_rec_unsolicited differs from CTRL.REC_UNSOLICITED");
     end else if (pready !== 1'b0) begin
       fail("PREADY high in reset");
     end
@@ -526,6 +642,27 @@ module tb_csr;
           p[HFH_PF_EOS_VAL+:16] !== m_prof[i][4][15:0] || p[HFH_PF_EOS_EN] !== m_prof[i][4][16])
           fail($sformatf("csr_prof %0d packing %h", i, p));
       end
+      if (csr_skew_window !== m_setting[12][15:0]) fail("csr_skew_window");
+      if (csr_fec_wait !== m_setting[13][23:0]) fail("csr_fec_wait");
+      if (csr_gap_timeout !== m_setting[14][23:0]) fail("csr_gap_timeout");
+      if (csr_retry_limit !== m_setting[15][3:0]) fail("csr_retry_limit");
+      if (csr_req_retry !== m_setting[16][23:0]) fail("csr_req_retry");
+      if (csr_req_rate !== m_setting[17][15:0]) fail("csr_req_rate");
+      if (csr_fec_b !== m_setting[18][7:0]) fail("csr_fec_b");
+      if (csr_fec_settle !== m_setting[19][15:0]) fail("csr_fec_settle");
+      if (csr_block_timeout !== m_setting[20][23:0]) fail("csr_block_timeout");
+      if (csr_stale_timeout !== m_setting[21]) fail("csr_stale_timeout");
+      if (csr_hold_timeout !== m_setting[24][23:0]) fail("csr_hold_timeout");
+      if (csr_req_src_mac !== {m_setting[27][15:0], m_setting[26]}) fail("csr_req_src_mac");
+      if (csr_req_dst_mac !== {m_setting[29][15:0], m_setting[28]}) fail("csr_req_dst_mac");
+      if (csr_req_src_addr !== m_setting[30]) fail("csr_req_src_addr");
+      if (csr_req_src_port !== m_setting[31][15:0]) fail("csr_req_src_port");
+      for (int p = 0; p < HFH_PROFILES; p++) begin
+        if (csr_req_server_addr[p*32+:32] !== m_setting[32+2*p])
+          fail($sformatf("csr_req_server_addr %0d", p));
+        if (csr_req_server_port[p*16+:16] !== m_setting[33+2*p][15:0])
+          fail($sformatf("csr_req_server_port %0d", p));
+      end
       check_done++;
     end
   end
@@ -546,6 +683,8 @@ module tb_csr;
   longint                 apb_setup_cycle = 0;  // cycle count at the last setup phase
   logic     [RX_EV_W-1:0] access_rx_event = '0;  // events driven in the access phase
   logic     [AM_EV_W-1:0] access_am_event = '0;
+  logic     [FX_EV_W-1:0] access_fx_event = '0;
+  logic     [       31:0] last_rdata;  // data of the last completed read
 
   function automatic int expected_waits(input logic [15:0] address, input logic write);
     int index, sub;
@@ -564,17 +703,17 @@ module tb_csr;
     int              waits;
     forever begin
       wait (apb_issued != apb_done);
-      req             = apb_queue.pop_front();
-      drive_events    = (access_rx_event != '0) || (access_am_event != '0);
-      exp_err         = model_error(req.address, req.write);
+      req = apb_queue.pop_front();
+      drive_events = (access_rx_event != '0) || (access_am_event != '0) || (access_fx_event != '0);
+      exp_err = model_error(req.address, req.write);
 
       // Setup
       apb_setup_cycle = cyc;
-      psel            = 1'b1;
-      penable         = 1'b0;
-      pwrite          = req.write;
-      paddr           = req.address;
-      pwdata          = req.write ? req.data : $urandom;
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = req.write;
+      paddr = req.address;
+      pwdata = req.write ? req.data : $urandom;
       @(negedge clk);
 
       // Access
@@ -582,6 +721,7 @@ module tb_csr;
       if (drive_events) begin
         rx_event = access_rx_event;
         am_event = access_am_event;
+        fx_event = access_fx_event;
       end
       waits = 0;
       while (!pready && waits <= 16) begin
@@ -589,6 +729,7 @@ module tb_csr;
         if (drive_events) begin
           rx_event = '0;
           am_event = '0;
+          fx_event = '0;
         end
         waits++;
       end
@@ -600,6 +741,7 @@ module tb_csr;
       if (drive_events) begin
         rx_event = '0;
         am_event = '0;
+        fx_event = '0;
       end
       psel    = 1'b0;
       penable = 1'b0;
@@ -621,9 +763,17 @@ module tb_csr;
           fail($sformatf("TIME_LO %h, model window from %h", rdata, m_time_setup[31:0]));
         m_time_hi_latch = (rdata === m_time_setup[31:0]) ? m_time_setup[63:32] :
             32'((m_time_setup + {32'd0, m_time_inc}) >> 32);
+      end else if (!req.write && stale_loose && !exp_err &&
+                   (req.address[15:2] == 14'h0016 || req.address[15:2] == 14'h0017)) begin
+        // CHAN_STALE is checked by the stale test
+      end else if (!req.write && stale_loose && req.address[15:2] == A_IRQ_STATUS[15:2]) begin
+        if ((rdata & ~32'h40) !== (expect_data & ~32'h40))
+          fail($sformatf("read %h: %h, expected %h", req.address, rdata, expect_data));
+        m_irq_status[6] = rdata[6];
       end else if (!req.write && rdata !== expect_data) begin
         fail($sformatf("read %h: %h, expected %h", req.address, rdata, expect_data));
       end
+      last_rdata = rdata;
       apb_done++;
     end
   end
@@ -674,6 +824,7 @@ module tb_csr;
     for (int l = 0; l < LINES; l++)
       for (int i = 0; i < 16; i++) read_check(16'(16'h2000 + 'h40 * l + 4 * i));
     for (int i = 0; i < 16; i++) read_check(16'(16'h2100 + 4 * i));
+    for (int i = 0; i < 16; i++) read_check(16'(16'h2180 + 4 * i));
   endtask
 
   // Random events for a number of cycles, then quiet
@@ -682,10 +833,13 @@ module tb_csr;
       for (int b = 0; b < RX_EV_W; b++) rx_event[b] = ($urandom_range(99) < percent);
       for (int b = 0; b < HFH_AM_EV_N; b++)
       am_event[b*3+:3] = ($urandom_range(99) < percent) ? 3'($urandom_range(7)) : 3'd0;
+      for (int b = 0; b < HFH_FX_EV_N; b++)
+      fx_event[b*3+:3] = ($urandom_range(99) < percent) ? 3'($urandom_range(7)) : 3'd0;
       @(negedge clk);
     end
     rx_event = '0;
     am_event = '0;
+    fx_event = '0;
     idle(3);
   endtask
 
@@ -714,6 +868,8 @@ module tb_csr;
     rw.push_back(A_CHAN_RESET);
     rw.push_back(A_TIME_INC);
     rw.push_back(A_IRQ_ENABLE);
+    for (int a = 'h30; a <= 'hBC; a += 4)
+      if (a != 'h58 && a != 'h5C && a != 'h64) rw.push_back(16'(a));
     for (int ch = 0; ch < CHANNELS; ch++) rw.push_back(16'(16'h0100 + 4 * ch));
     for (int p = 0; p < HFH_PROFILES; p++)
       for (int f = 0; f < 5; f++) rw.push_back(16'(16'h0400 + 'h20 * p + 4 * f));
@@ -738,7 +894,14 @@ module tb_csr;
     write_reg(A_VERSION, 32'hFFFF_FFFF);
     write_reg(A_STATUS, 32'hFFFF_FFFF);
     write_reg(A_COUNTER_CLEAR, 32'h0);
-    for (int a = 'h30; a <= 'h7C; a += 4) write_reg(16'(a), 32'hFFFF_FFFF);
+    write_reg(16'h0058, 32'hFFFF_FFFF);
+    write_reg(16'h005C, 32'hFFFF_FFFF);
+    write_reg(16'h0064, 32'hFFFF_FFFF);
+    write_reg(16'h00C0, 32'hFFFF_FFFF);
+    write_reg(16'h00FC, 32'hFFFF_FFFF);
+    write_reg(16'h21B4, 32'hFFFF_FFFF);
+    write_reg(16'h21B8, 32'hFFFF_FFFF);
+    write_reg(16'h21C0, 32'hFFFF_FFFF);
     write_reg(16'h2000, 32'hFFFF_FFFF);
     write_reg(16'h2130, 32'hFFFF_FFFF);
     write_reg(16'h3000, 32'hFFFF_FFFF);
@@ -799,9 +962,11 @@ module tb_csr;
     random_events(200, 50);
     access_rx_event = '1;
     for (int i = 0; i < HFH_AM_EV_N; i++) access_am_event[i*3+:3] = 3'd7;
+    for (int i = 0; i < HFH_FX_EV_N; i++) access_fx_event[i*3+:3] = 3'd7;
     write_reg(A_COUNTER_CLEAR, 32'h0);
     access_rx_event = '0;
     access_am_event = '0;
+    access_fx_event = '0;
     read_counters();
 
     // Clear then one event in the next cycle
@@ -813,10 +978,12 @@ module tb_csr;
         @(negedge clk);
         rx_event = '1;
         for (int i = 0; i < HFH_AM_EV_N; i++) am_event[i*3+:3] = 3'd5;
+        for (int i = 0; i < HFH_FX_EV_N; i++) fx_event[i*3+:3] = 3'd6;
       end
     join
     rx_event = '0;
     am_event = '0;
+    fx_event = '0;
     idle(3);
     read_counters();
 
@@ -826,13 +993,17 @@ module tb_csr;
     read_check(16'h2000);
     read_check(16'h2100);
     read_check(16'h2130);
+    read_check(16'h2180);
+    read_check(16'h21B4);
 
     // Wrap, from counters loaded through the hierarchy
     for (int l = 0; l < LINES; l++)
       for (int i = 0; i < LINE_COUNTERS; i++) m_line_count[l][i] = 32'hFFFF_FFF8;
     for (int i = 0; i < BLOCK_COUNTERS; i++) m_block_count[i] = 32'hFFFF_FFE0;
+    for (int i = 0; i < FX_COUNTERS; i++) m_fx_count[i] = 32'hFFFF_FFD0;
     u_dut.u_counters.line_count_q  = {LINES * LINE_COUNTERS{32'hFFFF_FFF8}};
     u_dut.u_counters.block_count_q = {BLOCK_COUNTERS{32'hFFFF_FFE0}};
+    u_dut.u_counters.fx_count_q    = {FX_COUNTERS{32'hFFFF_FFD0}};
     random_events(40, 60);
     read_counters();
   endtask
@@ -861,6 +1032,17 @@ module tb_csr;
       am_event[e*3+:3] = 3'($urandom_range(1, 7));
       @(negedge clk);
       am_event = '0;
+      idle(3);
+      read_check(A_IRQ_STATUS);
+      write_reg(A_IRQ_STATUS, 32'h1FF);
+      read_check(A_IRQ_STATUS);
+    end
+
+    // FEC, hold, gap and request events
+    for (int e = 0; e < HFH_FX_EV_N; e++) begin
+      fx_event[e*3+:3] = 3'($urandom_range(1, 7));
+      @(negedge clk);
+      fx_event = '0;
       idle(3);
       read_check(A_IRQ_STATUS);
       write_reg(A_IRQ_STATUS, 32'h1FF);
@@ -1119,7 +1301,7 @@ module tb_csr;
       else if (kind < 20) address = 16'($urandom_range('h0030, 'h00FC)) & 16'hFFFC;
       else if (kind < 30) address = 16'($urandom_range('h0100, 'h04FC)) & 16'hFFFC;
       else if (kind < 60) address = 16'($urandom_range('h1000, 'h1FFC)) & 16'hFFFC;
-      else if (kind < 70) address = 16'($urandom_range('h2000, 'h213C)) & 16'hFFFC;
+      else if (kind < 70) address = 16'($urandom_range('h2000, 'h21FC)) & 16'hFFFC;
       else if (kind < 80) address = 16'($urandom_range('h3000, 'h33FC)) & 16'hFFFC;
       else if (kind < 85) address = 16'($urandom);
       else address = 16'($urandom_range('h0400, 'h04FC));
@@ -1129,10 +1311,137 @@ module tb_csr;
       else read_check(address);
       if ($urandom_range(9) == 0) random_events($urandom_range(1, 20), 20);
       if ($urandom_range(3) == 0) idle($urandom_range(1, 3));
+      if ($urandom_range(19) == 0) hold_free_words = 14'($urandom_range(0, 8192));
       if (n % 500 == 0) check_outputs();
     end
     sweep_map();
     check_outputs();
+  endtask
+
+  // STALE CHANNELS
+  // The register map allows a stale bit to rise from STALE_TIMEOUT to
+  // STALE_TIMEOUT + 66 cycles after the channel's last header record.
+  localparam int STALE_LATE = 66;
+  longint last_header                                                   [CHANNELS];
+  logic   armed                                                         [CHANNELS];
+  longint timeout_written = 0;  // cycle of the last STALE_TIMEOUT write
+
+  task automatic stale_reset_model();
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      last_header[ch] = 0;
+      armed[ch]       = 1'b0;
+    end
+  endtask
+
+  // Headers of up to four lines in one cycle, channel -1 for none
+  task automatic headers(input int ch_a, input int ch_b, input int ch_r, input int ch_rec);
+    int chans[4] = '{ch_a, ch_b, ch_r, ch_rec};
+    for (int l = 0; l < LINES; l++) begin
+      rx_hdr_valid[l] = (chans[l] >= 0);
+      rx_hdr_channel[l*6+:6] = (chans[l] >= 0) ? 6'(chans[l]) : 6'($urandom);
+      if (chans[l] >= 0) begin
+        last_header[chans[l]] = cyc;
+        armed[chans[l]] = 1'b1;
+      end
+    end
+    @(negedge clk);
+    rx_hdr_valid = '0;
+  endtask
+
+  // Reads both stale words and checks every bit against the allowed window
+  task automatic check_stale(input longint timeout, output logic [63:0] stale);
+    longint setup;
+    read_check(16'h0058);
+    setup = apb_setup_cycle;
+    stale[31:0] = last_rdata;
+    read_check(16'h005C);
+    stale[63:32] = last_rdata;
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      automatic longint age = setup - last_header[ch];
+      if (stale[ch] && (!armed[ch] || timeout == 0 || age < timeout))
+        fail($sformatf("channel %0d stale after %0d cycles, timeout %0d", ch, age, timeout));
+      if (!stale[ch] && armed[ch] && timeout != 0 && age > timeout + STALE_LATE + 2 &&
+          setup - timeout_written > STALE_LATE + 2)
+        fail($sformatf("channel %0d not stale after %0d cycles, timeout %0d", ch, age, timeout));
+    end
+  endtask
+
+  task automatic test_stale();
+    logic [63:0] stale;
+    longint start;
+    stale_loose = 1'b1;
+    stale_reset_model();
+    write_reg(A_IRQ_ENABLE, 32'h040);
+    write_reg(16'h0054, 32'd200);
+
+    // Channels without a packet since reset are not watched
+    idle(300);
+    check_stale(200, stale);
+    if (stale != 0) fail("unarmed channel stale");
+
+    // One channel, rise within the window, interrupt, cleared by its next packet
+    headers(5, -1, -1, -1);
+    start = cyc;
+    do begin
+      check_stale(200, stale);
+    end while (!stale[5] && cyc - start < 400);
+    if (stale != 64'h20) fail($sformatf("stale %h, expected channel 5 alone", stale));
+    read_check(A_IRQ_STATUS);
+    if (!last_rdata[6]) fail("STALE interrupt not set");
+    idle(2);
+    if (irq !== 1'b1) fail("irq low with STALE set and enabled");
+    write_reg(A_IRQ_STATUS, 32'h040);
+    read_check(A_IRQ_STATUS);
+    if (last_rdata[6]) fail("STALE interrupt not cleared");
+    headers(-1, -1, 5, -1);
+    check_stale(200, stale);
+    if (stale[5]) fail("channel 5 stale after its packet");
+
+    // Four lines in one cycle, and the same channel on two lines
+    headers(40, 41, 42, 43);
+    headers(63, 63, 0, -1);
+    idle(320);
+    check_stale(200, stale);
+    if (stale != 64'h8000_0F00_0000_0021) fail($sformatf("stale %h", stale));
+
+    // Traffic just inside the timeout keeps a channel fresh
+    headers(7, -1, -1, -1);
+    for (int n = 0; n < 8; n++) begin
+      idle(190);
+      headers(-1, 7, -1, -1);
+      check_stale(200, stale);
+      if (stale[7]) fail("channel 7 stale with traffic inside the timeout");
+    end
+
+    // A timeout of 0 clears every bit and watches nothing
+    write_reg(16'h0054, 32'd0);
+    idle(2);
+    check_stale(0, stale);
+    if (stale != 0) fail("stale bits left with detection off");
+    idle(400);
+    check_stale(0, stale);
+    if (stale != 0) fail("stale bits with detection off");
+
+    // Short timeout with random traffic on every line
+    write_reg(16'h0054, 32'd64);
+    timeout_written = cyc;
+    for (int c = 0; c < 6000; c++) begin
+      int chans[4];
+      for (int l = 0; l < LINES; l++)
+      chans[l] = ($urandom_range(99) < 3) ? $urandom_range(CHANNELS - 1) : -1;
+      headers(chans[0], chans[1], chans[2], chans[3]);
+      if (c % 40 == 0) check_stale(64, stale);
+    end
+    read_check(A_IRQ_STATUS);
+
+    // Header in the cycle of a scan, for every phase of the scan
+    write_reg(16'h0054, 32'd3);
+    timeout_written = cyc;
+    for (int n = 0; n < 200; n++) begin
+      headers(9, -1, -1, -1);
+      idle($urandom_range(0, 5));
+      check_stale(3, stale);
+    end
   endtask
 
   // MAIN
@@ -1160,6 +1469,7 @@ module tb_csr;
       "csr_chan_reset": test_chan_reset();
       "csr_hw_reset":   test_hw_reset();
       "csr_random":     test_random();
+      "csr_stale":      test_stale();
       default:          fail($sformatf("unknown test '%s'", test_name));
     endcase
     idle(5);
