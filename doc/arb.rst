@@ -7,7 +7,7 @@ also resolves frame checks against the pending winners, sends the check results 
 lanes and runs channel resets. The decision latency is 2 cycles for every line, and up to
 four headers and four frame checks are taken in every cycle.
 
-The unit is split into four modules:
+The unit is split into seven modules:
 
 .. list-table::
    :header-rows: 1
@@ -15,14 +15,20 @@ The unit is split into four modules:
    * - Module
      - Contents
    * - ``hfh_arb``
-     - Stage 0 field and profile lookup, serial compares, forwarding into stage 1,
-       output registers.
+     - Stage 1 registers, frame-check match, and the instances below.
+   * - ``hfh_arb_fields``
+     - Stage 0 profile lookup, sequence mask, s + c, own-check detection, session compares
+       between the cycle's headers, and the recovery-line filter bit.
+   * - ``hfh_arb_forward``
+     - Stage 0 serial compares and the pick of each header's E after stage 1.
    * - ``hfh_arb_cmp``
      - One serial-number compare of a candidate E against a header's s and s + c.
    * - ``hfh_arb_decide``
      - Stage 1 decisions of the cycle's four headers, in line order.
    * - ``hfh_arb_state``
-     - Channel state, pending-winner records, channel reset and status read.
+     - Channel state, pending-winner records, channel reset, status and session reads.
+   * - ``hfh_arb_out``
+     - Stage 2 decision, check result and counter event registers.
 
 State
 -----
@@ -161,6 +167,114 @@ that it leaves open.
   during ``quiesce`` count nothing.
 * A sequence width outside 1 to 8 bytes is taken as 8 bytes.
 
+Request unit ports
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``req_chan_open``
+     - in
+     - 64
+     - Channels with an outstanding request, sampled in stage 0.
+   * - ``rec_unsolicited``
+     - in
+     - 1
+     - ``CTRL.REC_UNSOLICITED``. While low, a recovery-line data packet of a channel
+       whose ``req_chan_open`` bit is low is discarded and counted.
+   * - ``arb_fx_event``
+     - out
+     - ``HFH_FX_EV_N`` x 3
+     - ``REPLIES_UNMATCHED``, one for each recovery-line packet the filter discards, in
+       the cycle of its decision.
+
+The filter applies after the channel reset check and before every sequence rule. A
+filtered packet gets a ``DISCARD`` decision, changes no state and counts nothing on
+``arb_event``. Heartbeats and end-of-session packets are not filtered.
+
+Hold and fix ports
+------------------
+
+These ports join the arbiter to hfh_hold and hfh_fix. hfh_hold is built against them,
+and they are not yet built in the arbiter (see Status). The candidate port and the fix
+header take a cycle in which no line header enters stage 0, and they then follow the
+same two stages as a line header. A fix header goes first when both wait in
+the same free cycle, and the hold candidate goes first in the next one, so neither can
+starve the other.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``arb_dec_handle``
+     - out
+     - 4 x 10
+     - Store handle of a line packet whose action is not ``DISCARD``.
+   * - ``arb_dec_winner``
+     - out
+     - 4 x 10
+     - The pending winner's handle for ``SHADOW``.
+   * - ``hold_hdl_valid`` ``hold_hdl_handle``
+     - in
+     - 5, 5 x 10
+     - Ready handle per source. A source without one gets no decision other than
+       ``DISCARD`` and counts ``HOLD_DROP``.
+   * - ``fix_hdr_valid`` ``fix_hdr_ready`` ``fix_hdr_kind`` ``fix_hdr_channel``
+       ``fix_hdr_session`` ``fix_hdr_seq`` ``fix_hdr_count`` ``fix_hdr_plen``
+       ``fix_hdr_time``
+     - in, out, in
+     - as in ``doc/microarchitecture.rst``
+     - Rebuilt packet header. The decision is on ``fix_dec_*`` two cycles after the
+       transfer.
+   * - ``fix_dec_*`` (with ``fix_dec_handle`` and ``fix_dec_winner``)
+     - out
+     - as ``arb_dec_*``, one source
+     - Decision for the fix lane and store gatherer 4. The recovered flag is set.
+   * - ``fix_chk_*``
+     - out
+     - as ``arb_chk_*``, one lane
+     - Good check of a direct rebuilt packet, one cycle after its decision.
+   * - ``arb_res_valid`` ``arb_res_bad`` ``arb_res_handle``
+     - out
+     - 5, 5, 5 x 10
+     - Frame check of every kept packet, by handle, never before its decision.
+   * - ``hold_cand_*`` / ``arb_grant_*``
+     - in / out
+     - see ``doc/hold.rst``
+     - Hold offers and range releases, and their answers two cycles after the transfer.
+       The grant's skip counts from message 0 of the packet (index plus E - seq).
+   * - ``hold_exp_channel`` / ``arb_exp_value``
+     - in / out
+     - 6 / 64
+     - E read port for hold, one cycle.
+   * - ``arb_wake``
+     - out
+     - 64
+     - Per channel, E, the pending winner or the lane count changed in the cycle before.
+   * - ``msg_admit_valid`` ``msg_admit_divert`` ``msg_admit_index`` ``msg_admit_channel``
+     - in
+     - 6, 6, 6 x 16, 6 x 6
+     - Lane admission reports. A diversion moves E and the winner's end to s + index.
+
+The count of a channel's packets in the lanes is 8 bits wide. A header that finds it at
+255 is to be held instead of going direct, so the count never wraps.
+
+Status
+------
+
+The hold and fix ports above, the ``HOLD`` and ``SHADOW`` actions, handles on the
+decisions, hold candidates and range releases, and the lane-count rule are not built.
+Until they are, the arbiter keeps the interim behaviour of the interface specification
+(Current release): a packet beyond E with nothing in the way goes direct with the gap
+flag, and any other packet that would be held is dropped and counted ``HOLD_DROP``.
+
 Verification
 ------------
 
@@ -200,6 +314,9 @@ clear count nothing.
        header in the first cycle after the reset ends.
    * - ``arb_quiesce``
      - Quiesce, datapath clear and hardware reset in mid-traffic.
+   * - ``arb_rec_filter``
+     - Recovery-line data with and without a request open and with unsolicited replies
+       allowed, a heartbeat that is not filtered, and the session read port.
    * - ``arb_random_1`` to ``arb_random_3``
      - Twelve channels of mixed widths on four lines with drops, skew, duplicates,
        replays, bad checks with corrupted fields and session changes.

@@ -35,6 +35,7 @@ module hfh_arb_chk #(
     input logic [7:0] stat_state,
     input logic [63:0] stat_expect,
     input logic [13*3-1:0] arb_event,
+    input logic [14*3-1:0] arb_fx_event,
     input logic [3:0] rec_valid,
     input logic [4*6-1:0] rec_channel,
     input logic [CHANNELS*8-1:0] chan_count
@@ -229,6 +230,23 @@ module hfh_arb_chk #(
   a_event_after_clear :
   assert property (@(posedge clk) disable iff (!rst_n) !clear_seen || arb_event == '0);
 
+  // The arbiter raises only REPLIES_UNMATCHED on fx_event, for a discarded recovery-line
+  // packet, so at most one per cycle.
+  localparam int FX_UNMATCHED = 13;
+
+  a_fx_after_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) !clear_seen || arb_fx_event == '0);
+
+  a_fx_unmatched_only :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      (arb_fx_event & ~(42'h7 << (3 * FX_UNMATCHED))) == '0 &&
+      arb_fx_event[3*FX_UNMATCHED+:3] <= 3'd1);
+
+  a_fx_unmatched_discard :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      arb_fx_event[3*FX_UNMATCHED+:3] == 3'd0 ||
+      (arb_dec_valid[3] && arb_dec_action[3*2+:2] == 2'd0));
+
 `ifndef FORMAL
   a_status_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -275,6 +293,7 @@ bind hfh_arb hfh_arb_chk #(
     .stat_state            (stat_state),
     .stat_expect           (stat_expect),
     .arb_event             (arb_event),
+    .arb_fx_event          (arb_fx_event),
     .rec_valid             (rec_valid),
     .rec_channel           (rec_channel),
     .chan_count            (chan_count)

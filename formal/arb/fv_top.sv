@@ -125,7 +125,12 @@ module fv_top (
       .stat_channel('0),
       .stat_expect(),
       .stat_state(),
-      .arb_event()
+      .arb_event(),
+      .req_chan_open('1),
+      .rec_unsolicited(1'b0),
+      .sess_rd_channel('0),
+      .sess_rd_session(),
+      .arb_fx_event()
   );
 
   logic seen_a_direct;

@@ -9,6 +9,7 @@ module hfh_arb_decide (
     hdr_own,
     hdr_own_bad,
     hdr_same_session,
+    hdr_unmatched,
     fwd_ge_seq,
     fwd_ge_end,
     fwd_offset,
@@ -50,6 +51,7 @@ module hfh_arb_decide (
     old_session,
     hold_drop,
     reset_drop,
+    unmatched,
     heartbeat,
     end_of_session,
     source,
@@ -83,6 +85,7 @@ module hfh_arb_decide (
   input wire [HFH_LINES-1:0] hdr_own;  // own frame check in the same cycle
   input wire [HFH_LINES-1:0] hdr_own_bad;
   input wire [HFH_LINES*PAIRS-1:0] hdr_same_session;  // [i*3+k] session of i equals that of k
+  input wire [HFH_LINES-1:0] hdr_unmatched;  // recovery-line data with no request open
   input wire [HFH_LINES-1:0] fwd_ge_seq;
   input wire [HFH_LINES-1:0] fwd_ge_end;
   input wire [HFH_LINES*HFH_SKIP_W-1:0] fwd_offset;
@@ -124,6 +127,7 @@ module hfh_arb_decide (
   output reg [HFH_LINES-1:0] old_session;
   output reg [HFH_LINES-1:0] hold_drop;
   output reg [HFH_LINES-1:0] reset_drop;
+  output reg [HFH_LINES-1:0] unmatched;
   output reg [HFH_LINES-1:0] heartbeat;
   output reg [HFH_LINES-1:0] end_of_session;
   output reg [HFH_LINES*SRC_W-1:0] source;
@@ -181,6 +185,7 @@ module hfh_arb_decide (
     old_session = {HFH_LINES{1'b0}};
     hold_drop = {HFH_LINES{1'b0}};
     reset_drop = {HFH_LINES{1'b0}};
+    unmatched = {HFH_LINES{1'b0}};
     heartbeat = {HFH_LINES{1'b0}};
     end_of_session = {HFH_LINES{1'b0}};
     source = {(HFH_LINES * SRC_W) {1'b0}};
@@ -338,7 +343,10 @@ module hfh_arb_decide (
 
       reset_drop[i] = hdr_live[i] && st_resetting[i] && (is_data || is_beat);
 
-      if (active && is_data) begin
+      // A reply that no request asked for is discarded before any sequence rule.
+      unmatched[i] = active && is_data && hdr_unmatched[i];
+
+      if (active && is_data && !hdr_unmatched[i]) begin
         if (w_valid && eq_prev) begin
           old_session[i] = 1'b1;
         end else if (!w_valid) begin

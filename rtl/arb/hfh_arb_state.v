@@ -60,7 +60,9 @@ module hfh_arb_state (
     chan_count,
     stat_channel,
     stat_expect,
-    stat_state
+    stat_state,
+    sess_rd_channel,
+    sess_rd_session
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -142,6 +144,8 @@ module hfh_arb_state (
   input wire [HFH_CH_W-1:0] stat_channel;
   output wire [HFH_SEQ_W-1:0] stat_expect;
   output wire [7:0] stat_state;
+  input wire [HFH_CH_W-1:0] sess_rd_channel;
+  output reg [HFH_SESS_W-1:0] sess_rd_session;
 
   // CHANNEL STATE
   reg [CHANNELS-1:0] valid_q;
@@ -194,58 +198,45 @@ module hfh_arb_state (
   reg reset_done;
   reg reset_pending;
 
-  reg [HFH_CH_W-1:0] channel;
   reg [2:0] count_up;
   reg [2:0] count_down;
-  reg [HFH_SESS_W-1:0] slot_value;
   reg stat_pending;
   reg [PKT_W-1:0] stat_count;
   reg [HFH_SEQ_W-1:0] stat_value;
   reg stat_valid;
 
   // READ PORTS
+  // Each port selects its channel's fields with an indexed part-select and compares after
+  // the select.
+  reg [HFH_CH_W-1:0] rd0;
+  reg [HFH_CH_W-1:0] rd1;
+
   always @* begin : b_read
     integer i;
     integer l;
-    integer c;
 
-    read0_expect = {(HFH_LINES * HFH_SEQ_W) {1'b0}};
+    read0_expect  = {(HFH_LINES * HFH_SEQ_W) {1'b0}};
     read0_restore = {(HFH_LINES * HFH_SEQ_W) {1'b0}};
-    read1_valid = {HFH_LINES{1'b0}};
-    read1_gap = {HFH_LINES{1'b0}};
-    read1_cur = {(HFH_LINES * SLOT_W) {1'b0}};
-    read1_prev = {(HFH_LINES * SLOT_W) {1'b0}};
-    read1_prev_ok = {HFH_LINES{1'b0}};
-    read1_busy = {HFH_LINES{1'b0}};
-    read1_lane = {(HFH_LINES * HFH_LANE_W) {1'b0}};
-    read1_resetting = {HFH_LINES{1'b0}};
-    read1_slot_eq = {(HFH_LINES * 3) {1'b0}};
     for (i = 0; i < HFH_LINES; i = i + 1) begin
-      for (c = 0; c < CHANNELS; c = c + 1) begin
-        if (read0_channel[i*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0]) begin
-          read0_expect[i*HFH_SEQ_W+:HFH_SEQ_W] = expect_q[c*HFH_SEQ_W+:HFH_SEQ_W];
-        end
-        if (read1_channel[i*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0]) begin
-          read1_valid[i] = valid_q[c];
-          read1_gap[i] = gap_q[c];
-          read1_cur[i*SLOT_W+:SLOT_W] = cur_q[c*SLOT_W+:SLOT_W];
-          read1_prev[i*SLOT_W+:SLOT_W] = prev_q[c*SLOT_W+:SLOT_W];
-          read1_prev_ok[i] = prev_ok_q[c];
-          read1_busy[i] = |count_q[c*PKT_W+:PKT_W];
-          read1_lane[i*HFH_LANE_W+:HFH_LANE_W] = lane_q[c*HFH_LANE_W+:HFH_LANE_W];
-          read1_slot_eq[i*3+0] = slot0_q[c*HFH_SESS_W+:HFH_SESS_W] ==
-              read1_session[i*HFH_SESS_W+:HFH_SESS_W];
-          read1_slot_eq[i*3+1] = slot1_q[c*HFH_SESS_W+:HFH_SESS_W] ==
-              read1_session[i*HFH_SESS_W+:HFH_SESS_W];
-          read1_slot_eq[i*3+2] = slot2_q[c*HFH_SESS_W+:HFH_SESS_W] ==
-              read1_session[i*HFH_SESS_W+:HFH_SESS_W];
-        end
-      end
-      read1_resetting[i] = reset_active_q &&
-          (read1_channel[i*HFH_CH_W+:HFH_CH_W] == reset_channel_q);
+      rd0 = read0_channel[i*HFH_CH_W+:HFH_CH_W];
+      rd1 = read1_channel[i*HFH_CH_W+:HFH_CH_W];
+      read0_expect[i*HFH_SEQ_W+:HFH_SEQ_W] = expect_q[rd0*HFH_SEQ_W+:HFH_SEQ_W];
+      read1_valid[i] = valid_q[rd1];
+      read1_gap[i] = gap_q[rd1];
+      read1_cur[i*SLOT_W+:SLOT_W] = cur_q[rd1*SLOT_W+:SLOT_W];
+      read1_prev[i*SLOT_W+:SLOT_W] = prev_q[rd1*SLOT_W+:SLOT_W];
+      read1_prev_ok[i] = prev_ok_q[rd1];
+      read1_busy[i] = |count_q[rd1*PKT_W+:PKT_W];
+      read1_lane[i*HFH_LANE_W+:HFH_LANE_W] = lane_q[rd1*HFH_LANE_W+:HFH_LANE_W];
+      read1_slot_eq[i*3+0] = slot0_q[rd1*HFH_SESS_W+:HFH_SESS_W] ==
+          read1_session[i*HFH_SESS_W+:HFH_SESS_W];
+      read1_slot_eq[i*3+1] = slot1_q[rd1*HFH_SESS_W+:HFH_SESS_W] ==
+          read1_session[i*HFH_SESS_W+:HFH_SESS_W];
+      read1_slot_eq[i*3+2] = slot2_q[rd1*HFH_SESS_W+:HFH_SESS_W] ==
+          read1_session[i*HFH_SESS_W+:HFH_SESS_W];
+      read1_resetting[i] = reset_active_q && (rd1 == reset_channel_q);
       for (l = 0; l < HFH_LINES; l = l + 1) begin
-        if (rec_valid[l] &&
-            rec_channel[l*HFH_CH_W+:HFH_CH_W] == read0_channel[i*HFH_CH_W+:HFH_CH_W]) begin
+        if (rec_valid[l] && rec_channel[l*HFH_CH_W+:HFH_CH_W] == rd0) begin
           read0_restore[i*HFH_SEQ_W+:HFH_SEQ_W] = rec_restore[l*HFH_SEQ_W+:HFH_SEQ_W];
         end
       end
@@ -255,20 +246,42 @@ module hfh_arb_state (
   // CHANNEL RESET PROGRESS
   always @* begin : b_reset_progress
     integer l;
-    integer c;
 
-    reset_pending = 1'b0;
+    reset_pending = count_q[reset_channel_q*PKT_W+:PKT_W] != {PKT_W{1'b0}};
     for (l = 0; l < HFH_LINES; l = l + 1) begin
       if (rec_valid[l] && rec_channel[l*HFH_CH_W+:HFH_CH_W] == reset_channel_q) begin
         reset_pending = 1'b1;
       end
     end
-    for (c = 0; c < CHANNELS; c = c + 1) begin
-      if (reset_channel_q == c[HFH_CH_W-1:0] && count_q[c*PKT_W+:PKT_W] != {PKT_W{1'b0}}) begin
-        reset_pending = 1'b1;
-      end
-    end
     reset_done = reset_active_q && !reset_pending;
+  end
+
+  // WRITE ENABLES
+  // One decoder per writer gives a one-hot enable over the channels, computed once.
+  reg [HFH_LINES*CHANNELS-1:0] fc_we;  // bad frame check of line l restores channel c
+  reg [HFH_LINES*CHANNELS-1:0] hdr_we;  // header i writes channel c
+  reg [HFH_LINES*CHANNELS-1:0] up_we;  // header i put a packet of channel c in the lanes
+  reg [HFH_LANES*CHANNELS-1:0] down_we;  // lane m finished a packet of channel c
+  reg [CHANNELS-1:0] clear_we;
+
+  always @* begin : b_enables
+    integer l;
+    integer m;
+    integer c;
+
+    for (c = 0; c < CHANNELS; c = c + 1) begin
+      for (l = 0; l < HFH_LINES; l = l + 1) begin
+        fc_we[l*CHANNELS+c] = fc_hit[l] && fc_bad[l] &&
+            rec_channel[l*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0];
+        hdr_we[l*CHANNELS+c] = wr_channel[l*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0];
+        up_we[l*CHANNELS+c] = wr_direct[l] && hdr_we[l*CHANNELS+c];
+      end
+      for (m = 0; m < HFH_LANES; m = m + 1) begin
+        down_we[m*CHANNELS+c] = msg_done_valid[m] &&
+            msg_done_channel[m*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0];
+      end
+      clear_we[c] = reset_done && reset_channel_q == c[HFH_CH_W-1:0];
+    end
   end
 
   // NEXT STATE
@@ -305,18 +318,35 @@ module hfh_arb_state (
     rec_gap_d = rec_gap;
     reset_active_d = reset_active_q;
     reset_channel_d = reset_channel_q;
-    channel = {HFH_CH_W{1'b0}};
     count_up = 3'd0;
     count_down = 3'd0;
-    slot_value = {HFH_SESS_W{1'b0}};
 
-    // FRAME CHECKS
+    // PENDING-WINNER RECORDS
     for (l = 0; l < HFH_LINES; l = l + 1) begin
       if (fc_hit[l]) begin
         rec_valid_d[l] = 1'b0;
       end
-      for (c = 0; c < CHANNELS; c = c + 1) begin
-        if (fc_hit[l] && fc_bad[l] && rec_channel[l*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0]) begin
+      if (wr_set_record[l]) begin
+        rec_valid_d[l] = 1'b1;
+        rec_channel_d[l*HFH_CH_W+:HFH_CH_W] = wr_channel[l*HFH_CH_W+:HFH_CH_W];
+        rec_tag_d[l*HFH_TAG_W+:HFH_TAG_W] = wr_tag[l*HFH_TAG_W+:HFH_TAG_W];
+        rec_deliver_d[l] = wr_direct[l];
+        rec_first_d[l] = wr_first[l];
+        rec_switch_d[l] = wr_switch[l];
+        rec_cancel_first_d[l*HFH_SEQ_W+:HFH_SEQ_W] = wr_cancel_first[l*HFH_SEQ_W+:HFH_SEQ_W];
+        rec_end_d[l*HFH_SEQ_W+:HFH_SEQ_W] = wr_end[l*HFH_SEQ_W+:HFH_SEQ_W];
+        rec_restore_d[l*HFH_SEQ_W+:HFH_SEQ_W] = wr_restore[l*HFH_SEQ_W+:HFH_SEQ_W];
+        rec_time_d[l*HFH_TS_W+:HFH_TS_W] = wr_time[l*HFH_TS_W+:HFH_TS_W];
+        rec_prev_slot_d[l*SLOT_W+:SLOT_W] = wr_prev_slot[l*SLOT_W+:SLOT_W];
+        rec_prev_ok_d[l] = wr_prev_ok[l];
+        rec_gap_d[l] = wr_gap[l];
+      end
+    end
+
+    for (c = 0; c < CHANNELS; c = c + 1) begin
+      // FRAME CHECKS
+      for (l = 0; l < HFH_LINES; l = l + 1) begin
+        if (fc_we[l*CHANNELS+c]) begin
           gap_d[c] = rec_gap[l];
           if (rec_first[l]) begin
             valid_d[c] = 1'b0;
@@ -330,82 +360,54 @@ module hfh_arb_state (
           end
         end
       end
-    end
 
-    // HEADERS
-    for (i = 0; i < HFH_LINES; i = i + 1) begin
-      channel = wr_channel[i*HFH_CH_W+:HFH_CH_W];
-      slot_value = wr_session[i*HFH_SESS_W+:HFH_SESS_W];
-      for (c = 0; c < CHANNELS; c = c + 1) begin
-        if (channel == c[HFH_CH_W-1:0]) begin
-          if (wr_commit[i]) begin
-            expect_d[c*HFH_SEQ_W+:HFH_SEQ_W] = wr_end[i*HFH_SEQ_W+:HFH_SEQ_W];
-            gap_d[c] = wr_advance[i];
-            if (wr_first[i]) begin
-              valid_d[c] = 1'b1;
-              cur_d[c*SLOT_W+:SLOT_W] = 2'd0;
-              prev_d[c*SLOT_W+:SLOT_W] = 2'd0;
-              prev_ok_d[c] = 1'b0;
-            end
-            if (wr_switch[i]) begin
-              prev_d[c*SLOT_W+:SLOT_W] = cur_d[c*SLOT_W+:SLOT_W];
-              cur_d[c*SLOT_W+:SLOT_W] = wr_slot[i*SLOT_W+:SLOT_W];
-              prev_ok_d[c] = 1'b1;
-            end
-            if ((wr_first[i] || wr_switch[i]) && wr_slot[i*SLOT_W+:SLOT_W] == 2'd0) begin
-              slot0_d[c*HFH_SESS_W+:HFH_SESS_W] = slot_value;
-            end
-            if (wr_switch[i] && wr_slot[i*SLOT_W+:SLOT_W] == 2'd1) begin
-              slot1_d[c*HFH_SESS_W+:HFH_SESS_W] = slot_value;
-            end
-            if (wr_switch[i] && wr_slot[i*SLOT_W+:SLOT_W] == 2'd2) begin
-              slot2_d[c*HFH_SESS_W+:HFH_SESS_W] = slot_value;
-            end
+      // HEADERS
+      for (i = 0; i < HFH_LINES; i = i + 1) begin
+        if (hdr_we[i*CHANNELS+c] && wr_commit[i]) begin
+          expect_d[c*HFH_SEQ_W+:HFH_SEQ_W] = wr_end[i*HFH_SEQ_W+:HFH_SEQ_W];
+          gap_d[c] = wr_advance[i];
+          if (wr_first[i]) begin
+            valid_d[c] = 1'b1;
+            cur_d[c*SLOT_W+:SLOT_W] = 2'd0;
+            prev_d[c*SLOT_W+:SLOT_W] = 2'd0;
+            prev_ok_d[c] = 1'b0;
           end
-          if (wr_direct[i]) begin
-            lane_d[c*HFH_LANE_W+:HFH_LANE_W] = i[HFH_LANE_W-1:0];
+          if (wr_switch[i]) begin
+            prev_d[c*SLOT_W+:SLOT_W] = cur_d[c*SLOT_W+:SLOT_W];
+            cur_d[c*SLOT_W+:SLOT_W] = wr_slot[i*SLOT_W+:SLOT_W];
+            prev_ok_d[c] = 1'b1;
+          end
+          if ((wr_first[i] || wr_switch[i]) && wr_slot[i*SLOT_W+:SLOT_W] == 2'd0) begin
+            slot0_d[c*HFH_SESS_W+:HFH_SESS_W] = wr_session[i*HFH_SESS_W+:HFH_SESS_W];
+          end
+          if (wr_switch[i] && wr_slot[i*SLOT_W+:SLOT_W] == 2'd1) begin
+            slot1_d[c*HFH_SESS_W+:HFH_SESS_W] = wr_session[i*HFH_SESS_W+:HFH_SESS_W];
+          end
+          if (wr_switch[i] && wr_slot[i*SLOT_W+:SLOT_W] == 2'd2) begin
+            slot2_d[c*HFH_SESS_W+:HFH_SESS_W] = wr_session[i*HFH_SESS_W+:HFH_SESS_W];
           end
         end
+        if (up_we[i*CHANNELS+c]) begin
+          lane_d[c*HFH_LANE_W+:HFH_LANE_W] = i[HFH_LANE_W-1:0];
+        end
       end
-      if (wr_set_record[i]) begin
-        rec_valid_d[i] = 1'b1;
-        rec_channel_d[i*HFH_CH_W+:HFH_CH_W] = channel;
-        rec_tag_d[i*HFH_TAG_W+:HFH_TAG_W] = wr_tag[i*HFH_TAG_W+:HFH_TAG_W];
-        rec_deliver_d[i] = wr_direct[i];
-        rec_first_d[i] = wr_first[i];
-        rec_switch_d[i] = wr_switch[i];
-        rec_cancel_first_d[i*HFH_SEQ_W+:HFH_SEQ_W] = wr_cancel_first[i*HFH_SEQ_W+:HFH_SEQ_W];
-        rec_end_d[i*HFH_SEQ_W+:HFH_SEQ_W] = wr_end[i*HFH_SEQ_W+:HFH_SEQ_W];
-        rec_restore_d[i*HFH_SEQ_W+:HFH_SEQ_W] = wr_restore[i*HFH_SEQ_W+:HFH_SEQ_W];
-        rec_time_d[i*HFH_TS_W+:HFH_TS_W] = wr_time[i*HFH_TS_W+:HFH_TS_W];
-        rec_prev_slot_d[i*SLOT_W+:SLOT_W] = wr_prev_slot[i*SLOT_W+:SLOT_W];
-        rec_prev_ok_d[i] = wr_prev_ok[i];
-        rec_gap_d[i] = wr_gap[i];
-      end
-    end
 
-    // PACKETS IN THE LANES
-    for (c = 0; c < CHANNELS; c = c + 1) begin
+      // PACKETS IN THE LANES
       count_up   = 3'd0;
       count_down = 3'd0;
       for (i = 0; i < HFH_LINES; i = i + 1) begin
-        if (wr_direct[i] && wr_channel[i*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0]) begin
-          count_up = count_up + 3'd1;
-        end
+        count_up = count_up + {2'd0, up_we[i*CHANNELS+c]};
       end
       for (i = 0; i < HFH_LANES; i = i + 1) begin
-        if (msg_done_valid[i] && msg_done_channel[i*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0]) begin
-          count_down = count_down + 3'd1;
-        end
+        count_down = count_down + {2'd0, down_we[i*CHANNELS+c]};
       end
       count_d[c*PKT_W+:PKT_W] = count_q[c*PKT_W+:PKT_W] + {{(PKT_W - 3) {1'b0}}, count_up} -
           {{(PKT_W - 3) {1'b0}}, count_down};
-    end
 
-    // CHANNEL RESET
-    // The resetting channel's headers are discarded, so nothing above writes it when it clears.
-    for (c = 0; c < CHANNELS; c = c + 1) begin
-      if (reset_done && reset_channel_q == c[HFH_CH_W-1:0]) begin
+      // CHANNEL RESET
+      // The resetting channel's headers are discarded, so nothing above writes it when it
+      // clears.
+      if (clear_we[c]) begin
         valid_d[c] = 1'b0;
         expect_d[c*HFH_SEQ_W+:HFH_SEQ_W] = {HFH_SEQ_W{1'b0}};
         cur_d[c*SLOT_W+:SLOT_W] = 2'd0;
@@ -414,6 +416,7 @@ module hfh_arb_state (
         gap_d[c] = 1'b0;
       end
     end
+
     if (reset_done) begin
       reset_active_d = 1'b0;
     end
@@ -426,24 +429,16 @@ module hfh_arb_state (
   // STATUS
   always @* begin : b_status
     integer l;
-    integer c;
 
     stat_pending = 1'b0;
-    stat_count   = {PKT_W{1'b0}};
-    stat_value   = {HFH_SEQ_W{1'b0}};
-    stat_valid   = 1'b0;
     for (l = 0; l < HFH_LINES; l = l + 1) begin
       if (rec_valid[l] && rec_channel[l*HFH_CH_W+:HFH_CH_W] == stat_channel) begin
         stat_pending = 1'b1;
       end
     end
-    for (c = 0; c < CHANNELS; c = c + 1) begin
-      if (stat_channel == c[HFH_CH_W-1:0]) begin
-        stat_count = count_q[c*PKT_W+:PKT_W];
-        stat_value = expect_q[c*HFH_SEQ_W+:HFH_SEQ_W];
-        stat_valid = valid_q[c];
-      end
-    end
+    stat_count = count_q[stat_channel*PKT_W+:PKT_W];
+    stat_value = expect_q[stat_channel*HFH_SEQ_W+:HFH_SEQ_W];
+    stat_valid = valid_q[stat_channel];
   end
 
   // REGISTERS
@@ -530,6 +525,25 @@ module hfh_arb_state (
         reset_active_q && (reset_channel_q == stat_channel),
         stat_valid
       };
+    end
+  end
+
+  // SESSION READ
+  reg [HFH_SESS_W-1:0] sess_value;
+
+  always @* begin : b_session
+    case (cur_q[sess_rd_channel*SLOT_W+:SLOT_W])
+      2'd0: sess_value = slot0_q[sess_rd_channel*HFH_SESS_W+:HFH_SESS_W];
+      2'd1: sess_value = slot1_q[sess_rd_channel*HFH_SESS_W+:HFH_SESS_W];
+      default: sess_value = slot2_q[sess_rd_channel*HFH_SESS_W+:HFH_SESS_W];
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sess_rd_session <= {HFH_SESS_W{1'b0}};
+    end else begin
+      sess_rd_session <= sess_value;
     end
   end
 

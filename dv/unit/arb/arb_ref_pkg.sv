@@ -70,6 +70,7 @@ package arb_ref_pkg;
   typedef struct {
     longint unsigned due;
     int counts[EV_N];
+    int unmatched;  // REPLIES_UNMATCHED on fx_event
   } event_t;
 
   typedef struct {
@@ -108,6 +109,12 @@ package arb_ref_pkg;
     bit pw_saved_prev_ok[CHANNELS];
     bit pw_saved_gap[CHANNELS];
 
+    // Recovery-line filter
+    bit [63:0] rec_open;
+    bit unsolicited;
+    int cycle_unmatched;
+    int total_unmatched;
+
     // Channel reset
     bit reset_active;
     int reset_channel;
@@ -128,6 +135,9 @@ package arb_ref_pkg;
         moff[c] = 20;
         lenfmt[c] = 2;
       end
+      rec_open = '1;
+      unsolicited = 0;
+      total_unmatched = 0;
       reset_all();
     endfunction
 
@@ -252,6 +262,9 @@ package arb_ref_pkg;
         // discarded without an event
       end else if (reset_active && reset_channel == ch) begin
         count_event(EV_CHAN_RESET_DROP);
+      end else if (line == 3 && h.kind == KIND_DATA && !unsolicited && !rec_open[ch]) begin
+        cycle_unmatched++;
+        total_unmatched++;
       end else if (is_beat) begin
         count_event(h.kind == KIND_HEARTBEAT ? EV_HEARTBEAT : EV_EOS);
         if (valid[ch] && h.session == cur_session[ch] && !pw[ch] && !line_busy(line) &&
@@ -340,6 +353,7 @@ package arb_ref_pkg;
       bit was_active;
       bit own[LINES];
       for (int e = 0; e < EV_N; e++) cycle_events[e] = 0;
+      cycle_unmatched = 0;
 
       // Channel reset completion, judged on state two cycles old
       was_active = reset_active;
@@ -376,6 +390,7 @@ package arb_ref_pkg;
       end
       ev.due = t + 2;
       for (int e = 0; e < EV_N; e++) ev.counts[e] = cycle_events[e];
+      ev.unmatched = cycle_unmatched;
       event_q.push_back(ev);
     endfunction
   endclass

@@ -738,9 +738,61 @@ task automatic test_random(int n_packets, bit with_resets, bit skew = 0);
   for (int i = 0; i < channels.size(); i++) check_stat(channels[i]);
 endtask
 
+// Recovery-line filter and the session read port.
+task automatic test_rec_filter();
+  // no request open: a reply is discarded and counted, a heartbeat is not filtered
+  req_chan_open[7] = 0;
+  model.rec_open[7] = 0;
+  data(LREC, 7, S3, 100, 2);
+  expect_dec(LREC, ACT_DISCARD);
+  idle(15);
+  send_heartbeat(LREC, 7, S3, 100);
+  idle(15);
+
+  // a request open: the reply is the channel's first packet
+  req_chan_open[7] = 1;
+  model.rec_open[7] = 1;
+  data(LREC, 7, S3, 100, 2);
+  expect_dec(LREC, ACT_DIRECT, 100, 0, 3'b110);
+  idle(15);
+
+  // unsolicited replies allowed while no request is open
+  req_chan_open[7] = 0;
+  model.rec_open[7] = 0;
+  rec_unsolicited = 1;
+  model.unsolicited = 1;
+  data(LREC, 7, S3, 102, 2);
+  expect_dec(LREC, ACT_DIRECT, 102, 0, 3'b100);
+  idle(15);
+  rec_unsolicited = 0;
+  model.unsolicited = 0;
+
+  // other lines are never filtered
+  data(LA, 7, S3, 104, 1);
+  expect_dec(LA, ACT_DIRECT, 104, 0, 3'b000);
+  idle(15);
+
+  // session read, one cycle after the channel is given
+  sess_rd_channel = 7;
+  tick();
+  tick();
+  checks++;
+  if (sess_rd_session !== S3) fail($sformatf("session read %h, expected %h", sess_rd_session, S3));
+  req_chan_open = '1;
+  model.rec_open = '1;
+  if (model.total_unmatched != 1)
+    fail($sformatf("model counted %0d unmatched replies, expected 1", model.total_unmatched));
+endtask
+
+task automatic send_heartbeat(int line, int ch, bit [79:0] session, longint unsigned seq);
+  bit [3:0] tag;
+  tag = send(line, KIND_HEARTBEAT, ch, session, seq, 0, 0, 0);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "arb_decide": test_decide();
+    "arb_rec_filter": test_rec_filter();
     "arb_same_cycle": test_same_cycle();
     "arb_check_meet": test_check_meet();
     "arb_partial_cancel": test_partial_cancel();

@@ -60,6 +60,11 @@ module tb_arb;
   wire [63:0] stat_expect;
   wire [7:0] stat_state;
   wire [HFH_AM_EV_N*HFH_EV_CNT_W-1:0] arb_event;
+  logic [63:0] req_chan_open;
+  logic rec_unsolicited;
+  logic [5:0] sess_rd_channel;
+  wire [79:0] sess_rd_session;
+  wire [HFH_FX_EV_N*HFH_EV_CNT_W-1:0] arb_fx_event;
 
   hfh_arb dut (
       .clk(clk),
@@ -111,7 +116,12 @@ module tb_arb;
       .stat_channel(stat_channel),
       .stat_expect(stat_expect),
       .stat_state(stat_state),
-      .arb_event(arb_event)
+      .arb_event(arb_event),
+      .req_chan_open(req_chan_open),
+      .rec_unsolicited(rec_unsolicited),
+      .sess_rd_channel(sess_rd_channel),
+      .sess_rd_session(sess_rd_session),
+      .arb_fx_event(arb_fx_event)
   );
 
   // TESTBENCH STATE
@@ -324,15 +334,23 @@ module tb_arb;
     while (model.event_q.size() > 0 && model.event_q[0].due < cycle) void'(model.event_q.pop_front());
     begin
       int want[EV_N];
+      int want_unmatched;
       for (int e = 0; e < EV_N; e++) want[e] = 0;
+      want_unmatched = 0;
       if (model.event_q.size() > 0 && model.event_q[0].due == cycle) begin
         event_t ev;
         ev = model.event_q.pop_front();
         for (int e = 0; e < EV_N; e++) want[e] = ev.counts[e];
+        want_unmatched = ev.unmatched;
       end
       for (int e = 0; e < EV_N; e++) begin
         if (arb_event[e*3+:3] !== want[e][2:0])
           fail($sformatf("event %0d: count %0d, expected %0d", e, arb_event[e*3+:3], want[e]));
+      end
+      for (int e = 0; e < HFH_FX_EV_N; e++) begin
+        if (arb_fx_event[e*3+:3] !== ((e == HFH_FX_EV_REPLIES_UNMATCHED) ? want_unmatched[2:0] : 3'd0))
+          fail($sformatf("fx event %0d: count %0d, expected %0d", e, arb_fx_event[e*3+:3],
+                         (e == HFH_FX_EV_REPLIES_UNMATCHED) ? want_unmatched : 0));
       end
     end
 
@@ -678,6 +696,9 @@ module tb_arb;
     rx_hdr_fec = '0;
     rx_fc_bad = '0;
     rx_fc_tag = '0;
+    req_chan_open = '1;
+    rec_unsolicited = 0;
+    sess_rd_channel = '0;
     setup_profiles();
     running = 1;
     idle(3);

@@ -1,10 +1,11 @@
 ARB_TESTS := arb_decide arb_same_cycle arb_check_meet arb_partial_cancel arb_session_lag \
-             arb_corrupt arb_wrap arb_heartbeat arb_chan_reset arb_quiesce \
+             arb_corrupt arb_wrap arb_heartbeat arb_chan_reset arb_quiesce arb_rec_filter \
              arb_random_1 arb_random_2 arb_random_3 arb_random_reset arb_random_skew
 TESTS += $(ARB_TESTS)
 
 ARB_BUILD := $(BUILD)/arb
-ARB_RTL   := rtl/arb/hfh_arb_cmp.v rtl/arb/hfh_arb_decide.v rtl/arb/hfh_arb_state.v rtl/arb/hfh_arb.v
+ARB_RTL   := rtl/arb/hfh_arb_cmp.v rtl/arb/hfh_arb_fields.v rtl/arb/hfh_arb_forward.v \
+             rtl/arb/hfh_arb_decide.v rtl/arb/hfh_arb_state.v rtl/arb/hfh_arb_out.v rtl/arb/hfh_arb.v
 ARB_DV    := dv/unit/arb/arb_ref_pkg.sv dv/checkers/hfh_arb_chk.sv dv/unit/arb/tb_arb.sv
 ARB_BIN   := $(ARB_BUILD)/obj/Vtb_arb
 
