@@ -16,6 +16,25 @@ split into messages, every message is shifted so its length field lands in byte 
 and its beats enter the lane buffer with their TUSER word. A discarded packet is popped
 from the queue without output.
 
+The lane (``hfh_msg_lane``) holds the packet context and the splitter's step logic. It
+instantiates one module per remaining job:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``hfh_msg_inq``
+     - input beat queue and the ends of queued packets
+   * - ``hfh_msg_decq``
+     - decision and check result queues, fields of the next packet, ``*_beat_ready``
+   * - ``hfh_msg_window``
+     - byte window, byte shift, length field compares, output keep and frame mask
+   * - ``hfh_msg_lbuf``
+     - lane buffer with its head and cut-through offer
+   * - ``hfh_msg_done``
+     - done tokens, counter events and admission reports
+
 .. list-table:: Lane storage
    :header-rows: 1
 
@@ -32,11 +51,8 @@ from the queue without output.
      - 8 entries each, plus the packet context
      - ``hfh_fifo``
    * - Beat RAM
-     - 512 beats of 73 bits (data, keep, last)
+     - 512 beats of 211 bits (data, keep, last, TUSER)
      - ``hfh_ram_1r1w``
-   * - Sideband FIFO
-     - 16 messages of 138 bits (TUSER)
-     - ``hfh_fifo``
    * - Head
      - 4 beats with TUSER and stamp
      - ``hfh_fifo``
@@ -45,7 +61,10 @@ from the queue without output.
      - ``hfh_fifo``
 
 The beat RAM holds 4,096 bytes, so two maximum messages of 1,472 bytes fit with room for
-a cancel record.
+a cancel record. Each beat carries its own TUSER word, so the sideband holds one message
+per RAM beat. A message takes at least one beat, so the sideband never runs out before
+the RAM is full, however short the messages are. A separate descriptor FIFO would need
+the same 512 entries.
 
 Splitter
 ~~~~~~~~
@@ -81,16 +100,15 @@ pointer at a message start, the packet is cut there and counted as ``MSG_OVERFLO
 Lane buffer
 ~~~~~~~~~~~
 
-A message is admitted only when the RAM has ``ceil(L / 8)`` beats not yet promised and a
-sideband entry is free. A beat goes straight to the head when the RAM holds nothing for
-the lane, otherwise it is written to the RAM and read back into the head in order. A
-message that has a beat in the RAM keeps to the RAM, and its sideband entry is pushed
-with its first RAM beat and popped with its last. RAM data is written straight into the
-head flops.
+A message is admitted only when the RAM has ``ceil(L / 8)`` beats not yet promised. A
+beat goes straight to the head when the RAM holds nothing for the lane, otherwise it is
+written to the RAM with its TUSER word and read back into the head in order. A message
+that has a beat in the RAM keeps to the RAM. RAM data is written straight into the head
+flops.
 
-A direct packet reserves one beat and one sideband entry for its cancel record when it
-is loaded. The reservation is given back by a good check result. On lanes 0 to 3 a
-packet that finds no room for the reservation delivers nothing. On lanes 4 and 5 the
+A direct packet reserves one beat for its cancel record when it is loaded. The
+reservation is given back by a good check result. On lanes 0 to 3 a packet that finds
+no room for the reservation delivers nothing. On lanes 4 and 5 the
 lane waits for room instead of cutting, and ``*_beat_ready`` falls when the input queue
 is full or the decision queue holds 6 entries.
 
@@ -200,6 +218,47 @@ when it starts a direct packet, and a bad check result restores them, because th
 record retracts everything the packet sent. ``arb_chan_clear_valid`` and ``clear`` reset
 the bits. The recovered flag is set on every message of a packet whose decision has it.
 
+Admission reports
+-----------------
+
+Every lane reports once per direct packet, in packet order, how far admission got
+(``msg_admit_*``). The report is a register, one cycle after the splitter stops taking
+messages from the packet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - End of admission
+     - ``divert``
+     - ``index``
+   * - every message admitted, skipped or none to send
+     - 0
+     - ``c``
+   * - a message does not fit the buffer (lanes 0 to 3), or 12 input beats wait behind a
+       message start
+     - 1
+     - that message
+   * - malformed length or short payload
+     - 0
+     - the malformed message
+   * - the frame ends inside a message
+     - 0
+     - that message if it was refused, the next one if it was finished with zero bytes
+
+The index counts from 0 and includes skipped messages. A packet flushed by ``quiesce``
+is not reported, because the datapath clear follows.
+
+The parameter ``DIVERT_EN`` of ``hfh_msg`` sets what a diversion does to the output.
+With 0, the rest of the packet is dropped and the channel's next delivered message
+carries the gap flag, which is the behaviour without a hold store. With 1, the lane sets
+no gap or session flag for the packet, because hold delivers the rest from ``index``.
+Lanes 4 and 5 wait for buffer space and hold back their input instead, so they never
+divert.
+
+``MSG_OVERFLOW`` keeps counting the packets that stop at a message for either reason in
+the table above. With ``DIVERT_EN`` at 1 these packets are diverted to hold and not lost,
+and the counter then shows how often the output fell behind.
+
 Special cases
 -------------
 
@@ -224,8 +283,10 @@ Verification
 
 The unit testbench (``dv/unit/msg``) plays stimulus from a Python generator, records
 every transfer and checks it against a reference model written from the interface
-specification. The bound checker ``hfh_msg_chk`` checks the output handshake, TKEEP,
-cancel records, whole messages per TID, ``msg_done`` counts, the lane buffer range and
+specification. Every test also checks the admission reports of every lane against the
+model, except in the phase that a datapath or hardware reset cuts short. The bound
+checker ``hfh_msg_chk`` checks the output handshake, TKEEP, cancel records, whole
+messages per TID, ``msg_done`` and admission report counts, the lane buffer range and
 input beats lost at a full queue. Every test runs on a fixed seed.
 
 .. list-table:: Unit tests
@@ -244,6 +305,9 @@ input beats lost at a full queue. Every test runs on a fixed seed.
        moving to another lane
    * - ``msg_overflow``
      - buffer overflow under 4,000-cycle output stalls
+   * - ``msg_divert``
+     - the ``msg_overflow`` stimulus with ``DIVERT_EN`` at 1: diverted packets report
+       their index and set no gap flag
    * - ``msg_short``
      - 1 to 3-byte messages at line rate, input backlog cuts
    * - ``msg_lanes``

@@ -25,7 +25,9 @@ module hfh_msg_chk #(
     input logic [   LANES-1:0] in_dropped,
     input logic [LANES*10-1:0] ram_count,
     input logic [LANES*10-1:0] credit,
-    input logic [   LANES-1:0] ram_write
+    input logic [   LANES-1:0] ram_write,
+    input logic [   LANES-1:0] admit_valid,
+    input logic [   LANES-1:0] admit_divert
 );
 
   localparam int U_CANCEL = 136;
@@ -68,7 +70,7 @@ module hfh_msg_chk #(
 
   a_status_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {done_valid, msg_idle, msg_event}
+      {done_valid, msg_idle, msg_event, admit_valid, admit_divert}
   ))
   else $error("%m: unknown done, idle or event output");
 
@@ -112,25 +114,29 @@ module hfh_msg_chk #(
   ))
   else $error("%m: clear started while a message was partly sent");
 
-  // DONE PULSES
+  // DONE PULSES AND ADMISSION REPORTS
   int unsigned directs[LANES];
   int unsigned dones  [LANES];
+  int unsigned admits [LANES];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int l = 0; l < LANES; l++) begin
         directs[l] <= 0;
         dones[l]   <= 0;
+        admits[l]  <= 0;
       end
     end else if (clear) begin
       for (int l = 0; l < LANES; l++) begin
         directs[l] <= 0;
         dones[l]   <= 0;
+        admits[l]  <= 0;
       end
     end else begin
       for (int l = 0; l < LANES; l++) begin
         directs[l] <= directs[l] + (dec_valid[l] && dec_action[l*2+:2] == ACT_DIRECT);
         dones[l]   <= dones[l] + done_valid[l];
+        admits[l]  <= admits[l] + admit_valid[l];
       end
     end
   end
@@ -139,6 +145,18 @@ module hfh_msg_chk #(
     a_done_once :
     assert property (@(posedge clk) disable iff (!rst_n || clear) dones[l] <= directs[l])
     else $error("%m: lane %0d sent more done pulses than it got direct packets", l);
+
+    a_admit_once :
+    assert property (@(posedge clk) disable iff (!rst_n || clear) admits[l] <= directs[l])
+    else $error("%m: lane %0d reported more admissions than it got direct packets", l);
+
+    a_admit_before_done :
+    assert property (@(posedge clk) disable iff (!rst_n || clear) dones[l] <= admits[l])
+    else $error("%m: lane %0d sent a done pulse before the packet's admission report", l);
+
+    a_divert_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) admit_divert[l] |-> admit_valid[l])
+    else $error("%m: lane %0d divert without an admission report", l);
 
     // LANE BUFFER
     a_buffer_range :
@@ -200,5 +218,7 @@ bind hfh_msg hfh_msg_chk u_hfh_msg_chk (
       g_lane[2].u_lane.u_lbuf.to_ram,
       g_lane[1].u_lane.u_lbuf.to_ram,
       g_lane[0].u_lane.u_lbuf.to_ram
-    })
+    }),
+    .admit_valid(msg_admit_valid),
+    .admit_divert(msg_admit_divert)
 );

@@ -91,10 +91,18 @@ module hfh_msg (
     msg_done_valid,
     msg_done_channel,
     msg_idle,
-    msg_event
+    msg_event,
+    msg_admit_valid,
+    msg_admit_divert,
+    msg_admit_index,
+    msg_admit_channel
 );
 
   `include "hfh_defs.vh"
+
+  // 1 once a hold store takes diverted packets: a message that does not fit leaves the rest
+  // of its packet to hold without a gap flag. 0 cuts the packet and flags the gap.
+  parameter integer DIVERT_EN = 0;
 
   localparam L = HFH_LINES;
   localparam BEAT_W = HFH_DATA_W + HFH_KEEP_W + 1;
@@ -206,6 +214,11 @@ module hfh_msg (
   output wire msg_idle;
   output wire [HFH_AM_EV_N*EV_W-1:0] msg_event;
 
+  output wire [HFH_LANES-1:0] msg_admit_valid;
+  output wire [HFH_LANES-1:0] msg_admit_divert;
+  output wire [HFH_LANES*HFH_CNT_W-1:0] msg_admit_index;
+  output wire [HFH_LANES*HFH_CH_W-1:0] msg_admit_channel;
+
   // ---------------------------------------------------------------------------------------
   // LANE INPUTS, FLAT BY LANE
   // ---------------------------------------------------------------------------------------
@@ -305,7 +318,8 @@ module hfh_msg (
   generate
     for (g = 0; g < HFH_LANES; g = g + 1) begin : g_lane
       hfh_msg_lane #(
-          .STALL_EN((g >= HFH_LINES) ? 1 : 0)
+          .STALL_EN ((g >= HFH_LINES) ? 1 : 0),
+          .DIVERT_EN(DIVERT_EN)
       ) u_lane (
           .clk               (clk),
           .rst_n             (rst_n),
@@ -353,7 +367,11 @@ module hfh_msg (
           .done_channel      (msg_done_channel[g*HFH_CH_W+:HFH_CH_W]),
           .ev_overflow       (ev_overflow[g]),
           .ev_malformed      (ev_malformed[g]),
-          .in_dropped        (in_dropped[g])
+          .in_dropped        (in_dropped[g]),
+          .admit_valid       (msg_admit_valid[g]),
+          .admit_divert      (msg_admit_divert[g]),
+          .admit_index       (msg_admit_index[g*HFH_CNT_W+:HFH_CNT_W]),
+          .admit_channel     (msg_admit_channel[g*HFH_CH_W+:HFH_CH_W])
       );
     end
   endgenerate

@@ -47,20 +47,23 @@ module hfh_msg_lane (
     done_channel,
     ev_overflow,
     ev_malformed,
-    in_dropped
+    in_dropped,
+    admit_valid,
+    admit_divert,
+    admit_index,
+    admit_channel
 );
 
   `include "hfh_defs.vh"
 
   parameter integer STALL_EN = 0;  // 1: backpressure the beats, wait for buffer space
+  parameter integer DIVERT_EN = 0;  // 1: the rest of a packet that does not fit goes to hold
   parameter integer IN_DEPTH = 16;
   parameter integer IN_ADDR_W = 4;
   parameter integer IN_HIGH = 12;
   parameter integer DEC_DEPTH = 8;
   parameter integer BUF_DEPTH = 512;
   parameter integer BUF_ADDR_W = 9;
-  parameter integer SB_DEPTH = 16;
-  parameter integer SB_ADDR_W = 4;
   parameter integer HEAD_DEPTH = 4;
   parameter integer HEAD_ADDR_W = 2;
   parameter integer TOKEN_DEPTH = 32;
@@ -72,12 +75,6 @@ module hfh_msg_lane (
   localparam BNUM_W = PTR_W - 3;  // beat number in the packet
   localparam LEN_W = 17;  // message length, field plus its own width
   localparam CREDIT_W = BUF_ADDR_W + 1;
-  localparam MARK_W = 12;  // beat counters for done tokens, beyond any buffer fill
-  localparam DEC_W = HFH_ACT_W + HFH_CH_W + HFH_SEQ_W + HFH_SKIP_W + HFH_CNT_W + HFH_PLEN_W +
-      HFH_POFF_W + HFH_MOFF_W + 4 + 4 + HFH_TS_W + 3;
-  localparam CHK_W = 1 + HFH_CH_W + HFH_SEQ_W + HFH_SEQ_W + HFH_TS_W;
-  localparam TOKEN_W = HFH_CH_W + MARK_W;
-  localparam [IN_ADDR_W:0] IN_FULL = IN_DEPTH[IN_ADDR_W:0];
   localparam [IN_ADDR_W:0] IN_HIGH_COUNT = IN_HIGH[IN_ADDR_W:0];
 
   input wire clk;
@@ -133,6 +130,11 @@ module hfh_msg_lane (
   output wire ev_overflow;
   output wire ev_malformed;
   output wire in_dropped;
+
+  output wire admit_valid;
+  output wire admit_divert;
+  output wire [HFH_CNT_W-1:0] admit_index;
+  output wire [HFH_CH_W-1:0] admit_channel;
 
   // ---------------------------------------------------------------------------------------
   // INPUT BEAT QUEUE
@@ -192,382 +194,218 @@ module hfh_msg_lane (
   // DECISIONS AND CHECK RESULTS
   // ---------------------------------------------------------------------------------------
 
-  reg                        ctx_valid_q;
-  reg                        direct_q;
-  reg  [       HFH_CH_W-1:0] chan_q;
-  reg  [      HFH_SEQ_W-1:0] seq_q;  // sequence of the next delivered message
-  reg  [      HFH_SEQ_W-1:0] seq_mask_q;
-  reg  [     HFH_SKIP_W-1:0] skip_q;
-  reg  [      HFH_CNT_W-1:0] left_q;  // messages still to parse
-  reg  [          PTR_W-1:0] ptr_q;
-  reg  [          PTR_W-1:0] end_q;  // position just past the venue payload
-  reg  [       HFH_TS_W-1:0] time_q;
-  reg  [                2:0] flags_q;
-  reg                        len_two_q;
-  reg                        len_le_q;
-  reg                        len_incl_q;
-  reg  [         BNUM_W-1:0] head_q;  // beat number at the head of the queue
-  reg                        msgs_done_q;
-  reg                        beats_done_q;
-  reg                        chk_done_q;
-  reg                        in_msg_q;
-  reg  [          LEN_W-1:0] rem_q;  // bytes left in the message being sent
-  reg                        first_q;  // no message delivered yet
-  reg                        wrote_q;  // a beat of the packet entered the buffer
-  reg                        resv_q;  // cancel space held
-  reg                        resv_wait_q;
-  reg                        snap_wait_q;
-  reg  [                1:0] snap_q;  // channel flags before the packet
-  reg                        trunc_q;  // the frame ended inside the message being sent
+  reg                   ctx_valid_q;
+  reg                   direct_q;
+  reg  [  HFH_CH_W-1:0] chan_q;
+  reg  [ HFH_SEQ_W-1:0] seq_q;  // sequence of the next delivered message
+  reg  [ HFH_SEQ_W-1:0] seq_mask_q;
+  reg  [HFH_SKIP_W-1:0] skip_q;
+  reg  [ HFH_CNT_W-1:0] left_q;  // messages still to parse
+  reg  [ HFH_CNT_W-1:0] count_q;
+  reg  [     PTR_W-1:0] ptr_q;
+  reg  [     PTR_W-1:0] end_q;  // position just past the venue payload
+  reg  [  HFH_TS_W-1:0] time_q;
+  reg  [           2:0] flags_q;
+  reg                   len_two_q;
+  reg                   len_le_q;
+  reg                   len_incl_q;
+  reg  [    BNUM_W-1:0] head_q;  // beat number at the head of the queue
+  reg                   msgs_done_q;
+  reg                   beats_done_q;
+  reg                   chk_done_q;
+  reg                   in_msg_q;
+  reg  [     LEN_W-1:0] rem_q;  // bytes left in the message being sent
+  reg                   first_q;  // no message delivered yet
+  reg                   wrote_q;  // a beat of the packet entered the buffer
+  reg                   resv_q;  // cancel space held
+  reg                   resv_wait_q;
+  reg                   snap_wait_q;
+  reg  [           1:0] snap_q;  // channel flags before the packet
+  reg                   trunc_q;  // the frame ended inside the message being sent
 
-  wire [          DEC_W-1:0] dec_word;
-  wire [          DEC_W-1:0] dec_head;
-  wire [          DEC_W-1:0] dec_next;
-  wire                       dec_full;
-  wire                       dec_empty;
-  wire [$clog2(DEC_DEPTH):0] dec_count_fifo;
-  wire                       dec_push;
-  wire                       dec_pop;
-  wire [          CHK_W-1:0] chk_head;
-  wire                       chk_full;
-  wire                       chk_empty;
-  wire [$clog2(DEC_DEPTH):0] chk_count_fifo;
-  wire                       chk_push;
-  wire                       chk_pop;
-  wire                       ctx_load;
-  wire                       ctx_free;
-  wire                       finish;
-
-  assign dec_word = {
-    dec_action,
-    dec_channel,
-    dec_seq,
-    dec_skip,
-    dec_count,
-    dec_plen,
-    dec_poff,
-    dec_moff,
-    dec_lenfmt,
-    dec_seqw,
-    dec_time,
-    dec_flags
-  };
-
-  // A decision goes straight to the context when nothing waits ahead of it.
-  assign ctx_free = ~ctx_valid_q | finish;
-  assign ctx_load = ~flushing & ctx_free & (~dec_empty | dec_valid);
-  assign dec_next = dec_empty ? dec_word : dec_head;
-  assign dec_push = ~flushing & dec_valid & ~(ctx_load & dec_empty);
-  assign dec_pop = ~dec_empty & (flushing | ctx_load);
-
-  hfh_fifo #(
-      .WIDTH(DEC_W),
-      .DEPTH(DEC_DEPTH)
-  ) u_dec_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (clear),
-      .push     (dec_push),
-      .push_data(dec_word),
-      .full     (dec_full),
-      .pop      (dec_pop),
-      .pop_data (dec_head),
-      .empty    (dec_empty),
-      .count    (dec_count_fifo)
-  );
-
-  assign chk_push = ~flushing & chk_valid;
-
-  hfh_fifo #(
-      .WIDTH(CHK_W),
-      .DEPTH(DEC_DEPTH)
-  ) u_chk_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (clear),
-      .push     (chk_push),
-      .push_data({chk_bad, chk_channel, chk_first, chk_end, chk_time}),
-      .full     (chk_full),
-      .pop      (chk_pop),
-      .pop_data (chk_head),
-      .empty    (chk_empty),
-      .count    (chk_count_fifo)
-  );
-
-  localparam [$clog2(DEC_DEPTH):0] DEC_HIGH = DEC_DEPTH[$clog2(DEC_DEPTH):0] - 2;
-
-  assign beat_ready = (in_count < IN_FULL - 1'b1) & (dec_count_fifo < DEC_HIGH);
-
-  // ---------------------------------------------------------------------------------------
-  // PACKET CONTEXT
-  // ---------------------------------------------------------------------------------------
-
-  wire [ HFH_ACT_W-1:0] nx_action;
+  wire                  ctx_load;
+  wire                  ctx_free;
+  wire                  finish;
+  wire                  chk_pop;
+  wire                  chk_empty;
+  wire                  chk_head_bad;
+  wire [  HFH_CH_W-1:0] cancel_channel;
+  wire [ HFH_SEQ_W-1:0] cancel_first;
+  wire [ HFH_SEQ_W-1:0] cancel_end;
+  wire [  HFH_TS_W-1:0] cancel_time;
+  wire                  nx_direct;
   wire [  HFH_CH_W-1:0] nx_channel;
   wire [ HFH_SEQ_W-1:0] nx_seq;
+  wire [ HFH_SEQ_W-1:0] nx_mask;
   wire [HFH_SKIP_W-1:0] nx_skip;
   wire [ HFH_CNT_W-1:0] nx_count;
   wire [HFH_PLEN_W-1:0] nx_plen;
   wire [HFH_POFF_W-1:0] nx_poff;
   wire [HFH_MOFF_W-1:0] nx_moff;
   wire [           3:0] nx_lenfmt;
-  wire [           3:0] nx_seqw;
   wire [  HFH_TS_W-1:0] nx_time;
   wire [           2:0] nx_flags;
-  wire                  nx_direct;
-  reg  [ HFH_SEQ_W-1:0] nx_mask;
 
-  assign {nx_action, nx_channel, nx_seq, nx_skip, nx_count, nx_plen, nx_poff, nx_moff,
-          nx_lenfmt, nx_seqw, nx_time, nx_flags} = dec_next;
-  assign nx_direct = (nx_action == HFH_ACT_DIRECT);
+  assign ctx_free = ~ctx_valid_q | finish;
 
-  always @* begin
-    case (nx_seqw)
-      4'd1: nx_mask = 64'h0000_0000_0000_00FF;
-      4'd2: nx_mask = 64'h0000_0000_0000_FFFF;
-      4'd3: nx_mask = 64'h0000_0000_00FF_FFFF;
-      4'd4: nx_mask = 64'h0000_0000_FFFF_FFFF;
-      4'd5: nx_mask = 64'h0000_00FF_FFFF_FFFF;
-      4'd6: nx_mask = 64'h0000_FFFF_FFFF_FFFF;
-      4'd7: nx_mask = 64'h00FF_FFFF_FFFF_FFFF;
-      default: nx_mask = 64'hFFFF_FFFF_FFFF_FFFF;
-    endcase
-  end
+  hfh_msg_decq #(
+      .IN_DEPTH (IN_DEPTH),
+      .IN_ADDR_W(IN_ADDR_W),
+      .DEC_DEPTH(DEC_DEPTH)
+  ) u_decq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (clear),
+      .flushing        (flushing),
+      .ctx_free        (ctx_free),
+      .ctx_load        (ctx_load),
+      .in_count        (in_count),
+      .beat_ready      (beat_ready),
+      .dec_valid       (dec_valid),
+      .dec_action      (dec_action),
+      .dec_channel     (dec_channel),
+      .dec_seq         (dec_seq),
+      .dec_skip        (dec_skip),
+      .dec_count       (dec_count),
+      .dec_plen        (dec_plen),
+      .dec_poff        (dec_poff),
+      .dec_moff        (dec_moff),
+      .dec_lenfmt      (dec_lenfmt),
+      .dec_seqw        (dec_seqw),
+      .dec_time        (dec_time),
+      .dec_flags       (dec_flags),
+      .chk_valid       (chk_valid),
+      .chk_bad         (chk_bad),
+      .chk_channel     (chk_channel),
+      .chk_first       (chk_first),
+      .chk_end         (chk_end),
+      .chk_time        (chk_time),
+      .nx_direct       (nx_direct),
+      .nx_channel      (nx_channel),
+      .nx_seq          (nx_seq),
+      .nx_mask         (nx_mask),
+      .nx_skip         (nx_skip),
+      .nx_count        (nx_count),
+      .nx_plen         (nx_plen),
+      .nx_poff         (nx_poff),
+      .nx_moff         (nx_moff),
+      .nx_lenfmt       (nx_lenfmt),
+      .nx_time         (nx_time),
+      .nx_flags        (nx_flags),
+      .chk_pop         (chk_pop),
+      .chk_empty       (chk_empty),
+      .chk_head_bad    (chk_head_bad),
+      .chk_head_channel(cancel_channel),
+      .chk_head_first  (cancel_first),
+      .chk_head_end    (cancel_end),
+      .chk_head_time   (cancel_time)
+  );
 
   // ---------------------------------------------------------------------------------------
   // SPLITTER
   // ---------------------------------------------------------------------------------------
 
   wire [  CREDIT_W-1:0] space_beats;
-  wire                  sb_space;
   wire                  resv_ok;
   wire                  lbuf_path_idle;
   wire [  CREDIT_W-1:0] lbuf_ram_count;
-
-  // Window on the queue
-  wire [    BNUM_W-1:0] beat_num;
-  wire [           2:0] offset;
-  wire [    BNUM_W-1:0] beat_dist;
   wire [    BNUM_W-1:0] avail;
-  wire                  cur_here;
-  wire                  next_here;
-  wire                  cur_gone;
-  wire                  next_gone;
-  wire                  end_known;
-  wire [    BNUM_W-1:0] end_beats;
-  wire [     PTR_W-1:0] end_pos;
-  wire [HFH_DATA_W-1:0] cur_data;
-  wire [   STAMP_W-1:0] cur_stamp;
-  wire [HFH_DATA_W-1:0] next_data;
-  reg  [HFH_DATA_W-1:0] shifted;
-  wire [    BNUM_W-1:0] behind;  // beats wholly before the pointer
+  wire [    BNUM_W-1:0] behind;
   wire                  new_here;
-  wire [    BNUM_W-1:0] queued;
-  wire                  cur_new;
-  wire                  next_new;
-
-  // The beat arriving in this cycle is used at once when it belongs to the packet being
-  // split. It still enters the queue and may be popped in the same cycle.
-  assign beat_num = ptr_q[PTR_W-1:3];
-  assign offset = ptr_q[2:0];
-  assign beat_dist = beat_num - head_q;
-  assign new_here = beat_store & ~side_valid & ~beats_done_q;
-  assign queued = beats_done_q ? {BNUM_W{1'b0}} :
-      side_valid ? (side_beats - head_q) : {{(BNUM_W - IN_ADDR_W - 1) {1'b0}}, in_count};
-  assign avail = queued + {{(BNUM_W - 1) {1'b0}}, new_here};
-  assign cur_here = (beat_dist < avail);
-  assign next_here = (beat_dist + 1'b1 < avail);
-  assign cur_new = new_here & (beat_dist == queued);
-  assign next_new = new_here & (beat_dist + 1'b1 == queued);
-  // The packet's end is known once its last beat is queued, or from the last beat arriving
-  // now. Bytes past the last beat's TKEEP are not part of the frame.
-  assign end_known = ~beats_done_q & (side_valid | (new_here & beat_last));
-  assign end_beats = side_valid ? side_beats : w_beats;
-  assign end_pos = side_valid ? side_end : w_end;
-  assign cur_gone = beats_done_q | (end_known & (beat_num >= end_beats));
-  assign next_gone = beats_done_q | (end_known & (beat_num + 1'b1 >= end_beats));
-  assign read_offset = beat_dist[IN_ADDR_W-1:0];
-  assign cur_data = ~cur_here ? {HFH_DATA_W{1'b0}} : cur_new ? beat_data : queue_cur;
-  assign cur_stamp = (~cur_here | cur_new) ? now : queue_stamp;
-  assign next_data = ~next_here ? {HFH_DATA_W{1'b0}} : next_new ? beat_data : queue_next;
-  assign behind = cur_here ? beat_dist : avail;
-
-  // BYTE SHIFT
-  always @* begin
-    case (offset)
-      3'd0: shifted = cur_data;
-      3'd1: shifted = {next_data[7:0], cur_data[63:8]};
-      3'd2: shifted = {next_data[15:0], cur_data[63:16]};
-      3'd3: shifted = {next_data[23:0], cur_data[63:24]};
-      3'd4: shifted = {next_data[31:0], cur_data[63:32]};
-      3'd5: shifted = {next_data[39:0], cur_data[63:40]};
-      3'd6: shifted = {next_data[47:0], cur_data[63:48]};
-      default: shifted = {next_data[55:0], cur_data[63:56]};
-    endcase
-  end
-
-  // LENGTH FIELD
-  // The raw field is compared with limits taken from registers, so no adder follows the
-  // byte select before the admission decision.
-  wire        [        15:0] field;
-  wire        [         1:0] field_w;
-  wire        [         1:0] len_adj;  // added to the field to give the message length
-  wire                       field_next;
-  wire        [   PTR_W-1:0] pay_left;
-  wire        [     PTR_W:0] frame_left;
-  wire        [   PTR_W-1:0] pay_limit;
-  wire        [     PTR_W:0] frame_limit;
-  wire        [CREDIT_W-1:0] space_now;
-  wire        [CREDIT_W+2:0] space_limit;
-  wire        [         3:0] last_limit;
-  wire signed [         4:0] next_limit;
-  wire                       no_field;
-  wire                       field_here;
-  wire                       field_gone;
-  wire        [   LEN_W-1:0] msg_len;
-  wire        [   PTR_W-1:0] ptr_adj;
-  wire        [   PTR_W-1:0] ptr_after_msg;
-  wire                       len_short;
-  wire                       len_bad;
-  wire                       fits;
-  wire                       first_last;
-  wire                       first_next;
-
-  assign field_w = len_two_q ? 2'd2 : 2'd1;
-  assign len_adj = len_incl_q ? 2'd0 : field_w;
-  assign field = len_two_q ? (len_le_q ? shifted[15:0] : {shifted[7:0], shifted[15:8]}) :
-      {8'd0, shifted[7:0]};
-  assign field_next = len_two_q & (offset == 3'd7);
-  assign pay_left = end_q - ptr_q;
-  assign frame_left = {1'b0, end_pos} - {1'b0, ptr_q};
-  assign pay_limit = pay_left - {{(PTR_W - 2) {1'b0}}, len_adj};
-  assign frame_limit = frame_left - {{(PTR_W - 1) {1'b0}}, len_adj};
-  assign space_now = space_beats;
-  assign space_limit = {space_now, 3'b000} - {{(CREDIT_W + 1) {1'b0}}, len_adj};
-  assign last_limit = 4'd8 - {2'b00, len_adj};
-  assign next_limit = 5'sd8 - $signed({2'b00, offset}) - $signed({3'b000, len_adj});
-  assign no_field = (pay_left < {{(PTR_W - 2) {1'b0}}, field_w});
-  assign field_here = cur_here & (~field_next | next_here);
-  assign field_gone = beats_done_q | (end_known & (frame_left[PTR_W] |
-      (frame_left < {{(PTR_W - 1) {1'b0}}, field_w})));
-  assign len_short = len_incl_q & (field < {14'd0, field_w});
-  assign len_bad = len_short | ({1'b0, field} > {{(LEN_W - PTR_W) {1'b0}}, pay_limit}) |
-      (end_known & ({1'b0, field} > {{(LEN_W - PTR_W - 1) {1'b0}}, frame_limit}));
-  assign fits = resv_q & sb_space & (space_now != {CREDIT_W{1'b0}}) &
-      ({1'b0, field} <= {{(LEN_W - CREDIT_W - 3) {1'b0}}, space_limit});
-  assign first_last = (field <= {12'd0, last_limit});
-  assign first_next = (offset != 3'd0) &
-      ((next_limit < 5'sd0) | ({1'b0, field} > {13'd0, next_limit[3:0]}));
-
-  // Lengths for the register updates only
-  assign msg_len = {1'b0, field} + {{(LEN_W - 2) {1'b0}}, len_adj};
-  assign ptr_adj = ptr_q + {{(PTR_W - 2) {1'b0}}, len_adj};
-  assign ptr_after_msg = ptr_adj + field[PTR_W-1:0];
-
-  // BEAT OF A MESSAGE
+  wire [   STAMP_W-1:0] cur_stamp;
+  wire                  no_field;
+  wire                  field_here;
+  wire                  field_gone;
+  wire                  len_bad;
+  wire                  fits;
+  wire                  first_last;
+  wire [     LEN_W-1:0] msg_len;
+  wire [     PTR_W-1:0] ptr_after_msg;
   wire                  cont_last;
-  wire [           3:0] cont_bytes;
-  wire                  cont_next;
-  wire [           3:0] first_bytes;
-  wire [           3:0] beat_bytes;
   wire                  beat_is_last;
-  wire                  need_next;
   wire                  bytes_ok;
   wire                  bytes_lost;
-  reg  [HFH_KEEP_W-1:0] out_keep;
-  reg  [HFH_KEEP_W-1:0] frame_mask;
   wire [HFH_DATA_W-1:0] out_data;
+  wire [HFH_KEEP_W-1:0] out_keep;
 
-  assign cont_last = (rem_q <= 17'd8);
-  assign cont_bytes = cont_last ? rem_q[3:0] : 4'd8;
-  assign cont_next = ({1'b0, offset} + cont_bytes) > 4'd8;
-  assign first_bytes = first_last ? (field[3:0] + {2'b00, len_adj}) : 4'd8;
-  assign beat_is_last = in_msg_q ? cont_last : first_last;
-  assign beat_bytes = in_msg_q ? cont_bytes : first_bytes;
-  assign need_next = in_msg_q ? cont_next : first_next;
-  assign bytes_ok = (cur_here | cur_gone) & (~need_next | next_here | next_gone);
-  assign bytes_lost = beats_done_q | (end_known & (frame_left[PTR_W] |
-      (frame_left < {{(PTR_W - 3) {1'b0}}, beat_bytes})));
+  hfh_msg_window #(
+      .IN_ADDR_W (IN_ADDR_W),
+      .BUF_ADDR_W(BUF_ADDR_W)
+  ) u_window (
+      .now          (now),
+      .beat_data    (beat_data),
+      .beat_last    (beat_last),
+      .beat_store   (beat_store),
+      .in_count     (in_count),
+      .read_offset  (read_offset),
+      .queue_cur    (queue_cur),
+      .queue_next   (queue_next),
+      .queue_stamp  (queue_stamp),
+      .side_valid   (side_valid),
+      .side_beats   (side_beats),
+      .side_end     (side_end),
+      .w_beats      (w_beats),
+      .w_end        (w_end),
+      .ptr_q        (ptr_q),
+      .end_q        (end_q),
+      .head_q       (head_q),
+      .rem_q        (rem_q),
+      .beats_done_q (beats_done_q),
+      .in_msg_q     (in_msg_q),
+      .resv_q       (resv_q),
+      .len_two_q    (len_two_q),
+      .len_le_q     (len_le_q),
+      .len_incl_q   (len_incl_q),
+      .space_beats  (space_beats),
+      .avail        (avail),
+      .behind       (behind),
+      .new_here     (new_here),
+      .cur_stamp    (cur_stamp),
+      .no_field     (no_field),
+      .field_here   (field_here),
+      .field_gone   (field_gone),
+      .len_bad      (len_bad),
+      .fits         (fits),
+      .first_last   (first_last),
+      .msg_len      (msg_len),
+      .ptr_after_msg(ptr_after_msg),
+      .cont_last    (cont_last),
+      .beat_is_last (beat_is_last),
+      .bytes_ok     (bytes_ok),
+      .bytes_lost   (bytes_lost),
+      .out_data     (out_data),
+      .out_keep     (out_keep)
+  );
 
-  // Bytes past the frame's end are sent as zero.
-  always @* begin
-    frame_mask = {HFH_KEEP_W{1'b1}};
-    if (beats_done_q | (end_known & frame_left[PTR_W])) begin
-      frame_mask = {HFH_KEEP_W{1'b0}};
-    end else if (end_known & (frame_left < 13'd8)) begin
-      case (frame_left[2:0])
-        3'd1: frame_mask = 8'h01;
-        3'd2: frame_mask = 8'h03;
-        3'd3: frame_mask = 8'h07;
-        3'd4: frame_mask = 8'h0F;
-        3'd5: frame_mask = 8'h1F;
-        3'd6: frame_mask = 8'h3F;
-        3'd7: frame_mask = 8'h7F;
-        default: frame_mask = 8'h00;
-      endcase
-    end
-  end
-
-  genvar m;
-  generate
-    for (m = 0; m < HFH_KEEP_W; m = m + 1) begin : g_mask
-      assign out_data[m*8+:8] = shifted[m*8+:8] & {8{frame_mask[m]}};
-    end
-  endgenerate
-
-  always @* begin
-    case (beat_bytes)
-      4'd1: out_keep = 8'h01;
-      4'd2: out_keep = 8'h03;
-      4'd3: out_keep = 8'h07;
-      4'd4: out_keep = 8'h0F;
-      4'd5: out_keep = 8'h1F;
-      4'd6: out_keep = 8'h3F;
-      4'd7: out_keep = 8'h7F;
-      default: out_keep = 8'hFF;
-    endcase
-  end
-
-  reg  [           MARK_W-1:0] written_q;
-  reg  [           MARK_W-1:0] sent_q;
-  reg                          done_valid_q;
-  reg  [         HFH_CH_W-1:0] done_channel_q;
-  reg                          ev_overflow_q;
-  reg                          ev_malformed_q;
-  wire [          TOKEN_W-1:0] token_head;
-  wire                         token_empty;
-  wire [           MARK_W-1:0] token_mark;
-  wire [         HFH_CH_W-1:0] token_channel;
-  wire [$clog2(TOKEN_DEPTH):0] token_count;
 
   // STEP
-  wire                         in_high;
-  wire                         step_msgs;
-  wire                         cont_beat;
-  wire                         at_start;
-  wire                         start_end;
-  wire                         start_cut_overflow;
-  wire                         start_cut_malformed;
-  wire                         start_skip;
-  wire                         field_good;
-  wire                         start_deliver;
-  wire                         start_no_room;
-  wire                         start_admit;
-  wire                         cut_trunc;
-  wire                         emit;
-  wire                         chk_step;
-  wire                         cancel_emit;
-  wire                         resv_take;
-  wire                         resv_release;
-  wire                         token_push;
-  wire                         token_full;
-  wire                         token_retire;
-  wire                         direct_done;
-  wire                         finish_ready;
-  wire [   HFH_OUT_USER_W-1:0] new_user;
-  wire [        HFH_SEQ_W-1:0] seq_next;
-  wire [        HFH_SEQ_W-1:0] seq_now;
-  reg                          admit_q;
+  wire                      in_high;
+  wire                      step_msgs;
+  wire                      cont_beat;
+  wire                      at_start;
+  wire                      start_end;
+  wire                      start_cut_overflow;
+  wire                      start_cut_malformed;
+  wire                      start_skip;
+  wire                      field_good;
+  wire                      start_deliver;
+  wire                      start_no_room;
+  wire                      start_admit;
+  wire                      cut_trunc;
+  wire                      emit;
+  wire                      chk_step;
+  wire                      cancel_emit;
+  wire                      resv_take;
+  wire                      resv_release;
+  wire                      token_push;
+  wire                      token_full;
+  wire                      token_retire;
+  wire                      direct_done;
+  wire                      finish_ready;
+  wire [HFH_OUT_USER_W-1:0] new_user;
+  wire [     HFH_SEQ_W-1:0] seq_next;
+  wire [     HFH_SEQ_W-1:0] seq_now;
+  reg                       admit_q;
 
   assign flushing = quiesce & ~in_msg_q;
   assign step_msgs = ctx_valid_q & ~msgs_done_q;
@@ -610,12 +448,11 @@ module hfh_msg_lane (
   // CHECK AND CANCEL
   assign chk_step = ctx_valid_q & msgs_done_q & ~chk_done_q & ~chk_empty & ~flushing;
   assign chk_pop = chk_step | (flushing & ~chk_empty);
-  assign cancel_emit = chk_step & chk_head[CHK_W-1] & resv_q;
-  assign resv_release = chk_step & ~chk_head[CHK_W-1] & resv_q;
+  assign cancel_emit = chk_step & chk_head_bad & resv_q;
+  assign resv_release = chk_step & ~chk_head_bad & resv_q;
   assign resv_take = ctx_load & nx_direct & resv_ok;
 
   // FINISH
-  assign token_retire = ~token_empty & (sent_q == token_mark);
   assign finish_ready = ctx_valid_q & msgs_done_q & beats_done_q & chk_done_q & ~flushing;
   assign token_push = finish_ready & direct_q & wrote_q & ~token_full;
   assign direct_done = finish_ready & direct_q & ~wrote_q & ~token_retire;
@@ -649,13 +486,14 @@ module hfh_msg_lane (
     if (start_admit) begin
       flag_write = 1'b1;
       flag_keep  = 2'b00;
-    end else if (start_cut_overflow | start_cut_malformed | start_no_room | cut_trunc) begin
+    end else if (start_cut_malformed | cut_trunc |
+                 ((DIVERT_EN == 0) & (start_cut_overflow | start_no_room))) begin
       flag_write = 1'b1;
       flag_set   = {first_q & flags_q[1], 1'b1};
     end else if (start_end & direct_q & first_q) begin
       flag_write = 1'b1;
       flag_set   = flags_q[1:0];
-    end else if (chk_step & chk_head[CHK_W-1]) begin
+    end else if (chk_step & chk_head_bad) begin
       flag_write = 1'b1;
       flag_keep  = 2'b00;
       flag_set   = snap_q;
@@ -787,6 +625,7 @@ module hfh_msg_lane (
   always @(posedge clk) begin
     if (ctx_load) begin
       chan_q <= nx_channel;
+      count_q <= nx_count;
       seq_q <= nx_seq;
       seq_mask_q <= nx_mask;
       end_q <= {{(PTR_W - HFH_POFF_W) {1'b0}}, nx_poff} + {{(PTR_W - HFH_PLEN_W) {1'b0}}, nx_plen};
@@ -840,12 +679,7 @@ module hfh_msg_lane (
   wire                      wr_last;
   wire [HFH_OUT_USER_W-1:0] wr_user;
   wire                      wr_valid;
-  wire [      HFH_CH_W-1:0] cancel_channel;
-  wire [     HFH_SEQ_W-1:0] cancel_first;
-  wire [     HFH_SEQ_W-1:0] cancel_end;
-  wire [      HFH_TS_W-1:0] cancel_time;
 
-  assign {cancel_channel, cancel_first, cancel_end, cancel_time} = chk_head[CHK_W-2:0];
   assign cancel_user = {1'b0, 1'b1, 1'b0, 1'b0, cancel_time, cancel_first, cancel_channel};
   assign wr_valid = emit | cancel_emit;
   assign wr_data = emit ? out_data : cancel_end;
@@ -856,8 +690,6 @@ module hfh_msg_lane (
   hfh_msg_lbuf #(
       .BUF_DEPTH  (BUF_DEPTH),
       .BUF_ADDR_W (BUF_ADDR_W),
-      .SB_DEPTH   (SB_DEPTH),
-      .SB_ADDR_W  (SB_ADDR_W),
       .HEAD_DEPTH (HEAD_DEPTH),
       .HEAD_ADDR_W(HEAD_ADDR_W)
   ) u_lbuf (
@@ -869,7 +701,6 @@ module hfh_msg_lane (
       .admit       (admit_q),
       .admit_beats (admit_beats),
       .space_beats (space_beats),
-      .sb_space    (sb_space),
       .resv_ok     (resv_ok),
       .wr_valid    (wr_valid),
       .wr_data     (wr_data),
@@ -887,61 +718,51 @@ module hfh_msg_lane (
   );
 
   // ---------------------------------------------------------------------------------------
-  // DONE TOKENS
+  // REPORTS
   // ---------------------------------------------------------------------------------------
 
-  assign {token_channel, token_mark} = token_head;
+  wire admit_end;
+  wire admit_divert_now;
+  wire [HFH_CNT_W-1:0] admit_index_now;
 
-  hfh_fifo #(
-      .WIDTH(TOKEN_W),
-      .DEPTH(TOKEN_DEPTH)
-  ) u_tokens (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (clear),
-      .push     (token_push),
-      .push_data({chan_q, written_q}),
-      .full     (token_full),
-      .pop      (token_retire),
-      .pop_data (token_head),
-      .empty    (token_empty),
-      .count    (token_count)
+  // Admission of a direct packet ends at its last message or where it is cut. The index is
+  // that of the first message not admitted, skipped messages included.
+  assign admit_end = start_end | start_cut_overflow | start_cut_malformed | start_no_room |
+      cut_trunc;
+  assign admit_divert_now = start_cut_overflow | start_no_room;
+  assign admit_index_now = count_q - left_q;
+
+  hfh_msg_done #(
+      .TOKEN_DEPTH(TOKEN_DEPTH)
+  ) u_done (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (clear),
+      .chan            (chan_q),
+      .wr_valid        (wr_valid),
+      .beat_sent       (beat_sent),
+      .token_push      (token_push),
+      .token_full      (token_full),
+      .token_retire    (token_retire),
+      .direct_done     (direct_done),
+      .overflow        (start_cut_overflow | start_no_room),
+      .malformed       (start_cut_malformed | cut_trunc),
+      .admit_end       (admit_end),
+      .admit_divert_now(admit_divert_now),
+      .admit_index_now (admit_index_now),
+      .done_valid      (done_valid),
+      .done_channel    (done_channel),
+      .ev_overflow     (ev_overflow),
+      .ev_malformed    (ev_malformed),
+      .admit_valid     (admit_valid),
+      .admit_divert    (admit_divert),
+      .admit_index     (admit_index),
+      .admit_channel   (admit_channel)
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      written_q      <= {MARK_W{1'b0}};
-      sent_q         <= {MARK_W{1'b0}};
-      done_valid_q   <= 1'b0;
-      done_channel_q <= {HFH_CH_W{1'b0}};
-      ev_overflow_q  <= 1'b0;
-      ev_malformed_q <= 1'b0;
-    end else if (clear) begin
-      written_q      <= {MARK_W{1'b0}};
-      sent_q         <= {MARK_W{1'b0}};
-      done_valid_q   <= 1'b0;
-      done_channel_q <= {HFH_CH_W{1'b0}};
-      ev_overflow_q  <= 1'b0;
-      ev_malformed_q <= 1'b0;
-    end else begin
-      written_q      <= written_q + {{(MARK_W - 1) {1'b0}}, wr_valid};
-      sent_q         <= sent_q + {{(MARK_W - 1) {1'b0}}, beat_sent};
-      done_valid_q   <= token_retire | direct_done;
-      done_channel_q <= token_retire ? token_channel : chan_q;
-      ev_overflow_q  <= start_cut_overflow | start_no_room;
-      ev_malformed_q <= start_cut_malformed | cut_trunc;
-    end
-  end
+  assign in_dropped = beat_drop;
 
-  assign done_valid   = done_valid_q;
-  assign done_channel = done_channel_q;
-  assign ev_overflow  = ev_overflow_q;
-  assign ev_malformed = ev_malformed_q;
-  assign in_dropped   = beat_drop;
-
-  wire unused_lane = beat_first ^ dec_full ^ chk_full ^ (^chk_count_fifo) ^ (^token_count) ^
-      lbuf_path_idle ^ (^lbuf_ram_count) ^
-      (^admit_len_q[LEN_W-1:CREDIT_W+3]) ^
-      (^next_data[HFH_DATA_W-1:HFH_DATA_W-8]) ^ (^behind[BNUM_W-1:IN_ADDR_W+1]);
+  wire unused_lane = beat_first ^ lbuf_path_idle ^ (^lbuf_ram_count) ^ (^avail[BNUM_W-1:IN_ADDR_W+1]) ^
+      (^admit_len_q[LEN_W-1:CREDIT_W+3]) ^ (^behind[BNUM_W-1:IN_ADDR_W+1]);
 
 endmodule

@@ -1,4 +1,4 @@
-// Lane buffer: beat RAM with a per-message sideband FIFO and a flop head, bypassed when empty.
+// Lane buffer: beat RAM that keeps each beat's TUSER, and a flop head, bypassed when empty.
 
 module hfh_msg_lbuf (
     clk,
@@ -9,7 +9,6 @@ module hfh_msg_lbuf (
     admit,
     admit_beats,
     space_beats,
-    sb_space,
     resv_ok,
     wr_valid,
     wr_data,
@@ -30,31 +29,26 @@ module hfh_msg_lbuf (
 
   parameter integer BUF_DEPTH = 512;
   parameter integer BUF_ADDR_W = 9;
-  parameter integer SB_DEPTH = 16;
-  parameter integer SB_ADDR_W = 4;
   parameter integer HEAD_DEPTH = 4;
   parameter integer HEAD_ADDR_W = 2;
 
   localparam BEAT_W = HFH_DATA_W + HFH_KEEP_W + 1;  // {last, keep, data}
-  localparam HEAD_W = HFH_OUT_USER_W + BEAT_W;  // {user, last, keep, data}
+  localparam HEAD_W = HFH_OUT_USER_W + BEAT_W;  // {user, last, keep, data}, also the RAM word
   localparam STAMP_W = 5;
   localparam ENTRY_W = STAMP_W + 1 + HEAD_W;  // {fresh, stamp, head word}
   localparam CREDIT_W = BUF_ADDR_W + 1;
-  localparam SB_CREDIT_W = SB_ADDR_W + 1;
   localparam [CREDIT_W-1:0] CREDIT_FULL = BUF_DEPTH[CREDIT_W-1:0];
-  localparam [SB_CREDIT_W-1:0] SB_CREDIT_FULL = SB_DEPTH[SB_CREDIT_W-1:0];
   localparam [HEAD_ADDR_W:0] HEAD_FULL = HEAD_DEPTH[HEAD_ADDR_W:0];
 
   input wire clk;
   input wire rst_n;
   input wire clear;
 
-  input wire resv_take;  // one beat and one sideband entry for a cancel record
+  input wire resv_take;  // one beat for a cancel record
   input wire resv_release;
   input wire admit;
   input wire [CREDIT_W-1:0] admit_beats;
   output wire [CREDIT_W-1:0] space_beats;
-  output wire sb_space;
   output wire resv_ok;
 
   input wire wr_valid;
@@ -73,43 +67,31 @@ module hfh_msg_lbuf (
   output wire [CREDIT_W-1:0] ram_count;
   output wire path_idle;
 
-  reg  [      CREDIT_W-1:0] credit_q;
-  reg  [   SB_CREDIT_W-1:0] sb_credit_q;
-  reg  [    BUF_ADDR_W-1:0] ram_wr_q;
-  reg  [    BUF_ADDR_W-1:0] ram_rd_q;
-  reg  [      CREDIT_W-1:0] ram_count_q;
-  reg                       inflight_q;
-  reg                       msg_in_ram_q;  // the message being written has beats in the RAM
+  reg  [  CREDIT_W-1:0] credit_q;
+  reg  [BUF_ADDR_W-1:0] ram_wr_q;
+  reg  [BUF_ADDR_W-1:0] ram_rd_q;
+  reg  [  CREDIT_W-1:0] ram_count_q;
+  reg                   inflight_q;
+  reg                   msg_in_ram_q;  // the message being written has beats in the RAM
 
-  wire                      bypass;
-  wire                      to_ram;
-  wire                      ram_re;
-  wire [        BEAT_W-1:0] ram_rdata;
-  wire                      rdata_last;
-  wire                      sb_push;
-  wire                      sb_pop;
-  wire                      sb_full;
-  wire                      sb_empty;
-  wire [HFH_OUT_USER_W-1:0] sb_head;
-  wire [       SB_ADDR_W:0] sb_count;
-  wire                      head_push;
-  wire [       ENTRY_W-1:0] head_push_data;
-  wire [       ENTRY_W-1:0] head_entry;
-  wire                      head_full;
-  wire                      head_empty;
-  wire [     HEAD_ADDR_W:0] head_count;
-  wire                      msg_done_bypassed;
-  wire                      fast_take;
-  wire                      head_read;
+  wire                  bypass;
+  wire                  to_ram;
+  wire                  ram_re;
+  wire [    HEAD_W-1:0] ram_rdata;
+  wire                  head_push;
+  wire [   ENTRY_W-1:0] head_push_data;
+  wire [   ENTRY_W-1:0] head_entry;
+  wire                  head_full;
+  wire                  head_empty;
+  wire [ HEAD_ADDR_W:0] head_count;
+  wire                  fast_take;
+  wire                  head_read;
 
   // WRITE ROUTING
-  // A message that has put a beat in the RAM keeps to the RAM, so its sideband entry is
-  // popped by its own last beat on the read side.
+  // A message that has put a beat in the RAM keeps to the RAM, so its beats stay in order.
   assign path_idle = (ram_count_q == {CREDIT_W{1'b0}}) & ~inflight_q;
   assign bypass = wr_valid & path_idle & ~msg_in_ram_q & (head_count < HEAD_FULL);
   assign to_ram = wr_valid & ~bypass;
-  assign sb_push = to_ram & ~msg_in_ram_q;
-  assign msg_done_bypassed = bypass & wr_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -149,39 +131,20 @@ module hfh_msg_lbuf (
     end
   end
 
+  // Every beat keeps its TUSER word, so the sideband holds as many messages as the RAM holds
+  // beats, and short messages cannot run out of sideband before the RAM is full.
   hfh_ram_1r1w #(
-      .WIDTH (BEAT_W),
+      .WIDTH (HEAD_W),
       .DEPTH (BUF_DEPTH),
       .ADDR_W(BUF_ADDR_W)
   ) u_ram (
       .clk  (clk),
       .we   (to_ram),
       .waddr(ram_wr_q),
-      .wdata({wr_last, wr_keep, wr_data}),
+      .wdata({wr_user, wr_last, wr_keep, wr_data}),
       .re   (ram_re),
       .raddr(ram_rd_q),
       .rdata(ram_rdata)
-  );
-
-  assign rdata_last = ram_rdata[BEAT_W-1];
-
-  // SIDEBAND
-  assign sb_pop = inflight_q & rdata_last;
-
-  hfh_fifo #(
-      .WIDTH(HFH_OUT_USER_W),
-      .DEPTH(SB_DEPTH)
-  ) u_sideband (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (clear),
-      .push     (sb_push),
-      .push_data(wr_user),
-      .full     (sb_full),
-      .pop      (sb_pop),
-      .pop_data (sb_head),
-      .empty    (sb_empty),
-      .count    (sb_count)
   );
 
   // HEAD
@@ -189,7 +152,7 @@ module hfh_msg_lbuf (
   // A beat that went through the RAM has waited long, and is marked stale for the scheduler.
   assign head_push = (bypass & ~fast_take) | inflight_q;
   assign head_push_data = bypass ? {1'b1, wr_stamp, wr_user, wr_last, wr_keep, wr_data} :
-      {1'b0, {STAMP_W{1'b0}}, sb_head, ram_rdata};
+      {1'b0, {STAMP_W{1'b0}}, ram_rdata};
 
   hfh_fifo #(
       .WIDTH(ENTRY_W),
@@ -219,33 +182,25 @@ module hfh_msg_lbuf (
   assign fast_take  = head_pop & head_empty;
 
   // CREDITS
-  // Credits count free beats and sideband entries not yet promised to an admitted message
-  // or to a packet's cancel record.
+  // Credits count free beats not yet promised to an admitted message or to a packet's
+  // cancel record.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      credit_q    <= CREDIT_FULL;
-      sb_credit_q <= SB_CREDIT_FULL;
+      credit_q <= CREDIT_FULL;
     end else if (clear) begin
-      credit_q    <= CREDIT_FULL;
-      sb_credit_q <= SB_CREDIT_FULL;
+      credit_q <= CREDIT_FULL;
     end else begin
       credit_q <= credit_q - (admit ? admit_beats : {CREDIT_W{1'b0}}) -
           {{(CREDIT_W - 1) {1'b0}}, resv_take} + {{(CREDIT_W - 1) {1'b0}}, resv_release} +
           {{(CREDIT_W - 1) {1'b0}}, bypass} + {{(CREDIT_W - 1) {1'b0}}, ram_re};
-      sb_credit_q <= sb_credit_q - {{(SB_CREDIT_W - 1) {1'b0}}, admit} -
-          {{(SB_CREDIT_W - 1) {1'b0}}, resv_take} +
-          {{(SB_CREDIT_W - 1) {1'b0}}, resv_release} +
-          {{(SB_CREDIT_W - 1) {1'b0}}, msg_done_bypassed} +
-          {{(SB_CREDIT_W - 1) {1'b0}}, sb_pop};
     end
   end
 
   // An admission is applied to the credits one cycle late, so it is subtracted here too.
   assign space_beats = credit_q - (admit ? admit_beats : {CREDIT_W{1'b0}});
-  assign sb_space = (sb_credit_q > {{(SB_CREDIT_W - 1) {1'b0}}, admit});
-  assign resv_ok = (space_beats != {CREDIT_W{1'b0}}) & sb_space;
+  assign resv_ok = (space_beats != {CREDIT_W{1'b0}});
   assign ram_count = ram_count_q;
 
-  wire unused_lbuf = head_full ^ sb_full ^ sb_empty ^ (^sb_count);
+  wire unused_lbuf = head_full;
 
 endmodule

@@ -105,6 +105,10 @@ def run(args):
     for line in (base / "done.txt").read_text().splitlines():
         cycle, lane, channel, phase = map(int, line.split())
         dones[(phase, lane, channel)].append(cycle)
+    admits = defaultdict(list)
+    for line in (base / "admit.txt").read_text().splitlines():
+        cycle, lane, divert, index, channel, phase = map(int, line.split())
+        admits[(phase, lane)].append((cycle, divert, index, channel))
     events = {0: None, 1: None}
     for line in (base / "status.txt").read_text().splitlines():
         if line.startswith("events "):
@@ -117,7 +121,7 @@ def run(args):
     for phase in ((0, 1) if two_phase else (0,)):
         prefix = two_phase and phase == 0
         mode = "prefix" if prefix else ("flexible" if flexible else "exact")
-        model = LaneModel()
+        model = LaneModel(divert=bool(cfg.get("divert")))
         cursor = defaultdict(int)
         stream = observed[phase]
 
@@ -202,6 +206,27 @@ def run(args):
             if model.overflow + model.malformed == 0 and cfg.get("need_cuts", 1):
                 raise Failure("no packet was cut, the test did not reach overflow")
 
+        # Admission reports: one per direct packet of each lane, in packet order
+        expected_admits = defaultdict(list)
+        for item in model.admits:
+            expected_admits[item[0]].append(item)
+        lanes = {k[1] for k in admits if k[0] == phase} | set(expected_admits)
+        for lane in sorted(lanes):
+            got_admits = admits.get((phase, lane), [])
+            want_admits = expected_admits.get(lane, [])
+            if len(got_admits) != len(want_admits):
+                raise Failure(f"phase {phase} lane {lane}: {len(got_admits)} admission reports "
+                              f"for {len(want_admits)} direct packets")
+            for (cycle, divert, index, channel), want in zip(got_admits, want_admits):
+                _, packet, want_channel, want_divert, low, high = want
+                if (channel != want_channel or divert not in want_divert or
+                        not low <= index <= high):
+                    raise Failure(f"lane {lane} packet {packet}: admission at {cycle} divert "
+                                  f"{divert} index {index} channel {channel}, expected divert "
+                                  f"{want_divert} index {low} to {high} channel {want_channel}")
+        admitted = sum(len(v) for v in expected_admits.values())
+        diverted = sum(1 for k, v in admits.items() if k[0] == phase for a in v if a[1])
+
         # Done pulses: one per direct packet, each after its packet finished
         direct = defaultdict(list)
         for pkt in phase_packets:
@@ -251,7 +276,8 @@ def run(args):
                         latency_beat.append((out_cycle - newest, lane))
         report.append(f"phase {phase}: {len(msgs)} messages, {len(cancels)} cancels, "
                       f"overflow {got[EV_OVERFLOW]}, malformed {got[EV_MALFORMED]}, "
-                      f"gap {got[EV_GAP]} ({mode})")
+                      f"gap {got[EV_GAP]}, admissions {admitted} ({diverted} diverted) "
+                      f"({mode})")
 
     if latency_byte:
         for lane in sorted({lane for _, lane in latency_byte}):

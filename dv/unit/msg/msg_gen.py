@@ -373,6 +373,11 @@ def scenario_overflow(rng, lanes, cfg):
     cfg["flexible"] = 1
 
 
+def scenario_divert(rng, lanes, cfg):
+    scenario_overflow(rng, lanes, cfg)
+    cfg["divert"] = 1
+
+
 def scenario_short(rng, lanes, cfg):
     lane = lanes[0]
     seq = 1
@@ -455,6 +460,7 @@ SCENARIOS = {
     "msg_lanes": scenario_lanes,
     "msg_side": scenario_side,
     "msg_overflow": scenario_overflow,
+    "msg_divert": scenario_divert,
     "msg_short": scenario_short,
     "msg_quiesce": scenario_quiesce,
     "msg_reset": scenario_reset,

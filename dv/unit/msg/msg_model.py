@@ -90,11 +90,15 @@ class Message:
 class LaneModel:
     """Walks packets in order and keeps the per-channel pending flags of the specification."""
 
-    def __init__(self):
+    def __init__(self, divert=False):
+        self.divert = divert  # a packet cut at a message that did not fit goes to hold
         self.pending = {}
         self.overflow = 0
         self.malformed = 0
         self.maybe_malformed = 0  # cuts of truncated frames, counted or not by the lane
+        # Expected admission report per direct packet:
+        # (lane, packet, channel, divert, lowest index, highest index)
+        self.admits = []
 
     def flags(self, channel):
         return self.pending.setdefault(channel, [0, 0])  # [session, gap]
@@ -154,13 +158,29 @@ class LaneModel:
             first = False
             delivered += 1
             index += 1
+        # Admission report. A cut may come at a skipped message before the delivered one
+        # that did not appear, and a truncated message may be refused or finished with zeros.
+        stop_at = len(msgs) if not truncated else number
+        if cut:
+            self.admits.append((pkt["lane"], pkt["index"], channel, (1,), 0, number))
+        elif truncated:
+            diverts = (0, 1) if allow_cut else (0,)
+            self.admits.append((pkt["lane"], pkt["index"], channel, diverts, stop_at,
+                                stop_at + 1))
+        elif malformed:
+            self.admits.append((pkt["lane"], pkt["index"], channel, (0,), stop_at, stop_at))
+        else:
+            self.admits.append((pkt["lane"], pkt["index"], channel, (0,), pkt["count"],
+                                pkt["count"]))
         if cut:
             self.overflow += 1
         elif truncated:
             self.maybe_malformed += 1
         elif malformed:
             self.malformed += 1
-        if cut or malformed:
+        if cut and self.divert:
+            pass
+        elif cut or malformed:
             pend[1] = 1
             if first:
                 pend[0] |= (flags >> 1) & 1

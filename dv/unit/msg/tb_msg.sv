@@ -1,6 +1,8 @@
 // Unit testbench of hfh_msg: plays the stimulus files of one test and logs every transfer.
 
-module tb_msg;
+module tb_msg #(
+    parameter int DIVERT_EN = 0
+);
 
   `include "hfh_defs.vh"
 
@@ -59,8 +61,14 @@ module tb_msg;
   logic [N*6-1:0] done_channel;
   logic msg_idle;
   logic [HFH_AM_EV_N*HFH_EV_CNT_W-1:0] msg_event;
+  logic [N-1:0] admit_valid;
+  logic [N-1:0] admit_divert;
+  logic [N*16-1:0] admit_index;
+  logic [N*6-1:0] admit_channel;
 
-  hfh_msg u_dut (
+  hfh_msg #(
+      .DIVERT_EN(DIVERT_EN)
+  ) u_dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .clear                 (clear),
@@ -151,7 +159,11 @@ module tb_msg;
       .msg_done_valid        (done_valid),
       .msg_done_channel      (done_channel),
       .msg_idle              (msg_idle),
-      .msg_event             (msg_event)
+      .msg_event             (msg_event),
+      .msg_admit_valid       (admit_valid),
+      .msg_admit_divert      (admit_divert),
+      .msg_admit_index       (admit_index),
+      .msg_admit_channel     (admit_channel)
   );
 
   // STIMULUS
@@ -280,6 +292,7 @@ module tb_msg;
   int f_out;
   int f_in;
   int f_done;
+  int f_admit;
   int f_ctrl;
   int f_status;
   longint cycle = 0;
@@ -344,6 +357,10 @@ module tb_msg;
     for (int l = 0; l < N; l++) begin
       if (rst_n && done_valid[l]) begin
         $fwrite(f_done, "%0d %0d %0d %0d\n", cycle, l, done_channel[l*6+:6], phase_now);
+      end
+      if (rst_n && admit_valid[l]) begin
+        $fwrite(f_admit, "%0d %0d %0d %0d %0d %0d\n", cycle, l, admit_divert[l],
+                admit_index[l*16+:16], admit_channel[l*6+:6], phase_now);
       end
       if (rst_n && beat_valid[l] && (l < 4 || (l == 4 ? fix_ready : hold_ready))) begin
         $fwrite(f_in, "%0d %0d %0d\n", cycle, l, handshakes[l]);
@@ -497,6 +514,7 @@ module tb_msg;
     $fclose(f_out);
     $fclose(f_in);
     $fclose(f_done);
+    $fclose(f_admit);
     $fclose(f_ctrl);
     $fclose(f_status);
     $display("TB DONE %s", fail_reason == "" ? "PASS" : fail_reason);
@@ -512,6 +530,7 @@ module tb_msg;
     f_out = $fopen($sformatf("%s/out.txt", dir), "w");
     f_in = $fopen($sformatf("%s/in.txt", dir), "w");
     f_done = $fopen($sformatf("%s/done.txt", dir), "w");
+    f_admit = $fopen($sformatf("%s/admit.txt", dir), "w");
     f_ctrl = $fopen($sformatf("%s/ctrl_log.txt", dir), "w");
     f_status = $fopen($sformatf("%s/status.txt", dir), "w");
     for (int l = 0; l < N; l++) handshakes[l] = 0;
