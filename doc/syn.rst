@@ -1,0 +1,418 @@
+Syndrome unit (hfh_syn)
+=======================
+
+hfh_syn turns the radio blocks of the FEC-enabled channels into syndromes. It watches
+the beat, header and frame-check streams of lines A, B and R, places every copy at its
+block position, and adds each position to the 16 syndromes of all 1,478 columns of its
+block exactly once, whichever line brought it. Four blocks can be in flight, one per
+slot. When k positions of a block are in, the slot freezes and a fast-path job goes to
+hfh_era and hfh_fix. A block that closes before that gets a slow-path job, or is given
+up when too many positions are lost.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``hfh_syn``
+     - Wiring, counter events.
+   * - ``hfh_syn_ring`` (x3)
+     - Staging ring of one line, packet records, header and frame-check pairing, the
+       cursor that feeds the engine, record events, read port sharing.
+   * - ``hfh_syn_place``
+     - Header pick, per-channel tracker, last finished and refused blocks, slot lookup
+       and allocation.
+   * - ``hfh_syn_power``
+     - The 16 locator powers of a placed copy.
+   * - ``hfh_syn_known``
+     - First and end sequence of every known data position of the live blocks, and the
+       neighbour compare.
+   * - ``hfh_syn_slots``
+     - Slot table, position states, timers, freeze and close, suspect row numbers,
+       jobs, slot release and ``fec_busy``.
+   * - ``hfh_syn_engine``
+     - Line arbitration, realignment, length and CRC-32 trailer, 128 multipliers, the
+       read-modify-write of the slot words, the slot RAMs and the read ports of hfh_fix
+       and hfh_kes.
+   * - ``hfh_syn_align``
+     - Realignment of raw beats into column beats, shared by the engine and the copier.
+   * - ``hfh_syn_sus``
+     - Suspect copier from a ring into a hold-store row.
+
+Staging rings
+-------------
+
+Each line has a ring of 384 raw beats (two radio frames of 1,536 bytes) in an
+``hfh_ram_1r1w``. A line beat is written in the cycle it arrives and is never stalled.
+Every packet gets one of eight records at its first beat. Headers and frame checks are
+paired with the records in line order, and a header that comes before its packet's first
+beat waits for it. A record stays until nothing needs its beats: a copy that is not added
+leaves once its frame check is known, an added copy when its add is done and its check is
+known, and a suspect copy when its row has been written.
+
+The engine has priority on the ring read port, and the suspect copier takes the other
+cycles. If the line writes over the first beat of a record still held, that record is
+dropped. An add that was in progress stops, so its position stays adding and is never
+in. A row that was being copied is finished with zero beats and is not used. A packet
+that finds all eight records in use gets none and is not placed. We do not expect either
+case at line rate, because the engine takes a beat per cycle and the lines bring one
+added copy of each position between them.
+
+Columns
+-------
+
+Column beat i of a copy holds columns 8i to 8i + 7 in bytes 0 to 7. Bytes at or past
+the payload length, and bytes a truncated frame did not bring, are zero. A data packet
+(A, B, and R data) has its 16-bit length and CRC-32 in columns 1,472 to 1,477 (beat
+184), both big endian. The CRC-32 is IEEE 802.3 over the payload bytes as they entered.
+A parity packet supplies all 185 column beats itself. Column beats between the payload
+and beat 184 are zero and are not added, and payload bytes past column 1,471 are cut.
+
+Positions
+---------
+
+Headers of the three lines are placed one per cycle, A before B before R within a cycle.
+A header of a channel whose earlier header is still in the placement pipeline waits.
+Only channels with ``csr_chan_fec`` set and headers of kind data, heartbeat, end of
+session and parity are placed. R copies are placed by their FEC header. A and B copies
+are placed in this order:
+
+* at the tracker, when its sequence is known, s equals it, and k and n of its block have
+  come from an R header. The tracker then moves to the next position, and after position
+  k - 1 to position 0 of the next block;
+* where s equals the end of a known data position p of a live block of the channel
+  (position p + 1), or s + c equals the start of one (position p - 1).
+
+A copy that equals the tracker's sequence moves it even when k and n are not known, and
+then it only counts positions. An R header sets the tracker as follows:
+
+* an R data header at position p + 1 of its block with sequence s + c, when the tracker
+  is invalid or behind that point;
+* an R parity header at position 0 of the next block with an unknown sequence, when the
+  tracker is invalid or in an older block;
+* an R header of the tracker's own block gives k and n when they were not known. If the
+  tracker has already counted past k, it moves to the next block.
+
+Blocks are compared modulo 256, a later block being 1 to 127 ahead. Every placed data
+copy records its first sequence and end (s + c) at its position, and a parity header
+records those of position 0, which it carries. The neighbour compare uses the low 32
+bits of the sequences, which is exact because the positions of one block span less than
+2^22 messages.
+
+A placed copy is discarded when its block is the channel's last finished block or an
+older one, or the block that found no slot. Otherwise it finds the slot of its block or
+takes a free slot with k and n of its placement and b from ``FEC_B``. When no slot is
+free, the block is refused and counted once (``SLOT_SHORTAGE``), and its later positions
+are discarded too. An R copy whose k or n differ from its slot's, or any copy whose
+position is not below n, is not placed.
+
+Position states
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Meaning
+   * - empty
+     - Nothing added.
+   * - adding
+     - A copy is being added, or was added and its frame check is open.
+   * - in
+     - Added, and the frame check was good.
+   * - suspect
+     - Added, and the frame check was bad. The copy stays in the syndromes.
+
+Only an empty position of an accumulating slot starts adding, which makes every position
+enter the syndromes once. A placed copy that is not added (position not empty, or slot
+frozen or closed) still counts: when its frame check is good, the position is marked
+in ``syn_fix_skip``, as is every position that becomes in.
+
+A suspect takes the slot's next suspect row, up to 16, while the slot accumulates or
+waits for its job. Its column beats 0 to 184 are copied from the ring to the hold store
+as row ``{slot, index}``. A suspect with no row, or whose row the store dropped, is
+never rebuilt.
+
+Every slot has an epoch that changes when the slot is freed. A record keeps the epoch of
+its placement, and its beats and events are dropped when the epoch no longer matches, so
+a copy that waited in a ring never writes into the next block of its slot.
+
+Accumulation
+------------
+
+The engine takes one column beat per cycle from the lines in turn. For position p it
+adds byte j times alpha^((b+i)(n-1-p)) into syndrome i of column 8w + j of word w of the
+slot. The 16 powers are computed once per copy, after its placement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - Pick a line, read the ring.
+   * - 1
+     - Register the ring word.
+   * - 2
+     - Realign and cut, update the line's CRC-32, form the trailer, read the slot word.
+   * - 3
+     - 128 multiplies, register the slot word.
+   * - 4
+     - XOR and write the slot word.
+
+A copy of R raw beats takes R + 1 steps (the first only loads the realigner), plus one
+for the trailer of a data packet. The engine serves first the copy with the fewest raw
+beats still to arrive, and among equals it stays with the line it served last, so the
+copy that completes a block has little left to add when its last beat comes. A beat is not picked while another beat of the same
+slot word is in stages 1 or 2, so a read never meets a write of the same word. A slot
+word that has not been written since the slot was taken reads as zero, through one valid
+bit per word, so a freed slot is ready again at once.
+
+Each slot is an ``hfh_ram_1r1w`` of 185 words of 1,024 bits, which maps to 32
+``fakeregfile_128x64`` macros (two rows of 16 side by side). The read and write ports
+work in the same cycle, so one beat per cycle of read-modify-write is sustained. The
+ports of an accumulating slot belong to the engine, and those of the other slots to
+hfh_fix and hfh_kes, so hfh_fix reads a frozen slot at one word per cycle while the
+others accumulate.
+
+Freeze and close
+----------------
+
+The slot freezes in the cycle its k-th position comes in, and beats still adding to it
+are dropped. If every data position is in, the block is complete (``BLOCKS_COMPLETE``)
+and its slot is freed. Otherwise a fast-path job is sent (``BLOCKS_FAST``).
+
+A copy still adding at the freeze keeps in the syndromes the words it wrote before the
+freeze. Its position is an erasure, so every rebuilt value is unchanged, but the words
+are not the syndromes of the complete positions alone. A testbench must either compare
+only words that no adding copy reached, or solve the erasures and check the spare
+syndromes.
+
+An accumulating block closes when an R header of a later block of its channel was placed
+``FEC_SETTLE`` cycles ago, or ``BLOCK_TIMEOUT`` cycles after it took its slot. With lost
+= n - in - suspect, adding positions counted as lost:
+
+* lost at most n - k: a slow-path job is sent (``BLOCKS_SLOW``);
+* otherwise ``syn_fail_valid`` pulses with the channel and the slot is freed.
+
+A job waits until every suspect row of its slot is stored or dropped, and goes out one
+per cycle. A freed slot first reports its block as the channel's last finished block,
+then returns its stored rows on ``sus_free_*`` one per cycle, and is free after 16
+cycles. This keeps the slot busy until placement knows the block has finished.
+
+``fix_slot_done`` frees a slot that has a job. ``arb_chan_clear_valid`` clears the
+channel's tracker, last finished block and refusal, and frees its slots that have no job
+yet. A slot of the channel that has a job is freed by ``fix_slot_done`` as usual, but
+no longer becomes the last finished block. ``clear`` returns every ring, record,
+tracker, slot and queue to reset in one cycle.
+
+Job record
+----------
+
+The job is the ``HFH_JOB_*`` record of ``rtl/include/hfh_fec_defs.vh``, sent once per
+slot with no ready.
+
+* ``ERASE`` holds every position below n that is not in (fast), or every position below
+  n that is neither in nor suspect (slow).
+* ``SUSPECT`` holds the suspect positions.
+* ``REBUILD`` holds the data positions that are empty, or suspect with a row in
+  ``SUS_USED``, and not marked in ``syn_fix_skip``. Positions still adding are never in
+  it.
+* ``SUS_POS`` gives the position of each row taken, and ``SUS_USED`` marks the rows that
+  the store kept and that were copied whole.
+
+Latency
+-------
+
+The job of a fast-path block leaves at most 11 cycles after the last beat of its k-th
+position reaches hfh_syn, when that beat's frame check comes with it and the engine is
+free. That is the share the architecture gives to the last add and the freeze. The path
+is the ring write, the step of the last raw beat, a step for the last column beat when
+the payload ends in the last raw beat, the trailer step, engine stages 1 to 4, the record
+event together with the freeze, the job selection and the job register. ``make test``
+target ``syn_smoke`` measured 9 and 8 cycles for its two fast-path blocks.
+
+The engine takes one beat per cycle, and three lines at line rate bring 1.3. When
+copies on A, B and R complete blocks at the same moment, the last of them waits for the
+beats of the others. ``make test`` target ``fix_smoke_fec_burst`` (three such blocks
+and a fourth one packet later) gave 9, 10, 23 and 9 cycles.
+
+A job also waits for its suspect rows, so a block whose last suspect row is still being
+copied misses this figure by the rest of the copy (185 beats or more).
+
+Ports
+-----
+
+Line buses are flat, A in the low bits, then B and R. Widths are in
+``rtl/include/hfh_defs.vh`` and ``rtl/include/hfh_fec_defs.vh``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``, ``rst_n``, ``clear``
+     - in
+     - 1, 1, 1
+     - Clock, asynchronous active-low reset, datapath clear.
+   * - ``rx_beat_valid``, ``rx_beat_data``, ``rx_beat_first``, ``rx_beat_last``
+     - in
+     - 3, 3 x 64, 3, 3
+     - Beat streams of A, B and R as in ``rx_beat_*``.
+   * - ``rx_hdr_valid``, ``rx_hdr_kind``, ``rx_hdr_channel``, ``rx_hdr_seq``, ``rx_hdr_count``, ``rx_hdr_plen``, ``rx_hdr_poff``
+     - in
+     - 3, 3 x 3, 3 x 6, 3 x 64, 3 x 16, 3 x 11, 3 x 3
+     - Header records of A, B and R.
+   * - ``rx_hdr_fec``
+     - in
+     - 32
+     - FEC field of the R header record.
+   * - ``rx_fc_valid``, ``rx_fc_bad``
+     - in
+     - 3, 3
+     - Frame checks of A, B and R, paired with packets in line order.
+   * - ``csr_chan_fec``
+     - in
+     - 64
+     - FEC enable per channel.
+   * - ``csr_fec_b``, ``csr_fec_settle``, ``csr_block_timeout``
+     - in
+     - 8, 16, 24
+     - ``FEC_B``, ``FEC_SETTLE``, ``BLOCK_TIMEOUT``.
+   * - ``arb_chan_clear_valid``, ``arb_chan_clear_channel``
+     - in
+     - 1, 6
+     - A channel reset completed.
+   * - ``syn_job_valid``, ``syn_job_slot``, ``syn_job_data``
+     - out
+     - 1, 2, ``HFH_FEC_JOB_W``
+     - Job of a frozen or closed block, a one-cycle pulse, once per slot until
+       ``fix_slot_done`` for it.
+   * - ``syn_fix_skip``
+     - out
+     - 4 x 64
+     - Slot s position p at ``[s*64 + p]``: a placed copy of the position passed its
+       frame check. Cleared when the slot is taken.
+   * - ``syn_fail_valid``, ``syn_fail_channel``
+     - out
+     - 1, 6
+     - A block closed with more than n - k positions lost. Its packets need
+       retransmission.
+   * - ``fix_slot_done_valid``, ``fix_slot_done_slot``
+     - in
+     - 1, 2
+     - The slot's job is finished. The slot and its rows are freed.
+   * - ``fix_syn_rd_valid``, ``fix_syn_rd_slot``, ``fix_syn_rd_word``
+     - in
+     - 1, 2, 8
+     - Read of a slot word by hfh_fix. No ready.
+   * - ``syn_fix_rd_data``
+     - out
+     - 1,024
+     - Word read by hfh_fix, 2 cycles after the read (``HFH_FEC_SYN_RD_LAT``), from a
+       register. Column j in ``[128j +: 128]``, syndrome i in ``[128j + 8i +: 8]``.
+   * - ``kes_syn_rd_valid``, ``kes_syn_rd_slot``, ``kes_syn_rd_word``
+     - in
+     - 1, 2, 8
+     - Read of a slot word by hfh_kes. No ready.
+   * - ``syn_kes_rd_data``
+     - out
+     - 1,024
+     - Word read by hfh_kes, 2 cycles after the read, from a register.
+   * - ``kes_syn_wr_valid``, ``kes_syn_wr_slot``, ``kes_syn_wr_word``, ``kes_syn_wr_data``
+     - in
+     - 1, 2, 8, 1,024
+     - Write of a slot word by hfh_kes. No ready.
+   * - ``sus_wr_valid``, ``sus_wr_ready``, ``sus_wr_row``, ``sus_wr_data``, ``sus_wr_last``
+     - out, in, out, out, out
+     - 1, 1, 6, 64, 1
+     - Suspect row beats 0 to 184 in order, column 8i in bits 7:0 of beat i.
+   * - ``sus_done_valid``, ``sus_done_row``, ``sus_done_ok``
+     - in
+     - 1, 6, 1
+     - A row is stored (``ok`` 1) or dropped.
+   * - ``sus_free_valid``, ``sus_free_row``
+     - out
+     - 1, 6
+     - Return a stored row.
+   * - ``fec_busy``
+     - out
+     - 64
+     - The channel has a block in a slot.
+   * - ``syn_event``
+     - out
+     - ``HFH_FX_EV_N`` x 3
+     - ``SLOT_SHORTAGE``, ``BLOCKS_COMPLETE``, ``BLOCKS_FAST``, ``BLOCKS_SLOW``. Other
+       fields are zero.
+
+Rules for the users of the slot ports:
+
+* hfh_fix and hfh_kes read and write only slots whose job has been sent and whose
+  ``fix_slot_done`` has not come.
+* hfh_fix and hfh_kes never use the same slot in one cycle, and hfh_kes never reads and
+  writes one word in one cycle.
+
+Assertions
+----------
+
+``hfh_syn_chk`` is bound to hfh_syn. The invariant that every position enters the
+syndromes exactly once is checked in two parts: a position starts adding only when it is
+empty in an accumulating slot, and every column beat written to a slot belongs to a
+position in state adding whose adding line is the beat's line. It also checks that no
+header, frame check or copy request is lost to a full queue, that a slot is taken only
+when free, that a slot gets one job until ``fix_slot_done``, the rules for the slot
+ports above, and the ``sus_wr`` handshake.
+
+Verification
+------------
+
+The designer smoke tests are in ``dv/unit/syn_smoke`` and run with ``make test``. They
+were written with the RTL and do not replace the unit testbench of the FEC units. The
+syndromes they expect come from the column bytes in Python, independently of the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Contents
+   * - ``syn_smoke``
+     - Three blocks of k = 4, n = 6, b = 1: a fast path where A's copy is placed from its
+       neighbour, a fast path with a suspect R copy and its row, and a slow path closed by
+       R moving on. Job records, all 185 words of each job, both rows, the counter events
+       and the freeze latency are compared.
+   * - ``syn_stress_1`` to ``syn_stress_6``
+     - Three FEC channels and one plain channel on A, B and R with random k, n, loss,
+       skew between the lines and bad frame checks whose copies carry corrupted bytes,
+       blocks numbered across 255 to 0. Test 3 has more blocks, test 4 sends a beat every
+       cycle on every line (ring overruns), test 5 has a datapath clear and test 6 a
+       reset in mid-traffic. ``check_stress.py`` solves every job's erasures from its
+       syndromes, checks that the spare syndromes agree, and that every position in
+       ``REBUILD`` comes out as its true row.
+   * - ``syn_macro_smoke``, ``syn_macro_stress``
+     - ``syn_smoke`` and a burst case of ``syn_stress`` with ``HFH_ASAP7_MACROS``, on the
+       macro models of ``dv/common_models``.
+
+All eleven pass, and so do the tests of the FEC unit testbench in ``dv/unit/syn``. The
+burst cases overrun the rings (4 to 26 times in a run) and pass. No synthesis with
+timing of hfh_syn has been made. Yosys elaboration of hfh_syn alone (``scripts/elab.sh``
+on a list of the common blocks and the hfh_syn files, and ``proc``, ``flatten`` and
+``check``) finds no latch, loop, undriven or multiply driven net.
+
+Limits
+------
+
+* The neighbour compare uses 32 sequence bits and no session. A copy of a previous
+  session whose sequence meets a known position can be placed. Its block then fails the
+  CRC-32 check in hfh_fix and goes to retransmission.
+* A and B copies are placed at the tracker only after an R header of their block has
+  given k and n. While A and B lead R into a new block, the positions R then loses are
+  lost unless a neighbour places them.
+* Only 16 suspects of a slot get rows.
+* The recovery line is not watched, so a retransmitted copy never enters the syndromes.
+* With three lines adding at line rate the engine falls behind (see Latency), and a ring
+  can be overrun, which costs the positions whose records are dropped.

@@ -1,0 +1,714 @@
+// Staging ring of one line with its packet records, pairing, engine cursor and events.
+
+module hfh_syn_ring (
+    clk,
+    rst_n,
+    clear,
+    beat_valid,
+    beat_data,
+    beat_first,
+    beat_last,
+    hdr_valid,
+    hdr_kind,
+    hdr_channel,
+    hdr_seq,
+    hdr_count,
+    hdr_plen,
+    hdr_poff,
+    hdr_fec,
+    fc_valid,
+    fc_bad,
+    req_valid,
+    req_ready,
+    req_entry,
+    req_kind,
+    req_channel,
+    req_seq,
+    req_count,
+    req_fec,
+    res_valid,
+    res_entry,
+    res_placed,
+    res_added,
+    res_slot,
+    res_pos,
+    res_powers,
+    res_epoch,
+    slot_accum,
+    slot_epoch,
+    step_valid,
+    step_take,
+    step_kind,
+    step_addr,
+    step_word,
+    step_entry,
+    step_first,
+    step_last,
+    step_slot,
+    step_pos,
+    step_powers,
+    step_plen,
+    step_poff,
+    step_parity,
+    step_epoch,
+    step_remaining,
+    done_valid,
+    done_entry,
+    done_ok,
+    trailer_valid,
+    trailer_entry,
+    trailer_data,
+    evt_valid,
+    evt_slot,
+    evt_pos,
+    evt_resolve,
+    evt_bad,
+    evt_entry,
+    sus_release_valid,
+    sus_release_entry,
+    copy_busy,
+    copy_entry,
+    copy_rd_valid,
+    copy_rd_t,
+    copy_rd_grant,
+    copy_start,
+    copy_plen,
+    copy_poff,
+    copy_parity,
+    copy_need,
+    copy_count,
+    copy_ended,
+    copy_dead,
+    copy_trailer,
+    rd_data
+);
+
+  `include "hfh_defs.vh"
+
+  localparam RING_DEPTH = 384;  // two radio frames of 192 beats
+  localparam RING_ADDR_W = 9;
+  localparam [RING_ADDR_W:0] RING_DEPTH_W1 = 10'd384;
+  localparam ENTRIES = 8;
+  localparam ENTRY_W = 3;
+  localparam SERIAL_W = 4;
+  localparam SERIALS = 16;
+  localparam BEATS_W = 8;
+  localparam SLOT_W = HFH_SLOT_W;
+  localparam POS_W = HFH_FEC_POS_W;
+  localparam POWERS_W = 128;
+  localparam TRAILER_W = 48;
+  localparam EPOCH_W = 4;
+  localparam WORD_W = HFH_SYN_WORD_IDX_W;
+  localparam REQ_W = ENTRY_W + HFH_KIND_W + HFH_CH_W + HFH_SEQ_W + HFH_CNT_W + 32;
+  localparam HDR_W = HFH_KIND_W + HFH_CH_W + HFH_SEQ_W + HFH_CNT_W + HFH_PLEN_W + HFH_POFF_W + 32;
+  localparam [WORD_W-1:0] TRAILER_WORD = 8'd184;
+  localparam [BEATS_W-1:0] PARITY_COLUMN_BEATS = 8'd185;
+  localparam [BEATS_W-1:0] DATA_COLUMN_BEATS = 8'd184;
+
+  // Step kinds
+  localparam STEP_KIND_W = 2;
+  localparam [STEP_KIND_W-1:0] STEP_READ = 2'd0;
+  localparam [STEP_KIND_W-1:0] STEP_ZERO = 2'd1;
+  localparam [STEP_KIND_W-1:0] STEP_TRAILER = 2'd2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+
+  input wire beat_valid;
+  input wire [HFH_DATA_W-1:0] beat_data;
+  input wire beat_first;
+  input wire beat_last;
+
+  input wire hdr_valid;
+  input wire [HFH_KIND_W-1:0] hdr_kind;
+  input wire [HFH_CH_W-1:0] hdr_channel;
+  input wire [HFH_SEQ_W-1:0] hdr_seq;
+  input wire [HFH_CNT_W-1:0] hdr_count;
+  input wire [HFH_PLEN_W-1:0] hdr_plen;
+  input wire [HFH_POFF_W-1:0] hdr_poff;
+  input wire [31:0] hdr_fec;
+
+  input wire fc_valid;
+  input wire fc_bad;
+
+  output wire req_valid;
+  input wire req_ready;
+  output wire [ENTRY_W-1:0] req_entry;
+  output wire [HFH_KIND_W-1:0] req_kind;
+  output wire [HFH_CH_W-1:0] req_channel;
+  output wire [HFH_SEQ_W-1:0] req_seq;
+  output wire [HFH_CNT_W-1:0] req_count;
+  output wire [31:0] req_fec;
+
+  input wire res_valid;
+  input wire [ENTRY_W-1:0] res_entry;
+  input wire res_placed;
+  input wire res_added;
+  input wire [SLOT_W-1:0] res_slot;
+  input wire [POS_W-1:0] res_pos;
+  input wire [POWERS_W-1:0] res_powers;
+  input wire [EPOCH_W-1:0] res_epoch;
+
+  input wire [HFH_SLOTS-1:0] slot_accum;
+  input wire [HFH_SLOTS*EPOCH_W-1:0] slot_epoch;
+
+  output wire step_valid;
+  input wire step_take;
+  output wire [STEP_KIND_W-1:0] step_kind;
+  output wire [RING_ADDR_W-1:0] step_addr;
+  output wire [WORD_W-1:0] step_word;
+  output wire [ENTRY_W-1:0] step_entry;
+  output wire step_first;
+  output wire step_last;
+  output wire [SLOT_W-1:0] step_slot;
+  output wire [POS_W-1:0] step_pos;
+  output wire [POWERS_W-1:0] step_powers;
+  output wire [HFH_PLEN_W-1:0] step_plen;
+  output wire [HFH_POFF_W-1:0] step_poff;
+  output wire step_parity;
+  output wire [EPOCH_W-1:0] step_epoch;
+  output wire [BEATS_W-1:0] step_remaining;  // raw beats of the copy still to arrive
+
+  input wire done_valid;
+  input wire [ENTRY_W-1:0] done_entry;
+  input wire done_ok;
+
+  input wire trailer_valid;
+  input wire [ENTRY_W-1:0] trailer_entry;
+  input wire [TRAILER_W-1:0] trailer_data;
+
+  output wire evt_valid;
+  output wire [SLOT_W-1:0] evt_slot;
+  output wire [POS_W-1:0] evt_pos;
+  output wire evt_resolve;
+  output wire evt_bad;
+  output wire [ENTRY_W-1:0] evt_entry;
+
+  input wire sus_release_valid;
+  input wire [ENTRY_W-1:0] sus_release_entry;
+
+  input wire copy_busy;
+  input wire [ENTRY_W-1:0] copy_entry;
+  input wire copy_rd_valid;
+  input wire [BEATS_W-1:0] copy_rd_t;
+  output wire copy_rd_grant;
+  output wire [RING_ADDR_W-1:0] copy_start;
+  output wire [HFH_PLEN_W-1:0] copy_plen;
+  output wire [HFH_POFF_W-1:0] copy_poff;
+  output wire copy_parity;
+  output wire [BEATS_W-1:0] copy_need;
+  output wire [BEATS_W-1:0] copy_count;
+  output wire copy_ended;
+  output wire copy_dead;
+  output wire [TRAILER_W-1:0] copy_trailer;
+
+  output wire [HFH_DATA_W-1:0] rd_data;
+
+  // ENTRY TABLE
+  reg [ENTRIES-1:0] e_valid;
+  reg [ENTRIES-1:0] e_hdr;
+  reg [ENTRIES-1:0] e_fc;
+  reg [ENTRIES-1:0] e_bad;
+  reg [ENTRIES-1:0] e_ended;
+  reg [ENTRIES-1:0] e_decided;
+  reg [ENTRIES-1:0] e_placed;
+  reg [ENTRIES-1:0] e_added;
+  reg [ENTRIES-1:0] e_done;
+  reg [ENTRIES-1:0] e_stopped;
+  reg [ENTRIES-1:0] e_dead;
+  reg [ENTRIES-1:0] e_evt;
+  reg [ENTRIES-1:0] e_cur;  // the cursor has passed the record
+  reg [ENTRIES-1:0] e_sus;
+  reg [ENTRIES-1:0] e_parity;
+  reg [RING_ADDR_W-1:0] e_start[0:ENTRIES-1];
+  reg [BEATS_W-1:0] e_count[0:ENTRIES-1];
+  reg [BEATS_W-1:0] e_need[0:ENTRIES-1];  // raw beats that hold the payload
+  reg [BEATS_W-1:0] e_cols[0:ENTRIES-1];  // column beats of the payload
+  reg [HFH_PLEN_W-1:0] e_plen[0:ENTRIES-1];
+  reg [HFH_POFF_W-1:0] e_poff[0:ENTRIES-1];
+  reg [SLOT_W-1:0] e_slot[0:ENTRIES-1];
+  reg [POS_W-1:0] e_pos[0:ENTRIES-1];
+  reg [POWERS_W-1:0] e_powers[0:ENTRIES-1];
+  reg [TRAILER_W-1:0] e_trailer[0:ENTRIES-1];
+  reg [EPOCH_W-1:0] e_epoch[0:ENTRIES-1];
+
+  reg [ENTRY_W-1:0] alloc_ptr;
+  reg [ENTRY_W-1:0] hdr_ptr;
+  reg [ENTRY_W-1:0] fc_ptr;
+  reg [ENTRY_W-1:0] evt_ptr;
+  reg [ENTRY_W-1:0] cur_ptr;
+  reg [ENTRY_W-1:0] rel_ptr;
+  reg [SERIAL_W-1:0] pkt_serial;
+  reg [SERIAL_W-1:0] hdr_serial;
+  reg [SERIAL_W-1:0] fc_serial;
+  reg [SERIALS-1:0] untracked_hdr;
+  reg [SERIALS-1:0] untracked_fc;
+
+  reg [RING_ADDR_W-1:0] wr_ptr;
+  reg cur_tracked;
+  reg [ENTRY_W-1:0] cur_entry;
+
+  reg cur_run;  // cursor entry is streaming steps
+  reg [BEATS_W-1:0] cur_t;
+
+
+  // RING MEMORY
+  wire ring_re;
+  wire [RING_ADDR_W-1:0] ring_raddr;
+  wire engine_read;
+  wire copy_read;
+  wire [RING_ADDR_W-1:0] copy_addr;
+
+  hfh_ram_1r1w #(
+      .WIDTH(HFH_DATA_W),
+      .DEPTH(RING_DEPTH)
+  ) u_ring (
+      .clk  (clk),
+      .we   (beat_valid),
+      .waddr(wr_ptr),
+      .wdata(beat_data),
+      .re   (ring_re),
+      .raddr(ring_raddr),
+      .rdata(rd_data)
+  );
+
+  function automatic [RING_ADDR_W-1:0] ring_add;
+    input [RING_ADDR_W-1:0] base;
+    input [BEATS_W-1:0] offset;
+    reg [  RING_ADDR_W:0] sum;
+    reg [RING_ADDR_W-1:0] wrapped;
+    begin
+      sum = {1'b0, base} + {{(RING_ADDR_W + 1 - BEATS_W) {1'b0}}, offset};
+      wrapped = sum[RING_ADDR_W-1:0] - RING_DEPTH_W1[RING_ADDR_W-1:0];
+      ring_add = (sum >= RING_DEPTH_W1) ? wrapped : sum[RING_ADDR_W-1:0];
+    end
+  endfunction
+
+  // HEADER AND CHECK QUEUES
+  wire [2:0] hq_fill;
+  wire [2:0] fq_fill;
+  wire [2:0] rq_fill;
+  wire unused_counts = ^{hq_fill, fq_fill, rq_fill};
+  wire hq_full;
+  wire hq_empty;
+  wire hq_pop;
+  wire [HDR_W-1:0] hq_data;
+  wire fq_full;
+  wire fq_empty;
+  wire fq_pop;
+  wire fq_bad;
+
+  hfh_fifo #(
+      .WIDTH(HDR_W),
+      .DEPTH(4)
+  ) u_hdr_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .push     (hdr_valid & ~hq_full),
+      .push_data({hdr_kind, hdr_channel, hdr_seq, hdr_count, hdr_plen, hdr_poff, hdr_fec}),
+      .full     (hq_full),
+      .pop      (hq_pop),
+      .pop_data (hq_data),
+      .empty    (hq_empty),
+      .count    (hq_fill)
+  );
+
+  hfh_fifo #(
+      .WIDTH(1),
+      .DEPTH(4)
+  ) u_fc_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .push     (fc_valid & ~fq_full),
+      .push_data(fc_bad),
+      .full     (fq_full),
+      .pop      (fq_pop),
+      .pop_data (fq_bad),
+      .empty    (fq_empty),
+      .count    (fq_fill)
+  );
+
+  wire [HFH_KIND_W-1:0] hq_kind;
+  wire [HFH_CH_W-1:0] hq_channel;
+  wire [HFH_SEQ_W-1:0] hq_seq;
+  wire [HFH_CNT_W-1:0] hq_count;
+  wire [HFH_PLEN_W-1:0] hq_plen;
+  wire [HFH_POFF_W-1:0] hq_poff;
+  wire [31:0] hq_fec;
+
+  assign {hq_kind, hq_channel, hq_seq, hq_count, hq_plen, hq_poff, hq_fec} = hq_data;
+
+  // A header or check pairs with the packet of its serial once that packet has started.
+  wire hdr_started;
+  wire fc_started;
+  wire hdr_pair;
+  wire fc_pair;
+  wire hdr_place;
+  wire rq_full;
+
+  assign hdr_started = (pkt_serial != hdr_serial);
+  assign fc_started = (pkt_serial != fc_serial);
+  assign hq_pop = ~hq_empty & hdr_started & (untracked_hdr[hdr_serial] | ~rq_full);
+  assign fq_pop = ~fq_empty & fc_started;
+  assign hdr_pair = hq_pop & ~untracked_hdr[hdr_serial];
+  assign fc_pair = fq_pop & ~untracked_fc[fc_serial];
+  assign hdr_place = hdr_pair & (hq_kind != HFH_KIND_DROP);
+
+  // PLACEMENT REQUESTS
+  wire rq_empty;
+  wire [REQ_W-1:0] rq_data;
+
+  hfh_fifo #(
+      .WIDTH(REQ_W),
+      .DEPTH(4)
+  ) u_req_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .push     (hdr_place),
+      .push_data({hdr_ptr, hq_kind, hq_channel, hq_seq, hq_count, hq_fec}),
+      .full     (rq_full),
+      .pop      (req_valid & req_ready),
+      .pop_data (rq_data),
+      .empty    (rq_empty),
+      .count    (rq_fill)
+  );
+
+  assign req_valid = ~rq_empty;
+  assign {req_entry, req_kind, req_channel, req_seq, req_count, req_fec} = rq_data;
+
+  // Raw beats and column beats of the payload
+  // A data payload past column 1,471 would overlap the trailer, so its columns stop there.
+  wire [HFH_PLEN_W+1:0] hq_raw_bytes;
+  wire [HFH_PLEN_W+1:0] hq_col_bytes;
+  wire [BEATS_W-1:0] hq_need;
+  wire [BEATS_W-1:0] hq_cols;
+
+  assign hq_raw_bytes = {2'b00, hq_plen} + {{(HFH_PLEN_W - 1) {1'b0}}, hq_poff} + 13'd7;
+  assign hq_col_bytes = {2'b00, hq_plen} + 13'd7;
+  assign hq_need = hq_raw_bytes[BEATS_W+2:3];
+  assign hq_cols = (hq_col_bytes[BEATS_W+2:3] > DATA_COLUMN_BEATS) ? DATA_COLUMN_BEATS :
+      hq_col_bytes[BEATS_W+2:3];
+
+  wire unused_bytes = ^{hq_raw_bytes[HFH_PLEN_W+1:BEATS_W+3], hq_raw_bytes[2:0],
+                        hq_col_bytes[HFH_PLEN_W+1:BEATS_W+3], hq_col_bytes[2:0]};
+
+  // CURSOR
+  wire cur_ready;
+  wire cur_live;
+  wire cur_skip;
+  wire [BEATS_W-1:0] cur_last_t;
+  wire cur_read_ok;
+  wire cur_beyond;
+
+  // The cursor and the event pointer stop at a record they have passed, which they meet
+  // again when all eight records are in use.
+  assign cur_ready = e_valid[cur_ptr] & ~e_cur[cur_ptr] & e_hdr[cur_ptr] & e_decided[cur_ptr];
+  // A slot that was freed and taken again by a later block is not the entry's slot.
+  assign cur_live = e_added[cur_ptr] & ~e_dead[cur_ptr] & ~e_stopped[cur_ptr] &
+      slot_accum[e_slot[cur_ptr]] &
+      (slot_epoch[e_slot[cur_ptr]*EPOCH_W+:EPOCH_W] == e_epoch[cur_ptr]);
+  assign cur_skip = cur_ready & ~cur_run & ~cur_live;
+  assign cur_last_t = e_parity[cur_ptr] ? e_cols[cur_ptr] : e_cols[cur_ptr] + 8'd1;
+  assign cur_beyond = (cur_t >= e_need[cur_ptr]) | (e_ended[cur_ptr] & (cur_t >= e_count[cur_ptr]));
+  assign cur_read_ok = (cur_t < e_count[cur_ptr]) | e_ended[cur_ptr];
+
+  wire cur_is_trailer;
+  assign cur_is_trailer = ~e_parity[cur_ptr] & (cur_t == cur_last_t);
+
+  assign step_valid = cur_ready & cur_live & (cur_is_trailer | cur_beyond | cur_read_ok);
+  assign step_kind = cur_is_trailer ? STEP_TRAILER : (cur_beyond ? STEP_ZERO : STEP_READ);
+  assign step_addr = ring_add(e_start[cur_ptr], cur_t);
+  assign step_word = cur_is_trailer ? TRAILER_WORD : cur_t - 8'd1;
+  assign step_entry = cur_ptr;
+  assign step_first = (cur_t == {BEATS_W{1'b0}});
+  assign step_last = (cur_t == cur_last_t);
+  assign step_slot = e_slot[cur_ptr];
+  assign step_pos = e_pos[cur_ptr];
+  assign step_powers = e_powers[cur_ptr];
+  assign step_plen = e_plen[cur_ptr];
+  assign step_poff = e_poff[cur_ptr];
+  assign step_parity = e_parity[cur_ptr];
+  assign step_epoch = e_epoch[cur_ptr];
+  assign step_remaining = (e_ended[cur_ptr] | (e_count[cur_ptr] >= e_need[cur_ptr])) ?
+      {BEATS_W{1'b0}} : e_need[cur_ptr] - e_count[cur_ptr];
+
+  // A run that loses its slot or its beats stops, and its position stays adding.
+  wire cur_stop;
+  assign cur_stop = cur_run & cur_ready & ~cur_live;
+
+  // READ PORT
+  // The engine has priority. A read of the word being written is dropped, because the
+  // regfile does not define it, and only a record that is being overrun can ask for it.
+  assign engine_read = step_take & (step_kind == STEP_READ);
+  assign copy_addr = ring_add(e_start[copy_entry], copy_rd_t);
+  assign copy_read = copy_rd_valid & ~engine_read;
+  assign copy_rd_grant = copy_read;
+  assign ring_raddr = engine_read ? step_addr : copy_addr;
+  assign ring_re = (engine_read | copy_read) & ~(beat_valid & (ring_raddr == wr_ptr));
+
+  assign copy_start = e_start[copy_entry];
+  assign copy_plen = e_plen[copy_entry];
+  assign copy_poff = e_poff[copy_entry];
+  assign copy_parity = e_parity[copy_entry];
+  assign copy_need = e_need[copy_entry];
+  assign copy_count = e_count[copy_entry];
+  assign copy_ended = e_ended[copy_entry];
+  assign copy_dead = e_dead[copy_entry];
+  assign copy_trailer = e_trailer[copy_entry];
+
+  // EVENTS
+  wire evt_ready;
+  assign evt_ready = e_valid[evt_ptr] & ~e_evt[evt_ptr] & e_hdr[evt_ptr] & e_decided[evt_ptr] &
+      e_fc[evt_ptr] &
+      (~e_added[evt_ptr] | e_done[evt_ptr] | e_stopped[evt_ptr] | e_dead[evt_ptr]) &
+      ~(cur_run & (cur_ptr == evt_ptr));
+
+  wire evt_resolve_now;
+  assign evt_resolve_now = e_added[evt_ptr] & e_done[evt_ptr] & ~e_stopped[evt_ptr] &
+      ~e_dead[evt_ptr];
+
+  // The event goes out in the cycle the record is ready, to keep the freeze close to the
+  // last beat.
+  assign evt_valid = evt_ready & e_placed[evt_ptr] &
+      (slot_epoch[e_slot[evt_ptr]*EPOCH_W+:EPOCH_W] == e_epoch[evt_ptr]);
+  assign evt_slot = e_slot[evt_ptr];
+  assign evt_pos = e_pos[evt_ptr];
+  assign evt_resolve = evt_resolve_now;
+  assign evt_bad = e_bad[evt_ptr];
+  assign evt_entry = evt_ptr;
+
+  // RELEASE
+  wire rel_ready;
+  assign rel_ready = e_valid[rel_ptr] & e_evt[rel_ptr] & ~e_sus[rel_ptr] &
+      ~(copy_busy & (copy_entry == rel_ptr)) & ~(cur_run & (cur_ptr == rel_ptr));
+
+  // Overrun of a held record
+  reg [ENTRIES-1:0] hit;
+  always @* begin : overrun_hits
+    integer i;
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      hit[i] = beat_valid & e_valid[i] & ~e_dead[i] & (e_start[i] == wr_ptr);
+    end
+  end
+
+  wire table_full;
+  assign table_full = e_valid[alloc_ptr];
+
+  always @(posedge clk or negedge rst_n) begin : ring_regs
+    integer i;
+    if (!rst_n) begin
+      e_valid <= {ENTRIES{1'b0}};
+      e_hdr <= {ENTRIES{1'b0}};
+      e_fc <= {ENTRIES{1'b0}};
+      e_bad <= {ENTRIES{1'b0}};
+      e_ended <= {ENTRIES{1'b0}};
+      e_decided <= {ENTRIES{1'b0}};
+      e_placed <= {ENTRIES{1'b0}};
+      e_added <= {ENTRIES{1'b0}};
+      e_done <= {ENTRIES{1'b0}};
+      e_stopped <= {ENTRIES{1'b0}};
+      e_dead <= {ENTRIES{1'b0}};
+      e_evt <= {ENTRIES{1'b0}};
+      e_cur <= {ENTRIES{1'b0}};
+      e_sus <= {ENTRIES{1'b0}};
+      e_parity <= {ENTRIES{1'b0}};
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        e_start[i] <= {RING_ADDR_W{1'b0}};
+        e_count[i] <= {BEATS_W{1'b0}};
+        e_need[i] <= {BEATS_W{1'b0}};
+        e_cols[i] <= {BEATS_W{1'b0}};
+        e_plen[i] <= {HFH_PLEN_W{1'b0}};
+        e_poff[i] <= {HFH_POFF_W{1'b0}};
+        e_slot[i] <= {SLOT_W{1'b0}};
+        e_pos[i] <= {POS_W{1'b0}};
+        e_powers[i] <= {POWERS_W{1'b0}};
+        e_trailer[i] <= {TRAILER_W{1'b0}};
+        e_epoch[i] <= {EPOCH_W{1'b0}};
+      end
+      alloc_ptr <= {ENTRY_W{1'b0}};
+      hdr_ptr <= {ENTRY_W{1'b0}};
+      fc_ptr <= {ENTRY_W{1'b0}};
+      evt_ptr <= {ENTRY_W{1'b0}};
+      cur_ptr <= {ENTRY_W{1'b0}};
+      rel_ptr <= {ENTRY_W{1'b0}};
+      pkt_serial <= {SERIAL_W{1'b0}};
+      hdr_serial <= {SERIAL_W{1'b0}};
+      fc_serial <= {SERIAL_W{1'b0}};
+      untracked_hdr <= {SERIALS{1'b0}};
+      untracked_fc <= {SERIALS{1'b0}};
+      wr_ptr <= {RING_ADDR_W{1'b0}};
+      cur_tracked <= 1'b0;
+      cur_entry <= {ENTRY_W{1'b0}};
+      cur_run <= 1'b0;
+      cur_t <= {BEATS_W{1'b0}};
+    end else if (clear) begin
+      e_valid <= {ENTRIES{1'b0}};
+      e_hdr <= {ENTRIES{1'b0}};
+      e_fc <= {ENTRIES{1'b0}};
+      e_decided <= {ENTRIES{1'b0}};
+      e_added <= {ENTRIES{1'b0}};
+      e_done <= {ENTRIES{1'b0}};
+      e_stopped <= {ENTRIES{1'b0}};
+      e_dead <= {ENTRIES{1'b0}};
+      e_evt <= {ENTRIES{1'b0}};
+      e_cur <= {ENTRIES{1'b0}};
+      e_sus <= {ENTRIES{1'b0}};
+      alloc_ptr <= {ENTRY_W{1'b0}};
+      hdr_ptr <= {ENTRY_W{1'b0}};
+      fc_ptr <= {ENTRY_W{1'b0}};
+      evt_ptr <= {ENTRY_W{1'b0}};
+      cur_ptr <= {ENTRY_W{1'b0}};
+      rel_ptr <= {ENTRY_W{1'b0}};
+      pkt_serial <= {SERIAL_W{1'b0}};
+      hdr_serial <= {SERIAL_W{1'b0}};
+      fc_serial <= {SERIAL_W{1'b0}};
+      untracked_hdr <= {SERIALS{1'b0}};
+      untracked_fc <= {SERIALS{1'b0}};
+      wr_ptr <= {RING_ADDR_W{1'b0}};
+      cur_tracked <= 1'b0;
+      cur_run <= 1'b0;
+      cur_t <= {BEATS_W{1'b0}};
+    end else begin
+
+      // Writer
+      e_dead <= e_dead | hit;
+      if (beat_valid) begin
+        wr_ptr <= (wr_ptr == RING_DEPTH - 1) ? {RING_ADDR_W{1'b0}} : wr_ptr + 9'd1;
+        if (beat_first) begin
+          pkt_serial <= pkt_serial + 4'd1;
+          cur_entry  <= alloc_ptr;
+          if (table_full) begin
+            cur_tracked <= 1'b0;
+            untracked_hdr[pkt_serial] <= 1'b1;
+            untracked_fc[pkt_serial] <= 1'b1;
+          end else begin
+            cur_tracked <= 1'b1;
+            alloc_ptr <= alloc_ptr + 3'd1;
+            e_valid[alloc_ptr] <= 1'b1;
+            e_hdr[alloc_ptr] <= 1'b0;
+            e_fc[alloc_ptr] <= 1'b0;
+            e_decided[alloc_ptr] <= 1'b0;
+            e_placed[alloc_ptr] <= 1'b0;
+            e_added[alloc_ptr] <= 1'b0;
+            e_done[alloc_ptr] <= 1'b0;
+            e_stopped[alloc_ptr] <= 1'b0;
+            e_dead[alloc_ptr] <= 1'b0;
+            e_evt[alloc_ptr] <= 1'b0;
+            e_cur[alloc_ptr] <= 1'b0;
+            e_sus[alloc_ptr] <= 1'b0;
+            e_ended[alloc_ptr] <= beat_last;
+            e_start[alloc_ptr] <= wr_ptr;
+            e_count[alloc_ptr] <= 8'd1;
+          end
+        end else if (cur_tracked) begin
+          if (e_count[cur_entry] != {BEATS_W{1'b1}}) begin
+            e_count[cur_entry] <= e_count[cur_entry] + 8'd1;
+          end
+          if (beat_last) begin
+            e_ended[cur_entry] <= 1'b1;
+          end
+        end
+      end
+
+      // Header pairing
+      if (hq_pop) begin
+        hdr_serial <= hdr_serial + 4'd1;
+        untracked_hdr[hdr_serial] <= 1'b0;
+      end
+      if (hdr_pair) begin
+        hdr_ptr <= hdr_ptr + 3'd1;
+        e_hdr[hdr_ptr] <= 1'b1;
+        e_plen[hdr_ptr] <= hq_plen;
+        e_poff[hdr_ptr] <= hq_poff;
+        e_need[hdr_ptr] <= hq_need;
+        e_parity[hdr_ptr] <= (hq_kind == HFH_KIND_PARITY);
+        e_cols[hdr_ptr] <= (hq_kind == HFH_KIND_PARITY) ? PARITY_COLUMN_BEATS : hq_cols;
+        if (!hdr_place) begin
+          e_decided[hdr_ptr] <= 1'b1;
+        end
+      end
+
+      // Check pairing
+      if (fq_pop) begin
+        fc_serial <= fc_serial + 4'd1;
+        untracked_fc[fc_serial] <= 1'b0;
+      end
+      if (fc_pair) begin
+        fc_ptr <= fc_ptr + 3'd1;
+        e_fc[fc_ptr] <= 1'b1;
+        e_bad[fc_ptr] <= fq_bad;
+      end
+
+      // Placement result
+      if (res_valid) begin
+        e_decided[res_entry] <= 1'b1;
+        e_placed[res_entry] <= res_placed;
+        e_added[res_entry] <= res_added;
+        e_slot[res_entry] <= res_slot;
+        e_pos[res_entry] <= res_pos;
+        e_powers[res_entry] <= res_powers;
+        e_epoch[res_entry] <= res_epoch;
+      end
+
+      // Cursor
+      if (cur_skip) begin
+        cur_ptr <= cur_ptr + 3'd1;
+        e_cur[cur_ptr] <= 1'b1;
+        if (e_added[cur_ptr] & ~e_done[cur_ptr]) begin
+          e_stopped[cur_ptr] <= 1'b1;
+        end
+      end else if (cur_stop) begin
+        cur_run <= 1'b0;
+        cur_t <= {BEATS_W{1'b0}};
+        cur_ptr <= cur_ptr + 3'd1;
+        e_cur[cur_ptr] <= 1'b1;
+        e_stopped[cur_ptr] <= 1'b1;
+      end else if (step_valid & step_take) begin
+        if (step_last) begin
+          cur_run <= 1'b0;
+          cur_t <= {BEATS_W{1'b0}};
+          cur_ptr <= cur_ptr + 3'd1;
+          e_cur[cur_ptr] <= 1'b1;
+        end else begin
+          cur_run <= 1'b1;
+          cur_t   <= cur_t + 8'd1;
+        end
+      end
+
+      // Engine reports
+      if (done_valid) begin
+        if (done_ok) begin
+          e_done[done_entry] <= 1'b1;
+        end else begin
+          e_stopped[done_entry] <= 1'b1;
+        end
+      end
+      if (trailer_valid) begin
+        e_trailer[trailer_entry] <= trailer_data;
+      end
+
+      // Events in record order
+      if (evt_ready) begin
+        evt_ptr <= evt_ptr + 3'd1;
+        e_evt[evt_ptr] <= 1'b1;
+        if (evt_valid & evt_resolve_now & e_bad[evt_ptr]) begin
+          e_sus[evt_ptr] <= 1'b1;
+        end
+      end
+      if (sus_release_valid) begin
+        e_sus[sus_release_entry] <= 1'b0;
+      end
+
+      // Release in record order
+      if (rel_ready) begin
+        rel_ptr <= rel_ptr + 3'd1;
+        e_valid[rel_ptr] <= 1'b0;
+      end
+    end
+  end
+
+endmodule
