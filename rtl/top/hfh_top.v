@@ -248,7 +248,6 @@ module hfh_top (
   wire [HFH_SEG_W-1:0] gap_rel_slot;
   wire [HFH_REL_W-1:0] gap_rel_reason;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [HFH_FX_EV_N*HFH_EV_CNT_W-1:0] gap_event = {(HFH_FX_EV_N * HFH_EV_CNT_W) {1'b0}};
 
   // HOLD UNIT OUTPUTS
   // Driven idle until the hold unit is wired here: no range events, no release taken,
@@ -601,7 +600,7 @@ module hfh_top (
   // FEC, HOLD, GAP AND REQUEST EVENTS
   // The units raise disjoint events, so OR merges them. HOLD_FREE shows a full store until
   // the hold unit is wired here.
-  assign fx_event        = arb_fx_event | gap_event | req_event | fec_event;
+  assign fx_event        = arb_fx_event | req_event | fec_event;
   assign hold_free_words = HOLD_FREE_ALL;
   assign pready          = csr_pready & rst_sync_n;
   assign irq             = csr_irq & rst_sync_n;
