@@ -5,8 +5,7 @@ export DESIGN_NICKNAME   = hfh_top
 export SYN_ROOT         := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 export REPO_ROOT        := $(abspath $(SYN_ROOT)/..)
 
-export VERILOG_FILES     = $(shell sed -e '/^\s*$$/d' -e '/^+incdir/d' -e '/^-f/d' $(REPO_ROOT)/rtl/hfh_top.f | sed 's|^|$(REPO_ROOT)/|') \
-                           $(shell sed -e '/^\s*$$/d' $(REPO_ROOT)/rtl/common/hfh_common.f | sed 's|^|$(REPO_ROOT)/|')
+export VERILOG_FILES     = $(shell cd $(REPO_ROOT) && bash scripts/filelist.sh rtl/hfh_top.f | sed 's|^|$(REPO_ROOT)/|')
 export VERILOG_INCLUDE_DIRS = $(REPO_ROOT)/rtl/include
 export VERILOG_DEFINES   = -DHFH_ASAP7_MACROS
 export SDC_FILE          = $(SYN_ROOT)/constraint.sdc
