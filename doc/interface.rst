@@ -441,6 +441,9 @@ Ranges:
   released, and not while the channel has a pending winner. A release sets E to the
   range end and flags the next message as a gap.
 * Hold offers a packet only when no range lies before it.
+* A heartbeat or end-of-session packet whose s is beyond E while the channel holds packets
+  is held like a packet without messages. It bounds a range, and when hold offers it, E
+  moves to its s and the next message carries the gap flag if messages were skipped.
 
 Sessions:
 
