@@ -35,11 +35,11 @@ so the design sees a change one cycle later.
    * - ``hfh_tb_apb``
      - APB3 master running ``apb.txt``. Releases the line models at ``GO``.
    * - ``hfh_tb_line`` (x4)
-     - Plays ``line_*.txt`` on A, B, R and recovery at line rate.
+     - Plays ``line_*.txt`` on A, B, R and recovery at line rate. The recovery instance is also the recovery server of ``replies.txt``.
    * - ``hfh_tb_sink``
      - Message sink with random backpressure. Follows each lane's messages by TID.
    * - ``hfh_tb_req``
-     - Request-frame capture and pcap writer.
+     - Request-frame capture and pcap writer. Passes the server address, port, session, first sequence and count of each captured request to the recovery line model.
    * - ``hfh_tb_protocol``
      - Reset and handshake rules on the input ports, APB and ``irq``.
 
@@ -61,13 +61,26 @@ Stimulus files
    the payload beats have been accepted before it.
 
 ``replies.txt`` (optional)
-   Recovery-server replies, one per line: ``<request_index> <delay_cycles> <fcs_bad>
-   <frame_hex>``. The recovery line model queues the frame once request frame
-   ``request_index`` (counted from 0 on ``m_req``) has ended, to start ``delay_cycles``
-   after that request's last beat. When a reply and the next frame of ``line_rec.txt``
-   are both due, the file frame goes first. Reply i is logged in ``in_beats.txt`` with
-   frame index N + i, where N is the number of frames in ``line_rec.txt``. A reply whose
-   request never comes keeps the run open until the watchdog.
+   The recovery server. It holds three kinds of lines:
+
+   * ``<request_index> <delay_cycles> <fcs_bad> <frame_hex>``: a fixed reply. The
+     recovery line model queues the frame once request frame ``request_index`` (counted
+     from 0 on ``m_req``) has ended, to start ``delay_cycles`` after that request's last
+     beat. A reply whose request never comes keeps the run open until the watchdog.
+   * ``S <addr_hex> <port_hex> <session_hex> <seq_hex> <count_hex> <mask_hex>
+     <frame_hex>``: a packet in the server's stock. When a request frame ends, the server
+     answers it with every stock packet whose server address, UDP port and 10-byte session
+     equal the request's and whose range ``[seq, seq + count)`` overlaps the requested
+     one. Sequences are compared modulo ``mask + 1``.
+   * ``O <kind> <request_index> <packet>``: a fault of the server. ``LOSE`` ignores
+     the request, ``TWICE`` sends the whole answer twice, ``DROP`` leaves out packet
+     ``packet`` (counted from 0 within the answer) and ``BAD`` sends it with a bad frame
+     check. ``O DELAY <cycles> 0`` sets the delay from a request's last beat to its
+     answer (300 by default). The last number is ignored for ``LOSE`` and ``TWICE``.
+
+   When a file frame, a fixed reply and an answer are due together, they go in that
+   order. Fixed reply i is logged in ``in_beats.txt`` with frame index N + i, where N is
+   the number of frames in ``line_rec.txt``, and answers follow them in send order.
 
 ``apb.txt``
    One operation per line, run in order, each no earlier than its cycle:
@@ -101,7 +114,8 @@ Stimulus files
 ``case.json``
    Everything the checker needs that is not in the capture: profiles, channel tables,
    the venue's per-channel truth (sequence to message bytes and session), the frames
-   per line with their metadata, and the checks the case asks for.
+   per line with their metadata, the server's stock, the settings written, the units in
+   the build and the checks the case asks for.
 
 Run-time options
 ~~~~~~~~~~~~~~~~
@@ -224,7 +238,8 @@ first edge in simulation, whereas the clear pins of real flops are level-sensiti
   beat or that carries the gap or session flag. The same byte rules hold on ``m_req``.
 * The watchdog.
 
-Message contents, order, flags, timestamps, counters and latency are the checker's.
+Message contents, order, flags, timestamps, counters, request contents and latency are
+the checker's.
 
 Capture files
 -------------
@@ -244,6 +259,20 @@ Capture files
 ``req.pcap``
    The request frames in pcap format (nanosecond timestamps from the cycle of the first
    beat, Ethernet link type) for tshark.
+
+``server_log.txt``
+   One answer frame of the recovery server per line: ``<frame_index> <stock_index>
+   <fcs_bad> <cycle>``, in send order. The checker adds these frames to the recovery
+   line's frames before it parses the capture.
+
+``gap_req.txt``
+   Written only when the build has the gap unit. One request decision per line:
+   ``<cycle> <channel> <first_hex> <count> <retry>``, taken in the first cycle of every
+   ``gap_req_valid`` of the gap unit's request output, at the instance path that
+   ``make`` takes in ``TOP_GAP_PATH`` (for example ``TOP_GAP_PATH=u_dut.u_gap``). The
+   interface specification counts the 32-cycle request target from this internal cycle,
+   so this is the one place where the testbench probes inside the design. Without the
+   path the probe is not compiled and a case that measures the target fails.
 
 ``apb_log.txt``
    One completed APB transfer per line: ``<cycle> <R|W> <addr_hex> <data_hex>
@@ -269,7 +298,25 @@ Capture files
    simulation with a non-zero exit code.
 
 The checker also writes ``latency.txt``. Its first line is ``max <cycles>``, or ``max
-none`` when no byte was measured.
+none`` when no byte was measured. With the gap unit it writes ``request_latency.txt`` in
+the same form, with the cycles from a request decision to the first beat of its frame.
+
+Units in the build
+------------------
+
+The ordering rules depend on the units that ``rtl/hfh_top.f`` builds. ``dv/top/top.mk``
+looks for ``hfh_hold``, ``hfh_gap``, ``hfh_req``, ``hfh_csr_settings`` and ``hfh_fec`` in
+the file list and exports the words found (``hold``, ``gap``, ``req``, ``settings``,
+``fec``) as ``HFH_FEATURES``. The generator copies them into ``case.json`` and adapts
+the script to them:
+
+* With ``settings`` the settings registers are written and read back, and the
+  recovery server address and port of every profile are written.
+* With ``hold`` the final ``IDLE`` and ``+drain_cycles`` are long enough for a range to
+  be released by its timeouts, and the script polls ``HOLD_FREE`` for 0x2000 after it.
+* With any of ``hold``, ``gap``, ``req`` or ``fec`` the counters at 0x2180 are read.
+
+A case that needs a unit lists it under ``requires`` and fails while the build lacks it.
 
 Make targets
 ------------

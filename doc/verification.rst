@@ -65,6 +65,14 @@ times, and a line can pad chosen packets past its maximum. The
 generator warns when a line falls more than 1,500 cycles behind its schedule, because a
 1-byte sequence cannot tell an old copy from a new one after 128 messages.
 
+A scenario can also set any hold, gap, FEC or request setting by its register name
+(``settings``), keep the reset values instead (``settings_reset``), ask for the reset
+value, all-ones and restore sequence on every setting (``settings_check``), set
+``IRQ_ENABLE`` (``irq_enable``) and ``CTRL.REC_UNSOLICITED`` (``rec_unsolicited``), and
+attach the recovery server (``server``: channels served, answer delay, and the requests
+to lose, answer twice, or answer with one packet left out or with a bad frame check).
+``requires`` names the units the case needs.
+
 The radio sender (``dv/stim/radio.py``) puts the 16-byte FEC header on every R packet and
 groups each channel's packets into blocks of k data and n - k parity packets. Parity
 rows are encoded column by column with reedsolo (``nsym = n - k``, ``fcr = b``, primitive
@@ -73,10 +81,14 @@ x^(n-1-p). The independent column decoder takes erasure positions and b. Its uni
 check the encoder against a separate syndrome evaluation and decode random erasures
 and errors. In the current release parity packets are only counted.
 
-The APB script writes the profiles, ``CHAN_CFG``, the tables of every line, ``TIME_INC``
-and ``TIME_LO``/``TIME_HI`` where the case asks, ``IRQ_ENABLE`` and ``CTRL.ENABLE``,
-reads ``ID`` and ``VERSION``, writes an unmapped address (``pslverr``) and a *later*
-register (ignored), and then releases the lines. A scenario can add its own transfers
+The APB script writes the profiles, ``CHAN_CFG``, the tables of every line, the hold,
+gap and request settings (timeouts shortened to 0x4000 cycles and retries to 0x800, so a
+range is released within a run), ``TIME_INC`` and ``TIME_LO``/``TIME_HI`` where the case
+asks, ``IRQ_ENABLE`` and ``CTRL``. ``CTRL.REC_UNSOLICITED`` is set when the recovery line
+carries venue traffic and no recovery server answers requests. The script
+reads ``ID`` and ``VERSION``, writes an unmapped address (``pslverr``), reads back
+settings (or, without the settings registers, writes one and reads 0), and then releases
+the lines. A scenario can add its own transfers
 at a cycle after ``GO``, inside a chosen beat of a frame, right after a datapath reset
 completes, or after the final reads, and can pass extra run-time options. Transfers after
 a datapath reset follow ``WAIT_DP``, so the first of them has its setup phase in the
@@ -170,6 +182,74 @@ We also made these readings of the specification, and a design that differs fail
   record retracts the first message of a session, where the sink returns to the session
   before it.
 
+Rules with the hold store
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the build has the hold store, the checker (``dv/tlm/hold.py``) applies the rules of
+"Ordering with the hold store" instead of the decision model above. A held packet leaves
+when hold offers it and the arbiter grants it, and a range is released after timers and
+requests that the specification bounds but does not fix to a cycle. The checker therefore
+does not predict the cycle of a release. It checks outcomes against what had arrived and
+what had been sent, and where timing leaves two outcomes it accepts both. It works per
+channel and per reset epoch:
+
+* Every message and cancel record is bound to the frame it came from by its bytes, its
+  sequence and its timestamp. The time counter offset of each epoch is the one most
+  messages on TIDs 0 to 3 agree on. TIDs 0 to 3 must carry their own line's frames, and
+  TID 5 may carry a frame of any line. Rebuilt messages on TID 4 are bound by the FEC
+  reference (``dv/tlm/fec_bind.py``) by bytes and sequence only. The recovered flag must
+  match the frame's line.
+* Every frame with a bad check that delivered a message is followed by exactly one
+  cancel record, on a TID that carried it, with its end s + c and a start d inside
+  [s, s + c) and at or before its first delivered message. Near a reset the record may
+  be missing.
+* The output is played as a sink would play it. The session flag must be on the first
+  message of every epoch and of every new session and nowhere else. A gap flag with no
+  message missing is accepted only after a cancel record.
+* A missing run of messages closed by a gap flag is a released range. It fails if the
+  message that closes it left before the range could be declared (the first header
+  beyond it plus ``SKEW_WINDOW``, or ``HOLD_TIMEOUT`` if shorter, less 16 cycles), or if a
+  good copy of a missing message arrived before then, because that copy must have been
+  held and filled the range. A heartbeat beyond the missing messages, which moves E by
+  itself, excuses both. A fifth range counted from what had arrived, or a good packet of
+  a new session whose check had passed, excuses an early release. A store that
+  frames not yet sent could have filled to three quarters excuses an early release, and
+  excuses a copy that arrived while it was that full.
+* At a session switch every good packet of the old session that arrived before the
+  new session's first packet ended must have been delivered. At the end of the run
+  every good packet of the final session must have been delivered or skipped behind a
+  gap flag.
+* A channel that received good frames and delivered nothing fails.
+* ``MESSAGES``, ``CANCEL``, ``GAP``, ``HEARTBEAT`` and ``EOS`` are compared exactly.
+  ``DIRECT`` lies between the packets seen on TIDs 0 to 3 and the data packets decided,
+  and ``DIRECT``, ``DUPLICATE``, ``OLD_SESSION`` and ``HOLD_DROP`` together cannot exceed
+  the data packets decided. ``HOLD_DROP`` and ``HOLD_OVERFLOW`` must read 0 unless the
+  store could have filled. ``RANGES_RELEASED`` is at least the number of released ranges
+  seen. ``REQUESTS`` equals the request frames captured, ``RETRIES`` is below it, and
+  ``REPLIES``, ``REPLIES_LATE`` and ``REPLIES_UNMATCHED`` cannot exceed the recovery-line
+  data packets. ``HOLD_OVERFLOW`` cannot exceed ``HOLD_DROP``, nor ``REPLIES_LATE``
+  ``REPLIES``. The FEC counters read 0 without the FEC units, and the request counters
+  without the request unit. ``CHAN_EXPECT`` must follow the last delivered message, or a
+  heartbeat beyond it. ``DUPLICATE`` is at least the number of copies whose every message
+  had gone out, in the current session, from a packet whose check had passed at least 16
+  cycles before the copy's header.
+* At the end ``HOLD_FREE`` must return to 0x2000, which the APB script polls.
+* Every ``CHAN_STALE`` read is compared with the channel's last header before it. A bit
+  must be set more than ``STALE_TIMEOUT`` + 64 cycles after it and clear less than
+  ``STALE_TIMEOUT`` - 64 cycles after it, and a channel with no header since the reset
+  must read clear. This check also runs without the hold store.
+
+Request frames (``dv/tlm/req.py``) are checked whenever the build has the request unit,
+with or without the hold store, and ``REQUESTS`` must equal the frames captured. They
+are rebuilt from ``req_beats.txt``. tshark reads
+``req.pcap`` and must agree on the Ethernet addresses and type, the IPv4 source, protocol,
+length and a good header checksum, the UDP source port, length 28 and a zero checksum,
+and find nothing malformed. A run with request frames fails if tshark is missing. The
+checker then finds the channel from the server address and the session, and fails a
+request that asks for a message already delivered, a range with no good packet beyond
+it, a repeat of a range sooner than ``REQ_RETRY`` or more than ``RETRY_LIMIT`` times, or a
+frame that starts less than ``REQ_RATE`` cycles after the previous one.
+
 Checker
 -------
 
@@ -195,7 +275,8 @@ empty input or output capture, or a ``FAIL`` in ``tb_status.txt``. It then:
   the OR of the status and ``IRQ_ENABLE`` within two cycles, from ``irq`` lines in
   ``events.txt`` (a case that asks for it fails while the capture has none);
 * counts cover points into ``cover.txt`` and fails a case whose ``cover`` minimums are not
-  met.
+  met, together with ``cover_direct`` or ``cover_hold``, whichever rules apply;
+* fails a case whose ``requires`` names a unit the build does not have.
 
 The verdict is ``PASS`` only if all of this holds.
 
@@ -219,8 +300,8 @@ Tests
      - Drops on A and B, some of the same packet, so gaps are flagged. Heartbeats.
      - 
    * - ``late_bad_fcs``
-     - A winners fail their check after delivery. B's copy arrives during the A frame (dropped as duplicate, gap flagged after the cancel) or after the cancel (redelivered).
-     - R2 (current-release form)
+     - A winners fail their check after delivery. B's copy arrives during the A frame (a shadow promoted after the cancel, or without hold dropped with the gap flagged) or after the cancel (redelivered).
+     - R2
    * - ``partial_skip_cancel``
      - A merged recovery-line copy goes direct with its first part skipped and fails, so it is cancelled from d = E only. Recovered flag on TID 3.
      - R3
@@ -243,7 +324,7 @@ Tests
      - Heartbeats, end of session, wrap at 8, 4 and 1 bytes, a heartbeat ahead of E after a lost packet, a time counter load.
      - 
    * - ``pending_hold``
-     - B's copy of the next packet arrives while A's previous packet is the pending winner, so it is dropped as ``HOLD_DROP`` and A's copy is delivered without a gap.
+     - B's copy of the next packet arrives while A's previous packet is the pending winner. With the hold store it leaves on the hold lane after A's good check. Without it, it is dropped as ``HOLD_DROP`` and A's copy is delivered without a gap.
      - R6 (lane and pending rule)
    * - ``backpressure``
      - Sink ready 35 %, four lines, overflow cuts accepted and flagged.
@@ -284,6 +365,66 @@ Tests
    * - ``random_soak``
      - Random mix on a fixed seed: drops, bad checks, heartbeats, session changes, tags, options, directed bad frames, backpressure 80 %.
      - 
+   * - ``shadow_bad_winner``
+     - B trails A by less than a frame, so B's copy is a shadow. A winners fail after delivery, the cancel record follows on TID 0 and the shadow leaves on the hold lane.
+     - R2
+   * - ``shadow_still_arriving``
+     - The winner fails while its shadow is still arriving, and in two places the shadow fails as well and R's copy fills the range.
+     - R2
+   * - ``shadow_good_early``
+     - A's merged winner is longer than B's copy of its first part, so the shadow's good check comes while the winner is pending. The shadow is kept and released after the winner fails.
+     - R2
+   * - ``wrap_session_gap``
+     - A range open across the wrap of a 1-byte sequence and across a session change of an 8-byte one, with B lagging into the new session.
+     - R1
+   * - ``race_release``, ``race_release_backpressure``
+     - B's late copy fills a busy channel's range and the hold release is in the lanes while A's next packets arrive. The second case adds sink backpressure and stalls.
+     - R6
+   * - ``corrupt_hold``
+     - Corrupted session, count and sequence fields with bad checks arrive while the channel holds packets behind a range.
+     - R7
+   * - ``tentative_fail``
+     - The packet that opened a tentative range fails while a good later packet is held, and B fills the joined range with no gap.
+     - 
+   * - ``hold_overflow``
+     - A 110,000-cycle sink stall with maximum-size packets fills the store. ``HOLD_DROP`` is raised, ranges are released after the stall, and ``HOLD_FREE`` returns to 0x2000.
+     - 
+   * - ``range_timeout``
+     - Packets lost on both lines with retries spaced past ``GAP_TIMEOUT``, so ranges are released by the timeout.
+     - 
+   * - ``five_ranges``
+     - Five losses on one channel inside a long skew window, so a fifth range forces a release.
+     - 
+   * - ``held_resets``
+     - Channel, datapath and hardware resets while packets are held. ``HOLD_FREE`` reads 0x2000 in the first cycle after the datapath reset, and every first access completes.
+     - R4
+   * - ``latency_hold_return``
+     - A channel holds behind losses, catches up and returns to the direct lane while B carries a second channel near line rate. Latency at most 12.
+     - R8
+   * - ``reply_late_copy``
+     - B fills a range after its request left and before the slow reply, which is then a late duplicate.
+     - 
+   * - ``retry_exhaust``
+     - The server ignores three requests, so the range is released after ``RETRY_LIMIT`` requests. A later range is filled by a reply.
+     - 
+   * - ``rate_limit``, ``req_backpressure``
+     - A loss burst on eight channels. Requests are spaced by ``REQ_RATE`` and answered, in the second case with ``m_req_tready`` high one cycle in ten.
+     - 
+   * - ``dp_reset_request``
+     - A datapath reset written while a request frame is partly sent on a slow ``m_req``.
+     - 
+   * - ``stale_irq``
+     - A channel stops, its ``CHAN_STALE_LO`` bit and ``IRQ_STATUS.STALE`` rise and ``irq`` follows. The other channel stays clear.
+     - 
+   * - ``settings_regs``
+     - Reset value, all ones and back on every setting and recovery server register, ``HOLD_FREE``, ``CHAN_STALE`` and the counters at 0x2180 before traffic, ``CTRL.REC_UNSOLICITED`` read back.
+     - 
+   * - ``request_latency``
+     - Single losses on three channels with ``m_req`` always ready. Every request leaves within 32 cycles of the gap unit's decision, written to ``request_latency.txt``.
+     - 
+   * - ``counters_hold``
+     - Every counter read back after requests, lost and doubled answers, releases, duplicates and cancel records.
+     - 
 
 Cover points
 ------------
@@ -315,6 +456,22 @@ The checker counts these in every run. A case lists the minimums it needs in ``c
      - Resets, resets after which every line (and APB after a hardware reset) had a handshake in the first cycle, and resets after which an APB transfer completed in that cycle.
    * - ``open_lane_outcomes``
      - Decisions inside the open lane-occupancy window.
+   * - ``hold_lane_messages``, ``cancel_tid_*``
+     - Messages on the hold lane, cancel records per TID.
+   * - ``gap_release``, ``releases``, ``release_fifth_range``, ``release_with_overflow``, ``release_at_session_switch``, ``release_by_heartbeat``, ``copy_lost_to_overflow``
+     - Released ranges seen in the output, those released early and excused by a fifth range, a full store or a session switch, those below a heartbeat, and good copies that found the store full.
+   * - ``session_switch_in_output``
+     - Session changes seen by the sink.
+   * - ``req_requests``, ``req_retries``, ``req_request_ranges``, ``req_frame_across_dp_reset``
+     - Request frames, repeats of a range, distinct ranges, and a frame in progress when a datapath reset started.
+   * - ``stale_reads``
+     - ``CHAN_STALE`` reads compared.
+   * - ``gap_req_unsent``
+     - Request decisions of the gap unit that no request frame followed.
+
+With the hold rules ``counter_*`` and ``direct_with_skip`` are estimated from the input
+and the output, because the checker takes no decisions. ``log_*`` points exist only with
+the decision model.
 
 Resets and interrupt
 --------------------
@@ -353,11 +510,26 @@ Not covered yet
 
 * FEC rebuild, the syndrome and rebuild invariants, and the column decoder against
   captures wait for the FEC units. The decoder is unit tested only.
-* Hold, gap handling and retransmission (``replies.txt``, request frames and tshark)
-  wait for those units. Their tests are listed in `Planned tests`_.
-* The protocol-model counterexamples run in their current-release form, in which a
-  copy that would be held goes direct with the gap flag or is dropped. Their forms with
-  the hold store are planned.
+* The hold, gap and request cases fail until their units are in ``rtl/hfh_top.f``, and
+  are listed in ``dv/known_issues.txt`` until then. Their checker has been run on
+  captures of the current release read under the hold rules, on its self-tests and on
+  the idealized device's hold form, not yet on the hold RTL.
+* The idealized device's hold form has no resets, heartbeats, store limit or requests,
+  so the checker's rules for those have been exercised only by reasoning and by captures
+  of the current release.
+* The exact cycle of a release, a request or a retry is not predicted. Releases are
+  checked against the earliest cycle at which they are allowed, and requests against
+  ``REQ_RATE``, ``REQ_RETRY`` and ``RETRY_LIMIT``.
+* The 32-cycle request target is measured from the gap unit's request output, probed
+  inside the design, because the interface specification counts it from that internal
+  cycle. Only requests that found ``m_req`` idle and the rate limit open count, and only
+  in a case whose request output is always ready (``request_latency``).
+* Rebuilt messages (TID 4) are not bound to a frame by the hold checker, so a run with
+  FEC rebuilds fails until the FEC checks join it.
+* A release that is late (the range waited past its timeouts) is not detected, only a
+  held packet that is never delivered by the end of the run.
+* The protocol-model counterexamples run under whichever rules the build selects. Their
+  hold forms with the exact sequences of the model traces are planned.
 * Counters are not compared in cases with a reset, because events at a reset boundary
   are not predicted.
 * A packet of a channel in the first cycle after its channel reset clears is not placed
@@ -379,18 +551,9 @@ covers.
    * - Test
      - Checks
      - Design review
-   * - ``hold_shadow_arriving``
-     - The winner fails while its shadow is still arriving. The shadow is promoted and delivered once its check passes, no range opens and hold space is freed.
-     - R2
-   * - ``hold_bad_shadow``
-     - The winner and its shadow both fail. The next shadow is tried, the rest are freed, and a range opens only when no copy is left.
-     - R2
    * - ``hold_soak``
      - Random shadows, bad checks and releases on a fixed seed. ``HOLD_FREE`` reads 0x2000 again once traffic ends.
      - R2
-   * - ``hold_release_order``
-     - A direct packet of a channel arrives while that channel's hold release is in its lane. Order is kept across lanes.
-     - R6 (hold part)
    * - ``hold_ce1_session``
      - Protocol model CE1 with hold. A's good copy of a new session waits in hold while B's bad copy is the winner. A's copy follows the cancel with the session flag.
      - 
@@ -403,17 +566,8 @@ covers.
    * - ``hold_corrupt_count``
      - Protocol model review case 2 with ranges. The range [100,110) opens on [110,120) and is real only after its good check. No range ends at 32,878.
      - S2
-   * - ``hold_session_gap``
-     - A session change with held packets inside an open gap. The old session's ranges are released first, then its held packets drain, then the new session starts with the session flag.
-     - R1 (hold part), S1 (held form)
-   * - ``gap_withdrawn_range``
-     - Protocol model review case 3. A tentative range stays open when the copy that opened it fails and becomes real with another held copy's good check. No stall.
-     - S3
-   * - ``gap_wrap_session``
-     - A sequence wrap and a session change inside an open gap, with 1-, 4- and 8-byte sequences.
-     - 
    * - ``chan_reset_inflight``
-     - A channel reset with held packets, a rebuild and a reply in flight. Each finishes or is dropped, and the channel clears once nothing is left.
+     - A channel reset with a rebuild and a reply in flight (``held_resets`` covers held packets). Each finishes or is dropped, and the channel clears once nothing is left.
      - R4 (hold part)
    * - ``fec_late_parity``
      - Parity of a block arrives after the block completed, and after a fast-path rebuild with all four slots busy. No slot is taken and no position enters the syndromes twice.
@@ -433,9 +587,6 @@ covers.
    * - ``fec_parity_first``
      - Parity arrives before the data of its block. The block completes and rebuilds as usual.
      - 
-   * - ``req_tshark``
-     - Request frames are read back with tshark: Ethernet, IPv4 checksum, UDP and the MoldUDP64 request fields.
-     - 
    * - ``req_reply_after_fec``
      - A reply arrives after FEC already filled the gap. Nothing is delivered twice, and the reply counts in ``REPLIES_LATE``.
      - 
@@ -449,4 +600,25 @@ encoder against independent syndromes, the decoder on random erasures and errors
 the checker on a capture from an idealized device (``dv/tlm/synth.py``) that must pass,
 and on copies of it with one fault each (a lost beat, a changed byte, flag or timestamp,
 a duplicate, a late output, a removed cancel record, a missing input beat, a counter off
-by one, a missing file, a garbage line) that must fail.
+by one, a missing file, a garbage line) that must fail. The same capture without losses is checked under the
+hold rules, where it must pass, and with each fault, a removed message and a removed
+message with the next one flagged as a gap, where it must fail. The idealized device
+also has a hold form: a packet lost on A is filled by B's late copy from the hold lane,
+and one lost on both lines is released with the gap flag.
+That capture must pass, and must fail once the case claims a skew window longer than the
+device waited. The hold form also keeps shadows, promotes them after a bad winner check,
+frees held packets that fail, and holds a new session's packets until one passes its
+check, then drains the old session and starts the new one. The cases without resets,
+heartbeats or requests (``race_release``, ``latency_hold_return``, ``range_timeout``,
+``five_ranges``, ``shadow_bad_winner``, ``shadow_good_early``, ``tentative_fail``,
+``pending_hold``, ``late_bad_fcs``, ``wrap_session_gap``, ``corrupt_hold``,
+``ce1_session_cancel`` and ``review_corrupt_session``) must pass on it. ``shadow_bad_winner`` without its hold lane must
+fail. Request frames built with scapy must pass the tshark check, and fail it with a
+broken IPv4 checksum or a wrong source port.
+
+The test ``top_server_model`` runs the recovery server model and the request capture on
+their own bench (``dv/top/server``). Five requests go in, and the answers must be the
+overlapping stock packets of the matching server and session only, in order, no earlier
+than the delay after each request, with a lost request, a doubled answer, a left-out
+packet, a bad frame check and a 1-byte sequence that wraps. A case that requires a missing unit must
+fail.

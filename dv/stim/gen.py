@@ -22,6 +22,25 @@ MIN_FRAME = 60
 CONFIG_START = 20
 APB_STEP = 3
 
+# Test values of the hold, gap and request settings. The reset timeouts are hundreds of
+# thousands of cycles, so every case shortens them to end its runs in time.
+TEST_SETTINGS = {
+    "SKEW_WINDOW": 0x100,
+    "FEC_WAIT": 0x1000,
+    "GAP_TIMEOUT": 0x4000,
+    "RETRY_LIMIT": 3,
+    "REQ_RETRY": 0x800,
+    "REQ_RATE": 0x40,
+    "HOLD_TIMEOUT": 0x4000,
+    "REQ_SRC_MAC_LO": 0x000000AA,
+    "REQ_SRC_MAC_HI": 0x0200,
+    "REQ_DST_MAC_LO": 0x000000BB,
+    "REQ_DST_MAC_HI": 0x0200,
+    "REQ_SRC_ADDR": 0x0A000002,
+    "REQ_SRC_PORT": 41000,
+}
+SERVER_PORT = 50000
+
 
 # VENUE FEEDS
 def session_name(channel, number, width):
@@ -150,6 +169,10 @@ def ip_value(text):
     return int.from_bytes(bytes(int(x) for x in text.split(".")), "big")
 
 
+def server_address(slot):
+    return ip_value("10.1.0.%d" % (slot + 1))
+
+
 class Generator:
     def __init__(self, case):
         self.case = case
@@ -162,6 +185,30 @@ class Generator:
         self.truth = {}
         self.feeds = {}
         self.go_cycle = 0
+        self.features = set(os.environ.get("HFH_FEATURES", "").split())
+        if case.get("settings_reset"):
+            self.settings = {name: value for name, (_, _, value) in spec.SETTINGS.items()}
+        else:
+            self.settings = dict(TEST_SETTINGS)
+        self.settings.update(case.get("settings", {}))
+        self.server = case.get("server")
+        self.replies = []
+
+    def ctrl_value(self):
+        value = spec.CTRL_ENABLE
+        rec_channels = self.case.get("lines", {}).get("rec", {}).get("channels", [])
+        if self.case.get("rec_unsolicited", bool(rec_channels) and not self.server):
+            value |= spec.CTRL_REC_UNSOLICITED
+        return value
+
+    def release_bound(self):
+        """Cycles after a range opens by which a release is due, with a margin."""
+        get = self.settings.get
+        wait = min(get("GAP_TIMEOUT"), get("HOLD_TIMEOUT"),
+                   (get("RETRY_LIMIT") + 1) * get("REQ_RETRY"))
+        if any(c.get("fec_en") for c in self.case["channels"]):
+            wait += get("FEC_WAIT")
+        return get("SKEW_WINDOW") + wait + 2000
 
     def profile_of(self, ch):
         return PROFILES[self.channels[ch]["profile"]]
@@ -359,32 +406,78 @@ class Generator:
             for field, value in PROFILES[name].registers().items():
                 write(spec.profile_reg(slot, field), value)
         for ch, channel in sorted(self.channels.items()):
-            write(spec.chan_cfg(ch), self.profile_slots[channel["profile"]])
+            write(spec.chan_cfg(ch), self.profile_slots[channel["profile"]]
+                  | (1 << 8 if channel.get("fec_en") else 0))
         for ch, channel in sorted(self.channels.items()):
             for line in channel.get("lines", spec.LINES):
                 line = spec.LINES.index(line)
                 ip, port = address(line, ch, channel)
                 write(spec.table_addr(line, ch), ip_value(ip))
                 write(spec.table_port(line, ch), port | 1 << 31)
+        if not self.case.get("settings_reset"):
+            for name, value in sorted(self.settings.items()):
+                write(spec.SETTINGS[name][0], value)
+        if "settings" in self.features and not self.case.get("settings_reset"):
+            for name, slot in sorted(self.profile_slots.items(), key=lambda x: x[1]):
+                write(spec.req_server_addr(slot), server_address(slot))
+                write(spec.req_server_port(slot), SERVER_PORT + slot)
         if "time_inc" in self.case:
             write(spec.TIME_INC, self.case["time_inc"])
         if "time_load" in self.case:
             write(spec.TIME_LO, self.case["time_load"] & 0xFFFFFFFF)
             write(spec.TIME_HI, self.case["time_load"] >> 32)
-        write(spec.IRQ_ENABLE, 0x3F)
-        write(spec.CTRL, spec.CTRL_ENABLE)
+        write(spec.IRQ_ENABLE, self.case.get("irq_enable", 0x3F))
+        write(spec.CTRL, self.ctrl_value())
         return ops, cycle
 
     def register_smoke(self, cycle):
-        return ["%d R %04x %08x ffffffff" % (cycle, spec.ID, 0x48464831),
-                "%d R %04x %08x ffffffff" % (cycle + 3, spec.VERSION, 0x00010000),
-                "%d WE 002c 00000001" % (cycle + 6),
-                "%d R 002c 00000000 ffffffff" % (cycle + 9),
-                "%d W 0040 12345678" % (cycle + 12),
-                "%d R 0040 00000000 ffffffff" % (cycle + 15)], cycle + 18
+        ops = ["%d R %04x %08x ffffffff" % (cycle, spec.ID, 0x48464831),
+               "%d R %04x %08x ffffffff" % (cycle + 3, spec.VERSION, 0x00010000),
+               "%d WE 002c 00000001" % (cycle + 6),
+               "%d R 002c 00000000 ffffffff" % (cycle + 9)]
+        if "settings" in self.features:
+            ops.append("%d R %04x %08x %08x" % (cycle + 12, spec.CTRL, self.ctrl_value(),
+                                                 spec.CTRL_ENABLE | spec.CTRL_REC_UNSOLICITED))
+            for name in ("SKEW_WINDOW", "REQ_RETRY", "REQ_SRC_MAC_HI"):
+                address, mask, _ = spec.SETTINGS[name]
+                ops.append("%d R %04x %08x ffffffff" % (cycle + 12, address,
+                                                         self.settings[name] & mask))
+            ops.append("%d R %04x %08x ffffffff" % (cycle + 12, spec.HOLD_FREE,
+                                                     spec.HOLD_WORDS))
+        else:
+            ops += ["%d W 0040 12345678" % (cycle + 12),
+                    "%d R 0040 00000000 ffffffff" % (cycle + 15)]
+        return ops, cycle + 18
+
+    def settings_ops(self, cycle):
+        """Reset value, all ones and the reset value again, for every setting."""
+        ops = []
+        registers = [(name, address, mask, reset)
+                     for name, (address, mask, reset) in sorted(spec.SETTINGS.items())]
+        for slot in range(8):
+            registers.append(("REQ_SERVER_ADDR", spec.req_server_addr(slot), 0xFFFFFFFF, 0))
+            registers.append(("REQ_SERVER_PORT", spec.req_server_port(slot), 0xFFFF, 0))
+        for _, address, mask, reset in registers:
+            ops.append("%d R %04x %08x ffffffff" % (cycle, address, reset))
+            ops.append("%d W %04x ffffffff" % (cycle, address))
+            ops.append("%d R %04x %08x ffffffff" % (cycle, address, mask))
+            ops.append("%d W %04x %08x" % (cycle, address, reset))
+        for address in (spec.HOLD_FREE, spec.CHAN_STALE_LO, spec.CHAN_STALE_HI):
+            ops.append("%d R %04x %08x ffffffff" % (
+                cycle, address, spec.HOLD_WORDS if address == spec.HOLD_FREE else 0))
+        for name in spec.FX_COUNTERS:
+            ops.append("%d R %04x 00000000 ffffffff" % (cycle, spec.fx_counter(name)))
+        return ops
+
+    def idle_cycles(self):
+        return self.release_bound() if "hold" in self.features else 500
 
     def final_ops(self, cycle, counts_exact):
-        ops = ["%d IDLE 500" % cycle]
+        ops = ["%d IDLE %d" % (cycle, self.idle_cycles())]
+        if "hold" in self.features:
+            # Every held packet and shadow must be freed once the channels are quiet.
+            ops.append("%d POLL %04x %08x 00003fff 1000" % (cycle, spec.HOLD_FREE,
+                                                            spec.HOLD_WORDS))
         if counts_exact:
             for line, name in enumerate(spec.LINES):
                 total = len(self.frames[name])
@@ -397,6 +490,9 @@ class Generator:
                 ops.append("%d R %04x 00000000 00000000" % (cycle, spec.rx_counter(line, name)))
         for name in spec.BLOCK_COUNTERS:
             ops.append("%d R %04x 00000000 00000000" % (cycle, spec.block_counter(name)))
+        if self.features & {"hold", "gap", "req", "fec"}:
+            for name in spec.FX_COUNTERS:
+                ops.append("%d R %04x 00000000 00000000" % (cycle, spec.fx_counter(name)))
         for ch in sorted(self.channels):
             for addr in (spec.chan_expect_lo(ch), spec.chan_expect_hi(ch), spec.chan_state(ch)):
                 ops.append("%d R %04x 00000000 00000000" % (cycle, addr))
@@ -450,11 +546,13 @@ class Generator:
                       file=sys.stderr)
 
         ops = config + smoke + ["%d GO" % self.go_cycle]
+        if self.case.get("settings_check"):
+            ops = config + smoke + self.settings_ops(cycle) + ["%d GO" % self.go_cycle]
         resets = case.get("resets", [])
         for reset in resets:
             at = self.go_cycle + reset.get("at", 0)
             if "during" in reset:
-                at = self.mid_frame(reset["during"], estimate)
+                at = self.mid_frame(reset["during"], estimate) + reset.get("offset", 0)
             if reset["kind"] == "hw":
                 cycles = reset.get("cycles", 8)
                 ops.append("%d RST %d" % (at, cycles))
@@ -464,7 +562,7 @@ class Generator:
                 ops.extend(config_again)
             elif reset["kind"] == "dp":
                 ops.append("%d W %04x %08x" % (at, spec.CTRL,
-                                               spec.CTRL_ENABLE | spec.CTRL_SW_RESET))
+                                               self.ctrl_value() | spec.CTRL_SW_RESET))
                 after = reset.get("after", [])
                 if after:
                     # A poll would hold the bus at the end of the clear, so the master waits
@@ -556,8 +654,45 @@ class Generator:
             "truth": self.truth,
             "checks": self.case.get("checks", {}),
             "cover": self.case.get("cover", {}),
+            "cover_rules": self.case.get("cover_hold" if "hold" in self.features
+                                         else "cover_direct", {}),
             "go_cycle": self.go_cycle,
+            "features": sorted(self.features),
+            "requires": self.case.get("requires", []),
+            "settings": self.settings,
+            "server_slots": {slot: [server_address(slot), SERVER_PORT + slot]
+                             for slot in self.profile_slots.values()},
+            "server_stock": [{"earliest": 0, "fcs_bad": 0, "hex": frame.hex(), "meta": meta}
+                             for _, frame, meta in self.replies],
         }
+
+    # Recovery server
+    def server_lines(self):
+        """Stock of reply frames and the server's faults, for the recovery line model."""
+        server = self.server
+        lines = ["O DELAY %d 0" % server.get("delay", 300)]
+        for kind in ("lose", "twice"):
+            for request in server.get(kind, []):
+                lines.append("O %s %d 0" % (kind.upper(), request))
+        for kind in ("drop", "bad"):
+            for request, packet in server.get(kind, []):
+                lines.append("O %s %d %d" % (kind.upper(), request, packet))
+        rec = spec.LINES.index("rec")
+        for ch in server["channels"]:
+            profile = self.profile_of(ch)
+            slot = self.profile_slots[self.channels[ch]["profile"]]
+            for packet in self.feeds[ch]:
+                if packet["kind"] != "data":
+                    continue
+                frame = self.encapsulate(rec, ch, packet["payload"], {}, packet["index"])
+                session = packet["session"][:profile.session_width].ljust(10, b"\0")
+                meta = {"ch": ch, "packet": packet["index"], "seq": packet["seq"],
+                        "count": packet["count"], "kind": "data", "reply": True}
+                self.replies.append((len(self.replies), frame, meta))
+                lines.append("S %08x %04x %s %016x %04x %016x %s" % (
+                    server_address(slot), SERVER_PORT + slot, session.hex(), packet["seq"],
+                    packet["count"], profile.seq_modulus - 1, frame.hex()))
+        return lines
 
 
 def write_outputs(generator, out):
@@ -569,10 +704,17 @@ def write_outputs(generator, out):
                 handle.write("%d %d %s\n" % (frame["earliest"], frame["fcs_bad"], frame["hex"]))
     with open(os.path.join(out, "apb.txt"), "w") as handle:
         handle.write("\n".join(ops) + "\n")
+    if generator.server:
+        with open(os.path.join(out, "replies.txt"), "w") as handle:
+            handle.write("\n".join(generator.server_lines()) + "\n")
     case = generator.case
     with open(os.path.join(out, "plusargs.txt"), "w") as handle:
-        handle.write("+ready_pct=%d +seed=%d +max_cycles=%d%s\n" % (
-            case.get("ready_pct", 100), case.get("seed", 1), max_cycles,
+        drain = ""
+        if "hold" in generator.features and not any(
+                arg.startswith("+drain_cycles") for arg in case.get("plusargs", [])):
+            drain = " +drain_cycles=%d" % generator.idle_cycles()
+        handle.write("+ready_pct=%d +seed=%d +max_cycles=%d%s%s\n" % (
+            case.get("ready_pct", 100), case.get("seed", 1), max_cycles, drain,
             "".join(" " + arg for arg in case.get("plusargs", []))))
     with open(os.path.join(out, "case.json"), "w") as handle:
         json.dump(generator.case_json(), handle, indent=1)

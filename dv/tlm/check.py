@@ -7,7 +7,9 @@ import traceback
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import hold  # noqa: E402
 import model  # noqa: E402
+import req  # noqa: E402
 import spec  # noqa: E402
 
 MASK64 = 2**64 - 1
@@ -341,6 +343,11 @@ def check(directory):
     with open(path("case.json")) as handle:
         case = json.load(handle)
     checks = case.get("checks", {})
+    features = set(case.get("features", []))
+    missing = [name for name in case.get("requires", []) if name not in features]
+    if missing:
+        raise CheckError("the case needs the %s unit, which rtl/hfh_top.f does not build" % (
+            " and ".join(missing)))
 
     status = read_lines(path("tb_status.txt"))
     if not status or status[0].split()[0] != "PASS":
@@ -354,8 +361,9 @@ def check(directory):
         raise CheckError("in_beats.txt is empty")
     if not beats_out and checks.get("expect_output", True):
         raise CheckError("out_beats.txt is empty")
-    if read_lines(path("req_beats.txt")):
-        problems.append("request output is not idle in the current release")
+    if "req" not in features and read_lines(path("req_beats.txt")):
+        problems.append("request output is not idle without the request unit")
+    add_server_frames(case, path, problems)
 
     # Resets and enables
     events = parse_events(path("events.txt"))
@@ -371,10 +379,11 @@ def check(directory):
     items = reassemble(beats_out, [(r["start"], r["end"]) for r in resets
                                    if r["kind"] == "hw"], problems)
     items_by_uid = {item.uid: item for item in items}
+    unused = {4: "fec", 5: "hold"}
     for item in items:
-        if item.tid in (4, 5):
-            problems.append("cycle %d: TID %d is not used in the current release" % (
-                item.first_cycle, item.tid))
+        if item.tid in unused and unused[item.tid] not in features:
+            problems.append("cycle %d: TID %d is not used without the %s unit" % (
+                item.first_cycle, item.tid, unused[item.tid]))
 
     # Model
     go = next((cycle for cycle, kind, _, _ in events if kind == "go"), 0)
@@ -382,6 +391,11 @@ def check(directory):
     table_writes = [(c, (a >> 10) & 3, (a >> 3) & 0x3F, "port" if a & 4 else "addr", d)
                     for c, rw, a, d, e in apb_log
                     if rw == "W" and 0x1000 <= a < 0x2000 and c > go]
+    if "hold" in features:
+        more, more_report = check_hold(directory, case, beats_in, items, resets, enables,
+                                       table_writes, clears, apb_log, events, epochs, go,
+                                       features)
+        return problems + more, report + more_report
     result = model.run(case, beats_in, items, resets, enables,
                        checks.get("allow_overflow", False), table_writes,
                        clears[-1] if clears else None)
@@ -432,8 +446,26 @@ def check(directory):
                             "seq %d byte %d)" % (worst[0], limit, spec.LINES[worst[1][0]],
                                                 worst[1][1], worst[2], worst[3]))
 
+    # Requests
+    if "req" in features:
+        config = model.Config.from_case(case)
+        more, more_report, _, request_list = req.check(
+            directory, case, case.get("settings", {}), items, packets,
+            request_sessions(case, config))
+        problems.extend(more)
+        report.extend(more_report)
+        final = [d for c, rw, a, d, e in apb_log
+                 if rw == "R" and a == spec.fx_counter("REQUESTS")]
+        if final and final[-1] != len(request_list):
+            problems.append("REQUESTS reads %d, %d request frames were captured" % (
+                final[-1], len(request_list)))
+
     # Cover points
     cover = cover_points(result, chosen, items)
+    if "settings" in features:
+        more, cover["stale_reads"] = check_stale(apb_log, packets, case.get("settings", {}),
+                                                 resets)
+        problems.extend(more)
     for reset in resets:
         if reset["kind"] in ("hw", "dp"):
             cover["reset_%s" % reset["kind"]] = cover.get("reset_%s" % reset["kind"], 0) + 1
@@ -449,7 +481,9 @@ def check(directory):
     with open(path("cover.txt"), "w") as handle:
         for name in sorted(cover):
             handle.write("%s %d\n" % (name, cover[name]))
-    for name, minimum in sorted(case.get("cover", {}).items()):
+    wanted = dict(case.get("cover", {}))
+    wanted.update(case.get("cover_rules", {}))
+    for name, minimum in sorted(wanted.items()):
         if cover.get(name, 0) < minimum:
             problems.append("cover point %s hit %d times, case needs %d" % (
                 name, cover.get(name, 0), minimum))
@@ -473,6 +507,393 @@ def check(directory):
             break
 
     return problems, report
+
+
+def add_server_frames(case, path, problems):
+    """Appends the recovery server's answers to the recovery line's frames, in send order."""
+    stock = case.get("server_stock", [])
+    if not stock:
+        return
+    frames = case["frames"]["rec"]
+    base = len(frames)
+    for number, line in enumerate(read_lines(path("server_log.txt")), 1):
+        fields = line.split()
+        try:
+            index, entry, bad = int(fields[0]), int(fields[1]), int(fields[2])
+        except (ValueError, IndexError):
+            raise CheckError("server_log.txt line %d not parsed: %r" % (number, line))
+        if index != base + number - 1 or not 0 <= entry < len(stock):
+            raise CheckError("server_log.txt line %d: frame %d of stock entry %d out of "
+                             "order" % (number, index, entry))
+        frame = dict(stock[entry])
+        frame["fcs_bad"] = bad
+        frame["meta"] = dict(frame.get("meta", {}), answer=number - 1)
+        frames.append(frame)
+
+
+# HOLD STORE RULES
+def check_hold(directory, case, beats_in, items, resets, enables, table_writes, clears,
+               apb_log, events, epochs, go, features):
+    problems = []
+    report = []
+    checks = case.get("checks", {})
+    settings = case.get("settings", {})
+    clear = clears[-1] if clears else None
+    config = model.Config.from_case(case)
+    packets, rx, model_events, more, uncertain = model.build_events(
+        case, config, beats_in, resets, enables, table_writes, clear)
+    problems.extend(more)
+
+    time_inc = case.get("time_inc", spec.RESET_TIME_INC)
+    time_epochs = epochs + [c for c, rw, a, d, e in apb_log if rw == "W" and a == spec.TIME_HI]
+    checker = hold.run(case, packets, items, resets, settings, time_inc, time_epochs)
+    problems.extend(checker.problems)
+    for ch in sorted({item.channel for item in items}):
+        stream = [i for i in items if i.channel == ch]
+        report.append("ch %2d: %d messages, %d cancel records, %d on the hold lane" % (
+            ch, sum(1 for i in stream if not i.cancel), sum(1 for i in stream if i.cancel),
+            sum(1 for i in stream if i.tid == 5 and not i.cancel)))
+    for ch in sorted({p.channel for p in packets.values() if p.channel is not None}):
+        good = [p for p in packets.values() if p.channel == ch and p.state == "parsed"
+                and p.drop is None and not p.bad_check and p.messages]
+        if good and not any(i.channel == ch for i in items):
+            problems.append("ch %d: %d good frames arrived and nothing was delivered" % (
+                ch, len(good)))
+    problems.extend(invariants(items, config.profile, epochs))
+
+    # Latency of packets that went direct from their first message
+    worst = None
+    samples = 0
+    for delivery in checker.in_order:
+        pkt = delivery.pkt
+        for item, index in zip(delivery.items, delivery.indexes):
+            message = pkt.messages[index]
+            for j in range(len(item.data)):
+                byte = message.offset + j
+                if byte // 8 >= len(pkt.beat_cycles):
+                    continue
+                value = item.beat_cycles[j // 8] - pkt.beat_cycles[byte // 8]
+                samples += 1
+                if worst is None or value > worst[0]:
+                    worst = (value, pkt.key, message.seq, j)
+    write_latency(directory, worst, samples, checks.get("latency_max"), problems, report)
+
+    # Requests
+    request_list = []
+    if "req" in features:
+        more, more_report, request_cover, request_list = req.check(
+            directory, case, settings, items, packets, request_sessions(case, config))
+        problems.extend(more)
+        report.extend(more_report)
+        checker.cover.update({"req_" + k: v for k, v in request_cover.items()})
+
+    limit = checks.get("request_latency_max")
+    if limit is not None or "gap" in features:
+        problems.extend(request_latency(directory, case, request_list, settings, limit,
+                                        features, report, checker))
+
+    # Stale channels
+    more, stale_reads = check_stale(apb_log, packets, settings, resets)
+    problems.extend(more)
+    checker.hit("stale_reads", stale_reads)
+    for cycle, kind, _, _ in events:
+        if kind == "ready_fall":
+            for request in request_list:
+                if request.first_cycle < cycle <= request.last_cycle:
+                    checker.hit("req_frame_across_dp_reset")
+
+    # Cover points
+    cover = cover_points({"packets": packets, "channels": {}}, {}, items)
+    for name, value in checker.cover.items():
+        cover[name] = cover.get(name, 0) + value
+    cover["releases"] = len(checker.releases)
+    add_reset_cover(cover, resets)
+    write_cover(directory, case, cover, problems)
+
+    # Counters and registers
+    late_resets = [r for r in resets if r["start"] > go]
+    if not checks.get("counters", True) or late_resets:
+        report.append("counters not compared: the case resets them")
+    else:
+        problems.extend(check_registers_hold(apb_log, rx, checker, packets, model_events,
+                                             items, clear, features, request_list))
+    if checks.get("irq"):
+        problems.extend(check_irq(events, apb_log, resets))
+    problems.extend(script_logged(directory, apb_log))
+    return problems, report
+
+
+def request_latency(directory, case, requests, settings, limit, features, report, checker):
+    """Cycles from the gap unit's request decision to the first beat of its frame."""
+    problems = []
+    path = os.path.join(directory, "gap_req.txt")
+    if "gap" not in features or not os.path.exists(path):
+        if limit is not None:
+            problems.append("request latency: no gap_req.txt, the build has no gap unit probe")
+        return problems
+    decisions = []
+    for number, line in enumerate(read_lines(path), 1):
+        fields = line.split()
+        try:
+            decisions.append((int(fields[0]), int(fields[1]), int(fields[2], 16),
+                              int(fields[3])))
+        except (ValueError, IndexError):
+            raise CheckError("gap_req.txt line %d not parsed: %r" % (number, line))
+    ready_full = not any(arg.startswith("+req_ready_pct") for arg in case.get("plusargs", []))
+    rate = settings.get("REQ_RATE", 0)
+    worst = None
+    samples = 0
+    used = set()
+    for index, request in enumerate(requests):
+        match = None
+        for number, (cycle, channel, first, count) in enumerate(decisions):
+            if number in used or cycle > request.first_cycle:
+                continue
+            if first == request.first and count == request.count:
+                match = number
+                break
+        if match is None:
+            problems.append("request %d (cycle %d) follows no request decision of the gap "
+                            "unit" % (index, request.first_cycle))
+            continue
+        used.add(match)
+        decided = decisions[match][0]
+        previous = requests[index - 1] if index else None
+        if not ready_full or (previous is not None and (
+                previous.last_cycle >= decided or previous.first_cycle + rate > decided)):
+            continue
+        value = request.first_cycle - decided
+        samples += 1
+        if worst is None or value > worst[0]:
+            worst = (value, index)
+    unsent = len(decisions) - len(used)
+    if unsent:
+        checker.hit("gap_req_unsent", unsent)
+    with open(os.path.join(directory, "request_latency.txt"), "w") as handle:
+        handle.write("max %s\nsamples %d\n" % ("none" if worst is None else worst[0], samples))
+    if worst is not None:
+        report.append("request latency: max %d cycles over %d requests" % (worst[0], samples))
+    if limit is not None:
+        if worst is None:
+            problems.append("request latency: no request measured")
+        elif worst[0] > limit:
+            problems.append("request %d left %d cycles after the gap unit decided it, target "
+                            "%d" % (worst[1], worst[0], limit))
+    return problems
+
+
+def check_stale(apb_log, packets, settings, resets, margin=64):
+    """CHAN_STALE bits against the last header of each channel before the read."""
+    problems = []
+    reads = 0
+    timeout = settings.get("STALE_TIMEOUT", 0)
+    headers = {}
+    for pkt in packets.values():
+        if pkt.state == "parsed" and pkt.drop is None and pkt.channel is not None:
+            headers.setdefault(pkt.channel, []).append(pkt.beat_cycles[pkt.decision_beat])
+    starts = [r["end"] for r in resets if r["kind"] in ("hw", "dp")]
+    for cycle, rw, addr, data, err in apb_log:
+        if rw != "R" or addr not in (spec.CHAN_STALE_LO, spec.CHAN_STALE_HI):
+            continue
+        reads += 1
+        base = 0 if addr == spec.CHAN_STALE_LO else 32
+        start = max([s for s in starts if s <= cycle] or [0])
+        for bit in range(32):
+            ch = base + bit
+            value = data >> bit & 1
+            seen = [c for c in headers.get(ch, []) if start <= c <= cycle]
+            if timeout == 0 or not seen:
+                expect = {0}
+            elif cycle - seen[-1] > timeout + margin:
+                expect = {1}
+            elif cycle - seen[-1] < timeout - margin:
+                expect = {0}
+            else:
+                expect = {0, 1}
+            if value not in expect:
+                problems.append("CHAN_STALE bit of ch %d reads %d at cycle %d, its last "
+                                "packet was at %s with STALE_TIMEOUT %d" % (
+                                    ch, value, cycle, seen[-1] if seen else "none", timeout))
+    return problems, reads
+
+
+def request_sessions(case, config):
+    """Per channel: its profile slot and its sessions as a request carries them."""
+    out = {}
+    for ch, feed in case["truth"].items():
+        ch = int(ch)
+        profile = config.profile(ch)
+        sessions = {}
+        for packet in feed:
+            raw = bytes.fromhex(packet["session"])[:profile.session_width]
+            sessions[raw.ljust(10, b"\0")] = profile.modulus
+        out[ch] = (config.chan_cfg[ch], sessions)
+    return out
+
+
+def write_latency(directory, worst, samples, limit, problems, report):
+    with open(os.path.join(directory, "latency.txt"), "w") as handle:
+        if worst is None:
+            handle.write("max none\nsamples 0\n")
+        else:
+            handle.write("max %d\nsamples %d\nworst line %s frame %d seq %d byte %d\n" % (
+                worst[0], samples, spec.LINES[worst[1][0]], worst[1][1], worst[2], worst[3]))
+    if worst is not None:
+        report.append("latency: max %d cycles over %d bytes" % (worst[0], samples))
+    if limit is not None:
+        if worst is None:
+            problems.append("latency: no in-order bytes measured")
+        elif worst[0] > limit:
+            problems.append("latency %d cycles over the %d-cycle target (line %s frame %d "
+                            "seq %d byte %d)" % (worst[0], limit, spec.LINES[worst[1][0]],
+                                                worst[1][1], worst[2], worst[3]))
+
+
+def add_reset_cover(cover, resets):
+    for reset in resets:
+        if reset["kind"] in ("hw", "dp"):
+            cover["reset_%s" % reset["kind"]] = cover.get("reset_%s" % reset["kind"], 0) + 1
+            full = 0x1F if reset["kind"] == "hw" else 0x0F
+            if reset["mask"] & full == full and reset["start"] > 0:
+                name = "reset_%s_access_every_port" % reset["kind"]
+                cover[name] = cover.get(name, 0) + 1
+            if reset["mask"] & 0x10 and reset["start"] > 0:
+                name = "reset_%s_apb_first_cycle" % reset["kind"]
+                cover[name] = cover.get(name, 0) + 1
+        else:
+            cover["reset_chan"] = cover.get("reset_chan", 0) + 1
+
+
+def write_cover(directory, case, cover, problems):
+    with open(os.path.join(directory, "cover.txt"), "w") as handle:
+        for name in sorted(cover):
+            handle.write("%s %d\n" % (name, cover[name]))
+    wanted = dict(case.get("cover", {}))
+    wanted.update(case.get("cover_rules", {}))
+    for name, minimum in sorted(wanted.items()):
+        if cover.get(name, 0) < minimum:
+            problems.append("cover point %s hit %d times, case needs %d" % (
+                name, cover.get(name, 0), minimum))
+
+
+def script_logged(directory, apb_log):
+    problems = []
+    for cycle, op, args in parse_apb_script(os.path.join(directory, "apb.txt")):
+        if op in ("W", "R", "WE", "POLL") and not any(
+                c >= cycle and a == args[0] for c, rw, a, d, e in apb_log):
+            problems.append("apb.txt %s %04x at cycle %d has no log entry" % (op, args[0],
+                                                                           cycle))
+            break
+    return problems
+
+
+def check_registers_hold(apb_log, rx, checker, packets, events, items, clear, features,
+                         requests):
+    """Counters under the hold rules: exact where the output fixes them, bounded otherwise."""
+    problems = []
+    rx_low, rx_high = rx
+    registers = {}
+    for line in range(4):
+        for name in spec.RX_COUNTERS:
+            registers[spec.rx_counter(line, name)] = (
+                "%s %s" % (spec.LINES[line], name), rx_low[line][name], rx_high[line][name])
+
+    headers = [e for e in events if e[3] == "header"]
+    sure = [e[4] for e in headers if not e[5]]
+    maybe = [e[4] for e in headers]
+
+    def number(kind, group):
+        return sum(1 for p in group if p.kind == kind)
+
+    data_high = number("data", maybe)
+    exact = {}
+    for name, keep in (("GAP", lambda i: not i.cancel and i.gap),
+                       ("MESSAGES", lambda i: not i.cancel), ("CANCEL", lambda i: i.cancel)):
+        chosen = [item for item in items if keep(item)]
+        windows = [model.clear_window(clear, item.first_cycle - model.CLEAR_MARGIN,
+                                      item.last_cycle) for item in chosen]
+        exact[name] = (windows.count("after"), windows.count("after") + windows.count("open"))
+    if clear is None:
+        direct = sum(1 for d in checker.deliveries.values() if d.tid < 4 and d.items)
+        exact["DIRECT"] = (direct, data_high)
+        exact["HEARTBEAT"] = (number("heartbeat", sure), number("heartbeat", maybe))
+        exact["EOS"] = (number("eos", sure), number("eos", maybe))
+        exact["SESSION"] = (checker.session_switches, data_high)
+        malformed = sum(1 for p in maybe if p.malformed)
+        exact["MSG_MALFORMED"] = (0, malformed)
+        overflow = any(checker.overflow_possible(p.beat_cycles[-1]) for p in maybe)
+        exact["HOLD_DROP"] = (0, data_high if overflow else 0)
+        for name in ("OLD_SESSION", "MSG_OVERFLOW", "CHAN_RESET_DROP"):
+            exact[name] = (0, data_high)
+        exact["DUPLICATE"] = (0 if overflow else checker.duplicates_sure, data_high)
+    else:
+        overflow = True
+    for i, name in enumerate(spec.BLOCK_COUNTERS):
+        low, high = exact.get(name, (0, 2**32 - 1))
+        registers[spec.block_counter(name)] = (name, low, high)
+
+    expect_values = {}
+    for ch in checker.final:
+        values = checker.final_expect(ch)
+        if values:
+            expect_values[spec.chan_expect_lo(ch)] = ("ch %d CHAN_EXPECT_LO" % ch,
+                                                      {v & 0xFFFFFFFF for v in values})
+            expect_values[spec.chan_expect_hi(ch)] = ("ch %d CHAN_EXPECT_HI" % ch,
+                                                      {v >> 32 for v in values})
+
+    fx = {name: (0, 0) for name in spec.FX_COUNTERS}
+    if clear is not None:
+        fx = {name: (0, 2**32 - 1) for name in spec.FX_COUNTERS}
+    elif "fec" in features:
+        for name in spec.FX_COUNTERS[:7]:
+            fx[name] = (0, 2**32 - 1)
+    if clear is None:
+        releases = len(checker.releases)
+        fx["RANGES_RELEASED"] = (releases, releases + 4 * (checker.session_switches + 1)
+                                 + (2**32 if overflow else 0))
+        fx["HOLD_OVERFLOW"] = (0, data_high if overflow else 0)
+        if "req" in features:
+            total = len(requests)
+            replies = sum(1 for p in maybe if p.line == spec.LINE_REC and p.kind == "data")
+            fx["REQUESTS"] = (total, total)
+            fx["RETRIES"] = (0, max(total - 1, 0))
+            fx["REPLIES"] = (0, replies)
+            fx["REPLIES_LATE"] = (0, replies)
+            fx["REPLIES_UNMATCHED"] = (0, replies)
+    for name, (low, high) in fx.items():
+        registers[spec.fx_counter(name)] = (name, low, min(high, 2**32 - 1))
+
+    final = {}
+    for cycle, rw, addr, data, err in apb_log:
+        if rw == "R" and addr in registers:
+            final[addr] = (cycle, data)
+    for addr, (cycle, data) in sorted(final.items()):
+        name, low_value, high_value = registers[addr]
+        if not low_value <= data <= high_value:
+            problems.append("%s reads %d at cycle %d, model %s" % (
+                name, data, cycle, low_value if low_value == high_value
+                else "%d..%d" % (low_value, high_value)))
+    for cycle, rw, addr, data, err in apb_log:
+        if rw == "R" and addr in expect_values:
+            final[addr] = (cycle, data)
+    for addr, (name, values) in sorted(expect_values.items()):
+        if addr in final and final[addr][1] not in values:
+            problems.append("%s reads %d at cycle %d, model %s" % (
+                name, final[addr][1], final[addr][0], "/".join(str(v) for v in sorted(values))))
+    if clear is None:
+        outcome = sum(final.get(spec.block_counter(n), (0, 0))[1]
+                      for n in ("DIRECT", "DUPLICATE", "OLD_SESSION", "HOLD_DROP"))
+        if outcome > data_high:
+            problems.append("DIRECT, DUPLICATE, OLD_SESSION and HOLD_DROP add up to %d, more "
+                            "than the %d data packets decided" % (outcome, data_high))
+        pairs = (("HOLD_OVERFLOW", "HOLD_DROP", spec.fx_counter, spec.block_counter),
+                 ("REPLIES_LATE", "REPLIES", spec.fx_counter, spec.fx_counter))
+        for small, large, small_addr, large_addr in pairs:
+            if small_addr(small) in final and large_addr(large) in final and \
+                    final[small_addr(small)][1] > final[large_addr(large)][1]:
+                problems.append("%s reads %d, more than %s %d" % (
+                    small, final[small_addr(small)][1], large, final[large_addr(large)][1]))
+    return problems
 
 
 def cover_points(result, chosen, items):

@@ -168,7 +168,167 @@ class Device:
             lane[:] = keep
 
 
-def synthesize(directory, seed=1, ready_pct=None):
+class HoldDevice(Device):
+    """The idealized block with the hold store, for runs without resets.
+
+    A packet ahead of E is held and released on the hold lane once E reaches it, or
+    once its range has waited RELEASE_WAIT cycles past its skew window. A copy that
+    overlaps the pending winner is its shadow, freed by a good check and held after a
+    bad one. A held packet that fails its check is freed. A packet of a new session is
+    held until its good check, then the old session's held packets drain with their
+    ranges released and E takes the lowest good new-session packet.
+    """
+
+    RELEASE_WAIT = 1500
+
+    def __init__(self, case, packets, rng, ready_pct, out):
+        super().__init__(case, packets, rng, ready_pct, out)
+        self.lanes = [[] for _ in range(6)]
+        self.mid = [False] * 6
+        self.held = {}
+        self.shadows = {}
+        self.arriving = {}
+        self.checked = set()
+        self.released = 0
+        self.skew = case.get("settings", {}).get("SKEW_WINDOW", 0)
+
+    def header(self, pkt, cycle, line):
+        st = self.channel(pkt.channel)
+        if pkt.kind != "data":
+            raise ValueError("the hold device takes data packets only")
+        modulus = pkt.profile.modulus
+        session = pkt.session if pkt.profile.session_width else None
+        if st["valid"] and session is not None and session == st["prev"]:
+            self.counters["OLD_SESSION"] += 1
+            return
+        if st["valid"] and session is not None and session != st["cur"]:
+            self.arriving.setdefault(pkt.channel, []).append((cycle, pkt))
+            return
+        end = (pkt.seq + pkt.count) % modulus
+        if st["valid"] and st["pending"] is not None and not serial_less(st["E"], end, modulus):
+            _, d, pending_end, _, _ = st["pending"]
+            if serial_less(d, end, modulus) and serial_less(pkt.seq, pending_end, modulus):
+                self.shadows.setdefault(pkt.channel, []).append((cycle, pkt))
+                return
+        blocked = st["pending"] is not None or self.busy(pkt.channel, line) or \
+            bool(self.held.get(pkt.channel))
+        if st["valid"] and (serial_less(st["E"], pkt.seq, modulus) or blocked and serial_less(
+                st["E"], end, modulus)):
+            self.held.setdefault(pkt.channel, []).append((cycle, pkt))
+            return
+        super().header(pkt, cycle, line)
+
+    def check(self, pkt, cycle):
+        self.checked.add(pkt.key)
+        ch = pkt.channel
+        st = self.channel(ch)
+        if st["pending"] is not None and st["pending"][0] == pkt.key:
+            super().check(pkt, cycle)
+            shadows = self.shadows.pop(ch, [])
+            if pkt.bad_check:
+                self.held.setdefault(ch, []).extend(shadows)
+            else:
+                self.counters["DUPLICATE"] += len(shadows)
+            return
+        if pkt.bad_check:
+            for table in (self.held, self.shadows, self.arriving):
+                table[ch] = [entry for entry in table.get(ch, []) if entry[1].key != pkt.key]
+
+    def switch(self, ch, cycle):
+        """Drains the old session and starts the new one once a new packet is good."""
+        st = self.channel(ch)
+        good = [entry for entry in self.arriving.get(ch, []) if entry[1].key in self.checked]
+        if not good or st["pending"] is not None or self.busy(ch):
+            return
+        held = sorted(self.held.get(ch, []),
+                      key=lambda entry: (entry[1].seq - st["E"]) % entry[1].profile.modulus)
+        for _, pkt in held:
+            modulus = pkt.profile.modulus
+            if not serial_less(st["E"], (pkt.seq + pkt.count) % modulus, modulus):
+                self.counters["DUPLICATE"] += 1
+                continue
+            if serial_less(st["E"], pkt.seq, modulus):
+                st["E"] = pkt.seq
+                st["gap_flag"] = True
+                self.released += 1
+            self.deliver_held(pkt, cycle)
+            st["pending"] = None
+        session = good[0][1].session
+        new = [entry for entry in self.arriving[ch] if entry[1].session == session]
+        self.arriving[ch] = [entry for entry in self.arriving[ch] if entry[1].session != session]
+        lowest = min((entry[1] for entry in new if entry[1].key in self.checked),
+                     key=lambda pkt: pkt.seq)
+        self.counters["SESSION"] += 1
+        st["prev"], st["cur"] = st["cur"], session
+        st["E"] = lowest.seq
+        st["session_flag"] = True
+        st["gap_flag"] = False
+        self.held[ch] = new
+
+    def release(self, ch, cycle):
+        st = self.channel(ch)
+        held = self.held.get(ch, [])
+        while held and not self.busy(ch) and st["pending"] is None:
+            modulus = held[0][1].profile.modulus
+            held.sort(key=lambda entry: (entry[1].seq - st["E"]) % modulus)
+            arrived, pkt = held[0]
+            end = (pkt.seq + pkt.count) % modulus
+            if not serial_less(st["E"], end, modulus):
+                held.pop(0)
+                self.counters["DUPLICATE"] += 1
+                continue
+            if serial_less(st["E"], pkt.seq, modulus):
+                opened = min(entry[0] for entry in held)
+                if cycle < opened + self.skew + self.RELEASE_WAIT:
+                    return
+                st["E"] = pkt.seq
+                st["gap_flag"] = True
+                self.released += 1
+            held.pop(0)
+            self.deliver_held(pkt, cycle)
+
+    def deliver_held(self, pkt, cycle):
+        st = self.channel(pkt.channel)
+        modulus = pkt.profile.modulus
+        first = (st["E"] - pkt.seq) % modulus
+        if pkt.key not in self.checked:
+            # Released before its own check, so it is the pending winner.
+            snap = {k: v for k, v in st.items() if k != "pending"}
+            st["pending"] = (pkt.key, st["E"], (pkt.seq + pkt.count) % modulus, 5, snap)
+        st["E"] = (pkt.seq + pkt.count) % modulus
+        ts = (pkt.beat_cycles[0] * self.time_inc) & (2**64 - 1)
+        for message in pkt.messages[first:]:
+            tuser = spec.make_tuser(pkt.channel, message.seq, ts, recovered=int(pkt.line == 3),
+                                    gap=int(st["gap_flag"]), session=int(st["session_flag"]))
+            self.counters["GAP"] += st["gap_flag"]
+            self.counters["MESSAGES"] += 1
+            st["gap_flag"] = st["session_flag"] = False
+            for beat in message_beats(pkt, message, tuser,
+                                      lambda offset: max(cycle + 8, pkt.beat_cycles[-1] + 8)):
+                self.lanes[5].append(beat + [pkt.channel, pkt.key])
+
+    def tick(self, cycle):
+        for ch in list(self.arriving):
+            self.switch(ch, cycle)
+        for ch in list(self.held):
+            self.release(ch, cycle)
+
+    def output(self, cycle):
+        if self.rng.randrange(100) >= self.ready_pct:
+            return
+        for step in range(6):
+            lane_no = (self.rr + step) % 6
+            lane = self.lanes[lane_no]
+            if lane and lane[0][0] <= cycle:
+                _, keep, last, tuser, data = lane.pop(0)[:5]
+                self.out.append("%d %d %02x %d %035x %016x" % (cycle, lane_no, keep, last,
+                                                               tuser, data))
+                self.mid[lane_no] = not last
+                self.rr = lane_no + 1
+                return
+
+
+def synthesize(directory, seed=1, ready_pct=None, hold=False):
     with open(os.path.join(directory, "case.json")) as handle:
         case = json.load(handle)
     config = Config.from_case(case)
@@ -227,7 +387,8 @@ def synthesize(directory, seed=1, ready_pct=None):
     events.sort(key=lambda e: e[:3])
 
     out = []
-    device = Device(case, packets, rng, ready_pct, out)
+    kind = HoldDevice if hold else Device
+    device = kind(case, packets, rng, ready_pct, out)
     rx = {}
     for pkt in packets.values():
         for counter, value in rx_counts(pkt).items():
@@ -284,9 +445,13 @@ def synthesize(directory, seed=1, ready_pct=None):
                 device.state.pop(ch)
                 done.setdefault(spec.CHAN_RESET, []).append(cycle + 1)
         if cycle >= reset_until:
+            if hold:
+                device.tick(cycle)
             device.output(cycle)
         cycle += 1
-        if index >= len(events) and not any(device.lanes) and clear_at is None:
+        if index >= len(events) and not any(device.lanes) and clear_at is None and \
+                not any(getattr(device, "held", {}).values()) and \
+                not any(getattr(device, "arriving", {}).values()):
             break
 
     for at, op, args in script:
@@ -301,6 +466,8 @@ def synthesize(directory, seed=1, ready_pct=None):
                 value = 1 if addr == spec.CTRL else 0
             elif int(args[2], 16) == 0:
                 value = register(addr, rx, device.counters, device.state)
+                if addr == spec.fx_counter("RANGES_RELEASED"):
+                    value = getattr(device, "released", 0)
             apb_log.append((when, "%d R %04x %08x 0" % (when, addr, value)))
     apb_log.sort(key=lambda entry: entry[0])
     run_events.append((cycle + 10, "end"))

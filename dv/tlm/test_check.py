@@ -1,7 +1,9 @@
+import json
 import os
 import shutil
 
 import pytest
+import yaml
 
 import check
 import gen
@@ -152,3 +154,139 @@ def test_missing_file_fails(golden, tmp_path):
     os.remove(os.path.join(directory, "apb_log.txt"))
     with pytest.raises(check.CheckError):
         run(directory)
+
+
+# HOLD RULES
+@pytest.fixture(scope="module")
+def golden_hold(tmp_path_factory):
+    # The idealized block delivers a packet ahead of E at once, which the hold rules
+    # forbid, so this capture has no loss and no failed check.
+    directory = str(tmp_path_factory.mktemp("golden_hold"))
+    lines = {"a": {"channels": [2, 3]}, "b": {"channels": [2, 3], "skew": 700}}
+    gen.write_outputs(gen.Generator(dict(BASE, name="golden_hold", lines=lines)), directory)
+    synth.synthesize(directory)
+    path = os.path.join(directory, "case.json")
+    case = json.load(open(path))
+    case["features"] = ["hold"]
+    case["settings"] = dict(gen.TEST_SETTINGS)
+    json.dump(case, open(path, "w"))
+    return directory
+
+
+def test_golden_passes_hold_rules(golden_hold):
+    assert run(golden_hold) == []
+
+
+@pytest.mark.parametrize("name", sorted(set(MUTATIONS) - {"garbage_line", "empty"}))
+def test_mutated_capture_fails_hold_rules(golden_hold, tmp_path, name):
+    directory = str(tmp_path / "case")
+    shutil.copytree(golden_hold, directory)
+    edit(directory, "out_beats.txt", MUTATIONS[name])
+    assert run(directory), name
+
+
+def drop_message(lines, channel, number, flag_next):
+    """Removes one message of a channel and optionally flags the next one as a gap."""
+    starts = message_lines(lines, channel)
+    first, following = starts[number], starts[number + 1]
+    tid = lines[first].split()[1]
+    kept = []
+    removing = False
+    for i, line in enumerate(lines):
+        fields = line.split()
+        if i == first:
+            removing = True
+        if removing and fields[1] == tid:
+            if fields[3] == "1":
+                removing = False
+            continue
+        kept.append(line)
+    if flag_next:
+        kept = mutate_tuser(kept, message_lines(kept, channel)[number], 135)
+    return kept
+
+
+def test_lost_message_fails_hold_rules(golden_hold, tmp_path):
+    directory = str(tmp_path / "case")
+    shutil.copytree(golden_hold, directory)
+    edit(directory, "out_beats.txt", lambda lines: drop_message(lines, 2, 10, False))
+    assert run(directory)
+
+
+def test_early_release_fails_hold_rules(golden_hold, tmp_path):
+    directory = str(tmp_path / "case")
+    shutil.copytree(golden_hold, directory)
+    edit(directory, "out_beats.txt", lambda lines: drop_message(lines, 2, 10, True))
+    problems = run(directory)
+    assert any("released with the gap flag" in p for p in problems), problems
+
+
+def test_needed_unit_missing_fails(golden, tmp_path):
+    directory = copy(golden, tmp_path)
+    path = os.path.join(directory, "case.json")
+    case = json.load(open(path))
+    case["requires"] = ["hold"]
+    json.dump(case, open(path, "w"))
+    with pytest.raises(check.CheckError):
+        run(directory)
+
+
+@pytest.fixture(scope="module")
+def golden_release(tmp_path_factory):
+    # Packet 3 is lost on A only and B's late copy fills its range from hold. Packet 7 is
+    # lost on both lines, so its range is released with the gap flag.
+    directory = str(tmp_path_factory.mktemp("golden_release"))
+    lines = {"a": {"channels": [2, 3], "drop": [3, 7]},
+             "b": {"channels": [2, 3], "skew": 700, "drop": [7]}}
+    gen.write_outputs(gen.Generator(dict(BASE, name="golden_release", lines=lines)),
+                      directory)
+    path = os.path.join(directory, "case.json")
+    case = json.load(open(path))
+    case["features"] = ["hold"]
+    json.dump(case, open(path, "w"))
+    synth.synthesize(directory, hold=True)
+    return directory
+
+
+def test_hold_release_passes(golden_release):
+    assert run(golden_release) == []
+    items = open(os.path.join(golden_release, "out_beats.txt")).read().splitlines()
+    assert any(line.split()[1] == "5" for line in items)
+
+
+def test_early_hold_release_fails(golden_release, tmp_path):
+    directory = str(tmp_path / "case")
+    shutil.copytree(golden_release, directory)
+    path = os.path.join(directory, "case.json")
+    case = json.load(open(path))
+    case["settings"]["SKEW_WINDOW"] = 0x8000
+    json.dump(case, open(path, "w"))
+    problems = run(directory)
+    assert any("before its range" in p for p in problems), problems
+
+
+def hold_case(tmp_path, monkeypatch, name):
+    monkeypatch.setenv("HFH_FEATURES", "hold")
+    here = os.path.dirname(os.path.abspath(__file__))
+    case = yaml.safe_load(open(os.path.join(here, "..", "tests", "cases", name + ".yaml")))
+    directory = str(tmp_path / name)
+    gen.write_outputs(gen.Generator(dict(case, name=name)), directory)
+    synth.synthesize(directory, hold=True)
+    return directory
+
+
+@pytest.mark.parametrize("name", ["race_release", "latency_hold_return", "range_timeout",
+                                  "five_ranges", "shadow_bad_winner", "shadow_good_early",
+                                  "tentative_fail", "pending_hold", "late_bad_fcs",
+                                  "wrap_session_gap", "corrupt_hold", "ce1_session_cancel",
+                                  "review_corrupt_session"])
+def test_hold_case_passes_on_idealized_device(tmp_path, monkeypatch, name):
+    # The hold cases without resets must accept a block that follows the hold rules.
+    assert run(hold_case(tmp_path, monkeypatch, name)) == []
+
+
+def test_promoted_shadow_missing_fails(tmp_path, monkeypatch):
+    directory = hold_case(tmp_path, monkeypatch, "shadow_bad_winner")
+    edit(directory, "out_beats.txt", lambda lines: [l for l in lines if l.split()[1] != "5"])
+    problems = run(directory)
+    assert any("never delivered" in p or "without a gap flag" in p for p in problems), problems

@@ -191,6 +191,11 @@ module tb_top;
 
   // LINES
   logic request_done;
+  logic [31:0] request_addr;
+  logic [15:0] request_port;
+  logic [79:0] request_session;
+  logic [63:0] request_first;
+  logic [15:0] request_count;
   logic line_done[Lines];
   int unsigned line_frame[Lines];
   int unsigned line_beat[Lines];
@@ -208,6 +213,11 @@ module tb_top;
         .cycle       (cycle),
         .go          (go),
         .request_done(request_done),
+        .request_addr(request_addr),
+        .request_port(request_port),
+        .request_session(request_session),
+        .request_first(request_first),
+        .request_count(request_count),
         .tdata      (line_tdata[line]),
         .tkeep      (line_tkeep[line]),
         .tlast      (line_tlast[line]),
@@ -245,7 +255,12 @@ module tb_top;
       .tlast     (m_req_tlast),
       .tvalid    (m_req_tvalid),
       .tready    (m_req_tready),
-      .frame_done(request_done)
+      .frame_done(request_done),
+      .request_addr(request_addr),
+      .request_port(request_port),
+      .request_session(request_session),
+      .request_first(request_first),
+      .request_count(request_count)
   );
 
   // INPUT BEAT LOG
@@ -266,6 +281,33 @@ module tb_top;
       end
     end
   end
+
+  // GAP UNIT REQUEST PROBE
+  // The request target is counted from the cycle the gap unit decides to request, which
+  // no port shows, so its request output is logged for the checker.
+`ifdef HFH_TB_GAP_PROBE
+  int gap_fd;
+  logic gap_waiting = 1'b0;
+
+  initial begin
+    #1;
+    gap_fd = $fopen({dir, "/gap_req.txt"}, "w");
+    if (gap_fd == 0) fail("cannot open gap_req.txt");
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gap_waiting <= 1'b0;
+    end else begin
+      if (`HFH_TB_GAP_PATH.gap_req_valid && !gap_waiting) begin
+        $fdisplay(gap_fd, "%0d %0d %h %0d %0d", cycle, `HFH_TB_GAP_PATH.gap_req_channel,
+                  `HFH_TB_GAP_PATH.gap_req_first, `HFH_TB_GAP_PATH.gap_req_count,
+                  `HFH_TB_GAP_PATH.gap_req_retry);
+      end
+      gap_waiting <= `HFH_TB_GAP_PATH.gap_req_valid && !`HFH_TB_GAP_PATH.gap_req_ready;
+    end
+  end
+`endif
 
   // PROTOCOL CHECKS
   hfh_tb_protocol #(

@@ -13,10 +13,28 @@ TOP_DEPENDS       := $(TOP_TB_SOURCES) $(TOP_CHECKERS) dv/top/top.mk \
 
 TESTS += $(addprefix top_,$(TOP_CASES))
 
+# UNITS IN THE BUILD
+# The stimulus and the checker follow the rules of the units that the file list builds:
+# the hold store and gap unit change the ordering rules, the settings registers read back,
+# and the request unit drives m_req.
+TOP_FEATURES := $(strip \
+    $(if $(shell grep -s -l 'hfh_hold' $(TOP_F)),hold) \
+    $(if $(shell grep -s -l 'hfh_gap' $(TOP_F)),gap) \
+    $(if $(shell grep -s -l 'hfh_req' $(TOP_F)),req) \
+    $(if $(shell grep -s -l 'hfh_csr_settings' $(TOP_F)),settings) \
+    $(if $(shell grep -s -l 'hfh_fec' $(TOP_F)),fec))
+export HFH_FEATURES := $(TOP_FEATURES)
+# The request-latency probe needs the gap unit's instance path inside hfh_top, so it is
+# compiled only when that path is given.
+TOP_GAP_PATH ?= tb_top.u_dut.u_gap
+TOP_DEFINES  := $(if $(and $(filter gap,$(TOP_FEATURES)),$(TOP_GAP_PATH)), \
+                    +define+HFH_TB_GAP_PROBE +define+HFH_TB_GAP_PATH=$(TOP_GAP_PATH))
+
 .PHONY: top-build
 
 top-build: $(TOP_STATUS)
 	@cat $(TOP_STATUS)
+	@echo "units in the build: $(or $(TOP_FEATURES),none beyond the direct path)"
 
 # One build serves every case. A failed build is recorded, never raised, and every case
 # then reports it as its verdict.
@@ -25,7 +43,7 @@ $(TOP_STATUS): $(TOP_DEPENDS)
 	@rm -f $(TOP_SIM)
 	@if [ ! -f $(TOP_F) ]; then \
 		echo "FAIL build: $(TOP_F) is missing" > $@; \
-	elif $(VERILATOR) $(VFLAGS_SIM) -f $(TOP_F) $(TOP_CHECKERS) $(TOP_TB_SOURCES) \
+	elif $(VERILATOR) $(VFLAGS_SIM) $(TOP_DEFINES) -f $(TOP_F) $(TOP_CHECKERS) $(TOP_TB_SOURCES) \
 		--top-module tb_top -Mdir $(TOP_BUILD)/obj > $(TOP_BUILD)/build.log 2>&1; then \
 		echo PASS > $@; \
 	else \
@@ -59,4 +77,25 @@ latency: $(addprefix $(RES)/top_,$(addsuffix .res,$(TOP_LATENCY_CASES)))
 		echo "latency: maximum $$worst cycles per byte, target 12, met"; \
 	else \
 		echo "latency: maximum $$worst cycles per byte, target 12, MISSED"; exit 1; \
+	fi
+
+# RECOVERY SERVER MODEL
+# The server model and the request capture against known requests, on their own bench.
+SERVER_BUILD   := $(BUILD)/server
+SERVER_SOURCES := dv/top/server/tb_server.sv dv/top/bfm/hfh_tb_line.sv dv/top/bfm/hfh_tb_req.sv
+
+TESTS += top_server_model
+
+$(RES)/top_server_model.res: $(SERVER_SOURCES) dv/top/server/server_check.py dv/top/top.mk
+	@mkdir -p $(SERVER_BUILD) $(RES)
+	@rm -rf $(SERVER_BUILD)/run
+	@if ! $(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style -O2 -CFLAGS "-O1" \
+		$(SERVER_SOURCES) --top-module tb_top -Mdir $(SERVER_BUILD)/obj \
+		> $(SERVER_BUILD)/build.log 2>&1; then \
+		echo "FAIL build error, see $(SERVER_BUILD)/build.log" > $@; \
+	elif timeout 600 $(PYTHON) dv/top/server/server_check.py --sim $(SERVER_BUILD)/obj/Vtb_top \
+		--dir $(SERVER_BUILD)/run > $(SERVER_BUILD)/check.log 2>&1; then \
+		echo PASS > $@; \
+	else \
+		echo "FAIL $$(tail -n 1 $(SERVER_BUILD)/check.log)" > $@; \
 	fi

@@ -10,6 +10,11 @@ module hfh_tb_line #(
     input  longint unsigned    cycle,
     input  logic               go,
     input  logic               request_done,  // a request frame ended in the previous cycle
+    input  logic        [31:0] request_addr,
+    input  logic        [15:0] request_port,
+    input  logic        [79:0] request_session,
+    input  logic        [63:0] request_first,
+    input  logic        [15:0] request_count,
     output logic        [63:0] tdata,
     output logic        [ 7:0] tkeep,
     output logic               tlast,
@@ -50,6 +55,30 @@ module hfh_tb_line #(
   string       reply_hex[$];
   int unsigned reply_next = 0;
   longint unsigned request_end[$];
+
+  // RECOVERY SERVER
+  // Stock of venue packets the server can send, matched to a request by the server
+  // address, the session and an overlap of sequence ranges.
+  logic [31:0] stock_addr[$];
+  logic [15:0] stock_port[$];
+  logic [79:0] stock_session[$];
+  logic [63:0] stock_seq[$];
+  logic [15:0] stock_count[$];
+  logic [63:0] stock_mask[$];
+  string       stock_hex[$];
+  longint unsigned server_delay = 300;
+  int unsigned server_requests = 0;
+  int unsigned lose_request[$];
+  int unsigned twice_request[$];
+  int unsigned drop_request[$];
+  int unsigned drop_packet[$];
+  int unsigned bad_request[$];
+  int unsigned bad_packet[$];
+  longint unsigned answer_due[$];
+  int unsigned answer_stock[$];
+  bit          answer_bad[$];
+  int unsigned answer_taken = 0;
+  int          server_fd = 0;
 
   // CURRENT FRAME
   bit          started = 1'b0;
@@ -135,6 +164,13 @@ module hfh_tb_line #(
       if ($fgets(text, handle) == 0) break;
       number++;
       hex = "";
+      if (!skipped(text) && (text.substr(0, 0) == "S" || text.substr(0, 0) == "O")) begin
+        if (!read_server_line(text)) begin
+          tb_top.fail($sformatf("replies.txt line %0d unparsed", number));
+          break;
+        end
+        continue;
+      end
       if (skipped(text) || $sscanf(text, "%d", request) <= 0) continue;
       if ($sscanf(text, "%d %d %d %s", request, delay, bad, hex) != 4 || hex.len() % 2 != 0 ||
           hex.len() == 0 || bad < 0 || bad > 1) begin
@@ -147,6 +183,94 @@ module hfh_tb_line #(
       reply_hex.push_back(hex);
     end
     $fclose(handle);
+  endfunction
+
+  function automatic bit read_server_line(string text);
+    string tag;
+    string kind;
+    string hex;
+    logic [31:0] addr;
+    logic [15:0] port;
+    logic [79:0] session;
+    logic [63:0] seq;
+    logic [15:0] count;
+    logic [63:0] mask;
+    int unsigned first;
+    int unsigned second;
+    if (text.substr(0, 0) == "S") begin
+      if ($sscanf(text, "%s %h %h %h %h %h %h %s", tag, addr, port, session, seq, count, mask,
+                  hex) != 8 || hex.len() == 0 || hex.len() % 2 != 0) begin
+        return 1'b0;
+      end
+      stock_addr.push_back(addr);
+      stock_port.push_back(port);
+      stock_session.push_back(session);
+      stock_seq.push_back(seq);
+      stock_count.push_back(count);
+      stock_mask.push_back(mask);
+      stock_hex.push_back(hex);
+      return 1'b1;
+    end
+    kind = "";
+    first = 0;
+    second = 0;
+    // Every fault line carries both numbers, because $sscanf in this simulator returns
+    // -1 when the text ends before the last conversion.
+    if ($sscanf(text, "%s %s %d %d", tag, kind, first, second) != 4) return 1'b0;
+    case (kind)
+      "DELAY": server_delay = first;
+      "LOSE": lose_request.push_back(first);
+      "TWICE": twice_request.push_back(first);
+      "DROP": begin
+        drop_request.push_back(first);
+        drop_packet.push_back(second);
+      end
+      "BAD": begin
+        bad_request.push_back(first);
+        bad_packet.push_back(second);
+      end
+      default: return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
+  function automatic bit listed(int unsigned list[$], int unsigned value);
+    foreach (list[i]) if (list[i] == value) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit listed_pair(int unsigned requests[$], int unsigned packets[$],
+                                     int unsigned request, int unsigned packet);
+    foreach (requests[i]) if (requests[i] == request && packets[i] == packet) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Queues the stock packets that overlap the request that just ended.
+  function automatic void answer();
+    automatic int unsigned request = server_requests;
+    automatic int unsigned copies = listed(twice_request, request) ? 2 : 1;
+    automatic int unsigned packet;
+    server_requests++;
+    if (listed(lose_request, request)) return;
+    for (int copy = 0; copy < copies; copy++) begin
+      packet = 0;
+      foreach (stock_hex[i]) begin
+        automatic logic [63:0] first = request_first & stock_mask[i];
+        automatic logic [63:0] ahead = (stock_seq[i] - first) & stock_mask[i];
+        automatic logic [63:0] behind = (first - stock_seq[i]) & stock_mask[i];
+        if (stock_addr[i] != request_addr || stock_port[i] != request_port ||
+            stock_session[i] != request_session) begin
+          continue;
+        end
+        if (!(ahead < 64'(request_count) || behind < 64'(stock_count[i]))) continue;
+        if (!listed_pair(drop_request, drop_packet, request, packet)) begin
+          answer_due.push_back(cycle - 1 + server_delay);
+          answer_stock.push_back(i);
+          answer_bad.push_back(listed_pair(bad_request, bad_packet, request, packet));
+        end
+        packet++;
+      end
+    end
   endfunction
 
   // Converts a frame's hex string into frame[]. Returns 0 on a bad digit.
@@ -217,7 +341,11 @@ module hfh_tb_line #(
     if (file == 0) tb_top.fail($sformatf("%s is missing", file_name));
     file_total = count_frames({tb_top.dir, "/", file_name});
     file_ready = read_file_frame();
-    if (SERVER) read_replies();
+    if (SERVER) begin
+      read_replies();
+      server_fd = $fopen({tb_top.dir, "/server_log.txt"}, "w");
+      if (server_fd == 0) tb_top.fail("cannot open server_log.txt");
+    end
   end
 
   // PACING AND HANDSHAKE
@@ -229,6 +357,7 @@ module hfh_tb_line #(
       go_cycle = cycle + 1;
     end
     if (request_done) request_end.push_back(cycle - 1);
+    if (SERVER && request_done && stock_hex.size() != 0) answer();
 
     // HARDWARE RESET
     // The MAC is reset with the block: it drops the rest of a frame that has lost beats
@@ -251,6 +380,7 @@ module hfh_tb_line #(
   task automatic advance(longint unsigned next_units);
     automatic longint unsigned file_start = Never;
     automatic longint unsigned reply_start = Never;
+    automatic longint unsigned answer_start = Never;
     automatic longint unsigned free;
     automatic bit pull;
 
@@ -277,9 +407,10 @@ module hfh_tb_line #(
         reply_start = later(free, (request_end[reply_request[reply_next]] +
                                    reply_delay[reply_next]) * CycleUnits);
       end
+      if (answer_due.size() != 0) answer_start = later(free, answer_due[0] * CycleUnits);
       pull = reset_pull && !tready && !tvalid;
 
-      if (file_start != Never && file_start <= reply_start &&
+      if (file_start != Never && file_start <= reply_start && file_start <= answer_start &&
           (file_start <= next_units || pull)) begin
         if (!take_frame(file_hex, file_bad)) begin
           tb_top.fail($sformatf("%s line %0d: bad hex digit", file_name, file_line));
@@ -289,7 +420,8 @@ module hfh_tb_line #(
         file_ready = read_file_frame();
         started    = 1'b1;
         beat_due   = pull && file_start > next_units ? next_units : file_start;
-      end else if (reply_start != Never && (reply_start <= next_units || pull)) begin
+      end else if (reply_start != Never && reply_start <= answer_start &&
+                   (reply_start <= next_units || pull)) begin
         if (!take_frame(reply_hex[reply_next], reply_bad[reply_next])) begin
           tb_top.fail($sformatf("replies.txt frame %0d: bad hex digit", reply_next));
         end
@@ -297,6 +429,19 @@ module hfh_tb_line #(
         reply_next++;
         started  = 1'b1;
         beat_due = pull && reply_start > next_units ? next_units : reply_start;
+      end else if (answer_start != Never && (answer_start <= next_units || pull)) begin
+        if (!take_frame(stock_hex[answer_stock[0]], answer_bad[0])) begin
+          tb_top.fail($sformatf("replies.txt stock %0d: bad hex digit", answer_stock[0]));
+        end
+        frame_index <= file_total + reply_request.size() + answer_taken;
+        $fdisplay(server_fd, "%0d %0d %0d %0d", file_total + reply_request.size() + answer_taken,
+                  answer_stock[0], answer_bad[0], cycle + 1);
+        answer_taken++;
+        void'(answer_due.pop_front());
+        void'(answer_stock.pop_front());
+        void'(answer_bad.pop_front());
+        started  = 1'b1;
+        beat_due = pull && answer_start > next_units ? next_units : answer_start;
       end
     end
 
@@ -309,11 +454,13 @@ module hfh_tb_line #(
       idle();
     end
 
-    done <= !started && !file_ready && reply_next >= reply_request.size();
+    done <= !started && !file_ready && reply_next >= reply_request.size() &&
+            answer_due.size() == 0;
   endtask
 
   final begin
     if (file != 0) $fclose(file);
+    if (server_fd != 0) $fclose(server_fd);
   end
 
 endmodule

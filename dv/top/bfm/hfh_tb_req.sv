@@ -11,7 +11,13 @@ module hfh_tb_req #(
     input  logic                  tlast,
     input  logic                  tvalid,
     output logic                  tready,
-    output logic                  frame_done  // a frame ended in the previous cycle
+    output logic                  frame_done,  // a frame ended in the previous cycle
+    // Fields of the frame that ended, valid with frame_done
+    output logic           [31:0] request_addr,
+    output logic           [15:0] request_port,
+    output logic           [79:0] request_session,
+    output logic           [63:0] request_first,
+    output logic           [15:0] request_count
 );
 
   localparam int MaxFrame = 2048;
@@ -76,6 +82,18 @@ module hfh_tb_req #(
     frame_done <= rst_n && tvalid && tready && tlast;
   end
 
+  // REQUEST FIELDS
+  // Taken at the IPv4 header length of the frame, so that options would not shift them.
+  task automatic decode_request();
+    automatic int unsigned l4 = 14 + 4 * (frame[14] & 8'h0f);
+    automatic int unsigned payload = l4 + 8;
+    request_addr <= {frame[30], frame[31], frame[32], frame[33]};
+    request_port <= {frame[l4+2], frame[l4+3]};
+    for (int i = 0; i < 10; i++) request_session[79-8*i-:8] <= frame[payload+i];
+    for (int i = 0; i < 8; i++) request_first[63-8*i-:8] <= frame[payload+10+i];
+    request_count <= {frame[payload+18], frame[payload+19]};
+  endtask
+
   // CAPTURE
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -96,6 +114,7 @@ module hfh_tb_req #(
           tb_top.fail($sformatf("request frame of %0d bytes", frame_length));
         end else begin
           write_frame();
+          if (frame_length >= 14 + 20 + 8 + 20) decode_request();
         end
         frames++;
         frame_length = 0;

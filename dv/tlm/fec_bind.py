@@ -1,0 +1,151 @@
+import os
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+for folder in ("fec", "stim"):
+    path = os.path.join(HERE, "..", folder)
+    if path not in sys.path:
+        sys.path.insert(0, path)
+
+import parse  # noqa: E402
+import radio  # noqa: E402
+import spec  # noqa: E402
+
+LINE_A, LINE_B, LINE_FIX = 0, 1, 4
+
+_cache = {}
+
+
+def _udp_payload(frame):
+    l3 = 18 if frame[12:14] == b"\x81\x00" else 14
+    l4 = l3 + 4 * (frame[l3] & 0xF)
+    length = int.from_bytes(frame[l4 + 4:l4 + 6], "big")
+    return frame[l4 + 8:l4 + length]
+
+
+class Block:
+    def __init__(self, channel, number, k, n):
+        self.channel, self.number, self.k, self.n = channel, number, k, n
+        self.rows = {}
+        self.seqs = {}
+
+
+def _place(block, seq, count, payload):
+    """Place a line copy by the sequence of a known neighbour, as the positions rule does."""
+    for p, (first, number) in list(block.seqs.items()):
+        if seq == first and p < block.k:
+            target = p
+        elif seq == first + number and p + 1 < block.k:
+            target = p + 1
+        elif seq + count == first and p >= 1:
+            target = p - 1
+        else:
+            continue
+        if target in block.rows:
+            return False
+        block.seqs[target] = (seq, count)
+        block.rows[target] = radio.column_bytes(payload)
+        return True
+    return False
+
+
+def reference_blocks(case, packets):
+    """Every radio block of the case with the rows that arrived with a good check, decoded by
+    reedsolo. Returns {(channel, block): [(seq, count, payload) of each rebuilt data position]}.
+    """
+    key = id(packets)
+    if key in _cache:
+        return _cache[key]
+    b = case.get("settings", {}).get("FEC_B", 0)
+    blocks = {}
+    copies = []
+    for (line, _), pkt in sorted(packets.items()):
+        if pkt.bad_check or pkt.channel is None:
+            continue
+        if line == spec.LINE_R and pkt.drop in (None, "PARITY"):
+            payload = _udp_payload(pkt.frame)
+            head = payload[:16]
+            parity, position, k, n, number = head[0] >> 7, head[0] & 0x3F, head[1], head[2], head[3]
+            seq, count = int.from_bytes(head[4:12], "big"), int.from_bytes(head[12:14], "big")
+            block = blocks.setdefault((pkt.channel, number), Block(pkt.channel, number, k, n))
+            if parity:
+                block.rows[position] = bytes(payload[16:16 + radio.COLUMNS])
+                block.seqs.setdefault(0, (seq, count))
+            else:
+                block.rows[position] = radio.column_bytes(payload[16:])
+                block.seqs[position] = (seq, count)
+        elif line in (LINE_A, LINE_B) and pkt.drop is None and pkt.kind == "data":
+            copies.append((pkt.channel, pkt.seq, pkt.count, _udp_payload(pkt.frame)))
+    progress = True
+    while progress:
+        progress = False
+        for channel, seq, count, payload in copies:
+            for block in blocks.values():
+                if block.channel == channel and _place(block, seq, count, payload):
+                    progress = True
+    out = {}
+    for name, block in blocks.items():
+        lost = [p for p in range(block.n) if p not in block.rows]
+        if not lost or len(lost) > block.n - block.k:
+            continue
+        received = [block.rows.get(p) for p in range(block.n)]
+        rebuilt, failed = radio.decode_block(received, block.n, block.k, lost, b)
+        if failed:
+            continue
+        out[name] = []
+        for p in lost:
+            if p >= block.k:
+                continue
+            payload = radio.payload_from_row(rebuilt[p])
+            if payload is not None:
+                out[name].append((p, payload))
+    _cache[key] = out
+    return out
+
+
+def bind_rebuilt(case, item, packets):
+    """The rebuilt packet of the reference decoder that holds this TID 4 message, or None."""
+    config = parse.Config.from_case(case)
+    profile = config.profile(item.channel)
+    time_inc = case.get("time_inc", spec.RESET_TIME_INC)
+    for (channel, number), rebuilt in sorted(reference_blocks(case, packets).items()):
+        if channel != item.channel:
+            continue
+        for position, payload in rebuilt:
+            pkt = _packet(profile, channel, number, position, payload)
+            if pkt is None or not any(m.seq == item.seq for m in pkt.messages):
+                continue
+            # The rebuilt packet is stamped when its check passes, which the reference does not
+            # predict, so the stamp's cycle is taken from the message itself.
+            pkt.first_cycle = item.timestamp // time_inc
+            pkt.beat_cycles = [pkt.first_cycle]
+            return pkt
+    return None
+
+
+def _packet(profile, channel, number, position, payload):
+    def take(offset, width, little):
+        raw = payload[offset:offset + width]
+        return int.from_bytes(raw[::-1] if little else raw, "big")
+
+    if len(payload) < profile.first_message:
+        return None
+    seq = take(profile.seq_offset, profile.seq_width, profile.seq_little)
+    count = take(profile.count_offset, profile.count_width, profile.count_little) \
+        if profile.count_width else 1
+    pkt = parse.Packet(LINE_FIX, (channel << 16) | (number << 8) | position, bytes(payload),
+                       False, channel=channel, profile=profile, seq=seq, count=count,
+                       session=bytes(payload[profile.session_offset:
+                                             profile.session_offset + profile.session_width]))
+    offset = profile.first_message
+    width = profile.length_width
+    for index in range(count):
+        if offset + width > len(payload):
+            break
+        raw = take(offset, width, profile.length_little)
+        length = raw if profile.length_inclusive else raw + width
+        if offset + length > len(payload):
+            break
+        pkt.messages.append(parse.Message((seq + index) % profile.modulus, offset, length))
+        offset += length
+    return pkt

@@ -1,0 +1,60 @@
+import random
+from types import SimpleNamespace
+
+import fec_bind
+import frames
+import radio
+from parse import parse_frame, Config
+from profiles import PROFILES, encode_payload
+
+ADDR = "239.1.2.3"
+PORT = 31000
+CHANNEL = 7
+
+
+def case_for(profile, b):
+    octets = int.from_bytes(bytes(int(x) for x in ADDR.split(".")), "big")
+    return {"profile_registers": {"3": profile.registers()},
+            "chan_cfg": {str(CHANNEL): 3},
+            "tables": {str(line): {str(CHANNEL): (octets, PORT)} for line in range(4)},
+            "settings": {"FEC_B": b}}
+
+
+def test_rebuilt_packets_come_from_the_reference_decode():
+    rnd = random.Random(4)
+    profile = PROFILES["mold64"]
+    k, n, b, number = 6, 9, 5, 3
+    payloads, seq = [], 100
+    for _ in range(k):
+        messages = [bytes(rnd.randrange(256) for _ in range(rnd.randint(1, 90)))
+                    for _ in range(rnd.randint(1, 4))]
+        payloads.append(encode_payload(profile, b"SESSION001", seq, messages))
+        seq += len(messages)
+    parity = radio.encode_block(payloads, n, b)
+    case = case_for(profile, b)
+    config = Config.from_case(case)
+
+    def seq_count(p):
+        return int.from_bytes(payloads[p][10:18], "big"), int.from_bytes(payloads[p][18:20], "big")
+
+    packets = {}
+    for index, p in enumerate((0, 2, 6, 7)):
+        s, c = seq_count(p if p < k else 0)
+        head = radio.fec_header(p >= k, p, k, n, number, s, c)
+        body = payloads[p] if p < k else parity[p - k]
+        frame = frames.udp_frame(ADDR, PORT, head + body)
+        packets[(2, index)] = parse_frame(config, 2, index, frame, False)
+    for index, p in enumerate((1, 3)):
+        frame = frames.udp_frame(ADDR, PORT, payloads[p])
+        packets[(0, index)] = parse_frame(config, 0, index, frame, False)
+
+    # 4, 5 and parity 8 are lost: three erasures with n - k = 3.
+    for p in (4, 5):
+        s, c = seq_count(p)
+        item = SimpleNamespace(channel=CHANNEL, seq=s + c - 1, timestamp=1000 * 0x2C71C)
+        pkt = fec_bind.bind_rebuilt(case, item, packets)
+        assert pkt is not None and pkt.frame == payloads[p] and pkt.line == 4
+        assert [m.seq for m in pkt.messages] == list(range(s, s + c))
+        assert pkt.first_cycle == 1000
+    item = SimpleNamespace(channel=CHANNEL, seq=seq_count(1)[0], timestamp=0)
+    assert fec_bind.bind_rebuilt(case, item, packets) is None

@@ -1,0 +1,630 @@
+import spec
+
+try:
+    from fec_bind import bind_rebuilt
+except ImportError:
+    # Without the FEC reference every rebuilt message is unbound and fails.
+    def bind_rebuilt(case, item, packets):
+        return None
+
+# A header is applied a fixed but unspecified number of cycles after its decision beat,
+# and a frame check after its last beat. Comparisons between an arrival and a release
+# allow this much on either side.
+DECIDE_MARGIN = 16
+
+# Share of the hold store that packets waiting for output must fill before the model
+# accepts a release forced by an overflow. Page rounding inside the store is not
+# specified, so the estimate counts whole 32-byte words only.
+OVERFLOW_SHARE = 0.75
+
+RANGES_PER_CHANNEL = 4
+
+
+def span(first, end, modulus):
+    return (end - first) % modulus
+
+
+# ATTRIBUTION
+class Delivery:
+    """A packet as seen on the output: its messages and its cancel record."""
+
+    def __init__(self, pkt, tid):
+        self.pkt = pkt
+        self.tid = tid
+        self.items = []
+        self.indexes = []
+        self.cancel = None
+
+
+class HoldCheck:
+    def __init__(self, case, packets, items, resets, settings, time_inc, time_epochs):
+        self.case = case
+        self.packets = packets
+        self.items = items
+        self.resets = resets
+        self.settings = settings
+        self.time_inc = time_inc
+        self.time_epochs = time_epochs
+        self.problems = []
+        self.cover = {}
+        self.deliveries = {}
+        self.releases = []
+        self.session_switches = 0
+        self.in_order = []
+        self.final = {}
+        self.absolute = {}
+        self.duplicates_sure = 0
+        self.left = None
+        self.zeros = {}
+
+    def hit(self, name, amount=1):
+        self.cover[name] = self.cover.get(name, 0) + amount
+
+    def fail(self, text):
+        self.problems.append(text)
+
+    def decided(self, ch):
+        return [p for p in self.packets.values()
+                if p.channel == ch and p.state == "parsed" and p.drop is None]
+
+    def timestamp_ok(self, item, pkt, zeros):
+        epoch = sum(1 for start in self.time_epochs if start <= pkt.first_cycle)
+        value = (item.timestamp - self.time_inc * pkt.first_cycle) % 2**64
+        if epoch in self.zeros:
+            return self.zeros[epoch] == value
+        if epoch not in zeros:
+            zeros[epoch] = value
+            return True
+        return zeros[epoch] == value
+
+    def vote_zeros(self, items):
+        """Time counter offset of each epoch, from messages whose lane names their line.
+
+        The counter is shared by every channel, so a message on the hold lane, whose copy
+        may have come on either line, is bound by the offset the other messages agree on.
+        """
+        votes = {}
+        by_channel = {}
+        for pkt in self.packets.values():
+            if pkt.state == "parsed" and pkt.drop is None and pkt.channel is not None:
+                by_channel.setdefault(pkt.channel, []).append(pkt)
+        for item in items:
+            if item.cancel or item.tid > 3:
+                continue
+            for pkt, _ in self.candidates(item, by_channel.get(item.channel, [])):
+                epoch = sum(1 for start in self.time_epochs if start <= pkt.first_cycle)
+                value = (item.timestamp - self.time_inc * pkt.first_cycle) % 2**64
+                votes.setdefault(epoch, {}).setdefault(value, 0)
+                votes[epoch][value] += 1
+        self.zeros = {epoch: max(counts, key=counts.get) for epoch, counts in votes.items()}
+
+    def candidates(self, item, channel_packets):
+        out = []
+        for pkt in channel_packets:
+            if item.tid < 5 and pkt.line != item.tid:
+                continue
+            for index, message in enumerate(pkt.messages):
+                if message.seq != item.seq:
+                    continue
+                expected = pkt.message_bytes(message)
+                if message.partial:
+                    good = item.data[:len(expected)] == expected[:len(item.data)]
+                else:
+                    good = item.data == expected
+                if good:
+                    out.append((pkt, index))
+        return out
+
+    def attribute(self, ch, stream):
+        """Binds every message and cancel record of a channel to the frame it came from."""
+        channel_packets = self.decided(ch)
+        zeros = {}
+        bound = []
+        for item in stream:
+            if item.cancel:
+                options = [p for p in channel_packets if p.bad_check and p.end == item.end
+                           and (item.tid == 5 or p.line == item.tid)
+                           and span(p.seq, item.seq, p.profile.modulus) < max(p.count, 1)]
+                options = [p for p in options if self.timestamp_ok(item, p, dict(zeros))]
+                if not options:
+                    self.fail("ch %d: cancel record [%d,%d) on TID %d at cycle %d matches no "
+                              "delivered frame with a bad check" % (
+                                  ch, item.seq, item.end, item.tid, item.first_cycle))
+                    continue
+                chosen = None
+                for pkt in options:
+                    delivery = self.deliveries.get((pkt.key, item.tid))
+                    if delivery is not None and delivery.items and delivery.cancel is None:
+                        chosen = delivery
+                        break
+                if chosen is None:
+                    pkt = options[0]
+                    chosen = self.deliveries.setdefault((pkt.key, item.tid),
+                                                        Delivery(pkt, item.tid))
+                    if chosen.cancel is not None:
+                        self.fail("ch %d: second cancel record for frame %s at cycle %d" % (
+                            ch, pkt.key, item.first_cycle))
+                        continue
+                self.timestamp_ok(item, chosen.pkt, zeros)
+                chosen.cancel = item
+                bound.append((item, chosen))
+                continue
+            if item.tid == 4:
+                rebuilt = bind_rebuilt(self.case, item, self.packets)
+                if rebuilt is None:
+                    self.fail("ch %d seq %d at cycle %d: rebuilt message (TID 4) matches no "
+                              "rebuilt packet of the reference decoder" % (
+                                  ch, item.seq, item.first_cycle))
+                    continue
+                rebuilt.state, rebuilt.cut = "parsed", False
+                self.packets.setdefault(rebuilt.key, rebuilt)
+                channel_packets.append(self.packets[rebuilt.key])
+            options = self.candidates(item, channel_packets)
+            if item.tid != 4:
+                # A rebuilt packet carries the time its rebuild finished, which the
+                # reference cannot predict, so only line copies are bound by timestamp.
+                options = [(p, i) for p, i in options
+                           if self.timestamp_ok(item, p, dict(zeros))]
+            if not options:
+                self.fail("ch %d seq %d TID %d at cycle %d: no received frame holds this "
+                          "message with this timestamp" % (ch, item.seq, item.tid,
+                                                           item.first_cycle))
+                continue
+            pkt, index = options[0]
+            for other, other_index in options:
+                open_delivery = self.deliveries.get((other.key, item.tid))
+                if open_delivery is not None and open_delivery.cancel is None:
+                    pkt, index = other, other_index
+                    break
+            if item.tid != 4:
+                self.timestamp_ok(item, pkt, zeros)
+            delivery = self.deliveries.setdefault((pkt.key, item.tid), Delivery(pkt, item.tid))
+            if delivery.cancel is not None:
+                self.fail("ch %d seq %d: message of frame %s after its cancel record" % (
+                    ch, item.seq, pkt.key))
+            recovered = 1 if pkt.line == spec.LINE_REC or item.tid == 4 else 0
+            if item.recovered != recovered:
+                self.fail("ch %d seq %d: recovered flag %d, frame came on line %s" % (
+                    ch, item.seq, item.recovered, spec.LINES[pkt.line]))
+            delivery.items.append(item)
+            delivery.indexes.append(index)
+            bound.append((item, delivery))
+        return bound
+
+    # CANCEL RECORDS
+    def check_cancels(self, ch, reset_near):
+        # A packet cut by its lane buffer continues on the hold lane, so its messages may
+        # sit on two TIDs under one cancel record.
+        cancelled = {key for (key, _), d in self.deliveries.items() if d.cancel is not None}
+        for (key, tid), delivery in self.deliveries.items():
+            pkt = delivery.pkt
+            if pkt.channel != ch:
+                continue
+            if delivery.cancel is not None:
+                self.hit("cancel_tid_%d" % tid)
+                if delivery.items and delivery.cancel.first_cycle < delivery.items[-1].last_cycle:
+                    self.fail("ch %d: cancel record of frame %s before its last message" % (
+                        ch, pkt.key))
+                if delivery.items:
+                    first = delivery.items[0].seq
+                    if span(delivery.cancel.seq, first, pkt.profile.modulus) >= \
+                            span(delivery.cancel.seq, pkt.end, pkt.profile.modulus):
+                        self.fail("ch %d: cancel record from %d does not cover message %d of "
+                                  "frame %s" % (ch, delivery.cancel.seq, first, pkt.key))
+                continue
+            if pkt.bad_check and delivery.items and key not in cancelled and \
+                    not reset_near(pkt):
+                self.fail("ch %d: frame %s delivered %d messages on TID %d and failed its "
+                          "check, but no cancel record followed" % (
+                              ch, pkt.key, len(delivery.items), tid))
+
+    # UNROLLED SEQUENCES
+    # Sequences are unrolled per channel and session in header order, so that a 1-byte
+    # sequence that wraps several times in a run still compares by position.
+    def unroll(self, ch):
+        reference = {}
+        for pkt in sorted(self.decided(ch), key=lambda p: p.beat_cycles[p.decision_beat]):
+            modulus = pkt.profile.modulus
+            session = self.session_of(pkt)
+            ref = reference.get(session)
+            if ref is None:
+                value = pkt.seq
+            else:
+                diff = (pkt.seq - ref) % modulus
+                if diff >= modulus // 2:
+                    diff -= modulus
+                value = ref + diff
+            self.absolute[pkt.key] = value
+            if not pkt.bad_check:
+                end = value + pkt.count
+                reference[session] = end if ref is None else max(ref, end)
+
+    @staticmethod
+    def session_of(pkt):
+        return pkt.session if pkt.profile.session_width else b""
+
+    def position(self, pkt, seq):
+        return self.absolute[pkt.key] + (seq - pkt.seq) % pkt.profile.modulus
+
+    def messages_of(self, ch, session, good=True):
+        """(position, header cycle, last beat cycle, packet) of every message received."""
+        out = []
+        for pkt in self.decided(ch):
+            if pkt.kind != "data" or pkt.cut or (good and pkt.bad_check):
+                continue
+            if self.session_of(pkt) != session:
+                continue
+            header = pkt.beat_cycles[pkt.decision_beat]
+            for message in pkt.messages:
+                out.append((self.position(pkt, message.seq), header, pkt.beat_cycles[-1], pkt))
+        return out
+
+    # RELEASE RULES
+    def good_copies(self, ch, session, position):
+        """Header cycles of the frames with a good check that hold this message."""
+        return sorted(h for p, h, _, _ in self.messages_of(ch, session) if p == position)
+
+    def range_opened(self, ch, session, position):
+        """Earliest header of a frame beyond this position, which opens its range."""
+        cycles = []
+        for pkt in self.decided(ch):
+            if pkt.kind != "data" or pkt.cut or self.session_of(pkt) != session:
+                continue
+            if self.absolute[pkt.key] > position:
+                cycles.append(pkt.beat_cycles[pkt.decision_beat])
+        return min(cycles) if cycles else None
+
+    def leave_cycles(self):
+        """Cycle by which each frame has left the store: its last output beat, or for a
+        frame never delivered, its own last beat or the delivery of its messages by
+        other copies, whichever is later."""
+        if self.left is not None:
+            return self.left
+        left = {}
+        first_out = {}
+        for delivery in self.deliveries.values():
+            if delivery.items:
+                key = delivery.pkt.key
+                left[key] = max(left.get(key, 0), delivery.items[-1].last_cycle)
+                for item in delivery.items:
+                    name = (item.channel, item.seq)
+                    first_out[name] = min(first_out.get(name, 2**62), item.last_cycle)
+        for pkt in self.packets.values():
+            if pkt.key in left or pkt.state != "parsed" or pkt.drop is not None:
+                continue
+            done = pkt.beat_cycles[-1]
+            for message in pkt.messages:
+                out = first_out.get((pkt.channel, message.seq))
+                if out is not None:
+                    done = max(done, out)
+            left[pkt.key] = done
+        self.left = left
+        return left
+
+    def waiting_bytes(self, cycle, window):
+        """Bytes of frames that had arrived by this cycle and had not left the store."""
+        total = 0
+        left = self.leave_cycles()
+        for pkt in self.packets.values():
+            if pkt.state != "parsed" or pkt.drop is not None or pkt.channel is None:
+                continue
+            if pkt.beat_cycles[0] > cycle + window:
+                continue
+            if left.get(pkt.key, 2**62) < cycle - window:
+                continue
+            total += -(-len(pkt.frame) // spec.HOLD_WORD_BYTES) * spec.HOLD_WORD_BYTES
+        return total
+
+    def overflow_possible(self, cycle):
+        capacity = spec.HOLD_WORDS * spec.HOLD_WORD_BYTES
+        return self.waiting_bytes(cycle, 200) >= OVERFLOW_SHARE * capacity
+
+    def heartbeat_jump(self, ch, session, position, cycle):
+        """A heartbeat or end-of-session packet beyond the message moves E past it."""
+        for pkt in self.decided(ch):
+            if pkt.kind == "data" or pkt.bad_check or self.session_of(pkt) != session:
+                continue
+            if self.absolute[pkt.key] > position and \
+                    pkt.beat_cycles[pkt.decision_beat] < cycle:
+                self.hit("release_by_heartbeat")
+                return True
+        return False
+
+    def switch_pending(self, ch, session, history, cycle):
+        """A good packet of a session not seen before had passed its check by this cycle,
+        so the switch may release the current session's ranges."""
+        old = {entry[0] for entry in history}
+        for pkt in self.decided(ch):
+            if pkt.bad_check or pkt.kind != "data":
+                continue
+            other = self.session_of(pkt)
+            if other != session and other not in old and pkt.beat_cycles[-1] < cycle:
+                return True
+        return False
+
+    def excused(self, ch, state, position, seq, released_by, holes):
+        """A missing message may have been released with the gap flag.
+
+        Its range cannot be declared before the skew window has passed since the range
+        opened, and a good copy that arrived before then must have filled it. A fifth
+        range, a full store or a session switch forces an earlier release, and a copy
+        that found the store full was dropped. Timers may fire late, so only the
+        earliest cycle is checked.
+        """
+        session = state["session"]
+        opened = self.range_opened(ch, session, position)
+        if opened is None or self.heartbeat_jump(ch, session, position, released_by):
+            return None
+        earliest = opened + self.settings.get("SKEW_WINDOW", 0) - DECIDE_MARGIN
+        early = [c for c in self.good_copies(ch, session, position) if c < earliest]
+        lost = [c for c in early if not self.overflow_possible(c)]
+        if early and not lost:
+            self.hit("copy_lost_to_overflow")
+        premature = released_by < earliest
+        if not premature and not lost:
+            return None
+        if holes > RANGES_PER_CHANNEL:
+            self.hit("release_fifth_range")
+            return None
+        if self.switch_pending(ch, session, state["history"], released_by):
+            self.hit("release_at_session_switch")
+            return None
+        if premature and not lost and self.overflow_possible(released_by):
+            self.hit("release_with_overflow")
+            return None
+        if lost:
+            return ("ch %d: message %d was released with the gap flag by cycle %d, but a "
+                    "good copy arrived at %d, before its range could be declared at %d" % (
+                        ch, seq, released_by, lost[0], earliest))
+        return ("ch %d: message %d was released with the gap flag by cycle %d, before its "
+                "range, opened at %d, could be declared at %d" % (
+                    ch, seq, released_by, opened, earliest))
+
+    def holes_at(self, ch, session, last, cycle):
+        """Ranges of a channel at a cycle, counted from what had arrived and been sent."""
+        positions = sorted({p for p, _, done, _ in self.messages_of(ch, session)
+                            if done <= cycle and (last is None or p > last)})
+        if not positions:
+            return 0
+        holes = 1 if last is not None and positions[0] > last + 1 else 0
+        for a, b in zip(positions, positions[1:]):
+            if b > a + 1:
+                holes += 1
+        return holes
+
+    # SINK VIEW
+    def replay(self, ch, bound, epochs, end_of_run):
+        """Plays a channel's output as a sink would and checks flags and releases."""
+        self.unroll(ch)
+        state = None
+        for item, delivery in bound:
+            pkt = delivery.pkt
+            epoch = sum(1 for start in epochs if start <= item.first_cycle)
+            if state is None or state["epoch"] != epoch:
+                if state is not None:
+                    self.epoch_end(ch, state, False)
+                begin = max([e for e in epochs if e <= item.first_cycle] or [0])
+                state = {"epoch": epoch, "session": None, "last": None, "history": [],
+                         "gap_owed": False, "gap_free": False, "session_owed": True,
+                         "begin": begin, "flagged": {}, "modulus": pkt.profile.modulus}
+            if item.cancel:
+                self.retract(ch, state, item, pkt)
+                continue
+            position = self.position(pkt, item.seq)
+            session = self.session_of(pkt)
+            new_session = state["session_owed"] or session != state["session"]
+            if bool(item.session) != new_session:
+                self.fail("ch %d seq %d at cycle %d: session flag %d, expected %d" % (
+                    ch, item.seq, item.first_cycle, item.session, new_session))
+            if item.session and item.gap:
+                self.fail("ch %d seq %d: session and gap flags together" % (ch, item.seq))
+            if new_session:
+                if state["session"] is not None:
+                    self.old_session_tail(ch, state, pkt)
+                    self.session_switches += 1
+                    self.hit("session_switch_in_output")
+                state["history"].append((state["session"], state["last"], state["gap_owed"],
+                                         position))
+                state["session"] = session
+                state["last"] = None
+                state["session_owed"] = False
+                state["gap_owed"] = False
+            elif item.gap:
+                self.gap_message(ch, state, item, position)
+            elif state["gap_owed"] and not state["gap_free"]:
+                self.fail("ch %d seq %d at cycle %d: the gap flag owed after a cancelled "
+                          "flagged message is missing" % (ch, item.seq, item.first_cycle))
+            state["gap_owed"] = False
+            state["gap_free"] = False
+            state["flagged"][position] = bool(item.gap)
+            state["last"] = position
+            if delivery.tid < 4 and delivery.indexes and delivery.indexes[0] == 0 \
+                    and delivery.items[0] is item:
+                self.in_order.append(delivery)
+            if delivery.tid == 5:
+                self.hit("hold_lane_messages")
+        if state is not None:
+            self.epoch_end(ch, state, end_of_run)
+            self.final[ch] = (state["last"], state["session"], state["modulus"])
+
+    def final_expect(self, ch):
+        """Values E may hold at the end: after the last message, or a heartbeat beyond it."""
+        if ch not in self.final or self.final[ch][0] is None:
+            return None
+        last, session, modulus = self.final[ch]
+        values = {(last + 1) % modulus}
+        for pkt in self.decided(ch):
+            if pkt.kind == "data" or pkt.bad_check or self.session_of(pkt) != session:
+                continue
+            if self.absolute[pkt.key] > last + 1:
+                values.add(pkt.seq)
+        return values
+
+    def retract(self, ch, state, item, pkt):
+        start = self.position(pkt, item.seq)
+        end = start + (item.end - item.seq) % pkt.profile.modulus
+        history = state["history"]
+        if history and start <= history[-1][3] < end and state["session"] is not None \
+                and self.session_of(pkt) == state["session"]:
+            # A cancel that retracts the first message of a session returns the sink to
+            # the session before it.
+            session, last, gap_owed, _ = history.pop()
+            state["session"], state["last"], state["gap_owed"] = session, last, gap_owed
+            state["session_owed"] = session is None
+            return
+        flagged = [p for p, gap in state["flagged"].items() if start <= p < end and gap]
+        state["last"] = start - 1
+        if flagged:
+            state["gap_owed"] = True
+        # A range may also close while the cancelled copy was out, so the flag is free.
+        state["gap_free"] = True
+        for position in list(state["flagged"]):
+            if start <= position < end:
+                del state["flagged"][position]
+
+    def gap_message(self, ch, state, item, position):
+        last = state["last"]
+        if last is None:
+            return
+        hole = position - last - 1
+        if hole <= 0:
+            if not (state["gap_owed"] or state["gap_free"]):
+                self.fail("ch %d seq %d at cycle %d: gap flag with no message missing" % (
+                    ch, item.seq, item.first_cycle))
+            return
+        self.hit("gap_release")
+        self.releases.append((ch, last + 1, position, item.first_cycle))
+        if hole > 4096:
+            self.hit("gap_release_long")
+        holes = self.holes_at(ch, state["session"], last, item.first_cycle)
+        modulus = state["modulus"]
+        for missing in range(last + 1, last + 1 + min(hole, 4096)):
+            reason = self.excused(ch, state, missing, missing % modulus,
+                                  item.first_cycle, holes)
+            if reason:
+                self.fail(reason)
+                break
+
+    def old_session_tail(self, ch, state, new_pkt):
+        """Held packets of the old session drain before the new session's first message.
+
+        The switch comes with the first good check of any packet of the new session.
+        """
+        new_session = self.session_of(new_pkt)
+        switch = min([p.beat_cycles[-1] for p in self.decided(ch) if not p.bad_check
+                      and p.kind == "data" and self.session_of(p) == new_session]
+                     + [new_pkt.beat_cycles[-1]]) - DECIDE_MARGIN
+        last = state["last"]
+        for position, header, _, pkt in self.messages_of(ch, state["session"]):
+            if header >= switch or header < state["begin"]:
+                continue
+            if last is None or position > last:
+                self.fail("ch %d: message %d of the old session arrived at %d, before the "
+                          "switch at %d, and was never delivered" % (
+                              ch, position % state["modulus"], header, switch))
+                return
+
+    def epoch_end(self, ch, state, end_of_run):
+        """At the end of a run every held message of the current session has gone out."""
+        if not end_of_run or state["session"] is None:
+            return
+        last = state["last"]
+        for position, header, _, pkt in sorted(self.messages_of(ch, state["session"]),
+                                               key=lambda entry: entry[0]):
+            if header < state["begin"]:
+                continue
+            if last is None or position > last:
+                self.fail("ch %d: message %d of frame %s was never delivered and no later "
+                          "message carries the gap flag" % (
+                              ch, position % state["modulus"], pkt.key))
+                return
+
+
+def output_cover(checker, items):
+    """Cover points that the direct-path model takes from its decisions, here estimated
+    from the input and the output."""
+    for delivery in checker.deliveries.values():
+        if not delivery.items:
+            continue
+        pkt = delivery.pkt
+        if delivery.tid < 4:
+            checker.hit("counter_DIRECT")
+            if delivery.indexes[0] > 0:
+                checker.hit("direct_with_skip")
+            if delivery.tid == spec.LINE_REC:
+                checker.hit("direct_recovery_line")
+        for index in delivery.indexes:
+            checker.hit("message_offset_mod8_%d" % (pkt.messages[index].offset % 8))
+    delivered = {}
+    settled = {}
+    sessions = {}
+    for (key, tid), delivery in checker.deliveries.items():
+        if delivery.cancel is not None or delivery.pkt.bad_check:
+            continue
+        done = max(delivery.items[-1].last_cycle, delivery.pkt.beat_cycles[-1]) \
+            if delivery.items else None
+        for item in delivery.items:
+            name = (item.channel, checker.session_of(delivery.pkt), item.seq)
+            settled[name] = min(settled.get(name, 2**62), done)
+    for item in sorted(items, key=lambda i: i.first_cycle):
+        if not item.cancel:
+            delivered.setdefault((item.channel, item.seq), item.last_cycle)
+    for (key, tid), delivery in checker.deliveries.items():
+        if delivery.items and delivery.cancel is None:
+            sessions.setdefault(delivery.pkt.channel, []).append(
+                (delivery.items[0].first_cycle, delivery.pkt.session))
+    for pkt in checker.packets.values():
+        if pkt.state != "parsed" or pkt.drop is not None or pkt.kind != "data":
+            continue
+        header = pkt.beat_cycles[pkt.decision_beat]
+        if pkt.messages and all(delivered.get((pkt.channel, m.seq), 2**62) < header
+                                for m in pkt.messages):
+            checker.hit("counter_DUPLICATE")
+        seen = [s for cycle, s in sorted(sessions.get(pkt.channel, [])) if cycle < header]
+        # A copy whose every message went out from a packet whose check had passed, in the
+        # session still current, can only be a duplicate.
+        session = checker.session_of(pkt)
+        if pkt.messages and seen and seen[-1] == session and all(
+                settled.get((pkt.channel, session, m.seq), 2**62) + DECIDE_MARGIN < header
+                for m in pkt.messages):
+            checker.duplicates_sure += 1
+        if pkt.profile.session_width and seen and pkt.session in seen[:-1] \
+                and pkt.session != seen[-1]:
+            checker.hit("counter_OLD_SESSION")
+    checker.hit("counter_SESSION", checker.session_switches)
+
+
+def run(case, packets, items, resets, settings, time_inc, time_epochs):
+    checker = HoldCheck(case, packets, items, resets, settings, time_inc, time_epochs)
+    hard_ends = [r["end"] for r in resets if r["kind"] in ("hw", "dp")]
+    channels = sorted({p.channel for p in packets.values() if p.channel is not None}
+                      | {item.channel for item in items})
+
+    def reset_near(pkt):
+        for r in resets:
+            if r["kind"] in ("hw", "dp") or r.get("ch") == pkt.channel:
+                if pkt.first_cycle - 4000 <= r["start"] <= pkt.beat_cycles[-1] + 4000:
+                    return True
+        return False
+
+    # Every channel is bound first, because the store estimate needs all deliveries.
+    checker.vote_zeros(items)
+    bound = {}
+    for ch in channels:
+        stream = sorted((i for i in items if i.channel == ch),
+                        key=lambda i: (i.first_cycle, i.uid))
+        bound[ch] = checker.attribute(ch, stream)
+    for ch in channels:
+        stream = sorted((i for i in items if i.channel == ch),
+                        key=lambda i: (i.first_cycle, i.uid))
+        epochs = list(hard_ends)
+        for r in resets:
+            if r["kind"] == "chan" and r["ch"] == ch:
+                flagged = [i.first_cycle for i in stream if i.session and not i.cancel
+                           and r["start"] <= i.first_cycle <= r["end"] + 64]
+                epochs.append(flagged[0] if flagged else r["end"])
+        epochs.sort()
+        checker.check_cancels(ch, reset_near)
+        checker.replay(ch, bound[ch], epochs, end_of_run=True)
+    output_cover(checker, items)
+    return checker
