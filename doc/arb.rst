@@ -15,7 +15,8 @@ The unit is split into seven modules:
    * - Module
      - Contents
    * - ``hfh_arb``
-     - Stage 1 registers, frame-check match, and the instances below.
+     - Stage 1 registers, frame-check match, the rebuilt-packet entry, and the instances
+       below.
    * - ``hfh_arb_fields``
      - Stage 0 profile lookup, sequence mask, s + c, own-check detection, session compares
        between the cycle's headers, and the recovery-line filter bit.
@@ -196,13 +197,52 @@ The filter applies after the channel reset check and before every sequence rule.
 filtered packet gets a ``DISCARD`` decision, changes no state and counts nothing on
 ``arb_event``. Heartbeats and end-of-session packets are not filtered.
 
-Hold and fix ports
-------------------
+Rebuilt packets
+---------------
 
-These ports join the arbiter to hfh_hold and hfh_fix. hfh_hold is built against them,
-and they are not yet built in the arbiter (see Status). The candidate port and the fix
-header take a cycle in which no line header enters stage 0, and they then follow the
-same two stages as a line header. A fix header goes first when both wait in
+A rebuilt header from hfh_fix (``fix_hdr_*``) is taken in a cycle in which no line header
+enters stage 0 and no quiesce or clear is active (``fix_hdr_ready`` is high only then).
+It takes slot 0 of stage 0 through a 2:1 multiplexer in front of the field lookup, so it
+goes through the same compares, forwarding and stage 1 rules as a line header. Its lane
+is the fix lane (4), it needs no pending-winner record because its CRC has passed, and
+its recovered flag is set. The decision leaves on ``fix_dec_*`` two cycles after the
+transfer, and for a direct packet ``fix_chk_valid`` with ``fix_chk_bad`` 0 follows one
+cycle later. ``fix_dec_handle`` is 0 until the hold ports are built. While those are
+missing, a rebuilt packet beyond E with nothing in the way goes direct with the gap flag,
+and one that would be held is dropped (``HOLD_DROP``), as for the lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``fix_hdr_valid`` ``fix_hdr_ready`` ``fix_hdr_kind`` ``fix_hdr_channel``
+       ``fix_hdr_session`` ``fix_hdr_seq`` ``fix_hdr_count`` ``fix_hdr_plen``
+       ``fix_hdr_time``
+     - in, out, in
+     - as in ``doc/microarchitecture.rst``
+     - Rebuilt packet header.
+   * - ``fix_dec_*`` (with ``fix_dec_handle``)
+     - out
+     - as ``arb_dec_*``, one lane
+     - Decision for the fix lane, two cycles after the transfer.
+   * - ``fix_chk_*``
+     - out
+     - as ``arb_chk_*``, one lane
+     - Good check of a direct rebuilt packet, one cycle after its decision.
+
+Note that the multiplexer adds one gate level to the stage 0 path. A separate compare
+set for the fix header, muxed at the stage 1 registers instead, would avoid it at the
+cost of six more serial compares.
+
+Hold ports
+----------
+
+These ports join the arbiter to hfh_hold. hfh_hold is built against them, and they are
+not yet built in the arbiter (see Status). The candidate port takes a cycle in which no
+line header enters stage 0, and a fix header goes first when both wait. A fix header goes first when both wait in
 the same free cycle, and the hold candidate goes first in the next one, so neither can
 starve the other.
 
@@ -226,21 +266,10 @@ starve the other.
      - 5, 5 x 10
      - Ready handle per source. A source without one gets no decision other than
        ``DISCARD`` and counts ``HOLD_DROP``.
-   * - ``fix_hdr_valid`` ``fix_hdr_ready`` ``fix_hdr_kind`` ``fix_hdr_channel``
-       ``fix_hdr_session`` ``fix_hdr_seq`` ``fix_hdr_count`` ``fix_hdr_plen``
-       ``fix_hdr_time``
-     - in, out, in
-     - as in ``doc/microarchitecture.rst``
-     - Rebuilt packet header. The decision is on ``fix_dec_*`` two cycles after the
-       transfer.
-   * - ``fix_dec_*`` (with ``fix_dec_handle`` and ``fix_dec_winner``)
+   * - ``fix_dec_winner``
      - out
-     - as ``arb_dec_*``, one source
-     - Decision for the fix lane and store gatherer 4. The recovered flag is set.
-   * - ``fix_chk_*``
-     - out
-     - as ``arb_chk_*``, one lane
-     - Good check of a direct rebuilt packet, one cycle after its decision.
+     - 10
+     - The pending winner's handle for a rebuilt packet kept as ``SHADOW``.
    * - ``arb_res_valid`` ``arb_res_bad`` ``arb_res_handle``
      - out
      - 5, 5, 5 x 10
@@ -269,8 +298,10 @@ The count of a channel's packets in the lanes is 8 bits wide. A header that find
 Status
 ------
 
-The hold and fix ports above, the ``HOLD`` and ``SHADOW`` actions, handles on the
-decisions, hold candidates and range releases, and the lane-count rule are not built.
+The hold ports above, the ``HOLD`` and ``SHADOW`` actions, handles on the decisions, hold
+candidates and range releases, and the lane-count rule are not built. The rebuilt-packet
+source is built but has no unit test yet; the bound checker covers its check timing and
+its lane count.
 Until they are, the arbiter keeps the interim behaviour of the interface specification
 (Current release): a packet beyond E with nothing in the way goes direct with the gap
 flag, and any other packet that would be held is dropped and counted ``HOLD_DROP``.

@@ -36,6 +36,10 @@ module hfh_arb_chk #(
     input logic [63:0] stat_expect,
     input logic [13*3-1:0] arb_event,
     input logic [14*3-1:0] arb_fx_event,
+    input logic fix_dec_valid,
+    input logic [1:0] fix_dec_action,
+    input logic [5:0] fix_dec_channel,
+    input logic fix_chk_valid,
     input logic [3:0] rec_valid,
     input logic [4*6-1:0] rec_channel,
     input logic [CHANNELS*8-1:0] chan_count
@@ -96,7 +100,8 @@ module hfh_arb_chk #(
         for (int c = 0; c < CHANNELS; c++) begin
           in_lane[m][c] <= in_lane[m][c] +
               8'(m < LINES && arb_dec_valid[m] && arb_dec_action[m*2+:2] == ACT_DIRECT &&
-                 arb_dec_channel[m*6+:6] == c) -
+                 arb_dec_channel[m*6+:6] == c) +
+              8'(m == 4 && fix_dec_valid && fix_dec_action == ACT_DIRECT && fix_dec_channel == c) -
               8'(msg_done_valid[m] && msg_done_channel[m*6+:6] == c);
         end
       end
@@ -234,6 +239,17 @@ module hfh_arb_chk #(
   // packet, so at most one per cycle.
   localparam int FX_UNMATCHED = 13;
 
+  // A rebuilt packet's good check follows its direct decision by one cycle.
+  logic fix_direct_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fix_direct_q <= 1'b0;
+    else fix_direct_q <= !clear && fix_dec_valid && fix_dec_action == ACT_DIRECT;
+  end
+
+  a_fix_chk :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) fix_chk_valid == fix_direct_q);
+
   a_fx_after_clear :
   assert property (@(posedge clk) disable iff (!rst_n) !clear_seen || arb_fx_event == '0);
 
@@ -294,6 +310,10 @@ bind hfh_arb hfh_arb_chk #(
     .stat_expect           (stat_expect),
     .arb_event             (arb_event),
     .arb_fx_event          (arb_fx_event),
+    .fix_dec_valid         (fix_dec_valid),
+    .fix_dec_action        (fix_dec_action),
+    .fix_dec_channel       (fix_dec_channel),
+    .fix_chk_valid         (fix_chk_valid),
     .rec_valid             (rec_valid),
     .rec_channel           (rec_channel),
     .chan_count            (chan_count)

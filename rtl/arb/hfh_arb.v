@@ -55,7 +55,36 @@ module hfh_arb (
     rec_unsolicited,
     sess_rd_channel,
     sess_rd_session,
-    arb_fx_event
+    arb_fx_event,
+    fix_hdr_valid,
+    fix_hdr_ready,
+    fix_hdr_kind,
+    fix_hdr_channel,
+    fix_hdr_session,
+    fix_hdr_seq,
+    fix_hdr_count,
+    fix_hdr_plen,
+    fix_hdr_time,
+    fix_dec_valid,
+    fix_dec_action,
+    fix_dec_handle,
+    fix_dec_channel,
+    fix_dec_seq,
+    fix_dec_skip,
+    fix_dec_count,
+    fix_dec_plen,
+    fix_dec_poff,
+    fix_dec_moff,
+    fix_dec_lenfmt,
+    fix_dec_seqw,
+    fix_dec_time,
+    fix_dec_flags,
+    fix_chk_valid,
+    fix_chk_bad,
+    fix_chk_channel,
+    fix_chk_first,
+    fix_chk_end,
+    fix_chk_time
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -145,6 +174,64 @@ module hfh_arb (
   output wire [HFH_SESS_W-1:0] sess_rd_session;
   output wire [HFH_FX_EV_N*HFH_EV_CNT_W-1:0] arb_fx_event;
 
+  // REBUILT PACKETS
+  input wire fix_hdr_valid;
+  output wire fix_hdr_ready;
+  input wire [HFH_KIND_W-1:0] fix_hdr_kind;
+  input wire [HFH_CH_W-1:0] fix_hdr_channel;
+  input wire [HFH_SESS_W-1:0] fix_hdr_session;
+  input wire [HFH_SEQ_W-1:0] fix_hdr_seq;
+  input wire [HFH_CNT_W-1:0] fix_hdr_count;
+  input wire [HFH_PLEN_W-1:0] fix_hdr_plen;
+  input wire [HFH_TS_W-1:0] fix_hdr_time;
+  output wire fix_dec_valid;
+  output wire [HFH_ACT_W-1:0] fix_dec_action;
+  output wire [HFH_HANDLE_W-1:0] fix_dec_handle;
+  output wire [HFH_CH_W-1:0] fix_dec_channel;
+  output wire [HFH_SEQ_W-1:0] fix_dec_seq;
+  output wire [HFH_SKIP_W-1:0] fix_dec_skip;
+  output wire [HFH_CNT_W-1:0] fix_dec_count;
+  output wire [HFH_PLEN_W-1:0] fix_dec_plen;
+  output wire [HFH_POFF_W-1:0] fix_dec_poff;
+  output wire [HFH_MOFF_W-1:0] fix_dec_moff;
+  output wire [3:0] fix_dec_lenfmt;
+  output wire [3:0] fix_dec_seqw;
+  output wire [HFH_TS_W-1:0] fix_dec_time;
+  output wire [2:0] fix_dec_flags;
+  output reg fix_chk_valid;
+  output wire fix_chk_bad;
+  output reg [HFH_CH_W-1:0] fix_chk_channel;
+  output reg [HFH_SEQ_W-1:0] fix_chk_first;
+  output reg [HFH_SEQ_W-1:0] fix_chk_end;
+  output reg [HFH_TS_W-1:0] fix_chk_time;
+
+  // FIFTH SOURCE
+  // A rebuilt packet's header takes slot 0 in a cycle with no line header, so it goes
+  // through the same compares and forwarding as a line header. Its check is good at once,
+  // so it leaves no pending-winner record.
+  wire fix_take = fix_hdr_valid && !(|rx_hdr_valid) && !quiesce && !clear;
+  wire [L-1:0] fix_slot = {{(L - 1) {1'b0}}, fix_take};
+  wire [L-1:0] in_valid = rx_hdr_valid | fix_slot;
+  wire [L*HFH_KIND_W-1:0] in_kind = fix_take ?
+      {rx_hdr_kind[L*HFH_KIND_W-1:HFH_KIND_W], fix_hdr_kind} : rx_hdr_kind;
+  wire [L*HFH_CH_W-1:0] in_channel = fix_take ?
+      {rx_hdr_channel[L*HFH_CH_W-1:HFH_CH_W], fix_hdr_channel} : rx_hdr_channel;
+  wire [L*HFH_SESS_W-1:0] in_session = fix_take ?
+      {rx_hdr_session[L*HFH_SESS_W-1:HFH_SESS_W], fix_hdr_session} : rx_hdr_session;
+  wire [L*HFH_SEQ_W-1:0] in_seq = fix_take ?
+      {rx_hdr_seq[L*HFH_SEQ_W-1:HFH_SEQ_W], fix_hdr_seq} : rx_hdr_seq;
+  wire [L*HFH_CNT_W-1:0] in_count = fix_take ?
+      {rx_hdr_count[L*HFH_CNT_W-1:HFH_CNT_W], fix_hdr_count} : rx_hdr_count;
+  wire [L*HFH_PLEN_W-1:0] in_plen = fix_take ?
+      {rx_hdr_plen[L*HFH_PLEN_W-1:HFH_PLEN_W], fix_hdr_plen} : rx_hdr_plen;
+  wire [L*HFH_POFF_W-1:0] in_poff = fix_take ?
+      {rx_hdr_poff[L*HFH_POFF_W-1:HFH_POFF_W], {HFH_POFF_W{1'b0}}} : rx_hdr_poff;
+  wire [L*HFH_TS_W-1:0] in_time = fix_take ?
+      {rx_hdr_time[L*HFH_TS_W-1:HFH_TS_W], fix_hdr_time} : rx_hdr_time;
+  wire [L-1:0] in_fc_valid = rx_fc_valid & ~fix_slot;  // a rebuilt packet has no own check
+
+  assign fix_hdr_ready = fix_take;
+
 
   // STAGE 0: FIELDS AND PROFILE
   wire [L*3-1:0] h0_top;
@@ -158,14 +245,14 @@ module hfh_arb (
   wire [L-1:0] h0_unmatched;
 
   hfh_arb_fields u_fields (
-      .rx_hdr_valid   (rx_hdr_valid),
-      .rx_hdr_kind    (rx_hdr_kind),
-      .rx_hdr_channel (rx_hdr_channel),
-      .rx_hdr_session (rx_hdr_session),
-      .rx_hdr_seq     (rx_hdr_seq),
-      .rx_hdr_count   (rx_hdr_count),
+      .rx_hdr_valid   (in_valid),
+      .rx_hdr_kind    (in_kind),
+      .rx_hdr_channel (in_channel),
+      .rx_hdr_session (in_session),
+      .rx_hdr_seq     (in_seq),
+      .rx_hdr_count   (in_count),
       .rx_hdr_tag     (rx_hdr_tag),
-      .rx_fc_valid    (rx_fc_valid),
+      .rx_fc_valid    (in_fc_valid),
       .rx_fc_tag      (rx_fc_tag),
       .chan_prof      (chan_prof),
       .prof           (prof),
@@ -186,6 +273,7 @@ module hfh_arb (
   // STAGE 1 REGISTERS
   reg [L-1:0] h1_valid;
   reg [L-1:0] h1_live;
+  reg h1_fix;  // slot 0 holds a rebuilt packet
   reg [L*HFH_KIND_W-1:0] h1_kind;
   reg [L*HFH_CH_W-1:0] h1_channel;
   reg [L*HFH_SESS_W-1:0] h1_session;
@@ -293,7 +381,7 @@ module hfh_arb (
   hfh_arb_forward u_forward (
       .read0_expect  (read0_expect),
       .read0_restore (read0_restore),
-      .hdr_channel   (rx_hdr_channel),
+      .hdr_channel   (in_channel),
       .h0_seq        (h0_seq),
       .h0_count      (h0_count),
       .h0_top        (h0_top),
@@ -324,16 +412,19 @@ module hfh_arb (
     if (!rst_n) begin
       h1_valid <= {L{1'b0}};
       h1_live  <= {L{1'b0}};
+      h1_fix   <= 1'b0;
       h1_own   <= {L{1'b0}};
       f1_valid <= {L{1'b0}};
     end else if (clear) begin
       h1_valid <= {L{1'b0}};
       h1_live  <= {L{1'b0}};
+      h1_fix   <= 1'b0;
       h1_own   <= {L{1'b0}};
       f1_valid <= {L{1'b0}};
     end else begin
       h1_valid <= rx_hdr_valid;
-      h1_live  <= rx_hdr_valid & {L{~quiesce}};
+      h1_live  <= in_valid & {L{~quiesce}};
+      h1_fix   <= fix_take;
       h1_own   <= h0_own;
       f1_valid <= rx_fc_valid & ~h0_own;
     end
@@ -371,15 +462,15 @@ module hfh_arb (
       f1_bad <= {L{1'b0}};
       f1_tag <= {(L * HFH_TAG_W) {1'b0}};
     end else begin
-      h1_kind <= rx_hdr_kind;
-      h1_channel <= rx_hdr_channel;
-      h1_session <= rx_hdr_session;
+      h1_kind <= in_kind;
+      h1_channel <= in_channel;
+      h1_session <= in_session;
       h1_seq <= h0_seq;
-      h1_count <= rx_hdr_count;
+      h1_count <= in_count;
       h1_end <= h0_end;
-      h1_plen <= rx_hdr_plen;
-      h1_poff <= rx_hdr_poff;
-      h1_time <= rx_hdr_time;
+      h1_plen <= in_plen;
+      h1_poff <= in_poff;
+      h1_time <= in_time;
       h1_tag <= rx_hdr_tag;
       h1_own_bad <= rx_fc_bad;
       h1_top <= h0_top;
@@ -424,6 +515,7 @@ module hfh_arb (
       .hdr_own_bad     (h1_own_bad),
       .hdr_same_session(h1_same_session),
       .hdr_unmatched   (h1_unmatched),
+      .hdr_fix         (h1_fix),
       .fwd_ge_seq      (h1_fwd_ge_seq),
       .fwd_ge_end      (h1_fwd_ge_end),
       .fwd_offset      (h1_fwd_offset),
@@ -487,7 +579,7 @@ module hfh_arb (
       .clk               (clk),
       .rst_n             (rst_n),
       .clear             (clear),
-      .read0_channel     (rx_hdr_channel),
+      .read0_channel     (in_channel),
       .read0_expect      (read0_expect),
       .read0_restore     (read0_restore),
       .read1_channel     (h1_channel),
@@ -518,6 +610,7 @@ module hfh_arb (
       .fc_bad            (f1_bad),
       .wr_channel        (h1_channel),
       .wr_direct         (dec_direct),
+      .wr_fix            (h1_fix),
       .wr_commit         (dec_commit),
       .wr_set_record     (dec_set_record),
       .wr_first          (dec_first),
@@ -607,5 +700,56 @@ module hfh_arb (
       .arb_event(arb_event),
       .arb_fx_event(arb_fx_event)
   );
+
+  // STAGE 2: REBUILT PACKETS
+  // The fix lane's decision is slot 0's registered decision, and its check result, good
+  // because the packet passed its CRC, follows one cycle later.
+  reg fix_dec_valid_q;
+  reg [HFH_SEQ_W-1:0] fix_end_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fix_dec_valid_q <= 1'b0;
+      fix_chk_valid   <= 1'b0;
+    end else if (clear) begin
+      fix_dec_valid_q <= 1'b0;
+      fix_chk_valid   <= 1'b0;
+    end else begin
+      fix_dec_valid_q <= h1_fix;
+      fix_chk_valid   <= fix_dec_valid_q && fix_dec_action == HFH_ACT_DIRECT;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fix_end_q <= {HFH_SEQ_W{1'b0}};
+      fix_chk_channel <= {HFH_CH_W{1'b0}};
+      fix_chk_first <= {HFH_SEQ_W{1'b0}};
+      fix_chk_end <= {HFH_SEQ_W{1'b0}};
+      fix_chk_time <= {HFH_TS_W{1'b0}};
+    end else begin
+      fix_end_q <= h1_end[HFH_SEQ_W-1:0];
+      fix_chk_channel <= fix_dec_channel;
+      fix_chk_first <= fix_dec_seq;
+      fix_chk_end <= fix_end_q;
+      fix_chk_time <= fix_dec_time;
+    end
+  end
+
+  assign fix_dec_valid = fix_dec_valid_q;
+  assign fix_dec_action = arb_dec_action[HFH_ACT_W-1:0];
+  assign fix_dec_handle = {HFH_HANDLE_W{1'b0}};
+  assign fix_dec_channel = arb_dec_channel[HFH_CH_W-1:0];
+  assign fix_dec_seq = arb_dec_seq[HFH_SEQ_W-1:0];
+  assign fix_dec_skip = arb_dec_skip[HFH_SKIP_W-1:0];
+  assign fix_dec_count = arb_dec_count[HFH_CNT_W-1:0];
+  assign fix_dec_plen = arb_dec_plen[HFH_PLEN_W-1:0];
+  assign fix_dec_poff = arb_dec_poff[HFH_POFF_W-1:0];
+  assign fix_dec_moff = arb_dec_moff[HFH_MOFF_W-1:0];
+  assign fix_dec_lenfmt = arb_dec_lenfmt[3:0];
+  assign fix_dec_seqw = arb_dec_seqw[3:0];
+  assign fix_dec_time = arb_dec_time[HFH_TS_W-1:0];
+  assign fix_dec_flags = arb_dec_flags[2:0];
+  assign fix_chk_bad = 1'b0;
 
 endmodule

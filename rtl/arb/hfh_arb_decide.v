@@ -10,6 +10,7 @@ module hfh_arb_decide (
     hdr_own_bad,
     hdr_same_session,
     hdr_unmatched,
+    hdr_fix,
     fwd_ge_seq,
     fwd_ge_end,
     fwd_offset,
@@ -86,6 +87,7 @@ module hfh_arb_decide (
   input wire [HFH_LINES-1:0] hdr_own_bad;
   input wire [HFH_LINES*PAIRS-1:0] hdr_same_session;  // [i*3+k] session of i equals that of k
   input wire [HFH_LINES-1:0] hdr_unmatched;  // recovery-line data with no request open
+  input wire hdr_fix;  // slot 0 holds a rebuilt packet for the fix lane
   input wire [HFH_LINES-1:0] fwd_ge_seq;
   input wire [HFH_LINES-1:0] fwd_ge_end;
   input wire [HFH_LINES*HFH_SKIP_W-1:0] fwd_offset;
@@ -161,6 +163,8 @@ module hfh_arb_decide (
   reg eq_cur;
   reg eq_prev;
   reg record_free;
+  reg is_fix;
+  reg [HFH_LANE_W-1:0] own_lane;
   reg can_direct;
   reg ge_seq;
   reg ge_end;
@@ -214,6 +218,8 @@ module hfh_arb_decide (
     eq_cur = 1'b0;
     eq_prev = 1'b0;
     record_free = 1'b0;
+    is_fix = 1'b0;
+    own_lane = {HFH_LANE_W{1'b0}};
     can_direct = 1'b0;
     ge_seq = 1'b0;
     ge_end = 1'b0;
@@ -338,8 +344,11 @@ module hfh_arb_decide (
       is_beat = hdr_kind[i*HFH_KIND_W+:HFH_KIND_W] == HFH_KIND_HEARTBEAT ||
           hdr_kind[i*HFH_KIND_W+:HFH_KIND_W] == HFH_KIND_EOS;
       active = hdr_live[i] && !st_resetting[i];
-      record_free = !rec_valid[i] || fc_hit[i];
-      can_direct = !w_pending && !(w_busy && w_lane != i[HFH_LANE_W-1:0]) && record_free;
+      // A rebuilt packet goes to the fix lane and needs no record, because its check is good.
+      is_fix = hdr_fix && i == 0;
+      own_lane = is_fix ? HFH_LANE_FIX : i[HFH_LANE_W-1:0];
+      record_free = is_fix || !rec_valid[i] || fc_hit[i];
+      can_direct = !w_pending && !(w_busy && w_lane != own_lane) && record_free;
 
       reset_drop[i] = hdr_live[i] && st_resetting[i] && (is_data || is_beat);
 
@@ -374,14 +383,14 @@ module hfh_arb_decide (
 
       direct[i] = first[i] || new_session[i] || in_order[i] || gap_direct[i];
       commit[i] = (direct[i] || advance[i]) && !(hdr_own[i] && hdr_own_bad[i]);
-      set_record[i] = (direct[i] || advance[i]) && !hdr_own[i];
+      set_record[i] = (direct[i] || advance[i]) && !hdr_own[i] && !is_fix;
 
       // OUTPUTS
       source[i*SRC_W+:SRC_W] = w_source;
       expect_before[i*HFH_SEQ_W+:HFH_SEQ_W] = e_before;
       out_seq[i*HFH_SEQ_W+:HFH_SEQ_W] = in_order[i] ? e_before : hdr_seq[i*HFH_SEQ_W+:HFH_SEQ_W];
       out_skip[i*HFH_SKIP_W+:HFH_SKIP_W] = in_order[i] ? offset : {HFH_SKIP_W{1'b0}};
-      out_flags[i*3+2] = (i[HFH_LINE_W-1:0] == HFH_LINE_REC);
+      out_flags[i*3+2] = (i[HFH_LINE_W-1:0] == HFH_LINE_REC) || is_fix;
       out_flags[i*3+1] = first[i] || new_session[i];
       out_flags[i*3+0] = gap_direct[i] || (in_order[i] && w_gap);
       new_slot[i*SLOT_W+:SLOT_W] = new_session[i] ? free_slot : 2'd0;

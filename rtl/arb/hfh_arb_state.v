@@ -35,6 +35,7 @@ module hfh_arb_state (
     fc_bad,
     wr_channel,
     wr_direct,
+    wr_fix,
     wr_commit,
     wr_set_record,
     wr_first,
@@ -116,6 +117,7 @@ module hfh_arb_state (
   input wire [HFH_LINES-1:0] fc_bad;
   input wire [HFH_LINES*HFH_CH_W-1:0] wr_channel;
   input wire [HFH_LINES-1:0] wr_direct;
+  input wire wr_fix;  // header 0 is a rebuilt packet on the fix lane
   input wire [HFH_LINES-1:0] wr_commit;
   input wire [HFH_LINES-1:0] wr_set_record;
   input wire [HFH_LINES-1:0] wr_first;
@@ -388,7 +390,7 @@ module hfh_arb_state (
           end
         end
         if (up_we[i*CHANNELS+c]) begin
-          lane_d[c*HFH_LANE_W+:HFH_LANE_W] = i[HFH_LANE_W-1:0];
+          lane_d[c*HFH_LANE_W+:HFH_LANE_W] = (wr_fix && i == 0) ? HFH_LANE_FIX : i[HFH_LANE_W-1:0];
         end
       end
 

@@ -214,7 +214,6 @@ module hfh_top (
   wire [HFH_LANES*HFH_CH_W-1:0] msg_done_channel;
   wire msg_idle;
   wire [EV_W-1:0] msg_event;
-  wire unused_fix_beat_ready;
   wire unused_hold_beat_ready;
 
   // ADMISSION REPORTS
@@ -302,10 +301,32 @@ module hfh_top (
   wire fec_idle;
 
   // FIFTH SOURCE
-  // The arbiter takes no rebuilt header and the fix lane no rebuilt beat until the
-  // arbiter's fix ports and the hold store's fix gatherer are wired here.
-  wire fix_hdr_ready = 1'b0;
-  wire fix_beat_ready = 1'b0;
+  // Rebuilt packets go through the arbiter to the fix lane. The hold store's fix gatherer
+  // is not wired yet, so the fix lane alone paces the rebuilt beats.
+  wire fix_hdr_ready;
+  wire fix_beat_ready;
+  wire fix_dec_valid;
+  wire [HFH_ACT_W-1:0] fix_dec_action;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [HFH_HANDLE_W-1:0] fix_dec_handle;  // for the hold store's gatherer
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [HFH_CH_W-1:0] fix_dec_channel;
+  wire [HFH_SEQ_W-1:0] fix_dec_seq;
+  wire [HFH_SKIP_W-1:0] fix_dec_skip;
+  wire [HFH_CNT_W-1:0] fix_dec_count;
+  wire [HFH_PLEN_W-1:0] fix_dec_plen;
+  wire [HFH_POFF_W-1:0] fix_dec_poff;
+  wire [HFH_MOFF_W-1:0] fix_dec_moff;
+  wire [3:0] fix_dec_lenfmt;
+  wire [3:0] fix_dec_seqw;
+  wire [HFH_TS_W-1:0] fix_dec_time;
+  wire [2:0] fix_dec_flags;
+  wire fix_chk_valid;
+  wire fix_chk_bad;
+  wire [HFH_CH_W-1:0] fix_chk_channel;
+  wire [HFH_SEQ_W-1:0] fix_chk_first;
+  wire [HFH_SEQ_W-1:0] fix_chk_end;
+  wire [HFH_TS_W-1:0] fix_chk_time;
 
   // COUNTER EVENTS AND HOLD STATUS
   localparam [HFH_HOLD_FREE_W-1:0] HOLD_FREE_ALL = HFH_HOLD_WORDS;
@@ -432,11 +453,40 @@ module hfh_top (
       .rec_unsolicited       (csr_rec_unsolicited),
       .sess_rd_channel       (sess_rd_channel),
       .sess_rd_session       (sess_rd_session),
-      .arb_fx_event          (arb_fx_event)
+      .arb_fx_event          (arb_fx_event),
+      .fix_hdr_valid         (fix_hdr_valid),
+      .fix_hdr_ready         (fix_hdr_ready),
+      .fix_hdr_kind          (fix_hdr_kind),
+      .fix_hdr_channel       (fix_hdr_channel),
+      .fix_hdr_session       (fix_hdr_session),
+      .fix_hdr_seq           (fix_hdr_seq),
+      .fix_hdr_count         (fix_hdr_count),
+      .fix_hdr_plen          (fix_hdr_plen),
+      .fix_hdr_time          (fix_hdr_time),
+      .fix_dec_valid         (fix_dec_valid),
+      .fix_dec_action        (fix_dec_action),
+      .fix_dec_handle        (fix_dec_handle),
+      .fix_dec_channel       (fix_dec_channel),
+      .fix_dec_seq           (fix_dec_seq),
+      .fix_dec_skip          (fix_dec_skip),
+      .fix_dec_count         (fix_dec_count),
+      .fix_dec_plen          (fix_dec_plen),
+      .fix_dec_poff          (fix_dec_poff),
+      .fix_dec_moff          (fix_dec_moff),
+      .fix_dec_lenfmt        (fix_dec_lenfmt),
+      .fix_dec_seqw          (fix_dec_seqw),
+      .fix_dec_time          (fix_dec_time),
+      .fix_dec_flags         (fix_dec_flags),
+      .fix_chk_valid         (fix_chk_valid),
+      .fix_chk_bad           (fix_chk_bad),
+      .fix_chk_channel       (fix_chk_channel),
+      .fix_chk_first         (fix_chk_first),
+      .fix_chk_end           (fix_chk_end),
+      .fix_chk_time          (fix_chk_time)
   );
 
   // MESSAGE UNIT
-  // The fix and hold lanes are tied off until their units exist.
+  // The hold lane is tied off until the hold unit is wired.
   hfh_msg u_msg (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
@@ -468,31 +518,31 @@ module hfh_top (
       .arb_chk_time          (arb_chk_time),
       .arb_chan_clear_valid  (arb_chan_clear_valid),
       .arb_chan_clear_channel(arb_chan_clear_channel),
-      .fix_beat_valid        (1'b0),
-      .fix_beat_ready        (unused_fix_beat_ready),
-      .fix_beat_data         ({HFH_DATA_W{1'b0}}),
-      .fix_beat_keep         ({HFH_KEEP_W{1'b0}}),
-      .fix_beat_first        (1'b0),
-      .fix_beat_last         (1'b0),
-      .fix_dec_valid         (1'b0),
-      .fix_dec_action        (HFH_ACT_DISCARD),
-      .fix_dec_channel       ({HFH_CH_W{1'b0}}),
-      .fix_dec_seq           ({HFH_SEQ_W{1'b0}}),
-      .fix_dec_skip          ({HFH_SKIP_W{1'b0}}),
-      .fix_dec_count         ({HFH_CNT_W{1'b0}}),
-      .fix_dec_plen          ({HFH_PLEN_W{1'b0}}),
-      .fix_dec_poff          ({HFH_POFF_W{1'b0}}),
-      .fix_dec_moff          ({HFH_MOFF_W{1'b0}}),
-      .fix_dec_lenfmt        (4'd0),
-      .fix_dec_seqw          (4'd0),
-      .fix_dec_time          ({HFH_TS_W{1'b0}}),
-      .fix_dec_flags         (3'd0),
-      .fix_chk_valid         (1'b0),
-      .fix_chk_bad           (1'b0),
-      .fix_chk_channel       ({HFH_CH_W{1'b0}}),
-      .fix_chk_first         ({HFH_SEQ_W{1'b0}}),
-      .fix_chk_end           ({HFH_SEQ_W{1'b0}}),
-      .fix_chk_time          ({HFH_TS_W{1'b0}}),
+      .fix_beat_valid        (fix_beat_valid),
+      .fix_beat_ready        (fix_beat_ready),
+      .fix_beat_data         (fix_beat_data),
+      .fix_beat_keep         (fix_beat_keep),
+      .fix_beat_first        (fix_beat_first),
+      .fix_beat_last         (fix_beat_last),
+      .fix_dec_valid         (fix_dec_valid),
+      .fix_dec_action        (fix_dec_action),
+      .fix_dec_channel       (fix_dec_channel),
+      .fix_dec_seq           (fix_dec_seq),
+      .fix_dec_skip          (fix_dec_skip),
+      .fix_dec_count         (fix_dec_count),
+      .fix_dec_plen          (fix_dec_plen),
+      .fix_dec_poff          (fix_dec_poff),
+      .fix_dec_moff          (fix_dec_moff),
+      .fix_dec_lenfmt        (fix_dec_lenfmt),
+      .fix_dec_seqw          (fix_dec_seqw),
+      .fix_dec_time          (fix_dec_time),
+      .fix_dec_flags         (fix_dec_flags),
+      .fix_chk_valid         (fix_chk_valid),
+      .fix_chk_bad           (fix_chk_bad),
+      .fix_chk_channel       (fix_chk_channel),
+      .fix_chk_first         (fix_chk_first),
+      .fix_chk_end           (fix_chk_end),
+      .fix_chk_time          (fix_chk_time),
       .hold_beat_valid       (1'b0),
       .hold_beat_ready       (unused_hold_beat_ready),
       .hold_beat_data        ({HFH_DATA_W{1'b0}}),

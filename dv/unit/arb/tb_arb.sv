@@ -65,6 +65,35 @@ module tb_arb;
   logic [5:0] sess_rd_channel;
   wire [79:0] sess_rd_session;
   wire [HFH_FX_EV_N*HFH_EV_CNT_W-1:0] arb_fx_event;
+  logic fix_hdr_valid;
+  logic [2:0] fix_hdr_kind;
+  logic [5:0] fix_hdr_channel;
+  logic [79:0] fix_hdr_session;
+  logic [63:0] fix_hdr_seq;
+  logic [15:0] fix_hdr_count;
+  logic [10:0] fix_hdr_plen;
+  logic [63:0] fix_hdr_time;
+  wire fix_hdr_ready;
+  wire fix_dec_valid;
+  wire [1:0] fix_dec_action;
+  wire [9:0] fix_dec_handle;
+  wire [5:0] fix_dec_channel;
+  wire [63:0] fix_dec_seq;
+  wire [15:0] fix_dec_skip;
+  wire [15:0] fix_dec_count;
+  wire [10:0] fix_dec_plen;
+  wire [2:0] fix_dec_poff;
+  wire [7:0] fix_dec_moff;
+  wire [3:0] fix_dec_lenfmt;
+  wire [3:0] fix_dec_seqw;
+  wire [63:0] fix_dec_time;
+  wire [2:0] fix_dec_flags;
+  wire fix_chk_valid;
+  wire fix_chk_bad;
+  wire [5:0] fix_chk_channel;
+  wire [63:0] fix_chk_first;
+  wire [63:0] fix_chk_end;
+  wire [63:0] fix_chk_time;
 
   hfh_arb dut (
       .clk(clk),
@@ -121,7 +150,36 @@ module tb_arb;
       .rec_unsolicited(rec_unsolicited),
       .sess_rd_channel(sess_rd_channel),
       .sess_rd_session(sess_rd_session),
-      .arb_fx_event(arb_fx_event)
+      .arb_fx_event(arb_fx_event),
+      .fix_hdr_valid(fix_hdr_valid),
+      .fix_hdr_ready(fix_hdr_ready),
+      .fix_hdr_kind(fix_hdr_kind),
+      .fix_hdr_channel(fix_hdr_channel),
+      .fix_hdr_session(fix_hdr_session),
+      .fix_hdr_seq(fix_hdr_seq),
+      .fix_hdr_count(fix_hdr_count),
+      .fix_hdr_plen(fix_hdr_plen),
+      .fix_hdr_time(fix_hdr_time),
+      .fix_dec_valid(fix_dec_valid),
+      .fix_dec_action(fix_dec_action),
+      .fix_dec_handle(fix_dec_handle),
+      .fix_dec_channel(fix_dec_channel),
+      .fix_dec_seq(fix_dec_seq),
+      .fix_dec_skip(fix_dec_skip),
+      .fix_dec_count(fix_dec_count),
+      .fix_dec_plen(fix_dec_plen),
+      .fix_dec_poff(fix_dec_poff),
+      .fix_dec_moff(fix_dec_moff),
+      .fix_dec_lenfmt(fix_dec_lenfmt),
+      .fix_dec_seqw(fix_dec_seqw),
+      .fix_dec_time(fix_dec_time),
+      .fix_dec_flags(fix_dec_flags),
+      .fix_chk_valid(fix_chk_valid),
+      .fix_chk_bad(fix_chk_bad),
+      .fix_chk_channel(fix_chk_channel),
+      .fix_chk_first(fix_chk_first),
+      .fix_chk_end(fix_chk_end),
+      .fix_chk_time(fix_chk_time)
   );
 
   // TESTBENCH STATE
@@ -698,6 +756,14 @@ module tb_arb;
     rx_fc_tag = '0;
     req_chan_open = '1;
     rec_unsolicited = 0;
+    fix_hdr_valid = 0;
+    fix_hdr_kind = '0;
+    fix_hdr_channel = '0;
+    fix_hdr_session = '0;
+    fix_hdr_seq = '0;
+    fix_hdr_count = '0;
+    fix_hdr_plen = '0;
+    fix_hdr_time = '0;
     sess_rd_channel = '0;
     setup_profiles();
     running = 1;
