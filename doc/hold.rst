@@ -1,0 +1,330 @@
+Hold ordering (hfh_hold)
+========================
+
+hfh_hold keeps the packets that cannot go direct and gives them back to the arbiter in
+sequence order. The unit wrapper holds the page store (``hfh_hold_store``, described in
+``doc/hold_store.rst``) and the ordering part, which owns the handles, the per-channel
+segments, the check state of every kept packet, the shadows and the ranges. The arbiter
+keeps E, the sessions and the pending winners. Hold reads E through a read port and
+never writes it. Every change of E that hold needs, such as a range release, is asked of
+the arbiter on the candidate port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``hfh_hold``
+     - Unit wrapper: store, ordering modules, placement and free merging, forced
+       releases and counter events.
+   * - ``hfh_hold_handles``
+     - Handle free list, one ready handle per source, frees sent to the store, store
+       failures per handle.
+   * - ``hfh_hold_slots``
+     - One register per source for its packet whose check is open or not yet placed.
+   * - ``hfh_hold_chan``
+     - Per-channel segments, the placement and wake pipeline, ranges and their events.
+   * - ``hfh_hold_offer``
+     - Descriptor and link RAMs, candidates to the arbiter and their grants, head pops,
+       channel-reset frees.
+   * - ``hfh_hold_shadow``
+     - Shadows whose check passed while their winner is pending (4 entries).
+   * - ``hfh_hold_release``
+     - Hold lane releases in packet order: store reads, lane decisions, check results.
+
+Handles
+-------
+
+Every packet that the arbiter does not discard is stored under a handle, direct packets
+included. The 1,024 handles sit in a free list, a FIFO in an ``hfh_ram_1r1w`` with a
+counter of handles never given out since the reset, so no search is needed. Hold keeps
+one handle ready for each of the five sources (A, B, R, recovery, fix). The arbiter puts
+the ready handle of a source on its decision, and hold takes it when it sees that
+decision with an action other than ``DISCARD``. One source is refilled per cycle, lowest
+first, so a source's next handle is ready two cycles after a take at the earliest. A
+source with no ready handle gets no ``HOLD``, ``SHADOW`` or ``DIRECT`` decision.
+
+A handle returns to the free list only after three things: hold asked the store to free
+it (``st_free`` accepted), the store reported it written (``st_done``), and the hold lane
+took the last beat of every release of it. The store keys its writers and its reader by
+handle, so a handle bound again earlier would be confused with the old packet.
+
+Hold frees a handle in these cases:
+
+* a direct packet whose lane admitted every message (``msg_admit_divert`` 0), at the
+  admission report;
+* a held packet or a shadow whose frame check failed;
+* a packet released on the hold lane, after its admission report, its check and its
+  last beat;
+* a shadow whose pending winner passed its check;
+* a head packet that the arbiter answers with ``DISCARD`` or ``SHADOW``;
+* a packet whose range was already filled by held packets (a duplicate of held data);
+* every held packet of a channel at its channel reset.
+
+Source registers
+----------------
+
+A held packet waits in the register of its source until its frame check is good, and only
+then is placed in its channel's segments. A source has at most one packet with an open
+check, because a line's frame check comes no later than its next header. A direct packet
+stays in its register until both its check and its admission report have come, since a
+diverted packet becomes a held packet whose first undelivered message is
+``msg_admit_index``.
+
+A register must be free again when its source's next kept decision comes. A settled
+held packet moves to a 4-entry placement queue a cycle after its check, and an offer of
+it that the offer engine has not yet taken is withdrawn. An offer already taken keeps
+the register until its grant. The previous packet's check, and for a direct packet also
+its admission report, must therefore come at least 8 cycles before the next decision.
+The receivers give at least 12 cycles at line rate, because a header is decided no
+earlier than the sixth beat of its frame. ``hfh_hold_chk`` asserts the rule
+(``a_slot_free``).
+
+A held packet whose first sequence is at or before E is offered from its register with
+its check still open. This is how a channel that catches up returns to the direct lanes.
+Released this way, it is the channel's pending winner, and hold sends its check result
+to the hold lane when ``arb_res`` reports it.
+
+A shadow in a source register is freed when its winner passes and becomes a held packet
+when its winner fails (``arb_res`` of the winner's handle). A shadow whose own check
+passes while its winner is still pending moves to the shadow table, which frees it when
+the winner passes and hands it to the placement queue when the winner fails. The table
+has 4 entries, and a shadow that finds it full is freed.
+
+Segments and ranges
+-------------------
+
+A channel keeps up to four segments of placed packets of its current session. A segment
+is a run of packets with no hole between them, linked in sequence order through a link
+RAM, with its first sequence, its end, its head and tail handles and its rank in flops.
+A packet is placed by comparing its first undelivered sequence and its end against the
+bounds of the four segments. It extends a segment at its tail, is put in front of a
+segment's head, joins two segments (two link writes), or starts a new segment.
+
+The placement pipeline has four stages: pick and index add, E read, the serial compares
+(31 in parallel, each a single subtract), and the update. A channel has at most one operation in the
+pipeline, and an operation is a placement, a wake-up (E, the pending winner or the lane
+count changed) or a channel reset. Every operation recomputes the channel's ranges and
+whether its head may be offered.
+
+The ranges are the holes between E and the segments. The range of a segment runs from E,
+or from the end of the segment below when that is beyond E, to the segment's first
+sequence. It is kept in the range slot of its segment for as long as both exist.
+Because every placed packet has passed its check, a new range is reported with
+``HFH_RNG_OPEN`` and at once with ``HFH_RNG_REAL``. A packet whose check fails is freed
+from its source register and never bounds a range. Events leave one per cycle, and the
+pipeline waits while an operation's events are sent.
+
+A heartbeat or end-of-session packet that the arbiter holds is kept with count 0, as an
+empty packet ``[s, s)``. It bounds a range like any held packet. After that range is
+released (E becomes s, with the gap flag), hold offers it and the arbiter answers
+``DISCARD``, so nothing of it reaches the hold lane. The arbiter must put count 0 on the
+decision of a held end-of-session packet, whose count field carries ``EOS_VAL``.
+
+A packet that would need a fifth segment is dropped, counted ``HOLD_OVERFLOW`` and
+reported on ``rng_force_*``, so the gap unit releases the channel's head range. The same
+happens when the store reports that a kept packet found no free page (``st_done_ok`` 0).
+Such a packet is dropped when it is placed, or when it reaches the head of its segment
+if it was placed before the report.
+
+Offers and releases
+-------------------
+
+One candidate is in flight at a time. A source register offer goes first, then channels
+in round-robin order, each with either its head packet (no range before it) or a release
+of its head range (asked by the gap unit and real). The arbiter answers two cycles after
+the transfer:
+
+* ``DIRECT``: the packet is released on the hold lane and leaves its segment. For a range
+  release, E is now the range end.
+* ``SHADOW``: the packet overlaps the pending winner.
+* ``DISCARD``: the packet lies behind E and is freed.
+* ``HOLD``: not now. The channel is offered again after its next wake-up.
+
+A release starts the store reader (``st_rel``), sends the lane decision when the store
+reports the first beat accepted (``st_rel_first``), and sends the check result of a
+packet released with its check open after its decision. The next decision on the hold
+lane waits for that result. Up to 8 releases are in flight, and no candidate is offered
+while the release queue is full.
+
+A ``gap_rel`` marks its range and every range below it. Hold then releases the head
+range, drains the segment above it, and goes on until the marked range is released. Each
+release counts ``RANGES_RELEASED``.
+
+Ports
+-----
+
+Sources are numbered A 0, B 1, R 2, recovery 3, fix 4, and five-source buses put source
+g at bit g or at ``[g*W +: W]``. The ports that go straight to the store (``src_beat_*``,
+``fix_beat_ready``, ``hold_beat_*``, ``sus_*``, ``hold_free_words``) are listed in
+``doc/hold_store.rst``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk`` ``rst_n`` ``clear``
+     - in
+     - 1, 1, 1
+     - Clock, asynchronous reset, datapath clear.
+   * - ``arb_dec_valid`` ``arb_dec_action`` ``arb_dec_handle``
+     - in
+     - 4, 4 x 2, 4 x 10
+     - Line decisions. An action other than ``DISCARD`` takes the line's ready handle.
+   * - ``arb_dec_channel`` ``arb_dec_seq`` ``arb_dec_skip`` ``arb_dec_count``
+       ``arb_dec_plen`` ``arb_dec_poff`` ``arb_dec_moff`` ``arb_dec_lenfmt``
+       ``arb_dec_seqw`` ``arb_dec_time`` ``arb_dec_flags``
+     - in
+     - as the lane decision bus
+     - Kept with the handle. For ``HOLD`` and ``SHADOW`` the skip is 0 and the sequence is s.
+   * - ``arb_dec_winner``
+     - in
+     - 4 x 10
+     - For ``SHADOW``, the handle of the pending winner.
+   * - ``fix_dec_*``
+     - in
+     - as ``arb_dec_*``, one source
+     - Decision for a rebuilt packet (source 4).
+   * - ``arb_res_valid`` ``arb_res_bad`` ``arb_res_handle``
+     - in
+     - 5, 5, 5 x 10
+     - The frame check of a kept packet, by source, never before its decision.
+   * - ``hold_hdl_valid`` ``hold_hdl_handle``
+     - out
+     - 5, 5 x 10
+     - Ready handle of each source.
+   * - ``hold_cand_valid`` ``hold_cand_ready``
+     - out, in
+     - 1, 1
+     - Candidate to the arbiter. The fields hold while ``valid`` waits for ``ready``.
+   * - ``hold_cand_release``
+     - out
+     - 1
+     - 1: release the head range, which ends at ``hold_cand_seq``. 0: offer a packet.
+   * - ``hold_cand_channel`` ``hold_cand_handle``
+     - out
+     - 6, 10
+     - Channel, and the handle of the offered packet.
+   * - ``hold_cand_seq`` ``hold_cand_count`` ``hold_cand_index``
+     - out
+     - 64, 16, 16
+     - First undelivered sequence, messages from it to the packet end, and the index in
+       the packet of the first undelivered message.
+   * - ``hold_cand_good`` ``hold_cand_start`` ``hold_cand_recovered``
+     - out
+     - 1, 1, 1
+     - Check passed, first packet of a switched session (always 0, see Status), the
+       packet came on the recovery line or from hfh_fix.
+   * - ``arb_grant_valid`` ``arb_grant_action`` ``arb_grant_handle``
+     - in
+     - 1, 2, 10
+     - Answer to the candidate, two cycles after its transfer.
+   * - ``arb_grant_seq`` ``arb_grant_skip`` ``arb_grant_flags`` ``arb_grant_winner``
+     - in
+     - 64, 16, 3, 10
+     - For ``DIRECT``, the lane decision's sequence, skip (counted from message 0 of the
+       packet) and flags. For ``SHADOW``, the winner's handle.
+   * - ``hold_exp_channel`` / ``arb_exp_value``
+     - out / in
+     - 6 / 64
+     - E of a channel, one cycle later.
+   * - ``arb_wake``
+     - in
+     - 64
+     - The channel's E, pending winner or lane count changed.
+   * - ``arb_chan_clear_valid`` ``arb_chan_clear_channel``
+     - in
+     - 1, 6
+     - Channel reset done. Hold frees the channel's packets and closes its ranges.
+   * - ``msg_admit_valid`` ``msg_admit_divert`` ``msg_admit_index`` ``msg_admit_channel``
+     - in
+     - 6, 6, 6 x 16, 6 x 6
+     - Admission reports of the lanes. Lanes 0 to 4 report direct packets of the sources,
+       lane 5 the hold lane releases.
+   * - ``hold_dec_*`` ``hold_chk_*``
+     - out
+     - as the lane buses
+     - Decision and check result of the hold lane of hfh_msg.
+   * - ``rng_*`` ``rng_force_*`` ``gap_rel_*``
+     - out, out, in
+     - see ``doc/microarchitecture.rst``
+     - Ranges to hfh_gap and releases from it. ``gap_rel_ready`` is always high.
+   * - ``hold_event``
+     - out
+     - ``HFH_FX_EV_N`` x 3
+     - ``HOLD_OVERFLOW`` and ``RANGES_RELEASED`` for ``fx_event``.
+
+The parameter ``CHANNELS`` (64) sets how many channels keep segments, for formal runs.
+
+Status
+------
+
+hfh_hold builds and passes the designer smoke test below. It is not yet wired into
+hfh_top, because the arbiter does not yet drive the hold ports. These parts of the
+ordering rules are not built:
+
+* sessions with held packets: a held packet of an unseen session, the switch on its good
+  check and the drain of the old session (``arb_dec_new_session`` and ``arb_sw_*`` are
+  not ports yet);
+* a head packet that the arbiter answers with ``SHADOW`` is freed instead of kept, so a
+  failing winner then leaves a range that gap handling closes. The same happens to a
+  good shadow that finds the shadow table full;
+* a placed packet that spans a whole segment, which is dropped and forces a release as
+  for a fifth range;
+* a packet dropped at the head because the store could not keep it sets the next range
+  to start at its end, so messages of the next packet below that end can be skipped.
+
+Verification
+------------
+
+The checker ``dv/checkers/hfh_hold_chk.sv`` is bound to ``hfh_hold``. It asserts that a
+take uses the source's ready handle, that no handle is taken while live or freed twice,
+that live, ready and free handles add up to 1,024, that releases name live handles, that
+the candidate holds its fields until taken and only one waits for its grant, that range
+events fit the reported state of their slot, that no packet is offered beyond an open
+range of its channel, and that a hold lane check result follows its decision.
+
+``make test TESTS="hold_smoke hold_smoke_random"`` runs the designer smoke tests in
+``dv/unit/hold_smoke``, with a small arbiter, gap and hold-lane model in the testbench.
+They are not the unit testbench of hfh_hold. ``hold_smoke`` is directed (table below).
+``hold_smoke_random`` runs eight channels of 40 packets on two lines with 15 % drops, 5 %
+bad checks and both lines carrying the same packets, every copy held. It checks that no
+hold lane decision of a channel starts below the end of the one before, that every
+channel drains to the end of its feed, and that every handle returns. The seed is
+``+seed`` (11 in the make target). Seeds 3, 5, 8, 77, 99, 1234, 4242 and 31337 also
+passed when run by hand.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Covers
+   * - 1
+     - Two held packets placed out of order beyond E, a gap release, release on the hold
+       lane in sequence order.
+   * - 2
+     - A held packet whose check fails leaves no range and no handle behind.
+   * - 3
+     - A packet at E offered with its check open, its decision and then its check result
+       on the hold lane.
+   * - 4
+     - A fifth range drops the packet and forces a release.
+   * - 5
+     - A channel reset closes every range and returns every handle.
+   * - 6
+     - Two segments joined by the packet between them (two link writes), a second copy of
+       held data freed, one release that drains the joined segment in order.
+   * - 7
+     - A direct packet diverted by its lane at message 2, offered again and released on
+       the hold lane with skip 2.
+   * - 8
+     - A shadow whose check passes while its winner is pending, kept in the shadow table
+       and released on the hold lane after the winner fails.
+   * - 9
+     - A held heartbeat beyond E bounds a range, the release moves E to its s, and it is
+       then offered and discarded without a hold lane decision.
+
+The test ends by checking that every handle is back (1,019 free and 5 ready).

@@ -1,0 +1,268 @@
+// Handle, candidate, range and hold-lane assertions for the ordering part of hfh_hold.
+
+module hfh_hold_chk #(
+    parameter int CHANNELS = 64
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic [4:0] take_valid,
+    input logic [5*10-1:0] take_handle,
+    input logic [4:0] hold_hdl_valid,
+    input logic [5*10-1:0] hold_hdl_handle,
+    input logic list_push,
+    input logic [9:0] list_push_handle,
+    input logic [10:0] handles_free,
+    input logic free_valid,
+    input logic free_ready,
+    input logic [9:0] free_handle,
+    input logic hold_cand_valid,
+    input logic hold_cand_ready,
+    input logic hold_cand_release,
+    input logic [5:0] hold_cand_channel,
+    input logic [9:0] hold_cand_handle,
+    input logic [63:0] hold_cand_seq,
+    input logic arb_grant_valid,
+    input logic rng_valid,
+    input logic [1:0] rng_kind,
+    input logic [5:0] rng_channel,
+    input logic [1:0] rng_slot,
+    input logic [63:0] rng_end,
+    input logic [CHANNELS*3-1:0] chan_top,
+    input logic hold_dec_valid,
+    input logic hold_chk_valid,
+    input logic st_rel_valid,
+    input logic st_rel_ready,
+    input logic [9:0] st_rel_handle,
+    input logic [4:0] slot_live,
+    input logic [5*10-1:0] slot_handle,
+    input logic [5*2-1:0] slot_kind,
+    input logic [4:0] slot_res,
+    input logic [4:0] slot_admit
+);
+
+  localparam int HANDLES = 1024;
+  localparam logic [1:0] RNG_OPEN = 2'd0;
+  localparam logic [1:0] RNG_CLOSE = 2'd3;
+
+  // HANDLE OWNERSHIP
+  // A handle is live from its take until it is back on the free list, and freed from the
+  // accepted free request until then.
+  logic [HANDLES-1:0] live_q;
+  logic [HANDLES-1:0] freed_q;
+  int live_count;
+  int ready_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || clear) begin
+      live_q  <= '0;
+      freed_q <= '0;
+    end else begin
+      for (int g = 0; g < 5; g++) begin
+        if (take_valid[g]) begin
+          live_q[take_handle[g*10+:10]] <= 1'b1;
+        end
+      end
+      if (free_valid && free_ready) begin
+        freed_q[free_handle] <= 1'b1;
+      end
+      if (list_push) begin
+        live_q[list_push_handle]  <= 1'b0;
+        freed_q[list_push_handle] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    live_count  = 0;
+    ready_count = 0;
+    for (int h = 0; h < HANDLES; h++) begin
+      live_count += int'(live_q[h]);
+    end
+    for (int g = 0; g < 5; g++) begin
+      ready_count += int'(hold_hdl_valid[g]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !clear) begin
+      for (int g = 0; g < 5; g++) begin
+        a_take_ready :
+        assert (!take_valid[g] || (hold_hdl_valid[g] &&
+                                   take_handle[g*10+:10] == hold_hdl_handle[g*10+:10]))
+        else $error("%m: source %0d took a handle that was not its ready handle", g);
+        a_take_free :
+        assert (!take_valid[g] || !live_q[take_handle[g*10+:10]])
+        else $error("%m: handle %0d taken while it is live", take_handle[g*10+:10]);
+        for (int r = g + 1; r < 5; r++) begin
+          a_ready_unique :
+          assert (!(hold_hdl_valid[g] && hold_hdl_valid[r] &&
+                    hold_hdl_handle[g*10+:10] == hold_hdl_handle[r*10+:10]))
+          else $error("%m: sources %0d and %0d hold the same ready handle", g, r);
+        end
+        // A source register must be settled before its source's next kept packet. Only a
+        // packet released with its check open may still be there, since its check goes to
+        // the release queue by handle.
+        a_slot_free :
+        assert (!take_valid[g] || !slot_live[g] || slot_kind[g*2+:2] == 2'd3)
+        else $error("%m: source %0d decided a kept packet while its register is busy (kind %0d, check %0d, admitted %0d)",
+                    g, slot_kind[g*2+:2], slot_res[g], slot_admit[g]);
+        for (int r = g + 1; r < 5; r++) begin
+          a_slot_unique :
+          assert (!(slot_live[g] && slot_live[r] &&
+                    slot_handle[g*10+:10] == slot_handle[r*10+:10]))
+          else $error("%m: source registers %0d and %0d hold the same handle", g, r);
+        end
+      end
+      a_free_live :
+      assert (!(free_valid && free_ready) || live_q[free_handle])
+      else $error("%m: free of handle %0d that is not live", free_handle);
+      a_free_once :
+      assert (!(free_valid && free_ready) || !freed_q[free_handle])
+      else $error("%m: handle %0d freed twice", free_handle);
+      a_return_freed :
+      assert (!list_push || freed_q[list_push_handle])
+      else $error("%m: handle %0d returned without a free", list_push_handle);
+      a_handle_count :
+      assert (live_count + ready_count + int'(handles_free) == HANDLES)
+      else $error("%m: %0d live, %0d ready and %0d free handles do not add up to %0d",
+                  live_count, ready_count, handles_free, HANDLES);
+      a_release_live :
+      assert (!(st_rel_valid && st_rel_ready) || live_q[st_rel_handle])
+      else $error("%m: release of handle %0d that is not live", st_rel_handle);
+    end
+  end
+
+  // CANDIDATE PORT
+  logic cand_wait_q;  // a candidate was taken and its grant has not come
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || clear) begin
+      cand_wait_q <= 1'b0;
+    end else if (hold_cand_valid && hold_cand_ready) begin
+      cand_wait_q <= 1'b1;
+    end else if (arb_grant_valid) begin
+      cand_wait_q <= 1'b0;
+    end
+  end
+
+  a_cand_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      hold_cand_valid && !hold_cand_ready |=> hold_cand_valid &&
+      $stable({hold_cand_release, hold_cand_channel, hold_cand_handle, hold_cand_seq}))
+  else $error("%m: candidate changed before it was taken");
+
+  a_cand_one :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      cand_wait_q |-> !hold_cand_valid)
+  else $error("%m: a second candidate while one waits for its grant");
+
+  a_grant_expected :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      arb_grant_valid |-> cand_wait_q)
+  else $error("%m: grant with no candidate waiting");
+
+  // RANGES
+  // Every range event must fit the slot's reported state, and an offered packet must not
+  // lie beyond an open range of its channel.
+  logic [CHANNELS*4-1:0] open_q;
+  logic [63:0] end_q[CHANNELS*4];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || clear) begin
+      open_q <= '0;
+    end else if (rng_valid) begin
+      open_q[rng_channel*4+rng_slot] <= rng_kind != RNG_CLOSE;
+      end_q[rng_channel*4+rng_slot]  <= rng_end;
+    end
+  end
+
+  function automatic bit seq_before(input logic [63:0] a, input logic [63:0] b, input logic [2:0] top);
+    logic [63:0] diff;
+    diff = b - a;
+    return diff != 0 && !diff[{top, 3'b111}];
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && !clear) begin
+      if (rng_valid) begin
+        a_range_state :
+        assert ((rng_kind == RNG_OPEN) != open_q[rng_channel*4+rng_slot])
+        else $error("%m: range event %0d for channel %0d slot %0d in the wrong state",
+                    rng_kind, rng_channel, rng_slot);
+      end
+      if (hold_cand_valid && hold_cand_ready && !hold_cand_release) begin
+        for (int k = 0; k < 4; k++) begin
+          a_offer_no_range :
+          assert (!open_q[hold_cand_channel*4+k] ||
+                  !seq_before(end_q[hold_cand_channel*4+k], hold_cand_seq + 64'd1,
+                          chan_top[hold_cand_channel*3+:3]))
+          else $error("%m: channel %0d offered sequence %0d behind the open range of slot %0d",
+                      hold_cand_channel, hold_cand_seq, k);
+        end
+      end
+    end
+  end
+
+  // HOLD LANE
+  // A check result always follows the decision it belongs to.
+  int decisions_q;
+  int checks_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || clear) begin
+      decisions_q <= 0;
+      checks_q <= 0;
+    end else begin
+      decisions_q <= decisions_q + int'(hold_dec_valid);
+      checks_q <= checks_q + int'(hold_chk_valid);
+    end
+  end
+
+  a_check_after_decision :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      hold_chk_valid |-> checks_q < decisions_q)
+  else $error("%m: hold lane check result before its decision");
+
+endmodule
+
+bind hfh_hold hfh_hold_chk #(
+    .CHANNELS(CHANNELS)
+) u_hfh_hold_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .clear            (clear),
+    .take_valid       (take_valid),
+    .take_handle      (dec_handle),
+    .hold_hdl_valid   (hold_hdl_valid),
+    .hold_hdl_handle  (hold_hdl_handle),
+    .list_push        (u_handles.list_push),
+    .list_push_handle (u_handles.list_push_handle),
+    .handles_free     (handles_free),
+    .free_valid       (free_valid),
+    .free_ready       (free_ready),
+    .free_handle      (free_handle),
+    .hold_cand_valid  (hold_cand_valid),
+    .hold_cand_ready  (hold_cand_ready),
+    .hold_cand_release(hold_cand_release),
+    .hold_cand_channel(hold_cand_channel),
+    .hold_cand_handle (hold_cand_handle),
+    .hold_cand_seq    (hold_cand_seq),
+    .arb_grant_valid  (arb_grant_valid),
+    .rng_valid        (rng_valid),
+    .rng_kind         (rng_kind),
+    .rng_channel      (rng_channel),
+    .rng_slot         (rng_slot),
+    .rng_end          (rng_end),
+    .chan_top         (u_chan.top_q),
+    .hold_dec_valid   (hold_dec_valid),
+    .hold_chk_valid   (hold_chk_valid),
+    .st_rel_valid     (st_rel_valid),
+    .st_rel_ready     (st_rel_ready),
+    .st_rel_handle    (st_rel_handle),
+    .slot_live        (u_slots.live_q),
+    .slot_handle      (u_slots.handle_q),
+    .slot_kind        (u_slots.kind_q),
+    .slot_res         (u_slots.res_q),
+    .slot_admit       (u_slots.admit_q)
+);

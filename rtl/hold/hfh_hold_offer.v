@@ -1,0 +1,697 @@
+// Hold offers: candidates to the arbiter, their grants, head pops and channel-reset frees.
+
+module hfh_hold_offer (
+    clk,
+    rst_n,
+    clear,
+    desc_we,
+    desc_handle,
+    desc_first,
+    desc_index,
+    desc_end,
+    desc_count,
+    desc_plen,
+    desc_poff,
+    desc_moff,
+    desc_lenfmt,
+    desc_seqw,
+    desc_time,
+    desc_recovered,
+    link_we,
+    link_addr,
+    link_data,
+    head_valid,
+    head_handle,
+    offer_want,
+    rel_want,
+    rel_end,
+    busy,
+    entry_valid,
+    entry_channel,
+    lock,
+    slot_offer_valid,
+    slot_offer_slot,
+    slot_offer_handle,
+    slot_offer_channel,
+    slot_offer_first,
+    slot_offer_end,
+    slot_offer_count,
+    slot_offer_plen,
+    slot_offer_poff,
+    slot_offer_moff,
+    slot_offer_lenfmt,
+    slot_offer_seqw,
+    slot_offer_time,
+    slot_offer_recovered,
+    slot_offer_res,
+    slot_offer_taken,
+    slot_grant_valid,
+    slot_grant_slot,
+    slot_grant_action,
+    slot_grant_winner,
+    handle_failed,
+    hold_cand_valid,
+    hold_cand_ready,
+    hold_cand_release,
+    hold_cand_channel,
+    hold_cand_handle,
+    hold_cand_seq,
+    hold_cand_count,
+    hold_cand_index,
+    hold_cand_good,
+    hold_cand_start,
+    hold_cand_recovered,
+    arb_grant_valid,
+    arb_grant_action,
+    arb_grant_handle,
+    arb_grant_seq,
+    arb_grant_skip,
+    arb_grant_flags,
+    arb_grant_winner,
+    pop_valid,
+    pop_channel,
+    pop_next,
+    pop_end,
+    pop_keep_offer,
+    rel_done_valid,
+    rel_done_channel,
+    offer_hold_valid,
+    offer_hold_channel,
+    push_valid,
+    push_ready,
+    push_handle,
+    push_channel,
+    push_good,
+    push_first,
+    push_seq,
+    push_skip,
+    push_count,
+    push_end,
+    push_plen,
+    push_poff,
+    push_moff,
+    push_lenfmt,
+    push_seqw,
+    push_time,
+    push_flags,
+    walk_valid,
+    walk_ready,
+    walk_mask,
+    walk_head,
+    walk_tail,
+    free_valid,
+    free_ready,
+    free_handle,
+    force_valid,
+    force_channel
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "hfh_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Channels kept in state; smaller only for formal runs
+  parameter integer CHANNELS = HFH_CHANNELS;
+
+  localparam H_W = HFH_HANDLE_W;
+  localparam K = HFH_SEGMENTS;
+  localparam K_W = HFH_SEG_W;
+  localparam SRC_W = 3;
+
+  // DESCRIPTOR FIELDS
+  localparam D_FIRST = 0;
+  localparam D_INDEX = D_FIRST + HFH_SEQ_W;
+  localparam D_END = D_INDEX + HFH_CNT_W;
+  localparam D_COUNT = D_END + HFH_SEQ_W;
+  localparam D_PLEN = D_COUNT + HFH_CNT_W;
+  localparam D_POFF = D_PLEN + HFH_PLEN_W;
+  localparam D_MOFF = D_POFF + HFH_POFF_W;
+  localparam D_LENFMT = D_MOFF + HFH_MOFF_W;
+  localparam D_SEQW = D_LENFMT + 4;
+  localparam D_TIME = D_SEQW + 4;
+  localparam D_RECOVERED = D_TIME + HFH_TS_W;
+  localparam DESC_W = D_RECOVERED + 1;
+
+  localparam ST_W = 3;
+  localparam [ST_W-1:0] ST_IDLE = 3'd0;
+  localparam [ST_W-1:0] ST_READ = 3'd1;
+  localparam [ST_W-1:0] ST_LOAD = 3'd2;
+  localparam [ST_W-1:0] ST_CAND = 3'd3;
+  localparam [ST_W-1:0] ST_WAIT = 3'd4;
+  localparam [ST_W-1:0] ST_FREE = 3'd5;
+  localparam [ST_W-1:0] ST_POST = 3'd6;
+
+  localparam ORIGIN_W = 2;
+  localparam [ORIGIN_W-1:0] FROM_HEAD = 2'd0;
+  localparam [ORIGIN_W-1:0] FROM_SLOT = 2'd1;
+  localparam [ORIGIN_W-1:0] FROM_RANGE = 2'd2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+
+  // DESCRIPTOR AND LINK WRITES
+  input wire desc_we;
+  input wire [H_W-1:0] desc_handle;
+  input wire [HFH_SEQ_W-1:0] desc_first;
+  input wire [HFH_CNT_W-1:0] desc_index;
+  input wire [HFH_SEQ_W-1:0] desc_end;
+  input wire [HFH_CNT_W-1:0] desc_count;
+  input wire [HFH_PLEN_W-1:0] desc_plen;
+  input wire [HFH_POFF_W-1:0] desc_poff;
+  input wire [HFH_MOFF_W-1:0] desc_moff;
+  input wire [3:0] desc_lenfmt;
+  input wire [3:0] desc_seqw;
+  input wire [HFH_TS_W-1:0] desc_time;
+  input wire desc_recovered;
+  input wire link_we;
+  input wire [H_W-1:0] link_addr;
+  input wire [H_W-1:0] link_data;
+
+  // CHANNEL HEADS
+  input wire [CHANNELS-1:0] head_valid;
+  input wire [CHANNELS*H_W-1:0] head_handle;
+  input wire [CHANNELS-1:0] offer_want;
+  input wire [CHANNELS-1:0] rel_want;
+  input wire [CHANNELS*HFH_SEQ_W-1:0] rel_end;
+  input wire [CHANNELS-1:0] busy;
+  input wire entry_valid;
+  input wire [HFH_CH_W-1:0] entry_channel;
+  output reg [CHANNELS-1:0] lock;
+
+  // SOURCE REGISTER OFFERS
+  input wire slot_offer_valid;
+  input wire [SRC_W-1:0] slot_offer_slot;
+  input wire [H_W-1:0] slot_offer_handle;
+  input wire [HFH_CH_W-1:0] slot_offer_channel;
+  input wire [HFH_SEQ_W-1:0] slot_offer_first;
+  input wire [HFH_SEQ_W-1:0] slot_offer_end;
+  input wire [HFH_CNT_W-1:0] slot_offer_count;
+  input wire [HFH_PLEN_W-1:0] slot_offer_plen;
+  input wire [HFH_POFF_W-1:0] slot_offer_poff;
+  input wire [HFH_MOFF_W-1:0] slot_offer_moff;
+  input wire [3:0] slot_offer_lenfmt;
+  input wire [3:0] slot_offer_seqw;
+  input wire [HFH_TS_W-1:0] slot_offer_time;
+  input wire slot_offer_recovered;
+  input wire slot_offer_res;
+  output wire slot_offer_taken;
+  output reg slot_grant_valid;
+  output reg [SRC_W-1:0] slot_grant_slot;
+  output reg [HFH_ACT_W-1:0] slot_grant_action;
+  output reg [H_W-1:0] slot_grant_winner;
+  input wire [HFH_HANDLES-1:0] handle_failed;
+
+  // CANDIDATE PORT
+  output reg hold_cand_valid;
+  input wire hold_cand_ready;
+  output reg hold_cand_release;
+  output reg [HFH_CH_W-1:0] hold_cand_channel;
+  output reg [H_W-1:0] hold_cand_handle;
+  output reg [HFH_SEQ_W-1:0] hold_cand_seq;
+  output reg [HFH_CNT_W-1:0] hold_cand_count;
+  output reg [HFH_CNT_W-1:0] hold_cand_index;
+  output reg hold_cand_good;
+  output reg hold_cand_start;
+  output reg hold_cand_recovered;
+  input wire arb_grant_valid;
+  input wire [HFH_ACT_W-1:0] arb_grant_action;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [H_W-1:0] arb_grant_handle;  // read by the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [HFH_SEQ_W-1:0] arb_grant_seq;
+  input wire [HFH_SKIP_W-1:0] arb_grant_skip;
+  input wire [2:0] arb_grant_flags;
+  input wire [H_W-1:0] arb_grant_winner;
+
+  // SEGMENT UPDATES
+  output reg pop_valid;
+  output reg [HFH_CH_W-1:0] pop_channel;
+  output reg [H_W-1:0] pop_next;
+  output reg [HFH_SEQ_W-1:0] pop_end;
+  output reg pop_keep_offer;
+  output reg rel_done_valid;
+  output reg [HFH_CH_W-1:0] rel_done_channel;
+  output reg offer_hold_valid;
+  output reg [HFH_CH_W-1:0] offer_hold_channel;
+
+  // RELEASES
+  output reg push_valid;
+  input wire push_ready;
+  output reg [H_W-1:0] push_handle;
+  output reg [HFH_CH_W-1:0] push_channel;
+  output reg push_good;
+  output reg [HFH_SEQ_W-1:0] push_first;
+  output reg [HFH_SEQ_W-1:0] push_seq;
+  output reg [HFH_SKIP_W-1:0] push_skip;
+  output reg [HFH_CNT_W-1:0] push_count;
+  output reg [HFH_SEQ_W-1:0] push_end;
+  output reg [HFH_PLEN_W-1:0] push_plen;
+  output reg [HFH_POFF_W-1:0] push_poff;
+  output reg [HFH_MOFF_W-1:0] push_moff;
+  output reg [3:0] push_lenfmt;
+  output reg [3:0] push_seqw;
+  output reg [HFH_TS_W-1:0] push_time;
+  output reg [2:0] push_flags;
+
+  // CHANNEL RESET FREES
+  input wire walk_valid;
+  output wire walk_ready;
+  input wire [K-1:0] walk_mask;
+  input wire [K*H_W-1:0] walk_head;
+  input wire [K*H_W-1:0] walk_tail;
+  output wire free_valid;
+  input wire free_ready;
+  output wire [H_W-1:0] free_handle;
+  output reg force_valid;
+  output reg [HFH_CH_W-1:0] force_channel;
+
+  function [HFH_SEQ_W-1:0] mask_of;
+    input [3:0] seqw;
+    reg [2:0] top;
+    begin
+      top = (seqw == 4'd0 || seqw > 4'd8) ? 3'd7 : seqw[2:0] - 3'd1;
+      mask_of = {HFH_SEQ_W{1'b1}} >> {3'd7 - top, 3'b000};
+    end
+  endfunction
+
+  // RAMS
+  wire [DESC_W-1:0] desc_wdata = {
+    desc_recovered,
+    desc_time,
+    desc_seqw,
+    desc_lenfmt,
+    desc_moff,
+    desc_poff,
+    desc_plen,
+    desc_count,
+    desc_end,
+    desc_index,
+    desc_first
+  };
+  wire desc_re;
+  wire [DESC_W-1:0] desc_rdata;
+  wire link_re;
+  wire [H_W-1:0] link_raddr;
+  wire [H_W-1:0] link_rdata;
+  reg [H_W-1:0] read_handle;
+
+  hfh_ram_1r1w #(
+      .WIDTH(DESC_W),
+      .DEPTH(HFH_HANDLES)
+  ) u_desc (
+      .clk  (clk),
+      .we   (desc_we),
+      .waddr(desc_handle),
+      .wdata(desc_wdata),
+      .re   (desc_re),
+      .raddr(read_handle),
+      .rdata(desc_rdata)
+  );
+
+  hfh_ram_1r1w #(
+      .WIDTH(H_W),
+      .DEPTH(HFH_HANDLES)
+  ) u_link (
+      .clk  (clk),
+      .we   (link_we),
+      .waddr(link_addr),
+      .wdata(link_data),
+      .re   (link_re),
+      .raddr(link_raddr),
+      .rdata(link_rdata)
+  );
+
+  // CHANNEL PICK
+  // Channels are served round robin from the one after the last served.
+  reg [ST_W-1:0] state_q;
+  reg [ORIGIN_W-1:0] origin_q;
+  reg [HFH_CH_W-1:0] last_q;
+  reg [CHANNELS-1:0] eligible;
+  reg [CHANNELS-1:0] eligible_rel;
+  reg [HFH_CH_W-1:0] pick;
+  reg pick_any;
+  reg pick_rel;
+
+  // The eligible channels are rotated so the one after the last served is at bit 0, and
+  // the lowest set bit is picked, so no entry loop compares channel numbers.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [2*CHANNELS-1:0] doubled;  // only the low half is used after the shift
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [CHANNELS-1:0] rotated;
+  reg [HFH_CH_W:0] offset;
+  reg [HFH_CH_W:0] rotate;
+  reg [HFH_CH_W+1:0] sum;
+  localparam [HFH_CH_W:0] CH_COUNT = CHANNELS[HFH_CH_W:0];
+  localparam [HFH_CH_W+1:0] CH_COUNT2 = CHANNELS[HFH_CH_W+1:0];
+
+  always @* begin : b_pick
+    integer k;
+
+    eligible = ((offer_want & head_valid) | rel_want) & ~busy & ~lock;
+    if (entry_valid) begin
+      eligible[entry_channel] = 1'b0;
+    end
+    eligible_rel = rel_want & ~(offer_want & head_valid);
+    rotate = {1'b0, last_q} + 1'b1;
+    if (rotate >= CH_COUNT) begin
+      rotate = rotate - CH_COUNT;
+    end
+    doubled  = {eligible, eligible} >> rotate;
+    rotated  = doubled[CHANNELS-1:0];
+    offset   = {(HFH_CH_W + 1) {1'b0}};
+    pick_any = |rotated;
+    for (k = CHANNELS - 1; k >= 0; k = k - 1) begin
+      if (rotated[k]) begin
+        offset = k[HFH_CH_W:0];
+      end
+    end
+    sum = {1'b0, rotate} + {1'b0, offset};
+    if (sum >= CH_COUNT2) begin
+      sum = sum - CH_COUNT2;
+    end
+    pick = sum[HFH_CH_W-1:0];
+    pick_rel = eligible_rel[pick];
+    read_handle = head_handle[pick*H_W+:H_W];
+  end
+
+  // CANDIDATE STATE
+  reg [HFH_CH_W-1:0] chan_q;
+  reg [H_W-1:0] next_q;
+  reg [DESC_W-1:0] desc_q;
+  reg slot_busy_q;  // a source register offer is in flight or its grant is being taken
+  reg [SRC_W-1:0] slot_q;
+  reg free_q;
+  reg [H_W-1:0] free_handle_q;
+  reg [H_W-1:0] walk_data_q;
+  reg [H_W-1:0] walk_handle_q;
+  wire walk_busy;
+  wire walk_read;
+
+  wire can_start = state_q == ST_IDLE && push_ready && !walk_busy && !slot_grant_valid;
+  wire start_slot = can_start && slot_offer_valid && !slot_busy_q;
+  wire start_chan = can_start && !start_slot && pick_any;
+  wire start_head = start_chan && !pick_rel;
+
+  assign slot_offer_taken = start_slot;
+
+  // READ PORTS
+  // The reset walk reads links only in cycles when no head is read.
+  assign desc_re = start_head;
+  assign link_re = start_head || walk_read;
+  assign link_raddr = start_head ? read_handle : walk_handle_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ST_IDLE;
+      origin_q <= FROM_HEAD;
+      last_q <= {HFH_CH_W{1'b0}};
+      lock <= {CHANNELS{1'b0}};
+      hold_cand_valid <= 1'b0;
+      slot_busy_q <= 1'b0;
+      free_q <= 1'b0;
+    end else if (clear) begin
+      state_q <= ST_IDLE;
+      lock <= {CHANNELS{1'b0}};
+      hold_cand_valid <= 1'b0;
+      slot_busy_q <= 1'b0;
+      free_q <= 1'b0;
+    end else begin
+      if (slot_grant_valid) begin
+        slot_busy_q <= 1'b0;
+      end
+      case (state_q)
+        ST_IDLE: begin
+          if (start_slot) begin
+            origin_q <= FROM_SLOT;
+            slot_busy_q <= 1'b1;
+            hold_cand_valid <= 1'b1;
+            state_q <= ST_CAND;
+          end else if (start_chan) begin
+            origin_q <= pick_rel ? FROM_RANGE : FROM_HEAD;
+            lock[pick] <= 1'b1;
+            last_q <= pick;
+            hold_cand_valid <= pick_rel;
+            state_q <= pick_rel ? ST_CAND : ST_READ;
+          end
+        end
+        ST_READ: begin
+          state_q <= ST_LOAD;
+        end
+        ST_LOAD: begin
+          // A packet the store could not keep is dropped at the head.
+          if (handle_failed[hold_cand_handle]) begin
+            free_q  <= 1'b1;
+            state_q <= ST_FREE;
+          end else begin
+            hold_cand_valid <= 1'b1;
+            state_q <= ST_CAND;
+          end
+        end
+        ST_CAND: begin
+          if (hold_cand_ready) begin
+            hold_cand_valid <= 1'b0;
+            state_q <= ST_WAIT;
+          end
+        end
+        ST_WAIT: begin
+          if (arb_grant_valid) begin
+            if (origin_q == FROM_HEAD &&
+                (arb_grant_action == HFH_ACT_DISCARD || arb_grant_action == HFH_ACT_SHADOW)) begin
+              free_q  <= 1'b1;
+              state_q <= ST_FREE;
+            end else begin
+              state_q <= ST_POST;
+            end
+          end
+        end
+        ST_POST: begin
+          // The channel stays locked until the grant's segment update has been written.
+          if (origin_q != FROM_SLOT) begin
+            lock[chan_q] <= 1'b0;
+          end
+          state_q <= ST_IDLE;
+        end
+        default: begin
+          if (free_ready) begin
+            free_q <= 1'b0;
+            lock[chan_q] <= 1'b0;
+            state_q <= ST_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // CANDIDATE FIELDS
+  always @(posedge clk) begin
+    if (start_slot) begin
+      chan_q <= slot_offer_channel;
+      slot_q <= slot_offer_slot;
+      hold_cand_release <= 1'b0;
+      hold_cand_channel <= slot_offer_channel;
+      hold_cand_handle <= slot_offer_handle;
+      hold_cand_seq <= slot_offer_first;
+      hold_cand_count <= slot_offer_count;
+      hold_cand_index <= {HFH_CNT_W{1'b0}};
+      hold_cand_good <= 1'b0;
+      hold_cand_start <= 1'b0;
+      hold_cand_recovered <= slot_offer_recovered;
+      desc_q[D_FIRST+:HFH_SEQ_W] <= slot_offer_first;
+      desc_q[D_INDEX+:HFH_CNT_W] <= {HFH_CNT_W{1'b0}};
+      desc_q[D_END+:HFH_SEQ_W] <= slot_offer_end;
+      desc_q[D_COUNT+:HFH_CNT_W] <= slot_offer_count;
+      desc_q[D_PLEN+:HFH_PLEN_W] <= slot_offer_plen;
+      desc_q[D_POFF+:HFH_POFF_W] <= slot_offer_poff;
+      desc_q[D_MOFF+:HFH_MOFF_W] <= slot_offer_moff;
+      desc_q[D_LENFMT+:4] <= slot_offer_lenfmt;
+      desc_q[D_SEQW+:4] <= slot_offer_seqw;
+      desc_q[D_TIME+:HFH_TS_W] <= slot_offer_time;
+      desc_q[D_RECOVERED] <= slot_offer_recovered;
+    end else if (start_chan) begin
+      chan_q <= pick;
+      hold_cand_release <= pick_rel;
+      hold_cand_channel <= pick;
+      hold_cand_handle <= read_handle;
+      hold_cand_seq <= rel_end[pick*HFH_SEQ_W+:HFH_SEQ_W];
+      hold_cand_count <= {HFH_CNT_W{1'b0}};
+      hold_cand_index <= {HFH_CNT_W{1'b0}};
+      hold_cand_good <= 1'b1;
+      hold_cand_start <= 1'b0;
+      hold_cand_recovered <= 1'b0;
+    end
+    if (state_q == ST_READ) begin
+      next_q <= link_rdata;
+      desc_q <= desc_rdata;
+    end
+    if (state_q == ST_LOAD) begin
+      // Released messages start at the first one not yet delivered.
+      hold_cand_seq <= (desc_q[D_FIRST+:HFH_SEQ_W] +
+          {{(HFH_SEQ_W - HFH_CNT_W) {1'b0}}, desc_q[D_INDEX+:HFH_CNT_W]}) &
+          mask_of(
+          desc_q[D_SEQW+:4]
+      );
+      hold_cand_count <= desc_q[D_COUNT+:HFH_CNT_W] - desc_q[D_INDEX+:HFH_CNT_W];
+      hold_cand_index <= desc_q[D_INDEX+:HFH_CNT_W];
+      hold_cand_recovered <= desc_q[D_RECOVERED];
+      free_handle_q <= hold_cand_handle;
+    end
+    if (state_q == ST_WAIT) begin
+      free_handle_q <= hold_cand_handle;
+    end
+  end
+
+  // GRANTS
+  wire grant_now = state_q == ST_WAIT && arb_grant_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_valid <= 1'b0;
+      rel_done_valid <= 1'b0;
+      offer_hold_valid <= 1'b0;
+      push_valid <= 1'b0;
+      slot_grant_valid <= 1'b0;
+      force_valid <= 1'b0;
+    end else if (clear) begin
+      pop_valid <= 1'b0;
+      rel_done_valid <= 1'b0;
+      offer_hold_valid <= 1'b0;
+      push_valid <= 1'b0;
+      slot_grant_valid <= 1'b0;
+      force_valid <= 1'b0;
+    end else begin
+      pop_valid <= (grant_now && origin_q == FROM_HEAD && arb_grant_action != HFH_ACT_HOLD) ||
+          (state_q == ST_LOAD && handle_failed[hold_cand_handle]);
+      rel_done_valid <= grant_now && origin_q == FROM_RANGE && arb_grant_action == HFH_ACT_DIRECT;
+      offer_hold_valid <= grant_now && origin_q != FROM_SLOT &&
+          (arb_grant_action == HFH_ACT_HOLD ||
+           (origin_q == FROM_RANGE && arb_grant_action != HFH_ACT_DIRECT));
+      push_valid <= grant_now && origin_q != FROM_RANGE && arb_grant_action == HFH_ACT_DIRECT;
+      slot_grant_valid <= grant_now && origin_q == FROM_SLOT;
+      force_valid <= state_q == ST_LOAD && handle_failed[hold_cand_handle];
+    end
+  end
+
+  always @(posedge clk) begin
+    pop_channel <= chan_q;
+    pop_next <= next_q;
+    pop_end <= desc_q[D_END+:HFH_SEQ_W];
+    pop_keep_offer <= state_q == ST_WAIT;
+    rel_done_channel <= chan_q;
+    offer_hold_channel <= chan_q;
+    force_channel <= chan_q;
+    slot_grant_slot <= slot_q;
+    slot_grant_action <= arb_grant_action;
+    slot_grant_winner <= arb_grant_winner;
+    push_handle <= hold_cand_handle;
+    push_channel <= chan_q;
+    push_good <= origin_q == FROM_HEAD || slot_offer_res;
+    push_first <= desc_q[D_FIRST+:HFH_SEQ_W];
+    push_seq <= arb_grant_seq;
+    push_skip <= arb_grant_skip;
+    push_count <= desc_q[D_COUNT+:HFH_CNT_W];
+    push_end <= desc_q[D_END+:HFH_SEQ_W];
+    push_plen <= desc_q[D_PLEN+:HFH_PLEN_W];
+    push_poff <= desc_q[D_POFF+:HFH_POFF_W];
+    push_moff <= desc_q[D_MOFF+:HFH_MOFF_W];
+    push_lenfmt <= desc_q[D_LENFMT+:4];
+    push_seqw <= desc_q[D_SEQW+:4];
+    push_time <= desc_q[D_TIME+:HFH_TS_W];
+    push_flags <= arb_grant_flags;
+  end
+
+  // CHANNEL RESET WALK
+  // Each segment of a reset channel is followed from its head, one link read per packet.
+  localparam W_W = 3;
+  localparam [W_W-1:0] W_IDLE = 3'd0;
+  localparam [W_W-1:0] W_PICK = 3'd1;
+  localparam [W_W-1:0] W_FREE = 3'd2;
+  localparam [W_W-1:0] W_READ = 3'd3;
+  localparam [W_W-1:0] W_WAIT = 3'd4;
+  localparam [W_W-1:0] W_DATA = 3'd5;
+
+  reg [W_W-1:0] walk_q;
+  reg [K-1:0] walk_left_q;
+  reg [K*H_W-1:0] walk_heads_q;
+  reg [K*H_W-1:0] walk_tails_q;
+  reg [K_W-1:0] walk_seg_q;
+  reg [K_W-1:0] walk_first_seg;
+
+  always @* begin : b_walk_pick
+    integer k;
+
+    walk_first_seg = {K_W{1'b0}};
+    for (k = K - 1; k >= 0; k = k - 1) begin
+      if (walk_left_q[k]) begin
+        walk_first_seg = k[K_W-1:0];
+      end
+    end
+  end
+
+  assign walk_busy   = walk_q != W_IDLE;
+  assign walk_ready  = walk_q == W_IDLE && state_q == ST_IDLE;
+  assign walk_read   = walk_q == W_READ && !start_head;
+  assign free_valid  = free_q || walk_q == W_FREE;
+  assign free_handle = free_q ? free_handle_q : walk_handle_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_q <= W_IDLE;
+      walk_left_q <= {K{1'b0}};
+    end else if (clear) begin
+      walk_q <= W_IDLE;
+      walk_left_q <= {K{1'b0}};
+    end else begin
+      case (walk_q)
+        W_IDLE: begin
+          if (walk_valid && walk_ready && |walk_mask) begin
+            walk_left_q <= walk_mask;
+            walk_q <= W_PICK;
+          end
+        end
+        W_PICK: begin
+          if (|walk_left_q) begin
+            walk_left_q[walk_first_seg] <= 1'b0;
+            walk_q <= W_FREE;
+          end else begin
+            walk_q <= W_IDLE;
+          end
+        end
+        W_FREE: begin
+          if (!free_q && free_ready) begin
+            walk_q <= (walk_handle_q == walk_tails_q[walk_seg_q*H_W+:H_W]) ? W_PICK : W_READ;
+          end
+        end
+        W_READ: begin
+          if (walk_read) begin
+            walk_q <= W_WAIT;
+          end
+        end
+        W_WAIT: begin
+          walk_q <= W_DATA;
+        end
+        default: begin
+          walk_q <= W_FREE;
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (walk_q == W_IDLE && walk_valid && walk_ready) begin
+      walk_heads_q <= walk_head;
+      walk_tails_q <= walk_tail;
+    end
+    if (walk_q == W_PICK) begin
+      walk_seg_q <= walk_first_seg;
+      walk_handle_q <= walk_heads_q[walk_first_seg*H_W+:H_W];
+    end
+    if (walk_q == W_DATA) begin
+      walk_handle_q <= walk_data_q;
+    end
+    if (walk_q == W_WAIT) begin
+      walk_data_q <= link_rdata;
+    end
+  end
+
+endmodule

@@ -1,0 +1,181 @@
+// Hold shadow table: shadows whose check passed while their pending winner is open.
+
+module hfh_hold_shadow (
+    clk,
+    rst_n,
+    clear,
+    push_valid,
+    push_ready,
+    push_data,
+    push_channel,
+    push_handle,
+    push_winner,
+    res_valid,
+    res_bad,
+    res_handle,
+    chan_clear_valid,
+    chan_clear_channel,
+    promote_valid,
+    promote_ready,
+    promote_data,
+    free_valid,
+    free_ready,
+    free_handle
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "hfh_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Placement request fields, carried through unchanged
+  parameter integer DATA_W = 8;
+
+  localparam S = HFH_SOURCES;
+  localparam H_W = HFH_HANDLE_W;
+  localparam ENTRIES = 4;
+  localparam E_W = 2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+
+  // NEW SHADOWS
+  input wire push_valid;
+  output wire push_ready;
+  input wire [DATA_W-1:0] push_data;
+  input wire [HFH_CH_W-1:0] push_channel;
+  input wire [H_W-1:0] push_handle;
+  input wire [H_W-1:0] push_winner;
+
+  // CHECKS OF THE WINNERS
+  input wire [S-1:0] res_valid;
+  input wire [S-1:0] res_bad;
+  input wire [S*H_W-1:0] res_handle;
+  input wire chan_clear_valid;
+  input wire [HFH_CH_W-1:0] chan_clear_channel;
+
+  // PROMOTIONS AND FREES
+  output wire promote_valid;
+  input wire promote_ready;
+  output wire [DATA_W-1:0] promote_data;
+  output wire free_valid;
+  input wire free_ready;
+  output wire [H_W-1:0] free_handle;
+
+  // ENTRIES
+  reg [ENTRIES-1:0] live_q;
+  reg [ENTRIES-1:0] done_q;  // winner resolved
+  reg [ENTRIES-1:0] promote_q;  // winner failed, so the shadow becomes a held packet
+  reg [DATA_W-1:0] data_q[0:ENTRIES-1];
+  reg [HFH_CH_W-1:0] channel_q[0:ENTRIES-1];
+  reg [H_W-1:0] handle_q[0:ENTRIES-1];
+  reg [H_W-1:0] winner_q[0:ENTRIES-1];
+
+  // WINNER CHECKS
+  reg [ENTRIES-1:0] hit;
+  reg [ENTRIES-1:0] hit_bad;
+  reg push_hit;
+  reg push_hit_bad;
+
+  always @* begin : b_hit
+    integer e;
+    integer g;
+
+    push_hit = 1'b0;
+    push_hit_bad = 1'b0;
+    for (g = 0; g < S; g = g + 1) begin
+      if (res_valid[g] && res_handle[g*H_W+:H_W] == push_winner) begin
+        push_hit = 1'b1;
+        push_hit_bad = res_bad[g];
+      end
+    end
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      hit[e] = 1'b0;
+      hit_bad[e] = 1'b0;
+      for (g = 0; g < S; g = g + 1) begin
+        if (res_valid[g] && live_q[e] && !done_q[e] && res_handle[g*H_W+:H_W] == winner_q[e]) begin
+          hit[e] = 1'b1;
+          hit_bad[e] = res_bad[g];
+        end
+      end
+    end
+  end
+
+  // PICKS
+  reg [E_W-1:0] free_slot;
+  reg free_any;
+  reg [E_W-1:0] out_slot;
+  reg out_any;
+
+  always @* begin : b_pick
+    integer e;
+
+    free_slot = {E_W{1'b0}};
+    free_any  = 1'b0;
+    out_slot  = {E_W{1'b0}};
+    out_any   = 1'b0;
+    for (e = ENTRIES - 1; e >= 0; e = e - 1) begin
+      if (!live_q[e]) begin
+        free_slot = e[E_W-1:0];
+        free_any  = 1'b1;
+      end
+      if (live_q[e] && done_q[e]) begin
+        out_slot = e[E_W-1:0];
+        out_any  = 1'b1;
+      end
+    end
+  end
+
+  assign push_ready = free_any;
+  assign promote_valid = out_any && promote_q[out_slot];
+  assign promote_data = data_q[out_slot];
+  assign free_valid = out_any && !promote_q[out_slot];
+  assign free_handle = handle_q[out_slot];
+
+  wire out_taken = (promote_valid && promote_ready) || (free_valid && free_ready);
+  wire push_fire = push_valid && free_any;
+
+  always @(posedge clk or negedge rst_n) begin : b_state
+    integer e;
+
+    if (!rst_n) begin
+      live_q <= {ENTRIES{1'b0}};
+      done_q <= {ENTRIES{1'b0}};
+      promote_q <= {ENTRIES{1'b0}};
+    end else if (clear) begin
+      live_q <= {ENTRIES{1'b0}};
+      done_q <= {ENTRIES{1'b0}};
+      promote_q <= {ENTRIES{1'b0}};
+    end else begin
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        if (hit[e]) begin
+          done_q[e] <= 1'b1;
+          promote_q[e] <= hit_bad[e];
+        end
+        // A channel reset frees the channel's shadows; their winners have resolved.
+        if (chan_clear_valid && live_q[e] && channel_q[e] == chan_clear_channel) begin
+          done_q[e] <= 1'b1;
+          promote_q[e] <= 1'b0;
+        end
+      end
+      if (out_taken) begin
+        live_q[out_slot] <= 1'b0;
+      end
+      if (push_fire) begin
+        live_q[free_slot] <= 1'b1;
+        done_q[free_slot] <= push_hit;
+        promote_q[free_slot] <= push_hit && push_hit_bad;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (push_fire) begin
+      data_q[free_slot] <= push_data;
+      channel_q[free_slot] <= push_channel;
+      handle_q[free_slot] <= push_handle;
+      winner_q[free_slot] <= push_winner;
+    end
+  end
+
+endmodule

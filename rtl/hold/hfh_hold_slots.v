@@ -1,0 +1,567 @@
+// Hold source registers: the packet of each source whose frame check is open or unsettled.
+
+module hfh_hold_slots (
+    clk,
+    rst_n,
+    clear,
+    dec_valid,
+    dec_action,
+    dec_handle,
+    dec_channel,
+    dec_seq,
+    dec_skip,
+    dec_count,
+    dec_plen,
+    dec_poff,
+    dec_moff,
+    dec_lenfmt,
+    dec_seqw,
+    dec_time,
+    dec_flags,
+    dec_winner,
+    res_valid,
+    res_bad,
+    res_handle,
+    admit_valid,
+    admit_divert,
+    admit_index,
+    chan_clear_valid,
+    chan_clear_channel,
+    slot_valid,
+    slot_channel,
+    slot_first,
+    slot_top,
+    slot_offer_set,
+    offer_valid,
+    offer_slot,
+    offer_handle,
+    offer_channel,
+    offer_first,
+    offer_end,
+    offer_count,
+    offer_plen,
+    offer_poff,
+    offer_moff,
+    offer_lenfmt,
+    offer_seqw,
+    offer_time,
+    offer_flags,
+    offer_res,
+    offer_taken,
+    grant_valid,
+    grant_slot,
+    grant_action,
+    grant_winner,
+    wake_valid,
+    wake_channel,
+    place_valid,
+    place_ready,
+    place_handle,
+    place_channel,
+    place_first,
+    place_index,
+    place_end,
+    place_count,
+    place_top,
+    place_plen,
+    place_poff,
+    place_moff,
+    place_lenfmt,
+    place_seqw,
+    place_time,
+    place_flags,
+    place_shadow,
+    place_winner,
+    shadow_ready,
+    free_valid,
+    free_ready,
+    free_handle
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "hfh_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam S = HFH_SOURCES;
+  localparam H_W = HFH_HANDLE_W;
+  localparam SRC_W = 3;
+  localparam KIND_W = 2;
+  localparam [KIND_W-1:0] KIND_HELD = 2'd0;
+  localparam [KIND_W-1:0] KIND_SHADOW = 2'd1;
+  localparam [KIND_W-1:0] KIND_DIRECT = 2'd2;
+  localparam [KIND_W-1:0] KIND_RELEASED = 2'd3;  // on the hold lane with its check open
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+
+  // DECISIONS OF THE FIVE SOURCES
+  input wire [S-1:0] dec_valid;
+  input wire [S*HFH_ACT_W-1:0] dec_action;
+  input wire [S*H_W-1:0] dec_handle;
+  input wire [S*HFH_CH_W-1:0] dec_channel;
+  input wire [S*HFH_SEQ_W-1:0] dec_seq;
+  input wire [S*HFH_SKIP_W-1:0] dec_skip;
+  input wire [S*HFH_CNT_W-1:0] dec_count;
+  input wire [S*HFH_PLEN_W-1:0] dec_plen;
+  input wire [S*HFH_POFF_W-1:0] dec_poff;
+  input wire [S*HFH_MOFF_W-1:0] dec_moff;
+  input wire [S*4-1:0] dec_lenfmt;
+  input wire [S*4-1:0] dec_seqw;
+  input wire [S*HFH_TS_W-1:0] dec_time;
+  input wire [S*3-1:0] dec_flags;
+  input wire [S*H_W-1:0] dec_winner;
+
+  // CHECKS AND ADMISSION REPORTS
+  input wire [S-1:0] res_valid;
+  input wire [S-1:0] res_bad;
+  input wire [S*H_W-1:0] res_handle;
+  input wire [S-1:0] admit_valid;
+  input wire [S-1:0] admit_divert;
+  input wire [S*HFH_CNT_W-1:0] admit_index;
+  input wire chan_clear_valid;
+  input wire [HFH_CH_W-1:0] chan_clear_channel;
+
+  // TO THE CHANNEL PIPELINE
+  output reg [S-1:0] slot_valid;  // held packet with its check open, may be offered
+  output reg [S*HFH_CH_W-1:0] slot_channel;
+  output reg [S*HFH_SEQ_W-1:0] slot_first;
+  output reg [S*3-1:0] slot_top;
+  input wire [S-1:0] slot_offer_set;  // its first is at or before E
+
+  // OFFERS FROM THE SLOTS
+  output reg offer_valid;
+  output reg [SRC_W-1:0] offer_slot;
+  output reg [H_W-1:0] offer_handle;
+  output reg [HFH_CH_W-1:0] offer_channel;
+  output reg [HFH_SEQ_W-1:0] offer_first;
+  output reg [HFH_SEQ_W-1:0] offer_end;
+  output reg [HFH_CNT_W-1:0] offer_count;
+  output reg [HFH_PLEN_W-1:0] offer_plen;
+  output reg [HFH_POFF_W-1:0] offer_poff;
+  output reg [HFH_MOFF_W-1:0] offer_moff;
+  output reg [3:0] offer_lenfmt;
+  output reg [3:0] offer_seqw;
+  output reg [HFH_TS_W-1:0] offer_time;
+  output reg [2:0] offer_flags;
+  output wire offer_res;  // check of the offered packet known now
+  input wire offer_taken;  // the offer engine took the offer this cycle
+  input wire grant_valid;
+  input wire [SRC_W-1:0] grant_slot;
+  input wire [HFH_ACT_W-1:0] grant_action;
+  input wire [H_W-1:0] grant_winner;
+
+  // WAKE-UPS, PLACEMENTS AND FREES
+  output reg wake_valid;
+  output reg [HFH_CH_W-1:0] wake_channel;
+  output wire place_valid;
+  input wire place_ready;
+  output wire [H_W-1:0] place_handle;
+  output wire [HFH_CH_W-1:0] place_channel;
+  output wire [HFH_SEQ_W-1:0] place_first;
+  output wire [HFH_CNT_W-1:0] place_index;
+  output wire [HFH_SEQ_W-1:0] place_end;
+  output wire [HFH_CNT_W-1:0] place_count;
+  output wire [2:0] place_top;
+  output wire [HFH_PLEN_W-1:0] place_plen;
+  output wire [HFH_POFF_W-1:0] place_poff;
+  output wire [HFH_MOFF_W-1:0] place_moff;
+  output wire [3:0] place_lenfmt;
+  output wire [3:0] place_seqw;
+  output wire [HFH_TS_W-1:0] place_time;
+  output wire [2:0] place_flags;
+  output wire place_shadow;  // the request goes to the shadow table
+  output wire [H_W-1:0] place_winner;
+  input wire shadow_ready;
+  output wire free_valid;
+  input wire free_ready;
+  output wire [H_W-1:0] free_handle;
+
+  // SLOT STATE
+  reg offer_held_q;  // the offer engine holds the offer until its grant
+  reg [S-1:0] live_q;
+  reg [S*KIND_W-1:0] kind_q;
+  reg [S-1:0] res_q;  // check known
+  reg [S-1:0] bad_q;
+  reg [S-1:0] admit_q;  // direct packet: admission reported
+  reg [S-1:0] divert_q;
+  reg [S-1:0] calc_q;  // first and end are being computed
+  reg [S-1:0] offer_q;  // first at or before E
+  reg [S-1:0] stored_q;  // handle already returned through the free queue
+  reg [S*H_W-1:0] handle_q;
+  reg [S*HFH_CH_W-1:0] channel_q;
+  reg [S*HFH_SEQ_W-1:0] seq_q;
+  reg [S*HFH_SKIP_W-1:0] skip_q;
+  reg [S*HFH_CNT_W-1:0] count_q;
+  reg [S*HFH_SEQ_W-1:0] first_q;
+  reg [S*HFH_SEQ_W-1:0] end_q;
+  reg [S*HFH_CNT_W-1:0] index_q;
+  reg [S*HFH_PLEN_W-1:0] plen_q;
+  reg [S*HFH_POFF_W-1:0] poff_q;
+  reg [S*HFH_MOFF_W-1:0] moff_q;
+  reg [S*4-1:0] lenfmt_q;
+  reg [S*4-1:0] seqw_q;
+  reg [S*HFH_TS_W-1:0] time_q;
+  reg [S*3-1:0] flags_q;
+  reg [S*H_W-1:0] winner_q;
+
+  // WIDTH
+  // Every slot's width is worked out once, so no function is shared between processes.
+  reg [S*3-1:0] top_w;
+  reg [S*HFH_SEQ_W-1:0] mask_w;
+
+  always @* begin : b_width
+    integer g;
+    reg [3:0] seqw;
+
+    for (g = 0; g < S; g = g + 1) begin
+      seqw = seqw_q[g*4+:4];
+      top_w[g*3+:3] = (seqw == 4'd0 || seqw > 4'd8) ? 3'd7 : seqw[2:0] - 3'd1;
+      mask_w[g*HFH_SEQ_W+:HFH_SEQ_W] = {HFH_SEQ_W{1'b1}} >> {3'd7 - top_w[g*3+:3], 3'b000};
+    end
+  end
+
+  // OUTCOMES
+  // A slot is settled when nothing more can arrive for it. It then asks to be placed or
+  // freed, and it is cleared when that request is taken.
+  reg [S-1:0] want_place;
+  reg [S-1:0] want_free;
+  reg [S-1:0] want_drop;  // cleared without a request
+  reg [S-1:0] winner_good;
+  reg [S-1:0] winner_bad;
+
+  always @* begin : b_outcome
+    integer g;
+    integer r;
+
+    for (g = 0; g < S; g = g + 1) begin
+      winner_good[g] = 1'b0;
+      winner_bad[g]  = 1'b0;
+      for (r = 0; r < S; r = r + 1) begin
+        if (res_valid[r] && res_handle[r*H_W+:H_W] == winner_q[g*H_W+:H_W]) begin
+          winner_good[g] = ~res_bad[r];
+          winner_bad[g]  = res_bad[r];
+        end
+      end
+      want_place[g] = 1'b0;
+      want_free[g]  = 1'b0;
+      want_drop[g]  = 1'b0;
+      if (live_q[g] && !calc_q[g] && res_q[g] && !(offer_valid && offer_slot == g[SRC_W-1:0])) begin
+        case (kind_q[g*KIND_W+:KIND_W])
+          KIND_HELD: begin
+            want_place[g] = ~bad_q[g];
+            want_free[g]  = bad_q[g];
+          end
+          KIND_SHADOW: begin
+            // A shadow whose check passed while its winner is pending is kept in the shadow
+            // table, or freed when the table is full.
+            want_place[g] = ~bad_q[g] && shadow_ready;
+            want_free[g]  = bad_q[g] || !shadow_ready;
+          end
+          KIND_DIRECT: begin
+            if (admit_q[g]) begin
+              want_place[g] = divert_q[g] && !bad_q[g];
+              want_free[g]  = (divert_q[g] && bad_q[g]) || (!divert_q[g] && !stored_q[g]);
+              want_drop[g]  = !divert_q[g] && stored_q[g];
+            end
+          end
+          default: begin
+            want_drop[g] = 1'b1;
+          end
+        endcase
+      end
+    end
+  end
+
+  // SHARED REQUESTS
+  // One placement and one free are taken per cycle, lowest source first. A direct
+  // packet's free goes out at its admission, before its check.
+  reg [S-1:0] place_pick;
+  reg [S-1:0] free_pick;
+  reg [S-1:0] early_free;
+
+  always @* begin : b_pick
+    integer g;
+
+    place_pick = {S{1'b0}};
+    free_pick  = {S{1'b0}};
+    for (g = 0; g < S; g = g + 1) begin
+      early_free[g] = live_q[g] && kind_q[g*KIND_W+:KIND_W] == KIND_DIRECT && admit_q[g] &&
+          !divert_q[g] && !stored_q[g];
+    end
+    for (g = S - 1; g >= 0; g = g - 1) begin
+      if (want_place[g]) begin
+        place_pick = {S{1'b0}};
+        place_pick[g] = 1'b1;
+      end
+      if (want_free[g] || early_free[g]) begin
+        free_pick = {S{1'b0}};
+        free_pick[g] = 1'b1;
+      end
+    end
+  end
+
+  reg [SRC_W-1:0] place_index_src;
+  reg [SRC_W-1:0] free_index_src;
+
+  always @* begin : b_pick_index
+    integer g;
+
+    place_index_src = {SRC_W{1'b0}};
+    free_index_src  = {SRC_W{1'b0}};
+    for (g = 0; g < S; g = g + 1) begin
+      if (place_pick[g]) begin
+        place_index_src = g[SRC_W-1:0];
+      end
+      if (free_pick[g]) begin
+        free_index_src = g[SRC_W-1:0];
+      end
+    end
+  end
+
+  assign place_valid = |place_pick;
+  assign place_handle = handle_q[place_index_src*H_W+:H_W];
+  assign place_channel = channel_q[place_index_src*HFH_CH_W+:HFH_CH_W];
+  assign place_first = first_q[place_index_src*HFH_SEQ_W+:HFH_SEQ_W];
+  assign place_index = divert_q[place_index_src] ? index_q[place_index_src*HFH_CNT_W+:HFH_CNT_W] :
+      {HFH_CNT_W{1'b0}};
+  assign place_end = end_q[place_index_src*HFH_SEQ_W+:HFH_SEQ_W];
+  assign place_count = count_q[place_index_src*HFH_CNT_W+:HFH_CNT_W];
+  assign place_top = top_w[place_index_src*3+:3];
+  assign place_plen = plen_q[place_index_src*HFH_PLEN_W+:HFH_PLEN_W];
+  assign place_poff = poff_q[place_index_src*HFH_POFF_W+:HFH_POFF_W];
+  assign place_moff = moff_q[place_index_src*HFH_MOFF_W+:HFH_MOFF_W];
+  assign place_lenfmt = lenfmt_q[place_index_src*4+:4];
+  assign place_seqw = seqw_q[place_index_src*4+:4];
+  assign place_time = time_q[place_index_src*HFH_TS_W+:HFH_TS_W];
+  assign place_flags = flags_q[place_index_src*3+:3];
+  assign place_shadow = kind_q[place_index_src*KIND_W+:KIND_W] == KIND_SHADOW;
+  assign place_winner = winner_q[place_index_src*H_W+:H_W];
+  assign free_valid = |free_pick;
+  assign free_handle = handle_q[free_index_src*H_W+:H_W];
+
+  wire [S-1:0] place_taken = place_pick & {S{place_ready}};
+  wire [S-1:0] free_taken = free_pick & {S{free_ready}};
+
+  // OFFERS
+  // The lowest source whose held packet is at or before E is offered, one at a time.
+  reg  [S-1:0] offer_pick;
+
+  always @* begin : b_offer_pick
+    integer g;
+
+    offer_pick = {S{1'b0}};
+    for (g = S - 1; g >= 0; g = g - 1) begin
+      if (offer_q[g] && live_q[g] && !calc_q[g] && !res_q[g] &&
+          kind_q[g*KIND_W+:KIND_W] == KIND_HELD) begin
+        offer_pick = {S{1'b0}};
+        offer_pick[g] = 1'b1;
+      end
+    end
+  end
+
+  assign offer_res = res_q[offer_slot] ||
+      (res_valid[offer_slot] && res_handle[offer_slot*H_W+:H_W] == offer_handle);
+
+  // NEXT STATE
+  always @(posedge clk or negedge rst_n) begin : b_state
+    integer g;
+    reg [HFH_SEQ_W-1:0] base;
+    reg [HFH_SEQ_W-1:0] mask;
+
+    if (!rst_n) begin
+      live_q <= {S{1'b0}};
+      kind_q <= {(S * KIND_W) {1'b0}};
+      res_q <= {S{1'b0}};
+      bad_q <= {S{1'b0}};
+      admit_q <= {S{1'b0}};
+      divert_q <= {S{1'b0}};
+      calc_q <= {S{1'b0}};
+      offer_q <= {S{1'b0}};
+      stored_q <= {S{1'b0}};
+      offer_valid <= 1'b0;
+      offer_held_q <= 1'b0;
+      wake_valid <= 1'b0;
+    end else if (clear) begin
+      live_q <= {S{1'b0}};
+      res_q <= {S{1'b0}};
+      admit_q <= {S{1'b0}};
+      divert_q <= {S{1'b0}};
+      calc_q <= {S{1'b0}};
+      offer_q <= {S{1'b0}};
+      stored_q <= {S{1'b0}};
+      offer_valid <= 1'b0;
+      offer_held_q <= 1'b0;
+      wake_valid <= 1'b0;
+    end else begin
+      wake_valid <= 1'b0;
+      for (g = 0; g < S; g = g + 1) begin
+        mask = mask_w[g*HFH_SEQ_W+:HFH_SEQ_W];
+
+        // FIRST AND END
+        if (calc_q[g]) begin
+          base = seq_q[g*HFH_SEQ_W+:HFH_SEQ_W] -
+              {{(HFH_SEQ_W - HFH_SKIP_W) {1'b0}}, skip_q[g*HFH_SKIP_W+:HFH_SKIP_W]};
+          first_q[g*HFH_SEQ_W+:HFH_SEQ_W] <= base & mask;
+          end_q[g*HFH_SEQ_W+:HFH_SEQ_W] <= (seq_q[g*HFH_SEQ_W+:HFH_SEQ_W] -
+              {{(HFH_SEQ_W - HFH_SKIP_W) {1'b0}}, skip_q[g*HFH_SKIP_W+:HFH_SKIP_W]} +
+              {{(HFH_SEQ_W - HFH_CNT_W) {1'b0}}, count_q[g*HFH_CNT_W+:HFH_CNT_W]}) & mask;
+          calc_q[g] <= 1'b0;
+          if (kind_q[g*KIND_W+:KIND_W] == KIND_HELD) begin
+            wake_valid   <= 1'b1;
+            wake_channel <= channel_q[g*HFH_CH_W+:HFH_CH_W];
+          end
+        end
+
+        // CHECKS
+        if (res_valid[g] && live_q[g] && res_handle[g*H_W+:H_W] == handle_q[g*H_W+:H_W]) begin
+          res_q[g] <= 1'b1;
+          bad_q[g] <= res_bad[g];
+          if (kind_q[g*KIND_W+:KIND_W] == KIND_RELEASED) begin
+            live_q[g] <= 1'b0;
+          end
+        end
+
+        // PENDING WINNER RESOLVED
+        if (live_q[g] && kind_q[g*KIND_W+:KIND_W] == KIND_SHADOW) begin
+          if (winner_good[g]) begin
+            res_q[g] <= 1'b1;
+            bad_q[g] <= 1'b1;
+          end else if (winner_bad[g]) begin
+            kind_q[g*KIND_W+:KIND_W] <= KIND_HELD;
+          end
+        end
+
+        // ADMISSION
+        if (admit_valid[g] && live_q[g] && kind_q[g*KIND_W+:KIND_W] == KIND_DIRECT) begin
+          admit_q[g] <= 1'b1;
+          divert_q[g] <= admit_divert[g];
+          index_q[g*HFH_CNT_W+:HFH_CNT_W] <= admit_index[g*HFH_CNT_W+:HFH_CNT_W];
+        end
+
+        // REQUESTS TAKEN
+        if (free_taken[g] && early_free[g]) begin
+          stored_q[g] <= 1'b1;
+        end else if ((free_taken[g] && want_free[g]) || place_taken[g] || want_drop[g]) begin
+          live_q[g] <= 1'b0;
+        end
+
+        // GRANTS OF SLOT OFFERS
+        if (grant_valid && grant_slot == g[SRC_W-1:0]) begin
+          offer_q[g] <= 1'b0;
+          case (grant_action)
+            HFH_ACT_DIRECT:
+            kind_q[g*KIND_W+:KIND_W] <= KIND_RELEASED;  // dropped if its check is known
+            HFH_ACT_SHADOW: begin
+              kind_q[g*KIND_W+:KIND_W] <= KIND_SHADOW;
+            end
+            HFH_ACT_DISCARD: begin
+              res_q[g] <= 1'b1;
+              bad_q[g] <= 1'b1;
+            end
+            default: ;
+          endcase
+        end
+        if (slot_offer_set[g]) begin
+          offer_q[g] <= 1'b1;
+        end
+
+        // CHANNEL RESET
+        if (chan_clear_valid && live_q[g] && channel_q[g*HFH_CH_W+:HFH_CH_W] == chan_clear_channel &&
+            (kind_q[g*KIND_W+:KIND_W] == KIND_HELD || kind_q[g*KIND_W+:KIND_W] == KIND_SHADOW)) begin
+          res_q[g] <= 1'b1;
+          bad_q[g] <= 1'b1;
+          kind_q[g*KIND_W+:KIND_W] <= KIND_HELD;
+        end
+
+        // NEW DECISION
+        if (dec_valid[g] && dec_action[g*HFH_ACT_W+:HFH_ACT_W] != HFH_ACT_DISCARD) begin
+          live_q[g] <= 1'b1;
+          res_q[g] <= 1'b0;
+          bad_q[g] <= 1'b0;
+          admit_q[g] <= 1'b0;
+          divert_q[g] <= 1'b0;
+          calc_q[g] <= 1'b1;
+          offer_q[g] <= 1'b0;
+          stored_q[g] <= 1'b0;
+          case (dec_action[g*HFH_ACT_W+:HFH_ACT_W])
+            HFH_ACT_HOLD: kind_q[g*KIND_W+:KIND_W] <= KIND_HELD;
+            HFH_ACT_SHADOW: kind_q[g*KIND_W+:KIND_W] <= KIND_SHADOW;
+            default: kind_q[g*KIND_W+:KIND_W] <= KIND_DIRECT;
+          endcase
+        end
+      end
+
+      // OFFER REGISTER
+      // An offer not yet taken is withdrawn when its check arrives, so the source register
+      // settles without waiting for the offer engine.
+      if (offer_taken) begin
+        offer_held_q <= 1'b1;
+      end
+      if (grant_valid) begin
+        offer_valid  <= 1'b0;
+        offer_held_q <= 1'b0;
+      end else if (offer_valid && !offer_held_q && !offer_taken && offer_res) begin
+        offer_valid <= 1'b0;
+      end else if (!offer_valid && |offer_pick) begin
+        offer_valid <= 1'b1;
+      end
+    end
+  end
+
+  // FIELDS
+  always @(posedge clk) begin : b_fields
+    integer g;
+
+    for (g = 0; g < S; g = g + 1) begin
+      if (dec_valid[g] && dec_action[g*HFH_ACT_W+:HFH_ACT_W] != HFH_ACT_DISCARD) begin
+        handle_q[g*H_W+:H_W] <= dec_handle[g*H_W+:H_W];
+        channel_q[g*HFH_CH_W+:HFH_CH_W] <= dec_channel[g*HFH_CH_W+:HFH_CH_W];
+        seq_q[g*HFH_SEQ_W+:HFH_SEQ_W] <= dec_seq[g*HFH_SEQ_W+:HFH_SEQ_W];
+        skip_q[g*HFH_SKIP_W+:HFH_SKIP_W] <= dec_skip[g*HFH_SKIP_W+:HFH_SKIP_W];
+        count_q[g*HFH_CNT_W+:HFH_CNT_W] <= dec_count[g*HFH_CNT_W+:HFH_CNT_W];
+        plen_q[g*HFH_PLEN_W+:HFH_PLEN_W] <= dec_plen[g*HFH_PLEN_W+:HFH_PLEN_W];
+        poff_q[g*HFH_POFF_W+:HFH_POFF_W] <= dec_poff[g*HFH_POFF_W+:HFH_POFF_W];
+        moff_q[g*HFH_MOFF_W+:HFH_MOFF_W] <= dec_moff[g*HFH_MOFF_W+:HFH_MOFF_W];
+        lenfmt_q[g*4+:4] <= dec_lenfmt[g*4+:4];
+        seqw_q[g*4+:4] <= dec_seqw[g*4+:4];
+        time_q[g*HFH_TS_W+:HFH_TS_W] <= dec_time[g*HFH_TS_W+:HFH_TS_W];
+        flags_q[g*3+:3] <= dec_flags[g*3+:3];
+        winner_q[g*H_W+:H_W] <= dec_winner[g*H_W+:H_W];
+      end
+      if (grant_valid && grant_slot == g[SRC_W-1:0] && grant_action == HFH_ACT_SHADOW) begin
+        winner_q[g*H_W+:H_W] <= grant_winner;
+      end
+    end
+    for (g = S - 1; g >= 0; g = g - 1) begin
+      if (offer_pick[g] && !offer_valid) begin
+        offer_slot <= g[SRC_W-1:0];
+        offer_handle <= handle_q[g*H_W+:H_W];
+        offer_channel <= channel_q[g*HFH_CH_W+:HFH_CH_W];
+        offer_first <= first_q[g*HFH_SEQ_W+:HFH_SEQ_W];
+        offer_end <= end_q[g*HFH_SEQ_W+:HFH_SEQ_W];
+        offer_count <= count_q[g*HFH_CNT_W+:HFH_CNT_W];
+        offer_plen <= plen_q[g*HFH_PLEN_W+:HFH_PLEN_W];
+        offer_poff <= poff_q[g*HFH_POFF_W+:HFH_POFF_W];
+        offer_moff <= moff_q[g*HFH_MOFF_W+:HFH_MOFF_W];
+        offer_lenfmt <= lenfmt_q[g*4+:4];
+        offer_seqw <= seqw_q[g*4+:4];
+        offer_time <= time_q[g*HFH_TS_W+:HFH_TS_W];
+        offer_flags <= flags_q[g*3+:3];
+      end
+    end
+  end
+
+  // EXPORT
+  always @* begin : b_export
+    integer g;
+
+    for (g = 0; g < S; g = g + 1) begin
+      slot_valid[g] = live_q[g] && !calc_q[g] && !res_q[g] && kind_q[g*KIND_W+:KIND_W] == KIND_HELD;
+      slot_channel[g*HFH_CH_W+:HFH_CH_W] = channel_q[g*HFH_CH_W+:HFH_CH_W];
+      slot_first[g*HFH_SEQ_W+:HFH_SEQ_W] = first_q[g*HFH_SEQ_W+:HFH_SEQ_W];
+      slot_top[g*3+:3] = top_w[g*3+:3];
+    end
+  end
+
+endmodule
