@@ -19,7 +19,7 @@ VRUN_ARGS    := +verilator+rand+reset+2
 
 TESTS        :=
 
-.PHONY: all lint test elab model mutants clean help latency synth formal
+.PHONY: all lint test elab model mutants clean help latency synth timing formal
 
 all: lint test elab
 
@@ -53,6 +53,19 @@ FLOW_HOME ?= /opt/orfs/flow
 synth:
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(BUILD))/syn \
 	  NUM_CORES=$(JOBS) synth-report
+
+# TIMING
+# Slow-corner setup timing of the make synth netlist on data pins, before placement. The
+# report goes to $(BUILD)/syn/timing.rpt.
+SYN_RESULTS  = $(abspath $(BUILD))/syn/results/asap7/hfh_top/base
+SYN_MACROS   = $(shell sed -n 's/^export SYN_MACROS *= *//p' syn/config.mk)
+timing:
+	@test -f $(SYN_RESULTS)/1_synth.odb || { echo "timing: no netlist, run make synth first"; exit 1; }
+	LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM \
+	  MACRO_LIBS="$(foreach m,$(SYN_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)" \
+	  ODB=$(SYN_RESULTS)/1_synth.odb SDC=$(SYN_RESULTS)/1_synth.sdc \
+	  REPORT=$(abspath $(BUILD))/syn/timing.rpt openroad -exit -no_init syn/timing.tcl
+	@head -n 2 $(abspath $(BUILD))/syn/timing.rpt
 
 # FORMAL
 # Bounded proof of the arbiter's checker properties; the depth is in the .sby file.
