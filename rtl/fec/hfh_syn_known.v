@@ -97,16 +97,12 @@ module hfh_syn_known (
   end
 
   // TABLE
-  always @(posedge clk or negedge rst_n) begin : known_table
-    integer p;
+  // The tags are data behind the known bits, so they have no reset.
+  always @(posedge clk or negedge rst_n) begin : known_bits
     integer s;
     if (!rst_n) begin
       for (s = 0; s < HFH_SLOTS; s = s + 1) begin
         known[s] <= {POSITIONS{1'b0}};
-      end
-      for (p = 0; p < HFH_SLOTS * POSITIONS; p = p + 1) begin
-        first_tag[p] <= {TAG_W{1'b0}};
-        end_tag[p]   <= {TAG_W{1'b0}};
       end
     end else if (clear) begin
       for (s = 0; s < HFH_SLOTS; s = s + 1) begin
@@ -120,9 +116,14 @@ module hfh_syn_known (
       end
       if (wr_valid) begin
         known[wr_slot][wr_pos] <= 1'b1;
-        first_tag[{wr_slot, wr_pos}] <= wr_first;
-        end_tag[{wr_slot, wr_pos}] <= wr_end;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wr_valid & ~clear) begin
+      first_tag[{wr_slot, wr_pos}] <= wr_first;
+      end_tag[{wr_slot, wr_pos}]   <= wr_end;
     end
   end
 
