@@ -76,7 +76,7 @@ Ports
    * - ``m_req_tdata`` ``m_req_tkeep`` ``m_req_tlast`` ``m_req_tvalid`` / ``m_req_tready``
      - out / in
      - 64, 8, 1, 1, 1
-     - Request frames to a MAC transmitter, same byte conventions as the inputs (*later*: idle in the current release).
+     - Request frames to a MAC transmitter, same byte conventions as the inputs. Idle in the current release, which has no ranges (see `Current release`_).
    * - ``psel`` ``penable`` ``pwrite``
      - in
      - 1
@@ -262,8 +262,8 @@ disagrees with p against k is a bad header. R frames are not VLAN tagged and car
 options, so the largest radio frame is 14 + 20 + 8 + 16 + 1,478 = 1,536 bytes. Longer R
 frames are dropped as oversize.
 
-Codeword layout (FEC, *later*)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Codeword layout (FEC)
+~~~~~~~~~~~~~~~~~~~~~
 
 Byte i of every packet of a block forms column codeword i, for i from 0 to 1,477. A data
 packet's column bytes are its venue payload, zero padding to 1,472 bytes, its payload
@@ -274,8 +274,8 @@ column is a systematic Reed-Solomon codeword with the data first. The field is G
 with polynomial x^8+x^4+x^3+x^2+1 and primitive element alpha = 0x02. The generator
 polynomial has the roots alpha^b to alpha^(b+n-k-1), where b is the ``FEC_B`` register.
 
-Positions and rebuild (FEC, *later*)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Positions and rebuild (FEC)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every received copy of a block's position enters that block's syndromes exactly once,
 whichever line it came on. R copies carry their position. A and B copies are placed by
@@ -396,13 +396,19 @@ released first.
 Current release
 ~~~~~~~~~~~~~~~
 
-The hold store, gap handling, FEC and retransmission are *later*. Until they are
-built, a packet that would be held is handled as follows:
+The hold store does not yet keep packets in the current release, because the arbiter's
+hold ports are not built. Its memory keeps the suspect rows of the FEC units. A packet
+that would be held, a line copy or a rebuilt one, is handled as follows:
 
 * s > E with no pending winner and no packet of the channel in another line's lane: it is
   delivered direct with the gap flag on its first message, and E becomes s + c.
 * Otherwise it is dropped (``HOLD_DROP``), and the channel's next delivered message
   carries the gap flag if messages were lost.
+
+Without held packets there are no ranges, so the gap unit declares nothing, no request
+frame is sent, and ``RANGES_RELEASED``, ``HOLD_OVERFLOW``, ``REQUESTS``, ``RETRIES`` and
+``REPLIES`` stay 0. A lane whose buffer is full cuts the rest of the packet as described
+in `Output lanes`_.
 
 Ordering with the hold store (*later*)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -471,7 +477,7 @@ Output lanes
 ~~~~~~~~~~~~
 
 Each source has its own lane: A (TID 0), B (1), R (2), recovery (3), rebuilt packets
-(4, *later*) and hold releases (5, *later*). Within a lane a message is contiguous and ends
+(4) and hold releases (5, *later*). Within a lane a message is contiguous and ends
 with TLAST, and messages leave in the lane's order. Beats of different lanes interleave
 beat by beat. A channel's messages are in sequence order across lanes, because a
 channel has packets in at most one lane at a time.
@@ -501,7 +507,7 @@ Message output
      - Value of the time counter when the first beat of the packet's frame was accepted.
    * - 134
      - recovered
-     - The message was rebuilt by FEC or came on the recovery line (*later* for FEC).
+     - The message was rebuilt by FEC or came on the recovery line.
    * - 135
      - gap
      - Messages of this session between the channel's previous delivered message and this one will never be delivered.
@@ -707,7 +713,7 @@ wait state. Channel status reads take one wait state.
      - ``CHAN_CFG``
      - RW
      - 0
-     - 2:0 profile. 8 ``FEC_EN`` (*later*).
+     - 2:0 profile. 8 ``FEC_EN``: the channel's blocks on R are protected by FEC.
    * - 0x0400 + 0x20 p
      - ``PROF_SESSION``
      - RW

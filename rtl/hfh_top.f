@@ -22,6 +22,7 @@ rtl/msg/hfh_msg_lane.v
 rtl/msg/hfh_msg_flags.v
 rtl/msg/hfh_msg_sched.v
 rtl/msg/hfh_msg.v
+-f rtl/hold/hfh_hold_store.f
 rtl/csr/hfh_csr_counters.v
 rtl/csr/hfh_csr_settings.v
 rtl/csr/hfh_csr_stale.v

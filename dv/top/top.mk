@@ -18,7 +18,7 @@ TESTS += $(addprefix top_,$(TOP_CASES))
 # the hold store and gap unit change the ordering rules, the settings registers read back,
 # and the request unit drives m_req.
 TOP_FEATURES := $(strip \
-    $(if $(shell grep -s -l 'hfh_hold' $(TOP_F)),hold) \
+    $(if $(shell grep -s -l 'rtl/hold/hfh_hold.v' $(TOP_F)),hold) \
     $(if $(shell grep -s -l 'hfh_gap' $(TOP_F)),gap) \
     $(if $(shell grep -s -l 'hfh_req' $(TOP_F)),req) \
     $(if $(shell grep -s -l 'hfh_csr_settings' $(TOP_F)),settings) \

@@ -52,6 +52,7 @@ module hfh_top (
 
   `include "hfh_defs.vh"
   `include "hfh_regs.vh"
+  `include "hfh_hold_store_defs.vh"
 
   localparam L = HFH_LINES;
   localparam FEC_W = 32;
@@ -249,8 +250,8 @@ module hfh_top (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // HOLD UNIT OUTPUTS
-  // Driven idle until the hold unit is wired here: no range events, no release taken,
-  // and the suspect-row ports of the store refuse every transfer.
+  // The ordering part of the hold unit is not wired here, because the arbiter has no hold
+  // ports yet. Ranges and releases are idle, and the store keeps only suspect rows.
   wire rng_valid = 1'b0;
   wire [HFH_RNG_W-1:0] rng_kind = HFH_RNG_OPEN;
   wire [HFH_CH_W-1:0] rng_channel = {HFH_CH_W{1'b0}};
@@ -260,13 +261,13 @@ module hfh_top (
   wire rng_force_valid = 1'b0;
   wire [HFH_CH_W-1:0] rng_force_channel = {HFH_CH_W{1'b0}};
   wire gap_rel_ready = 1'b0;
-  wire sus_wr_ready = 1'b0;
-  wire sus_done_valid = 1'b0;
-  wire [HFH_SUS_ROW_W-1:0] sus_done_row = {HFH_SUS_ROW_W{1'b0}};
-  wire sus_done_ok = 1'b0;
-  wire sus_rd_ready = 1'b0;
-  wire sus_rsp_valid = 1'b0;
-  wire [HFH_HOLD_WORD_W-1:0] sus_rsp_data = {HFH_HOLD_WORD_W{1'b0}};
+  wire sus_wr_ready;
+  wire sus_done_valid;
+  wire [HFH_SUS_ROW_W-1:0] sus_done_row;
+  wire sus_done_ok;
+  wire sus_rd_ready;
+  wire sus_rsp_valid;
+  wire [HFH_HOLD_WORD_W-1:0] sus_rsp_data;
 
   // FEC UNIT OUTPUTS
   // The rebuilt-packet and suspect-row outputs go to the arbiter and the hold unit.
@@ -284,6 +285,7 @@ module hfh_top (
   wire [HFH_KEEP_W-1:0] fix_beat_keep;
   wire fix_beat_first;
   wire fix_beat_last;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire sus_wr_valid;
   wire [HFH_SUS_ROW_W-1:0] sus_wr_row;
   wire [HFH_DATA_W-1:0] sus_wr_data;
@@ -293,7 +295,6 @@ module hfh_top (
   wire sus_rd_valid;
   wire [HFH_SUS_ROW_W-1:0] sus_rd_row;
   wire [HFH_SUS_WORD_IDX_W-1:0] sus_rd_word;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [HFH_CHANNELS-1:0] fec_busy;
   wire fec_fail_valid;
   wire [HFH_CH_W-1:0] fec_fail_channel;
@@ -329,8 +330,6 @@ module hfh_top (
   wire [HFH_TS_W-1:0] fix_chk_time;
 
   // COUNTER EVENTS AND HOLD STATUS
-  localparam [HFH_HOLD_FREE_W-1:0] HOLD_FREE_ALL = HFH_HOLD_WORDS;
-
   wire [HFH_FX_EV_N*HFH_EV_CNT_W-1:0] fx_event;
   wire [HFH_HOLD_FREE_W-1:0] hold_free_words;
 
@@ -648,12 +647,78 @@ module hfh_top (
   assign m_msg_tvalid    = msg_tvalid & rst_sync_n;
 
   // FEC, HOLD, GAP AND REQUEST EVENTS
-  // The units raise disjoint events, so OR merges them. HOLD_FREE shows a full store until
-  // the hold unit is wired here.
+  // The units raise disjoint events, so OR merges them.
   assign fx_event        = arb_fx_event | req_event | fec_event;
-  assign hold_free_words = HOLD_FREE_ALL;
   assign pready          = csr_pready & rst_sync_n;
   assign irq             = csr_irq & rst_sync_n;
+
+  // HOLD STORE
+  // No packet source is connected until the ordering part of the hold unit is wired, so
+  // every gatherer and the release reader stay idle.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire store_fix_ready;
+  wire st_done_valid;
+  wire [HFH_HANDLE_W-1:0] st_done_handle;
+  wire st_done_ok;
+  wire [HFH_BEATS_W-1:0] st_done_beats;
+  wire st_free_ready;
+  wire st_rel_ready;
+  wire st_rel_first;
+  wire hold_beat_valid;
+  wire [HFH_DATA_W-1:0] hold_beat_data;
+  wire [HFH_KEEP_W-1:0] hold_beat_keep;
+  wire hold_beat_first;
+  wire hold_beat_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hfh_hold_store u_store (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .clear          (csr_clear),
+      .src_beat_valid ({HFH_SOURCES{1'b0}}),
+      .src_beat_data  ({(HFH_SOURCES * HFH_DATA_W) {1'b0}}),
+      .src_beat_keep  ({(HFH_SOURCES * HFH_KEEP_W) {1'b0}}),
+      .src_beat_first ({HFH_SOURCES{1'b0}}),
+      .src_beat_last  ({HFH_SOURCES{1'b0}}),
+      .fix_beat_ready (store_fix_ready),
+      .src_dec_valid  ({HFH_SOURCES{1'b0}}),
+      .src_dec_keep   ({HFH_SOURCES{1'b0}}),
+      .src_dec_handle ({(HFH_SOURCES * HFH_HANDLE_W) {1'b0}}),
+      .st_done_valid  (st_done_valid),
+      .st_done_handle (st_done_handle),
+      .st_done_ok     (st_done_ok),
+      .st_done_beats  (st_done_beats),
+      .st_free_valid  (1'b0),
+      .st_free_ready  (st_free_ready),
+      .st_free_handle ({HFH_HANDLE_W{1'b0}}),
+      .st_rel_valid   (1'b0),
+      .st_rel_ready   (st_rel_ready),
+      .st_rel_handle  ({HFH_HANDLE_W{1'b0}}),
+      .st_rel_first   (st_rel_first),
+      .hold_beat_valid(hold_beat_valid),
+      .hold_beat_ready(1'b0),
+      .hold_beat_data (hold_beat_data),
+      .hold_beat_keep (hold_beat_keep),
+      .hold_beat_first(hold_beat_first),
+      .hold_beat_last (hold_beat_last),
+      .sus_wr_valid   (sus_wr_valid),
+      .sus_wr_ready   (sus_wr_ready),
+      .sus_wr_row     (sus_wr_row),
+      .sus_wr_data    (sus_wr_data),
+      .sus_wr_last    (sus_wr_last),
+      .sus_done_valid (sus_done_valid),
+      .sus_done_row   (sus_done_row),
+      .sus_done_ok    (sus_done_ok),
+      .sus_free_valid (sus_free_valid),
+      .sus_free_row   (sus_free_row),
+      .sus_rd_valid   (sus_rd_valid),
+      .sus_rd_ready   (sus_rd_ready),
+      .sus_rd_row     (sus_rd_row),
+      .sus_rd_word    (sus_rd_word),
+      .sus_rsp_valid  (sus_rsp_valid),
+      .sus_rsp_data   (sus_rsp_data),
+      .hold_free_words(hold_free_words)
+  );
 
   // GAP UNIT
   hfh_gap u_gap (

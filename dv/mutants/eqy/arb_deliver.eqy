@@ -1,10 +1,10 @@
 [gold]
 verilog_defaults -add -Igold
-read_verilog gold/hfh_arb_cmp.v gold/hfh_arb_decide.v gold/hfh_arb_state.v gold/hfh_arb.v
+read_verilog gold/hfh_arb_cmp.v gold/hfh_arb_fields.v gold/hfh_arb_forward.v gold/hfh_arb_decide.v gold/hfh_arb_state.v gold/hfh_arb_out.v gold/hfh_arb.v
 
 [gate]
 verilog_defaults -add -Igate
-read_verilog gate/hfh_arb_cmp.v gate/hfh_arb_decide.v gate/hfh_arb_state.v gate/hfh_arb.v
+read_verilog gate/hfh_arb_cmp.v gate/hfh_arb_fields.v gate/hfh_arb_forward.v gate/hfh_arb_decide.v gate/hfh_arb_state.v gate/hfh_arb_out.v gate/hfh_arb.v
 
 # The proof starts from reset, because the two designs differ in a reset value that is
 # never read, and from any other state they do differ. The wrapper holds reset in the
@@ -62,7 +62,41 @@ module arb_start (
     stat_channel,
     stat_expect,
     stat_state,
-    arb_event
+    arb_event,
+    req_chan_open,
+    rec_unsolicited,
+    sess_rd_channel,
+    sess_rd_session,
+    arb_fx_event,
+    fix_hdr_valid,
+    fix_hdr_ready,
+    fix_hdr_kind,
+    fix_hdr_channel,
+    fix_hdr_session,
+    fix_hdr_seq,
+    fix_hdr_count,
+    fix_hdr_plen,
+    fix_hdr_time,
+    fix_dec_valid,
+    fix_dec_action,
+    fix_dec_handle,
+    fix_dec_channel,
+    fix_dec_seq,
+    fix_dec_skip,
+    fix_dec_count,
+    fix_dec_plen,
+    fix_dec_poff,
+    fix_dec_moff,
+    fix_dec_lenfmt,
+    fix_dec_seqw,
+    fix_dec_time,
+    fix_dec_flags,
+    fix_chk_valid,
+    fix_chk_bad,
+    fix_chk_channel,
+    fix_chk_first,
+    fix_chk_end,
+    fix_chk_time
 );
   `include "hfh_defs.vh"
   localparam L = HFH_LINES;
@@ -116,6 +150,40 @@ module arb_start (
   output wire [HFH_SEQ_W-1:0] stat_expect;
   output wire [7:0] stat_state;
   output wire [HFH_AM_EV_N*HFH_EV_CNT_W-1:0] arb_event;
+  input wire [HFH_CHANNELS-1:0] req_chan_open;
+  input wire rec_unsolicited;
+  input wire [HFH_CH_W-1:0] sess_rd_channel;
+  output wire [HFH_SESS_W-1:0] sess_rd_session;
+  output wire [HFH_FX_EV_N*HFH_EV_CNT_W-1:0] arb_fx_event;
+  input wire fix_hdr_valid;
+  output wire fix_hdr_ready;
+  input wire [HFH_KIND_W-1:0] fix_hdr_kind;
+  input wire [HFH_CH_W-1:0] fix_hdr_channel;
+  input wire [HFH_SESS_W-1:0] fix_hdr_session;
+  input wire [HFH_SEQ_W-1:0] fix_hdr_seq;
+  input wire [HFH_CNT_W-1:0] fix_hdr_count;
+  input wire [HFH_PLEN_W-1:0] fix_hdr_plen;
+  input wire [HFH_TS_W-1:0] fix_hdr_time;
+  output wire fix_dec_valid;
+  output wire [HFH_ACT_W-1:0] fix_dec_action;
+  output wire [HFH_HANDLE_W-1:0] fix_dec_handle;
+  output wire [HFH_CH_W-1:0] fix_dec_channel;
+  output wire [HFH_SEQ_W-1:0] fix_dec_seq;
+  output wire [HFH_SKIP_W-1:0] fix_dec_skip;
+  output wire [HFH_CNT_W-1:0] fix_dec_count;
+  output wire [HFH_PLEN_W-1:0] fix_dec_plen;
+  output wire [HFH_POFF_W-1:0] fix_dec_poff;
+  output wire [HFH_MOFF_W-1:0] fix_dec_moff;
+  output wire [3:0] fix_dec_lenfmt;
+  output wire [3:0] fix_dec_seqw;
+  output wire [HFH_TS_W-1:0] fix_dec_time;
+  output wire [2:0] fix_dec_flags;
+  output wire fix_chk_valid;
+  output wire fix_chk_bad;
+  output wire [HFH_CH_W-1:0] fix_chk_channel;
+  output wire [HFH_SEQ_W-1:0] fix_chk_first;
+  output wire [HFH_SEQ_W-1:0] fix_chk_end;
+  output wire [HFH_TS_W-1:0] fix_chk_time;
   reg started = 1'b0;
   always @(posedge clk) started <= 1'b1;
   hfh_arb #(
@@ -170,7 +238,41 @@ module arb_start (
       .stat_channel(stat_channel),
       .stat_expect(stat_expect),
       .stat_state(stat_state),
-      .arb_event(arb_event)
+      .arb_event(arb_event),
+      .req_chan_open(req_chan_open),
+      .rec_unsolicited(rec_unsolicited),
+      .sess_rd_channel(sess_rd_channel),
+      .sess_rd_session(sess_rd_session),
+      .arb_fx_event(arb_fx_event),
+      .fix_hdr_valid(fix_hdr_valid),
+      .fix_hdr_ready(fix_hdr_ready),
+      .fix_hdr_kind(fix_hdr_kind),
+      .fix_hdr_channel(fix_hdr_channel),
+      .fix_hdr_session(fix_hdr_session),
+      .fix_hdr_seq(fix_hdr_seq),
+      .fix_hdr_count(fix_hdr_count),
+      .fix_hdr_plen(fix_hdr_plen),
+      .fix_hdr_time(fix_hdr_time),
+      .fix_dec_valid(fix_dec_valid),
+      .fix_dec_action(fix_dec_action),
+      .fix_dec_handle(fix_dec_handle),
+      .fix_dec_channel(fix_dec_channel),
+      .fix_dec_seq(fix_dec_seq),
+      .fix_dec_skip(fix_dec_skip),
+      .fix_dec_count(fix_dec_count),
+      .fix_dec_plen(fix_dec_plen),
+      .fix_dec_poff(fix_dec_poff),
+      .fix_dec_moff(fix_dec_moff),
+      .fix_dec_lenfmt(fix_dec_lenfmt),
+      .fix_dec_seqw(fix_dec_seqw),
+      .fix_dec_time(fix_dec_time),
+      .fix_dec_flags(fix_dec_flags),
+      .fix_chk_valid(fix_chk_valid),
+      .fix_chk_bad(fix_chk_bad),
+      .fix_chk_channel(fix_chk_channel),
+      .fix_chk_first(fix_chk_first),
+      .fix_chk_end(fix_chk_end),
+      .fix_chk_time(fix_chk_time)
   );
 endmodule
 EOT
