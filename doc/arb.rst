@@ -300,7 +300,7 @@ Status
 
 The hold ports above, the ``HOLD`` and ``SHADOW`` actions, handles on the decisions, hold
 candidates and range releases, and the lane-count rule are not built. The rebuilt-packet
-source is built but has no unit test yet; the bound checker covers its check timing and
+source is tested by the unit testbench in ``dv/unit/arb_fix`` (doc/arb_fix_verification.rst); the bound checker covers its check timing and
 its lane count.
 Until they are, the arbiter keeps the interim behaviour of the interface specification
 (Current release): a packet beyond E with nothing in the way goes direct with the gap

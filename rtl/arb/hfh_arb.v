@@ -209,7 +209,9 @@ module hfh_arb (
   // A rebuilt packet's header takes slot 0 in a cycle with no line header, so it goes
   // through the same compares and forwarding as a line header. Its check is good at once,
   // so it leaves no pending-winner record.
-  wire fix_take = fix_hdr_valid && !(|rx_hdr_valid) && !quiesce && !clear;
+  // A rebuilt header is refused while the synchronized reset is low, because a header
+  // taken then is never decided. The first cycle after reset takes one as usual.
+  wire fix_take = rst_n && fix_hdr_valid && !(|rx_hdr_valid) && !quiesce && !clear;
   wire [L-1:0] fix_slot = {{(L - 1) {1'b0}}, fix_take};
   wire [L-1:0] in_valid = rx_hdr_valid | fix_slot;
   wire [L*HFH_KIND_W-1:0] in_kind = fix_take ?
