@@ -1,0 +1,366 @@
+FEC verification
+================
+
+The FEC units are checked against a Python reference written from the interface
+specification and the decoding paper, and against ``reedsolo`` as a second decoder. The
+reference lives in ``dv/fec`` and knows nothing of the RTL. Each unit has its own
+testbench (``hfh_era``, ``hfh_kes``, ``hfh_syn``, ``hfh_fix``), and ``hfh_fec`` has one
+more for the latency figures. Every testbench is module-based SystemVerilog on Verilator
+and follows the same three steps as the top-level testbench: Python writes the stimulus
+and the expected values, the simulator plays the stimulus and logs every output transfer,
+and Python compares the log with the expected values and writes ``verdict.txt``.
+
+Reference model
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``gf.py``
+     - GF(2^8) with x^8+x^4+x^3+x^2+1 and alpha = 0x02, built from the polynomial, and
+       polynomial helpers.
+   * - ``rs.py``
+     - Syndromes (position p is the coefficient of x^(n-1-p), roots alpha^b to
+       alpha^(b+n-k-1)), the erasure locator, the errors-and-erasures column decoder,
+       the slow-path column format and the fast-path weights.
+   * - ``block.py``
+     - Codeword layout of a block, slot words of 1,024 bits, fast-path and slow-path
+       rebuild of a whole block, the length and CRC-32 check, and the block decode by
+       ``reedsolo``.
+   * - ``jobs.py``
+     - Job records, packed profiles, suspect rows, venue payloads and the header fields
+       of a rebuilt packet.
+   * - ``placement.py``
+     - Transaction-level model of the syndrome unit: tracker, neighbour placement,
+       slots, last finished block, freeze, close, jobs and failures.
+
+The column decoder keeps the erasure locator apart from the error locator. With e
+erasures and t = floor((n-k-e)/2), it forms H = Lambda2 S mod x^(2t+e), runs 2t
+Berlekamp-Massey iterations over H_e to H_(e+2t-1), searches the n positions and applies
+Forney's formula with general b. A column fails when the locator degree exceeds t, when
+the roots among the n positions do not number the degree, or when a root lies on an
+erased position. When n-k-e is odd the last syndrome is not used, so a column with more
+errors than t can pass. The CRC-32 of the rebuilt packet catches it.
+
+The weight of erased position p and syndrome i is
+
+   w_(p,i) = y_p^(b+i) P_(e-1-i) / odd_p for i < e, and 0 otherwise,
+
+with y_p = alpha^-(n-1-p), P_r the partial sums of Lambda2_d y_p^d and odd_p their odd
+part. The unit tests compare weights exactly, and ``rs.weights_are_valid`` also checks that
+a set of weights gives every erasure value of every codeword.
+
+``reedsolo`` (``RSCodec`` with nsym = n-k, fcr = b, prim = 0x11D, generator 2) encodes
+the parity (``dv/stim/radio.py``) and decodes every column a second time with the erasure
+positions as ``erase_pos``.
+
+Self-test
+~~~~~~~~~
+
+``fec_selftest`` runs ``python3 -m pytest dv/fec``:
+
+* every product of the field against shift-and-add and ``reedsolo``;
+* syndromes of ``reedsolo`` codewords vanish for random n, k and b;
+* 400 random columns within the bound (n from 2 to 64, n-k up to 16, any b, e erasures
+  and up to t errors): the decoder returns the codeword, the same error positions and the
+  same result as ``reedsolo``;
+* 200 random columns past the bound: a column that passes lands within the decoding
+  radius on a word whose first 2t+e syndromes vanish, and agrees with ``reedsolo``
+  whenever both pass on a full codeword;
+* weights against the decoder's erasure values, and a planted wrong weight is rejected;
+* whole blocks through the fast path with suspects and the slow path with failed
+  columns, against ``reedsolo``.
+
+Unit testbenches
+----------------
+
+Each test is a make test name registered in the unit's ``unit.mk``. Build and run logs,
+stimulus and ``check.log`` are in ``$(BUILD)/<unit>/<test>/``.
+
+hfh_era
+~~~~~~~
+
+``tb_era`` sends job records and logs weights, done pulses and locator hand-offs, with
+random backpressure on ``kes_era_ready``. Weights must equal the reference for exactly
+the erased data positions, lowest first, with the done pulse one cycle after the last
+weight. The locator and the fields of a slow job must equal the reference and hold while
+they wait. The time from job to first weights is checked against the idle figure of
+``doc/era.rst`` (ceil(e/2) + 17) for jobs that find the unit idle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``era_fast_each_e``
+     - Fast jobs with e from 0 to 16.
+   * - ``era_fast_edges``
+     - Only parity erased, all data erased, n = 2, b of 0 and 255, e at the top.
+   * - ``era_slow``
+     - Slow jobs with e from 0 to 16, ``kes_era_ready`` high 30 % of cycles.
+   * - ``era_mixed``
+     - Fast and slow jobs of four slots meet, hfh_kes takes the locator late.
+   * - ``era_back_to_back``
+     - Jobs of all four slots in consecutive cycles.
+   * - ``era_clear``
+     - ``clear`` while a fast job is in the weight pipeline and a slow locator waits.
+   * - ``era_random``
+     - 60 random jobs.
+
+hfh_kes
+~~~~~~~
+
+``tb_kes`` offers slow jobs with the reference locator on ``era_kes_*`` and stands in for
+the slot memory (reads return data two cycles later). Every written word must equal the
+reference column bytes, failed columns are written as zero bytes and must be reported in
+increasing order after their word's write, and each job gets exactly one done pulse. The
+columns are codewords with random data, the lost positions zeroed and errors added per
+column, so the syndromes above n-k are not zero and must be ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``kes_e0_t8``, ``kes_e14_t1``, ``kes_e16``
+     - n = 64, k = 48 at the bound in every column.
+   * - ``kes_slow_path``
+     - The four largest decodable cases at n-k = 16 queued back to back.
+   * - ``kes_lanes``
+     - Columns 2l and 2l+1 of each word carry different error counts, so the two columns
+       of a lane finish their solver in different iterations.
+   * - ``kes_odd``
+     - n-k-e odd.
+   * - ``kes_past_bound``
+     - 30 % and 50 % of the columns have t+1 to t+3 errors: failed and miscorrected columns
+       must both match the reference.
+   * - ``kes_small``
+     - n = 2 and 3, k = 1, e at n-k.
+   * - ``kes_queue``
+     - Four random blocks waiting at ``era_kes``.
+   * - ``kes_abandon``
+     - Abandon of the block being decoded and of a block not taken yet.
+   * - ``kes_clear``
+     - Datapath clear in the middle of a block. No write or done follows for it, and the
+       next block decodes in full.
+   * - ``kes_random``
+     - Random n, k, b, e and error counts.
+   * - ``kes_era_slow_path``
+     - hfh_era in front of hfh_kes (``-DKES_WITH_ERA``), each block started idle.
+
+hfh_syn
+~~~~~~~
+
+``tb_syn`` plays the beat, header and frame-check streams of A, B and R at line rate, as
+``hfh_rx`` presents them. It stands in for hfh_fix (every job's 185 slot words are read
+back, then the slot is released) and for the hold store (suspect rows are taken and
+acknowledged). The expected jobs, syndromes and events come from ``placement.py`` and
+``block.py``. The checker compares every job record field, every slot word with the
+syndromes of the positions that entered once each, every suspect row, the counter events
+and the failure pulses. Scenarios keep at least a few tens of cycles between events whose
+order decides an outcome, because the model is not cycle-accurate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``syn_once``
+     - Every data position on A, B and R. Position 3 is lost everywhere and 5 on A and R.
+   * - ``syn_suspect``
+     - R leads, A and B lose 2 and 6, R's copies of them fail their check.
+   * - ``syn_radio_lead``
+     - k = 16, n = 20, R leads and loses 3, 5, 7, 9 and 11, A's copies are placed from
+       their neighbours and 11 is rebuilt.
+   * - ``syn_ab_lead``
+     - A and B lose 4 and 9 and R delivers 4 after them.
+   * - ``syn_ab_lead_blocks``
+     - A and B run four packets ahead of R across a block boundary, so their copies of the
+       new block come before any R header of it. Each line loses a different position.
+   * - ``syn_late_parity``
+     - Parity after a complete block, and after a fast-path rebuild with all four slots
+       in use.
+   * - ``syn_no_slot``
+     - Five blocks at once, the fifth refused once and its later positions discarded.
+   * - ``syn_slow``
+     - Slow-path close when R moves on, and failure at the block timer.
+   * - ``syn_four_freeze``
+     - Four blocks of four channels, three reach k positions within a cycle on A, B and R.
+   * - ``syn_chan_clear``
+     - Channel reset of a block with positions in and no job. R's later copies start a new
+       slot, and another channel's frozen block keeps its job.
+   * - ``syn_clear``
+     - Datapath clear between frames while a block accumulates. The block starts over and
+       fails at its timer, and a later block freezes as usual.
+
+hfh_fix
+~~~~~~~
+
+``tb_fix`` stands in for hfh_syn (slot memory with the reference syndromes or slow-path
+columns), hfh_era (reference weights, one per cycle across slots), hfh_kes (failed columns
+and done), the hold store (suspect rows, random ready) and the arbiter (random ready on
+header and beats). Every word on ``fix_out_*`` must equal the reference row, every
+packet that passes the checks of ``doc/fix.rst`` must be released once with the right
+header and payload, in rebuild order, and every packet that fails must be counted and
+never released. ``CRC_FAIL`` counts every rebuilt packet that is not released and
+``DECODE_FAIL`` every slow-path block with a failed column.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``fix_fast``
+     - Fast path with two lost and two suspect positions.
+   * - ``fix_fast_four``
+     - Four slots of different n, k and b with backpressure.
+   * - ``fix_crc_fail``
+     - Stored suspect bytes that differ from what entered, so one packet fails its CRC-32
+       and one its length.
+   * - ``fix_slow``, ``fix_slow_fail``
+     - Slow path with suspects in error, and failed columns in a payload and in padding.
+   * - ``fix_preempt``
+     - A newer block freezes while a packet is being rebuilt and takes the datapath.
+   * - ``fix_skip``
+     - ``syn_fix_skip`` set before and during the job.
+   * - ``fix_extra_weights``
+     - Weights for a position the job does not rebuild.
+   * - ``fix_chan_clear``
+     - Channel reset while the first packet is released and the second is rebuilt. The
+       first finishes, the others are dropped with no failure report.
+   * - ``fix_clear``
+     - Datapath clear during a rebuild. Nothing of that job follows, and a later job is
+       rebuilt in full.
+   * - ``fix_random``
+     - Random blocks with backpressure.
+
+hfh_fec
+~~~~~~~
+
+``tb_fec`` drives ``hfh_fec`` with the line streams of ``syn_gen.py`` and stands in for the
+hold store and the arbiter. It samples ``u_fix.fix_out_*`` and the ``syn_job`` nets, the
+taps that ``doc/fec.rst`` names, to find the first rebuilt word of every block. Every
+rebuilt packet released on ``fix_hdr_*`` and ``fix_beat_*`` must be one lost packet of its
+block, released once.
+
+Figures
+-------
+
+The figures were measured against the RTL of this revision with
+``make BUILD=... fec-figures``, which runs the tests below and prints their ``FIGURE``
+lines. A test fails when its figure is missing or misses the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Boundary
+     - Make test
+     - Measured
+   * - Slow path, 1,478 columns in 9,000 cycles
+     - From the job record into hfh_era to ``kes_fix_done``, n = 64, k = 48, with
+       (e, errors) of (0, 8), (14, 1), (15, 0) and (6, 5) in every column. The close of the
+       block in hfh_syn is not included.
+     - ``kes_era_slow_path``
+     - 6,885 cycles
+   * - First rebuilt beat within 64 cycles of the k-th position, one block
+     - From the input handshake of the last beat of the k-th position (the ``rx_beat_*``
+       cycle plus the 3 cycles of hfh_rx) to ``u_fix.fix_out_valid``, the tap named in
+       ``doc/fec.rst``.
+     - ``fec_first_beat``
+     - 26 cycles
+   * - The same, four blocks in flight
+     - Three blocks of three channels complete their k-th positions within 3 cycles on A,
+       B and R while hfh_fix rebuilds a fourth block.
+     - ``fec_first_beat_four``
+     - 54 cycles
+   * - The same, worst case found
+     - As above, with 14 or 15 erased data positions (e = 16) in each of the three blocks.
+     - ``fec_first_beat_worst``
+     - 63 cycles
+
+At the hfh_kes boundary alone (job taken to done) every n-k = 16 block takes 6,875
+cycles, or 18 cycles per column per lane (``kes_slow_path``). The first-word figures are
+dominated by hfh_syn sending the jobs of blocks that freeze together one after another,
+so the worst case is within one cycle of the target.
+
+Results
+-------
+
+All 47 unit tests below passed against the RTL of this revision (``make -j2`` of the unit
+tests, 6 minutes of wall time with the builds).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Tests
+     - Result
+   * - Reference
+     - ``fec_selftest`` (686 pytest cases), ``tlm_selftest`` (includes ``fec_bind_test``)
+     - pass
+   * - hfh_era
+     - 7
+     - pass
+   * - hfh_kes
+     - 13
+     - pass
+   * - hfh_syn
+     - 11
+     - pass
+   * - hfh_fix
+     - 11
+     - pass
+   * - hfh_fec
+     - 3
+     - pass
+
+Top-level hook
+--------------
+
+``dv/tlm/fec_bind.py`` gives the hold checker the rebuilt packets of a top-level case. It
+rebuilds every radio block of the case from the copies with a good frame check (R by its
+FEC header, A and B from known neighbours by sequence), decodes the lost positions with
+``reedsolo`` and returns the packet that holds a message on the fix lane. The time a
+rebuild passes its check cannot be predicted, so the checker binds rebuilt messages by
+bytes and sequence and takes the message's own timestamp as the packet's arrival.
+
+Top-level cases
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Checks
+     - Result
+   * - ``fec_loss_all_lines``
+     - Four packets of three blocks (k = 4, n = 6, b = 3) lost on A, B and R alike. Every
+       message is checked by the hold checker, and the final reads require
+       ``BLOCKS_FAST`` 3, ``REBUILT`` 4, ``CRC_FAIL`` 0, ``DECODE_FAIL`` 0 and ``GAP`` 0.
+     - fail: without the hold store at the top level the next packet goes direct with the
+       gap flag, so two rebuilt packets arrive as duplicates (``REBUILT`` 2, ``DUPLICATE``
+       two above the model) and two are neither released nor failed
+
+Not covered yet
+---------------
+
+* Only one top-level FEC case is written. The cases for R leading and losing positions,
+  A and B leading R, parity before data, late parity, no free slot, suspects, the slow
+  path, resets with slots in use and a late line copy racing its rebuild are not. The slow
+  path with suspects is not in the top-level hook yet.
+* Datapath ``clear`` is applied only between frames and before any job of the cleared
+  block, and ``quiesce`` is not driven.
+* ``hfh_syn`` is not driven with truncated frames, VLAN or IP options, heartbeats, more
+  than 16 suspects, a dropped suspect row or backpressure on ``sus_wr``.
+* ``placement.py`` is a transaction-level model. Tests keep at least a few tens of cycles
+  between events whose order decides an outcome, and no test depends on the order of two
+  events a few cycles apart.
+* A copy still adding when its block freezes leaves part of its words in the slot. The
+  ``hfh_syn`` checker accepts any prefix of such a copy's words and then decodes every
+  column from the words read back, which must give the true rows of every rebuilt
+  position.
+* The worst-case first-beat figure comes from the cases above. Three lines can complete
+  at most three k-th positions in one cycle, and no search over timing was run.

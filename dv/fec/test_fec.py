@@ -1,0 +1,229 @@
+import random
+
+import pytest
+import reedsolo
+
+import block
+import gf
+import radio
+import rs
+
+
+def peasant_mul(x, y):
+    product = 0
+    while y:
+        if y & 1:
+            product ^= x
+        x <<= 1
+        if x & 0x100:
+            x ^= 0x11D
+        y >>= 1
+    return product
+
+
+def random_code(rnd, max_n=64):
+    n = rnd.randint(2, max_n)
+    nsym = rnd.randint(1, min(16, n - 1))
+    b = rnd.randint(0, 255)
+    return n, nsym, b
+
+
+def codeword(rnd, n, nsym, b):
+    data = bytearray(rnd.randrange(256) for _ in range(n - nsym))
+    return bytes(radio.codec(nsym, b).encode(data))
+
+
+# FIELD
+
+def test_field_against_reedsolo_and_shift_and_add():
+    reedsolo.init_tables(prim=0x11D, generator=2, c_exp=8)
+    for x in range(256):
+        for y in range(256):
+            assert gf.mul(x, y) == peasant_mul(x, y) == reedsolo.gf_mul(x, y)
+    for x in range(1, 256):
+        assert gf.mul(x, gf.inv(x)) == 1
+    assert gf.alpha(8) == 0x1D and gf.alpha(255) == 1
+
+
+# SYNDROMES
+
+@pytest.mark.parametrize("seed", range(20))
+def test_codeword_syndromes_vanish(seed):
+    rnd = random.Random(seed)
+    n, nsym, b = random_code(rnd)
+    word = codeword(rnd, n, nsym, b)
+    assert rs.syndromes(word, b, nsym) == [0] * nsym
+    assert rs.syndromes(word, b, nsym) == radio.syndromes(word, b, nsym)
+
+
+# COLUMN DECODER AGAINST REEDSOLO
+
+@pytest.mark.parametrize("seed", range(400))
+def test_correctable_patterns(seed):
+    rnd = random.Random(1000 + seed)
+    n, nsym, b = random_code(rnd)
+    word = codeword(rnd, n, nsym, b)
+    e = rnd.randint(0, nsym)
+    errors = rnd.randint(0, (nsym - e) // 2)
+    if seed % 4 == 0:
+        errors = (nsym - e) // 2
+    positions = rnd.sample(range(n), e + errors)
+    erasures = positions[:e]
+    received = bytearray(word)
+    for p in positions:
+        received[p] ^= rnd.randint(1, 255)
+    if seed % 7 == 0:
+        for p in erasures:
+            received[p] = 0
+    result = rs.decode_column(received, erasures, b, nsym)
+    assert result.ok and result.corrected == word
+    assert result.degree == errors
+    assert [p for p, _ in result.errors] == sorted(positions[e:])
+    assert radio.decode_column(received, erasures, b, nsym) == word
+    packed = rs.slow_column_bytes(result)
+    assert len(packed) == 16 and packed[:e] == [received[p] ^ word[p] for p in sorted(erasures)]
+
+
+@pytest.mark.parametrize("seed", range(200))
+def test_patterns_past_the_bound(seed):
+    rnd = random.Random(5000 + seed)
+    n, nsym, b = random_code(rnd)
+    if n - nsym < 1 or n < nsym + 2:
+        return
+    e = rnd.randint(0, nsym - 1)
+    t = (nsym - e) // 2
+    errors = min(n - e, t + rnd.randint(1, 4))
+    word = codeword(rnd, n, nsym, b)
+    positions = rnd.sample(range(n), e + errors)
+    erasures = positions[:e]
+    received = bytearray(word)
+    for p in positions:
+        received[p] ^= rnd.randint(1, 255)
+    mine = rs.decode_column(received, erasures, b, nsym)
+    other = radio.decode_column(received, erasures, b, nsym)
+    if mine.ok:
+        # A miscorrection lands on a word whose first 2t + e syndromes vanish, within the
+        # decoding radius. The last syndrome is unused when n - k - e is odd.
+        span = 2 * t + e
+        full = rs.syndromes(mine.corrected, b, nsym)
+        assert full[:span] == [0] * span
+        outside = [p for p in range(n) if p not in erasures and mine.corrected[p] != received[p]]
+        assert len(outside) <= t
+        if other is not None and full == [0] * nsym:
+            assert other == mine.corrected
+
+
+def test_five_errors_past_two_parity_pairs_never_pass_silently():
+    rnd = random.Random(7)
+    n, nsym, b = 20, 4, 1
+    word = codeword(rnd, n, nsym, b)
+    for _ in range(100):
+        received = bytearray(word)
+        for p in rnd.sample(range(n), 5):
+            received[p] ^= rnd.randint(1, 255)
+        result = rs.decode_column(received, [], b, nsym)
+        assert not result.ok or result.corrected != word
+
+
+def test_more_erasures_than_parity_fail():
+    rnd = random.Random(3)
+    word = codeword(rnd, 10, 4, 0)
+    assert not rs.decode_column(word, [0, 1, 2, 3, 4], 0, 4).ok
+
+
+# FAST-PATH WEIGHTS
+
+@pytest.mark.parametrize("seed", range(60))
+def test_weights_give_erasure_values(seed):
+    rnd = random.Random(9000 + seed)
+    n, nsym, b = random_code(rnd)
+    e = rnd.randint(1, nsym)
+    erasures = sorted(rnd.sample(range(n), e))
+    weights = rs.fast_weights(n, erasures, b, nsym)
+    word = codeword(rnd, n, nsym, b)
+    received = bytearray(word)
+    for p in erasures:
+        received[p] = rnd.randrange(256) if seed % 2 else 0
+    syndromes = rs.syndromes(received, b, 16)
+    for p in erasures:
+        assert rs.apply_weights(weights[p], syndromes) == received[p] ^ word[p]
+        assert rs.weights_are_valid(n, erasures, b, nsym, p, weights[p])
+        assert not any(weights[p][e:])
+    result = rs.decode_column(received, erasures, b, nsym)
+    assert result.erasure_values == [received[p] ^ word[p] for p in erasures]
+
+
+def test_weight_check_rejects_a_wrong_weight():
+    n, nsym, b = 20, 4, 3
+    erasures = [1, 5, 9]
+    weights = rs.fast_weights(n, erasures, b, nsym)
+    bad = list(weights[5])
+    bad[1] ^= 1
+    assert not rs.weights_are_valid(n, erasures, b, nsym, 5, bad)
+    tail = list(weights[5])
+    tail[nsym] = 7
+    assert not rs.weights_are_valid(n, erasures, b, nsym, 5, tail)
+
+
+# BLOCKS
+
+def _payloads(rnd, k):
+    return [bytes(rnd.randrange(256) for _ in range(rnd.choice([1, 40, 700, 1472])))
+            for _ in range(k)]
+
+
+def test_block_fast_path_with_suspects():
+    rnd = random.Random(11)
+    k, n, b = 6, 10, 120
+    payloads = _payloads(rnd, k)
+    rows = block.encode(payloads, n, b)
+    states = [block.IN] * n
+    entered = list(rows)
+    states[1] = block.EMPTY
+    entered[1] = None
+    states[3] = block.SUSPECT
+    entered[3] = bytes(c ^ 0x5A if i % 3 == 0 else c for i, c in enumerate(rows[3]))
+    states[4] = block.EMPTY
+    entered[4] = None
+    states[8] = block.EMPTY
+    entered[8] = None
+    out, _, _ = block.fast_path(entered, states, n, k, b)
+    assert sorted(out.released) == [1, 3, 4]
+    assert all(out.released[p] == payloads[p] for p in out.released)
+    rebuilt, failed = block.reedsolo_block(entered, states, n, k, b, suspects_erased=True)
+    assert not failed and all(rebuilt[p] == out.rows[p] for p in out.rows)
+
+
+def test_block_slow_path_with_bad_suspect_and_failed_columns():
+    rnd = random.Random(12)
+    k, n, b = 4, 12, 0
+    payloads = _payloads(rnd, k)
+    rows = block.encode(payloads, n, b)
+    states = [block.IN] * n
+    entered = list(rows)
+    for p in (0, 5):
+        states[p] = block.EMPTY
+        entered[p] = None
+    for p in (1, 2, 6):
+        states[p] = block.SUSPECT
+    corrupt = bytearray(rows[2])
+    for index in range(0, 1478, 5):
+        corrupt[index] ^= 0x81
+    entered[2] = bytes(corrupt)
+    out, _ = block.slow_path(entered, states, n, k, b)
+    assert not out.failed_columns
+    assert out.released == {0: payloads[0], 1: payloads[1], 2: payloads[2]}
+    rebuilt, failed = block.reedsolo_block(entered, states, n, k, b, suspects_erased=False)
+    assert not failed and all(rebuilt[p] == out.rows[p] for p in out.rows)
+
+    # Past the bound in some columns of a suspect: no packet touching them is released.
+    for p in (1, 6, 8, 9):
+        states[p] = block.SUSPECT
+        bad = bytearray(rows[p])
+        for index in range(10, 1478, 97):
+            bad[index] ^= 0x3C
+        entered[p] = bytes(bad)
+    out, _ = block.slow_path(entered, states, n, k, b)
+    assert out.failed_columns
+    for p, payload in out.released.items():
+        assert payload == payloads[p]

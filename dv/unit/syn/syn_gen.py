@@ -1,0 +1,419 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import pathlib
+import sys
+
+HERE = pathlib.Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parent.parent / "fec"))
+sys.path.insert(0, str(HERE.parent.parent / "stim"))
+
+import block  # noqa: E402
+import jobs  # noqa: E402
+import placement  # noqa: E402
+import radio  # noqa: E402
+
+A, B, R = placement.LINE_A, placement.LINE_B, placement.LINE_R
+UNITS_PER_CYCLE = 125        # wire time in 1/36 byte times, as the top-level line model
+UNITS_PER_BEAT = 288
+GAP_UNITS = 720
+HDR_LAT = 3                  # decision beat to header record, and last beat to frame check
+PREFIX = {A: 42, B: 42, R: 58}   # Ethernet, IPv4 and UDP headers, plus the FEC header on R
+FIRST_MESSAGE = 20
+
+
+class Stimulus:
+    def __init__(self, seed, fec_b=0, settle=1024, timeout=0x10000, fec_channels=range(64)):
+        self.rnd = jobs.rng(seed)
+        self.settings = {"fec_b": fec_b, "settle": settle, "timeout": timeout,
+                         "max_cycles": 400000, "done_delay": 300}
+        self.fec_channels = list(fec_channels)
+        self.units = {A: 20 * UNITS_PER_CYCLE, B: 20 * UNITS_PER_CYCLE, R: 20 * UNITS_PER_CYCLE}
+        self.copies = []
+        self.lines = []
+        self.extra = []
+        self.hold_done = set()     # blocks whose slot the testbench keeps (no fix_slot_done)
+        self.blocks = {}
+        self.tags = {A: 0, B: 0, R: 0}
+        self.clears = []
+        self.datapath_clears = []
+
+    # BLOCKS
+    def new_block(self, channel, number, n, k, first_seq, sizes=None):
+        case = jobs.BlockCase(self.rnd, n, k, self.settings["fec_b"], channel, number, first_seq,
+                              sizes=sizes or [self.rnd.choice([60, 120, 300]) for _ in range(k)])
+        case.seqs = []
+        for payload in case.payloads:
+            case.seqs.append((int.from_bytes(payload[10:18], "big"),
+                              int.from_bytes(payload[18:20], "big")))
+        self.blocks[(channel, number)] = case
+        return case
+
+    # COPIES
+    def send(self, line, case, position, at=None, bad=False, corrupt=0):
+        """Queue one copy of a position on a line, no earlier than cycle at."""
+        if position < case.k:
+            payload = bytearray(case.payloads[position])
+            seq, count = case.seqs[position]
+            kind = "data"
+        else:
+            payload = bytearray(case.rows[position])
+            seq, count = case.seqs[0]
+            kind = "parity"
+        for index in self.rnd.sample(range(FIRST_MESSAGE, len(payload)), corrupt):
+            payload[index] ^= self.rnd.randint(1, 255)
+        fec = None
+        if line == R:
+            fec = (position >= case.k, position, case.k, case.n, case.number)
+        copy = placement.Copy(line, case.channel, kind, seq, count, bytes(payload), fec, bad)
+        self._frame(copy, at)
+        self.copies.append(copy)
+        return copy
+
+    def _frame(self, copy, at):
+        line = copy.line
+        prefix = PREFIX[line]
+        frame_bytes = max(60, prefix + len(copy.payload))
+        start_units = max(self.units[line], (at or 0) * UNITS_PER_CYCLE)
+        beats = (frame_bytes + 7) // 8
+        first_beat = prefix // 8
+        raw = bytes(prefix) + copy.payload
+        raw = raw.ljust(beats * 8, b"\0")
+        if copy.kind == "parity":
+            decision = (prefix - 1) // 8
+        else:
+            decision = (prefix + FIRST_MESSAGE - 1) // 8
+        cycles = []
+        for j in range(beats):
+            cycles.append(-(-(start_units + j * UNITS_PER_BEAT) // UNITS_PER_CYCLE))
+        for j in range(first_beat, beats):
+            word = int.from_bytes(raw[8 * j:8 * j + 8], "little")
+            keep = 0xFF if j < beats - 1 else (1 << (frame_bytes - 8 * j)) - 1
+            self.lines.append((cycles[j], line, "B %d %016x %d %d %02x" % (
+                line, word, j == first_beat, j == beats - 1, keep)))
+        copy.header_cycle = cycles[decision] + HDR_LAT
+        copy.check_cycle = max(cycles[-1] + HDR_LAT, copy.header_cycle)
+        kind = {"data": jobs.KIND_DATA, "parity": jobs.KIND_PARITY}[copy.kind]
+        fec = 0
+        if copy.fec:
+            parity, position, k, n, number = copy.fec
+            fec = parity << 31 | position << 25 | k << 18 | n << 11 | number << 3
+        plen = len(copy.payload)
+        session = int.from_bytes(copy.payload[:10], "little") if copy.kind == "data" else 0
+        tag = self.tags[line]
+        self.tags[line] = (tag + 1) % 16
+        copy.last_beat_cycle = cycles[-1]
+        self.lines.append((copy.header_cycle, line, "H %d %d %d %x %d %d %d %x %x %d" % (
+            line, kind, copy.channel, copy.seq, copy.count, plen, prefix % 8, fec, session, tag)))
+        self.lines.append((copy.check_cycle, line, "C %d %d %d" % (line, int(copy.bad), tag)))
+        last_units = start_units + (beats - 1) * UNITS_PER_BEAT + 36 * (frame_bytes - 8 * (beats - 1))
+        self.units[line] = last_units + GAP_UNITS
+
+    def chan_clear(self, cycle, channel):
+        self.clears.append((cycle, channel))
+        self.extra.append((cycle, 3, "CHCLEAR %d" % channel))
+
+    def clear(self, cycle):
+        """Datapath clear in a cycle with no frame in progress on any line."""
+        self.datapath_clears.append(cycle)
+        self.extra.append((cycle, 3, "CLEAR"))
+
+    def gap(self, line, cycles):
+        self.units[line] += cycles * UNITS_PER_CYCLE
+
+    def now(self, line):
+        return -(-self.units[line] // UNITS_PER_CYCLE)
+
+    # MODEL
+    def run_model(self):
+        model = placement.PlacementModel(self.settings["fec_b"], self.settings["settle"],
+                                         self.settings["timeout"], self.fec_channels)
+        events = []
+        for copy in self.copies:
+            events.append((copy.header_cycle, 1, copy.line, "header", copy))
+            events.append((copy.check_cycle, 0, copy.line, "check", copy))
+        for cycle, channel in self.clears:
+            events.append((cycle, 0, -1, "chan_clear", channel))
+        for cycle in self.datapath_clears:
+            events.append((cycle, 0, -2, "clear", None))
+        events.sort(key=lambda item: item[:3])
+        done_delay = self.settings["done_delay"]
+        pending_done = []
+        for cycle, _, _, kind, copy in events:
+            for due, index in sorted(pending_done):
+                if due <= cycle:
+                    model.slot_done(index)
+                    pending_done.remove((due, index))
+            before = len(model.jobs)
+            if kind == "chan_clear":
+                model.chan_clear(copy, cycle)
+                continue
+            if kind == "clear":
+                model.clear(cycle)
+                pending_done.clear()
+                continue
+            getattr(model, kind)(copy, cycle)
+            for job in model.jobs[before:]:
+                job["kth_last_beat"] = copy.last_beat_cycle if kind == "check" else None
+                slot = next(s for s in model.slots if s and s.job is job)
+                job["slot_model"] = slot.index
+                if (job["channel"], job["block"]) not in self.hold_done:
+                    pending_done.append((job["cycle"] + done_delay + 200, slot.index))
+        model.timers(10 ** 9)
+        return model
+
+    def write(self, out):
+        model = self.run_model()
+        out.mkdir(parents=True, exist_ok=True)
+        with open(out / "events.txt", "w") as handle:
+            for cycle, line, text in sorted(self.lines + self.extra, key=lambda e: (e[0], e[1])):
+                handle.write("%d %s\n" % (cycle, text))
+        expected_jobs = []
+        for job in model.jobs:
+            syndromes = block.block_syndromes(job["entered"], job["n"], job["b"])
+            words = block.slot_words(syndromes)
+            # A copy still adding at the freeze leaves the words it had added, which is harmless
+            # because its position is erased. The checker accepts any prefix of its words.
+            partial = {}
+            for p, row in job["adding"].items():
+                alone = [row if q == p else None for q in range(job["n"])]
+                partial[str(p)] = ["%x" % w for w in block.slot_words(
+                    block.block_syndromes(alone, job["n"], job["b"]))]
+            expected_jobs.append({key: job[key] for key in ("cycle", "channel", "block", "n", "k",
+                                                            "b", "slow", "erase", "suspect",
+                                                            "rebuild", "sus_pos")}
+                                 | {"words": ["%x" % w for w in words], "partial": partial,
+                                    "truth": {str(p): self.blocks[(job["channel"], job["block"])]
+                                              .rows[p].hex() for p in job["rebuild"]},
+                                    "rows": {str(p): job["entered"][p].hex()
+                                             for p in job["sus_pos"]},
+                                    "hold": (job["channel"], job["block"]) in self.hold_done})
+        (out / "hold.txt").write_text("".join("%d %d\n" % key for key in sorted(self.hold_done)))
+        chan_fec = sum(1 << c for c in self.fec_channels)
+        plus = " ".join("+%s=%d" % item for item in self.settings.items())
+        last = max([c for c, _, _ in self.lines] + [c for c, _ in model.fails] +
+                   [job["cycle"] for job in model.jobs])
+        plus += " +chan_fec=%x +jobs=%d +min_cycles=%d" % (chan_fec, len(model.jobs), last + 2000)
+        (out / "plusargs.txt").write_text(plus + "\n")
+        (out / "expect.json").write_text(json.dumps({
+            "jobs": expected_jobs, "events": model.events,
+            "fails": [channel for _, channel in model.fails],
+            "last_event": max(c for c, _, _ in self.lines)}))
+        return model
+
+
+# TESTS
+
+def t_syn_once(stim):
+    # R's position 0 sets the tracker, then every data position comes on A, B and R, parity
+    # on R. Position 3 is lost everywhere and 5 on A and R, so B's copy of 5 enters.
+    case = stim.new_block(1, 0, 12, 8, 1000)
+    stim.send(R, case, 0)
+    for p in range(case.k):
+        if p not in (3, 5):
+            stim.send(A, case, p, at=stim.now(R) + 100)
+        if p != 3:
+            stim.send(B, case, p, at=stim.now(A) + 100)
+    for p in range(1, case.n):
+        if p not in (3, 5):
+            stim.send(R, case, p, at=stim.now(B) + 150)
+
+
+def t_syn_suspect(stim):
+    # R leads. A and B lose 2 and 6, and R's copies of them fail their frame check.
+    case = stim.new_block(2, 5, 14, 10, 50000)
+    for p in range(case.n):
+        bad = p in (2, 6)
+        stim.send(R, case, p, bad=bad, corrupt=3 if bad else 0)
+        if p < case.k and p not in (2, 6):
+            stim.send(A, case, p, at=stim.now(R) + 300)
+
+
+def t_syn_radio_lead(stim):
+    # k = 16, n = 20, R leads and loses 3, 5, 7, 9 and 11. A lags by about three packets and
+    # loses 11 as well, so A's 3, 5, 7 and 9 are placed from their neighbours.
+    case = stim.new_block(3, 9, 20, 16, 7000, sizes=[100] * 16)
+    lost = {3, 5, 7, 9, 11}
+    for p in range(case.n):
+        if p not in lost:
+            stim.send(R, case, p)
+    for p in range(case.k):
+        if p != 11:
+            stim.send(A, case, p, at=20 + 3 * 90 + p * 90)
+
+
+def t_syn_ab_lead(stim):
+    # A and B lead R by several packets and both lose 4 and 9. R delivers 4 and loses 9.
+    case = stim.new_block(4, 200, 20, 16, 300000, sizes=[100] * 16)
+    for p in range(case.k):
+        if p not in (4, 9):
+            stim.send(A, case, p)
+            stim.send(B, case, p, at=stim.now(A) + 20)
+    for p in range(case.n):
+        if p != 9:
+            stim.send(R, case, p, at=stim.now(A) + 2000)
+
+
+def t_syn_ab_lead_blocks(stim):
+    # R's position 0 of block 0 sets the tracker, then A and B run four packets ahead of R
+    # across the boundary into block 1, so A's and B's copies of block 1's first positions
+    # arrive before any R header of block 1. A and B lose block 0 position 12 and block 1
+    # position 13, R loses block 0 position 13 and block 1 position 12.
+    zero = stim.new_block(11, 0, 20, 16, 500, sizes=[80] * 16)
+    one = stim.new_block(11, 1, 20, 16, zero.seqs[-1][0] + zero.seqs[-1][1], sizes=[80] * 16)
+    stim.send(R, zero, 0)
+    ahead = [(zero, p) for p in range(1, 16)] + [(one, p) for p in range(16)]
+    radio = [(zero, p) for p in range(1, 20)] + [(one, p) for p in range(20)]
+    gap = 4
+    start = stim.now(R)
+    for index, (case, p) in enumerate(ahead):
+        if (case, p) not in ((zero, 12), (one, 13)):
+            stim.send(A, case, p, at=start + 60 * index)
+            stim.send(B, case, p, at=start + 60 * index + 10)
+    for index, (case, p) in enumerate(radio):
+        if (case, p) not in ((zero, 13), (one, 12)):
+            stim.send(R, case, p, at=start + 60 * (index + gap))
+
+
+def t_syn_late_parity(stim):
+    # Block 0 completes on A, then its parity comes on R. Block 1 is rebuilt by the fast path
+    # and its late parity follows with all four slots in use by other channels.
+    first = stim.new_block(5, 0, 10, 6, 100)
+    stim.send(R, first, 0)
+    for p in range(1, first.k):
+        stim.send(A, first, p, at=stim.now(R))
+    for p in range(first.k, first.n):
+        stim.send(R, first, p, at=stim.now(A) + 500)
+    second = stim.new_block(5, 1, 10, 6, first.seqs[-1][0] + first.seqs[-1][1])
+    for p in range(second.n):
+        if p not in (1, 2, 8, 9):
+            stim.send(R, second, p)
+    busy = []
+    for channel in (20, 21, 22, 23):
+        other = stim.new_block(channel, 7, 10, 8, 9000 * channel)
+        stim.hold_done.add((channel, 7))
+        stim.send(R, other, 0, at=stim.now(A))
+        for p in range(1, other.k - 1):
+            stim.send(A, other, p, at=stim.now(R))
+        stim.send(R, other, other.k, at=stim.now(A))
+        busy.append(other)
+    for p in (8, 9, 1):
+        stim.send(R, second, p, at=stim.now(R) + 800)
+
+
+def t_syn_no_slot(stim):
+    # Five blocks of five channels open at once: the last is refused and stays refused, and
+    # the other four complete on A and B.
+    cases = [stim.new_block(30 + index, 3, 8, 6, 1000 * (index + 1)) for index in range(5)]
+    for case in cases:
+        stim.send(R, case, 0)
+    for p in range(1, 6):
+        for case in cases:
+            stim.send(A if p % 2 else B, case, p, at=max(stim.now(A), stim.now(B), stim.now(R)))
+    for case in cases:
+        stim.send(R, case, 6)
+
+
+def t_syn_slow(stim):
+    stim.settings.update(settle=600, timeout=40000)
+    # Block 0: suspects and losses keep it below k, R moves to block 1, settle closes it with
+    # lost at most n - k (slow path).
+    zero = stim.new_block(6, 0, 12, 8, 10)
+    for p in (0, 1, 2, 3, 4, 7, 8, 9):
+        stim.send(R, zero, p, bad=p in (1, 2, 3), corrupt=2 if p in (1, 2, 3) else 0)
+    one = stim.new_block(6, 1, 12, 8, zero.seqs[-1][0] + zero.seqs[-1][1])
+    stim.send(R, one, 0, at=stim.now(R) + 200)
+    # Block 5 of channel 7 loses too much and is closed by its timer (failure).
+    lost = stim.new_block(7, 5, 12, 8, 500)
+    stim.send(R, lost, 0)
+    for p in (1, 2):
+        stim.send(A, lost, p, at=stim.now(R))
+
+
+def t_syn_chan_clear(stim):
+    # Channel 8 block 2 has positions in but no job when its channel reset completes. The
+    # slot is freed, the tracker forgotten, and R's later copies of the same block start a
+    # new slot. Channel 9's frozen block keeps its slot and job across channel 8's reset.
+    keep = stim.new_block(9, 1, 10, 6, 70000)
+    for p in range(keep.n):
+        if p not in (2, 3):
+            stim.send(R, keep, p)
+    gone = stim.new_block(8, 2, 10, 6, 100)
+    for p in (0, 1, 2):
+        stim.send(R, gone, p)
+    stim.send(A, gone, 3, at=stim.now(R))
+    stim.chan_clear(stim.now(A) + 50, 8)
+    for p in (4, 5, 6, 7, 8, 9):
+        stim.send(R, gone, p, at=stim.now(A) + 100)
+
+
+def t_syn_clear(stim):
+    # A datapath clear while channel 14's block accumulates. Its slot, tracker and positions
+    # are gone, so R's later copies start over and the block fails at its timer. Channel
+    # 15's block arrives after the clear and freezes as usual.
+    stim.settings.update(timeout=30000)
+    lost = stim.new_block(14, 0, 12, 8, 100)
+    for p in range(6):
+        stim.send(R, lost, p)
+    at = max(stim.now(A), stim.now(B), stim.now(R)) + 40
+    stim.clear(at)
+    for p in range(6, 12):
+        stim.send(R, lost, p, at=at + 60)
+    fresh = stim.new_block(15, 0, 12, 8, 5000)
+    for p in range(12):
+        if p not in (2, 5):
+            stim.send(R, fresh, p)
+
+
+def t_syn_four_freeze(stim):
+    # Block W of channel 40 freezes, then blocks of channels 41, 42 and 43 reach k positions
+    # within a cycle of each other on A, B and R.
+    x = stim.new_block(41, 2, 12, 8, 5000, sizes=[100] * 8)
+    y = stim.new_block(42, 3, 12, 8, 9000, sizes=[100] * 8)
+    z = stim.new_block(43, 4, 12, 8, 13000, sizes=[84] * 8)
+    for case in (x, y):
+        stim.send(R, case, 0)
+        stim.send(R, case, 8)
+    stim.send(R, y, 9)
+    stim.send(R, z, 8)
+    w = stim.new_block(40, 1, 20, 16, 100, sizes=[200] * 16)
+    for p in range(w.n):
+        if p not in (0, 5, 9, 13):
+            stim.send(R, w, p)
+    start = stim.now(R)
+    # Each block's first rebuilt position differs (Z 4, Y 6, X 7), so its first word can be
+    # told apart on fix_out.
+    for p in (0, 1, 2, 3, 5, 6, 7):
+        stim.send(R, z, p, at=start)
+    frame = stim.now(R) - start
+    for p in range(1, 7):
+        stim.send(A, x, p, at=start + frame // 7)
+    for p in range(1, 6):
+        stim.send(B, y, p, at=start + frame // 7 + frame // 7)
+
+
+TESTS = {name[2:]: fn for name, fn in globals().items() if name.startswith("t_syn_")}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--test", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    if args.test not in TESTS:
+        raise SystemExit("unknown test %s" % args.test)
+    stim = Stimulus(args.seed)
+    TESTS[args.test](stim)
+    model = stim.write(pathlib.Path(args.out))
+    print("%s: %d copies, %d jobs, events %s, fails %s" % (args.test, len(stim.copies),
+                                                         len(model.jobs), model.events,
+                                                         model.fails))
+    for job in model.jobs:
+        print("  job channel %d block %d %s erase %s suspect %s rebuild %s"
+              % (job["channel"], job["block"], "slow" if job["slow"] else "fast", job["erase"],
+                 job["suspect"], job["rebuild"]))
+
+
+if __name__ == "__main__":
+    main()
