@@ -1,0 +1,164 @@
+Hold and gap unit testbenches
+=============================
+
+``hfh_gap`` and ``hfh_hold`` each have a unit testbench written from the interface
+specification, ``doc/gap.rst``, ``doc/hold.rst`` and ``doc/hold_store.rst``, without reading
+the RTL. Both are module-based SystemVerilog run on Verilator with the bound checkers of the
+units (``hfh_gap_chk``, ``hfh_hold_chk``, ``hfh_hold_store_chk`` and the FIFO, RAM and
+skid checkers) and assertions on. Every test writes its verdict to ``build/results`` and
+runs in ``make test``. A test fails on any reference mismatch, on an assertion, on a
+watchdog and when it checked nothing.
+
+Gap unit testbench
+------------------
+
+The testbench in ``dv/unit/gap`` plays the hold unit on ``rng_*`` and ``rng_force_*``,
+drives ``fec_busy`` and ``fec_fail_*``, and takes requests and releases with random
+backpressure on both ports. As the hold unit, it closes a released range and every open
+range below it 1 to 12 cycles after the release transfers.
+
+The reference keeps every one of the 256 slots with its state, bounds, the cycle it became
+real, its age, its requests and its last request transfer. It does not predict the cycle of
+a decision. It checks every offer against a window instead:
+
+* the earliest cycle, from the timer that allows the offer (``SKEW_WINDOW`` from the
+  ``HFH_RNG_REAL`` event, ``FEC_WAIT`` on top for a FEC-waiting range, ``REQ_RETRY`` from
+  the last transfer, ``HOLD_TIMEOUT`` and ``GAP_TIMEOUT`` for a timeout release),
+* the latest cycle, each timer taken V + 260 cycles after its start, plus the documented
+  3 cycles to ``gap_req_valid`` and 2 cycles to ``gap_rel_valid``,
+* the retry flag, ``RETRY_LIMIT`` (with 0 releasing at the declaration), the release
+  reason, and the request bounds, masked to the profile's sequence width and cut to 65,535.
+
+A slot that waits behind other slots gets one cycle of extra time for every cycle that a
+port shows another slot, and 8 cycles for every transfer or withdrawal of another slot,
+because the unit serves pending slots in turn. A force is checked against the channel's
+oldest real range and must show within 8 cycles plus that extra time. A request or release
+of a slot after its ``HFH_RNG_CLOSE`` cycle, or of a tentative, free or released slot, is an
+error. A waiting release may fall only when its range closes.
+
+Where the specification leaves the outcome open the reference accepts both. The FEC wait
+is optional for a range whose channel changed ``fec_busy`` after it became real or had a
+FEC failure within 520 cycles before it. A force may or may not see events of its channel
+from the two cycles before it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``gap_skew_request``
+     - First request inside the skew window bounds, retries up to the limit, release with
+       ``HFH_REL_RETRIES``, a one-byte sequence wrapping, a span cut to 65,535.
+   * - ``gap_retry_zero``
+     - ``RETRY_LIMIT`` 0 releases at the declaration without a request.
+   * - ``gap_fec_wait``
+     - FEC wait on a FEC channel with ``fec_busy`` high, none on an idle FEC channel or a
+       busy channel without ``FEC_EN``.
+   * - ``gap_fec_fail``
+     - A failure report ends a running FEC wait and makes a range still in skew skip it, and
+       a range made real 600 cycles later waits again.
+   * - ``gap_timeouts``
+     - ``GAP_TIMEOUT`` during the FEC wait, ``HOLD_TIMEOUT`` shorter than the skew window
+       (release at the declaration), ``HOLD_TIMEOUT`` while requested.
+   * - ``gap_force``
+     - Force of the oldest real range when it is neither the lowest slot nor the lowest
+       range, force with only a tentative range, force while the oldest range is released
+       and not closed, a third force two cycles after that range closes, and a second force
+       while the release port is held.
+   * - ``gap_close``
+     - A waiting request and a waiting release withdrawn by ``HFH_RNG_CLOSE``, the slot
+       opened again in the next cycle with fresh timers, tentative and skew ranges closed.
+   * - ``gap_update``
+     - ``HFH_RNG_UPDATE`` of tentative and real ranges, ``HFH_RNG_REAL`` of a real range,
+       an update while the request waits at the port, a two-byte sequence wrapping.
+   * - ``gap_backpressure``
+     - Requests taken 5 % of cycles and releases 30 %, retry timing from the transfer.
+   * - ``gap_many``
+     - All 256 slots real within 512 cycles, every slot requested twice and released.
+   * - ``gap_clear``, ``gap_reset``
+     - ``clear`` (16 cycles) and ``rst_n`` with requests and releases waiting, no offer
+       during either, and an event in the first cycle after.
+   * - ``gap_random_1`` to ``gap_random_3``
+     - 8, 64 and 16 channels, random settings, events, forces, failures and ``fec_busy``
+       changes for 150,000 cycles, the third with heavy backpressure.
+   * - ``gap_random_reset``
+     - As above with datapath clears and hardware resets in mid-traffic.
+
+Hold unit testbench
+-------------------
+
+The testbench in ``dv/unit/hold`` drives ``hfh_hold`` on every documented port except the
+suspect rows and source 4. It contains a model of the arbiter side that follows the
+ordering rules of the interface specification:
+
+* the line decision (direct, shadow of the pending winner, discard behind E, hold
+  otherwise) with the source's ready handle, and its beats every other cycle,
+* frame checks two cycles after the last beat, and lane admission reports three cycles
+  after a direct decision, with an optional diversion at a given message,
+* E, the pending winner with its d, cancels on a bad winner check, promotion of shadows
+  whose check is open or good on a bad winner check, the gap flag after a range release,
+  ``arb_wake`` on every change of E, pending winner or lane count, and ``arb_exp_value``,
+* the answer to every candidate two cycles after it transfers, from the same rules,
+* the hold lane, which pairs each decision with its released beats and reports its
+  admission, with random ``hold_beat_ready``,
+* a gap unit that releases a real range a set time after it became real.
+
+The reference derives the ranges of a channel from E and the held packets whose check
+passed, and checks:
+
+* every candidate against its packet (first undelivered sequence, count, index, check
+  state, recovered flag), that no packet is offered beyond E or ahead of a lower held
+  packet, and that a release names the head range,
+* every hold lane decision against the grant and every released beat against the beats
+  written for that handle, and every hold lane check result against the packet,
+* the ranges reported on ``rng_*`` against the reference ranges at quiet points,
+* the delivered sequence of every channel, which must rise without repeats and may jump
+  only with the gap flag,
+* that a held packet with undelivered messages is never freed, and at the end of every
+  test that no range is open, ``hold_free_words`` is 8,192, and a sweep of direct packets
+  on the four lines is handed every handle but the one kept ready for source 4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``hold_gap_release``
+     - Two held packets beyond a lost one, the gap release, release in order with one gap
+       flag, ``RANGES_RELEASED``.
+   * - ``hold_fill``
+     - A late copy on the other line fills the range, no gap flag.
+   * - ``hold_bad_held``
+     - A held packet that fails frees its span, which joins the range below.
+   * - ``hold_open_check``
+     - A packet held behind an open winner offered with its check open, released on the
+       hold lane with its check result after, once good and once bad.
+   * - ``hold_five_ranges``
+     - Four ranges, a fifth that drops its packet, ``rng_force``, ``HOLD_OVERFLOW``.
+   * - ``hold_shadow_promote``
+     - A bad winner whose shadow is still arriving, the shadow promoted and delivered.
+   * - ``hold_shadow_good_early``
+     - A shadow whose check passed before its winner failed, kept and delivered.
+   * - ``hold_divert``
+     - A direct packet diverted at message 2 and released from hold with skip 2.
+   * - ``hold_chan_reset``
+     - ``arb_chan_clear`` frees the held packets and closes the ranges of the channel.
+   * - ``hold_clear``
+     - A 16-cycle datapath clear with packets held, ranges open and a hold lane release
+       under backpressure, no output during the clear, and new packets right after it.
+   * - ``hold_random_1``, ``hold_random_2``
+     - 8 channels on two lines and 16 channels on three lines with losses and bad checks,
+       the second with hold lane and candidate backpressure.
+
+Not covered
+-----------
+
+* Session switches with held packets. ``doc/hold.rst`` has no ports for them yet, so no
+  test drives them.
+* The suspect row ports and the fix source (source 4) of ``hfh_hold``. The store's own
+  smoke test covers them.
+* A hardware reset of ``hfh_hold`` in mid-traffic, a store that runs out of pages
+  (``st_done_ok`` 0) and sequence wrap in hold.
+* Exact cycle counts. Both testbenches check documented windows only.
+* The gap unit's scan cancellation and its request bounds re-read after an update are
+  seen only through the port windows.

@@ -1,0 +1,226 @@
+  // DIRECTED TESTS
+
+  // Two held packets beyond a lost one, released in order after the gap release.
+  task automatic test_gap_release();
+    start_channel(1, 100);
+    void'(copy(0, 1, 104, 2));
+    void'(copy(1, 1, 102, 2));
+    quiet();
+    idle(500);
+    quiet();
+    expect_delivered(1, 106);
+    checks++;
+    if (gaps_seen != 1) fail($sformatf("%0d gap flags, expected 1", gaps_seen));
+    if (released_events != 1) fail($sformatf("RANGES_RELEASED counted %0d, expected 1", released_events));
+  endtask
+
+  // A late copy on the other line fills the range, so no gap is released.
+  task automatic test_fill();
+    auto_release = 0;
+    start_channel(2, 200);
+    void'(copy(0, 2, 202, 2));
+    void'(copy(0, 2, 204, 1));
+    quiet();
+    check_ranges(2);
+    void'(copy(1, 2, 200, 2));
+    quiet();
+    check_ranges(2);
+    expect_delivered(2, 205);
+    checks++;
+    if (gaps_seen != 0) fail("gap flag on a filled range");
+  endtask
+
+  // A held packet that fails its check frees its span, which joins the range below.
+  task automatic test_bad_held();
+    auto_release = 0;
+    start_channel(3, 300);
+    void'(copy(0, 3, 302, 1, 1));
+    void'(copy(1, 3, 303, 2));
+    quiet();
+    check_ranges(3);
+    auto_release = 50;
+    for (int k = 0; k < 4; k++) if (slot_real[3*4+k]) slot_real_at[3*4+k] = cycle;
+    quiet();
+    idle(200);
+    quiet();
+    expect_delivered(3, 305);
+  endtask
+
+  // A packet held behind an open winner is offered with its own check open and released.
+  task automatic test_open_check();
+    auto_release = 0;
+    start_channel(4, 400);
+    void'(copy(0, 4, 400, 1, 0, -1, 4));
+    void'(copy(1, 4, 401, 3, 0, -1, 40));
+    quiet();
+    expect_delivered(4, 404);
+    checks++;
+    if (released_packets != 1) fail($sformatf("%0d packets on the hold lane, expected 1", released_packets));
+
+    // the same with a bad check on the released packet
+    void'(copy(0, 4, 404, 1, 0, -1, 4));
+    void'(copy(1, 4, 405, 2, 1, -1, 40));
+    quiet();
+    void'(copy(0, 4, 405, 2));
+    quiet();
+    expect_delivered(4, 407);
+  endtask
+
+  // A packet that needs a fifth range is dropped and the gap unit is told.
+  task automatic test_five_ranges();
+    int id;
+    auto_release = 0;
+    start_channel(5, 500);
+    for (int k = 0; k < 4; k++) void'(copy(k, 5, 502 + 2 * k, 1));
+    quiet();
+    id = copy(0, 5, 510, 1);
+    pk[id].expect_drop = 1;
+    quiet();
+    check_ranges(5);
+    checks++;
+    if (forces != 1) fail($sformatf("%0d forced releases, expected 1", forces));
+    if (overflow_events != 1) fail($sformatf("HOLD_OVERFLOW counted %0d, expected 1", overflow_events));
+    auto_release = 20;
+    for (int k = 0; k < 4; k++) if (slot_real[5*4+k]) slot_real_at[5*4+k] = cycle;
+    idle(400);
+    quiet();
+    expect_delivered(5, 509);
+  endtask
+
+  // A bad winner with its shadow still arriving: the shadow is promoted and delivered.
+  task automatic test_shadow_promote();
+    auto_release = 0;
+    start_channel(6, 600);
+    void'(copy(0, 6, 600, 2, 1, -1, 6));
+    void'(copy(1, 6, 600, 2, 0, -1, 40));
+    void'(copy(0, 6, 602, 1));
+    quiet();
+    expect_delivered(6, 603);
+    checks++;
+    if (cancels != 1) fail($sformatf("%0d cancels, expected 1", cancels));
+  endtask
+
+  // A shadow whose check passed before its winner failed is kept and delivered.
+  task automatic test_shadow_good_early();
+    auto_release = 0;
+    start_channel(6, 600);
+    void'(copy(0, 6, 600, 2, 1, -1, 30));
+    void'(copy(1, 6, 600, 2, 0, -1, 4));
+    quiet();
+    expect_delivered(6, 602);
+  endtask
+
+  // A direct packet diverted by its lane at message 2 is released from hold with skip 2.
+  task automatic test_divert();
+    auto_release = 0;
+    start_channel(7, 700);
+    void'(copy(0, 7, 700, 4, 0, 2));
+    void'(copy(0, 7, 704, 2));
+    quiet();
+    expect_delivered(7, 706);
+    checks++;
+    if (released_packets < 1) fail("diverted packet not released on the hold lane");
+  endtask
+
+  // A channel reset frees every held packet of the channel and closes its ranges.
+  task automatic test_chan_reset();
+    auto_release = 0;
+    start_channel(9, 900);
+    void'(copy(0, 9, 903, 2));
+    void'(copy(1, 9, 906, 2));
+    quiet();
+    check_ranges(9);
+    chan_clear_next = 9;
+    for (int i = 0; i < pk.size(); i++) if (pk[i].channel == 9) pk[i].live = 0;
+    idle(2);
+    start_channel(9, 2000);
+    quiet();
+    for (int k = 0; k < 4; k++)
+      if (slot_used[9*4+k]) fail($sformatf("ch 9 slot %0d open after the channel reset", k));
+    void'(copy(0, 9, 2000, 1));
+    quiet();
+    expect_delivered(9, 2001);
+  endtask
+
+  // A datapath clear with packets held, ranges open and a release on the hold lane, then a
+  // packet whose first beat comes in the first cycle after the clear.
+  task automatic test_clear();
+    auto_release = 0;
+    beat_ready_pct = 20;
+    start_channel(10, 1000);
+    start_channel(11, 1100);
+    void'(copy(0, 10, 1003, 2));
+    void'(copy(1, 10, 1000, 3, 0, -1, 60));
+    void'(copy(2, 11, 1102, 1));
+    void'(copy(3, 11, 1104, 2, 0, -1, 60));
+    idle(120);
+    datapath_clear(16);
+    start_channel(10, 5000);
+    start_channel(11, 5100);
+    void'(copy(0, 10, 5000, 2));
+    void'(copy(1, 11, 5102, 2));
+    void'(copy(2, 11, 5100, 2));
+    beat_ready_pct = 100;
+    quiet();
+    expect_delivered(10, 5002);
+    expect_delivered(11, 5104);
+  endtask
+
+  // RANDOM
+  // Two or three lines carry the same feed of several channels with losses and bad checks.
+  task automatic random_feed(int channels, int packets, int lose_pct, int bad_pct, int lines);
+    longint next_seq[CH];
+    for (int c = 0; c < channels; c++) begin
+      start_channel(c, 1000 * (c + 1));
+      next_seq[c] = 1000 * (c + 1);
+    end
+    auto_release = 400 + urand(400);
+    for (int n = 0; n < packets; n++) begin
+      int c;
+      int cnt;
+      c = urand(channels);
+      cnt = 1 + urand(3);
+      for (int l = 0; l < lines; l++) begin
+        if (urand(100) >= lose_pct) void'(copy(l, c, next_seq[c], cnt, urand(100) < bad_pct));
+      end
+      next_seq[c] += cnt;
+      if (n % 8 == 7) begin
+        int limit;
+        limit = 0;
+        while (line_q[0].size() > 4 && limit < 5000) begin
+          tick();
+          limit++;
+        end
+      end
+    end
+    quiet(200000);
+    idle(1500);
+    quiet(200000);
+    for (int c = 0; c < channels; c++) begin
+      check_ranges(c);
+      checks++;
+      if (sink_next[c] > next_seq[c]) fail($sformatf("ch %0d delivered past the feed", c));
+    end
+  endtask
+
+  task automatic run_test(string name);
+    case (name)
+      "hold_gap_release": test_gap_release();
+      "hold_fill": test_fill();
+      "hold_bad_held": test_bad_held();
+      "hold_open_check": test_open_check();
+      "hold_five_ranges": test_five_ranges();
+      "hold_shadow_promote": test_shadow_promote();
+      "hold_shadow_good_early": test_shadow_good_early();
+      "hold_divert": test_divert();
+      "hold_chan_reset": test_chan_reset();
+      "hold_clear": test_clear();
+      "hold_random_1": random_feed(8, 300, 15, 5, 2);
+      "hold_random_2": begin
+        beat_ready_pct = 40;
+        cand_ready_pct = 50;
+        random_feed(16, 400, 20, 5, 3);
+      end
+      default: fail($sformatf("unknown test %s", name));
+    endcase
+  endtask

@@ -1,0 +1,1235 @@
+module tb_hold;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "hfh_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int L = 4;
+  localparam int S = 5;
+  localparam int CH = 64;
+  localparam longint NONE = -1;
+  localparam bit [1:0] DISCARD = 2'd0;
+  localparam bit [1:0] DIRECT = 2'd1;
+  localparam bit [1:0] HOLD = 2'd2;
+  localparam bit [1:0] SHADOW = 2'd3;
+  localparam int FLAG_GAP = 0;  // arb_dec_flags {recovered, session, gap}
+
+  // CLOCK AND DUT
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  logic rst_n;
+  logic clear;
+  logic [S-1:0] src_beat_valid;
+  logic [S*64-1:0] src_beat_data;
+  logic [S*8-1:0] src_beat_keep;
+  logic [S-1:0] src_beat_first;
+  logic [S-1:0] src_beat_last;
+  wire fix_beat_ready;
+  logic [L-1:0] arb_dec_valid;
+  logic [L*2-1:0] arb_dec_action;
+  logic [L*10-1:0] arb_dec_handle;
+  logic [L*6-1:0] arb_dec_channel;
+  logic [L*64-1:0] arb_dec_seq;
+  logic [L*16-1:0] arb_dec_skip;
+  logic [L*16-1:0] arb_dec_count;
+  logic [L*11-1:0] arb_dec_plen;
+  logic [L*3-1:0] arb_dec_poff;
+  logic [L*8-1:0] arb_dec_moff;
+  logic [L*4-1:0] arb_dec_lenfmt;
+  logic [L*4-1:0] arb_dec_seqw;
+  logic [L*64-1:0] arb_dec_time;
+  logic [L*3-1:0] arb_dec_flags;
+  logic [L*10-1:0] arb_dec_winner;
+  logic fix_dec_valid;
+  logic [S-1:0] arb_res_valid;
+  logic [S-1:0] arb_res_bad;
+  logic [S*10-1:0] arb_res_handle;
+  wire [S-1:0] hold_hdl_valid;
+  wire [S*10-1:0] hold_hdl_handle;
+  wire hold_cand_valid;
+  logic hold_cand_ready;
+  wire hold_cand_release;
+  wire [5:0] hold_cand_channel;
+  wire [9:0] hold_cand_handle;
+  wire [63:0] hold_cand_seq;
+  wire [15:0] hold_cand_count;
+  wire [15:0] hold_cand_index;
+  wire hold_cand_good;
+  wire hold_cand_start;
+  wire hold_cand_recovered;
+  logic arb_grant_valid;
+  logic [1:0] arb_grant_action;
+  logic [9:0] arb_grant_handle;
+  logic [63:0] arb_grant_seq;
+  logic [15:0] arb_grant_skip;
+  logic [2:0] arb_grant_flags;
+  logic [9:0] arb_grant_winner;
+  wire [5:0] hold_exp_channel;
+  logic [63:0] arb_exp_value;
+  logic [63:0] arb_wake;
+  logic arb_chan_clear_valid;
+  logic [5:0] arb_chan_clear_channel;
+  logic [5:0] msg_admit_valid;
+  logic [5:0] msg_admit_divert;
+  logic [6*16-1:0] msg_admit_index;
+  logic [6*6-1:0] msg_admit_channel;
+  wire hold_beat_valid;
+  logic hold_beat_ready;
+  wire [63:0] hold_beat_data;
+  wire [7:0] hold_beat_keep;
+  wire hold_beat_first;
+  wire hold_beat_last;
+  wire hold_dec_valid;
+  wire [1:0] hold_dec_action;
+  wire [5:0] hold_dec_channel;
+  wire [63:0] hold_dec_seq;
+  wire [15:0] hold_dec_skip;
+  wire [15:0] hold_dec_count;
+  wire [10:0] hold_dec_plen;
+  wire [2:0] hold_dec_poff;
+  wire [7:0] hold_dec_moff;
+  wire [3:0] hold_dec_lenfmt;
+  wire [3:0] hold_dec_seqw;
+  wire [63:0] hold_dec_time;
+  wire [2:0] hold_dec_flags;
+  wire hold_chk_valid;
+  wire hold_chk_bad;
+  wire [5:0] hold_chk_channel;
+  wire [63:0] hold_chk_first;
+  wire [63:0] hold_chk_end;
+  wire [63:0] hold_chk_time;
+  wire sus_wr_ready;
+  wire sus_done_valid;
+  wire [5:0] sus_done_row;
+  wire sus_done_ok;
+  wire sus_rd_ready;
+  wire sus_rsp_valid;
+  wire [255:0] sus_rsp_data;
+  wire [13:0] hold_free_words;
+  wire rng_valid;
+  wire [1:0] rng_kind;
+  wire [5:0] rng_channel;
+  wire [1:0] rng_slot;
+  wire [63:0] rng_first;
+  wire [63:0] rng_end;
+  wire rng_force_valid;
+  wire [5:0] rng_force_channel;
+  logic gap_rel_valid;
+  wire gap_rel_ready;
+  logic [5:0] gap_rel_channel;
+  logic [1:0] gap_rel_slot;
+  wire [HFH_FX_EV_N*HFH_EV_CNT_W-1:0] hold_event;
+
+  hfh_hold dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .src_beat_valid(src_beat_valid),
+      .src_beat_data(src_beat_data),
+      .src_beat_keep(src_beat_keep),
+      .src_beat_first(src_beat_first),
+      .src_beat_last(src_beat_last),
+      .fix_beat_ready(fix_beat_ready),
+      .arb_dec_valid(arb_dec_valid),
+      .arb_dec_action(arb_dec_action),
+      .arb_dec_handle(arb_dec_handle),
+      .arb_dec_channel(arb_dec_channel),
+      .arb_dec_seq(arb_dec_seq),
+      .arb_dec_skip(arb_dec_skip),
+      .arb_dec_count(arb_dec_count),
+      .arb_dec_plen(arb_dec_plen),
+      .arb_dec_poff(arb_dec_poff),
+      .arb_dec_moff(arb_dec_moff),
+      .arb_dec_lenfmt(arb_dec_lenfmt),
+      .arb_dec_seqw(arb_dec_seqw),
+      .arb_dec_time(arb_dec_time),
+      .arb_dec_flags(arb_dec_flags),
+      .arb_dec_winner(arb_dec_winner),
+      .fix_dec_valid(fix_dec_valid),
+      .fix_dec_action(2'd0),
+      .fix_dec_handle(10'd0),
+      .fix_dec_channel(6'd0),
+      .fix_dec_seq(64'd0),
+      .fix_dec_skip(16'd0),
+      .fix_dec_count(16'd0),
+      .fix_dec_plen(11'd0),
+      .fix_dec_poff(3'd0),
+      .fix_dec_moff(8'd0),
+      .fix_dec_lenfmt(4'd0),
+      .fix_dec_seqw(4'd0),
+      .fix_dec_time(64'd0),
+      .fix_dec_flags(3'd0),
+      .fix_dec_winner(10'd0),
+      .arb_res_valid(arb_res_valid),
+      .arb_res_bad(arb_res_bad),
+      .arb_res_handle(arb_res_handle),
+      .hold_hdl_valid(hold_hdl_valid),
+      .hold_hdl_handle(hold_hdl_handle),
+      .hold_cand_valid(hold_cand_valid),
+      .hold_cand_ready(hold_cand_ready),
+      .hold_cand_release(hold_cand_release),
+      .hold_cand_channel(hold_cand_channel),
+      .hold_cand_handle(hold_cand_handle),
+      .hold_cand_seq(hold_cand_seq),
+      .hold_cand_count(hold_cand_count),
+      .hold_cand_index(hold_cand_index),
+      .hold_cand_good(hold_cand_good),
+      .hold_cand_start(hold_cand_start),
+      .hold_cand_recovered(hold_cand_recovered),
+      .arb_grant_valid(arb_grant_valid),
+      .arb_grant_action(arb_grant_action),
+      .arb_grant_handle(arb_grant_handle),
+      .arb_grant_seq(arb_grant_seq),
+      .arb_grant_skip(arb_grant_skip),
+      .arb_grant_flags(arb_grant_flags),
+      .arb_grant_winner(arb_grant_winner),
+      .hold_exp_channel(hold_exp_channel),
+      .arb_exp_value(arb_exp_value),
+      .arb_wake(arb_wake),
+      .arb_chan_clear_valid(arb_chan_clear_valid),
+      .arb_chan_clear_channel(arb_chan_clear_channel),
+      .msg_admit_valid(msg_admit_valid),
+      .msg_admit_divert(msg_admit_divert),
+      .msg_admit_index(msg_admit_index),
+      .msg_admit_channel(msg_admit_channel),
+      .hold_beat_valid(hold_beat_valid),
+      .hold_beat_ready(hold_beat_ready),
+      .hold_beat_data(hold_beat_data),
+      .hold_beat_keep(hold_beat_keep),
+      .hold_beat_first(hold_beat_first),
+      .hold_beat_last(hold_beat_last),
+      .hold_dec_valid(hold_dec_valid),
+      .hold_dec_action(hold_dec_action),
+      .hold_dec_channel(hold_dec_channel),
+      .hold_dec_seq(hold_dec_seq),
+      .hold_dec_skip(hold_dec_skip),
+      .hold_dec_count(hold_dec_count),
+      .hold_dec_plen(hold_dec_plen),
+      .hold_dec_poff(hold_dec_poff),
+      .hold_dec_moff(hold_dec_moff),
+      .hold_dec_lenfmt(hold_dec_lenfmt),
+      .hold_dec_seqw(hold_dec_seqw),
+      .hold_dec_time(hold_dec_time),
+      .hold_dec_flags(hold_dec_flags),
+      .hold_chk_valid(hold_chk_valid),
+      .hold_chk_bad(hold_chk_bad),
+      .hold_chk_channel(hold_chk_channel),
+      .hold_chk_first(hold_chk_first),
+      .hold_chk_end(hold_chk_end),
+      .hold_chk_time(hold_chk_time),
+      .sus_wr_valid(1'b0),
+      .sus_wr_ready(sus_wr_ready),
+      .sus_wr_row(6'd0),
+      .sus_wr_data(64'd0),
+      .sus_wr_last(1'b0),
+      .sus_done_valid(sus_done_valid),
+      .sus_done_row(sus_done_row),
+      .sus_done_ok(sus_done_ok),
+      .sus_free_valid(1'b0),
+      .sus_free_row(6'd0),
+      .sus_rd_valid(1'b0),
+      .sus_rd_ready(sus_rd_ready),
+      .sus_rd_row(6'd0),
+      .sus_rd_word(6'd0),
+      .sus_rsp_valid(sus_rsp_valid),
+      .sus_rsp_data(sus_rsp_data),
+      .hold_free_words(hold_free_words),
+      .rng_valid(rng_valid),
+      .rng_kind(rng_kind),
+      .rng_channel(rng_channel),
+      .rng_slot(rng_slot),
+      .rng_first(rng_first),
+      .rng_end(rng_end),
+      .rng_force_valid(rng_force_valid),
+      .rng_force_channel(rng_force_channel),
+      .gap_rel_valid(gap_rel_valid),
+      .gap_rel_ready(gap_rel_ready),
+      .gap_rel_channel(gap_rel_channel),
+      .gap_rel_slot(gap_rel_slot),
+      .gap_rel_reason(2'd0),
+      .hold_event(hold_event)
+  );
+
+  // PACKETS
+  typedef struct {
+    int id;
+    int line;
+    int channel;
+    longint s;
+    int c;
+    bit bad;
+    int beats;
+    longint stamp;
+    bit [63:0] data[$];
+    bit [7:0] last_keep;
+    int divert;  // message index at which a direct lane diverts, -1 never
+    // decided
+    bit [1:0] action;
+    int handle;
+    longint first;  // first undelivered sequence in hold
+    bit checked;
+    bit check_bad;
+    bit live;  // kept in hold and not yet released or freed
+    bit was_direct;
+    longint checked_at;
+    bit in_lane;
+    bit lane_end;
+    bit expect_drop;  // the spec drops it when it is placed (fifth range)
+  } pkt_t;
+  pkt_t pk[$];
+
+  // REFERENCE ARBITER STATE
+  longint expect_seq[CH];
+  bit pw[CH];
+  int pw_id[CH];
+  longint pw_d[CH];
+  int in_lanes[CH];
+  bit gap_next[CH];
+  bit wake_next[CH];
+  longint exp_next;
+  longint rollback_at[CH];
+
+  // SINK, per channel
+  longint sink_next[CH];
+  int delivered[CH];
+  longint cancels;
+  longint gaps_seen;
+
+  // gap unit model: slots seen on rng
+  bit slot_used[CH*4];
+  bit slot_real[CH*4];
+  longint slot_first[CH*4];
+  longint slot_end[CH*4];
+  longint slot_real_at[CH*4];
+  bit slot_rel_sent[CH*4];
+  int auto_release;  // cycles after REAL when the gap model releases, 0 never
+  int forces;
+  int overflow_events;
+  int released_events;
+
+  // lines
+  int line_q[L][$];  // packet ids waiting per line
+  int line_cur[L];
+  int line_beat[L];
+  int line_wait[L];
+  typedef struct {
+    longint at;
+    int id;
+  } timed_t;
+  timed_t res_q[L][$];
+  timed_t admit_q[L][$];
+
+  // candidates and grants
+  bit cand_taken;
+  longint grant_at;
+  int grant_id;
+  bit grant_release;
+  int grant_ch;
+  bit [1:0] grant_action;
+  longint grant_seq;
+  int grant_skip;
+  int grant_flags;
+  int cand_ready_pct;
+  int beat_ready_pct;
+
+  // hold lane
+  typedef struct {
+    int id;
+    longint seq;
+    int skip;
+    int flags;
+    bit open_check;
+  } rel_t;
+  rel_t rel_q[$];  // granted, waiting for their decision and beats on the hold lane
+  rel_t lane_dec_q[$];  // decisions seen, paired with beats in order
+  bit [63:0] lane_beats[$];
+  int lane_admit_q[$];
+  int lane_pending_check[$];
+
+  longint cycle;
+  int errors;
+  int checks;
+  int released_packets;
+  string test_name;
+  string res_path;
+  int unsigned rng_state;
+  longint max_cycles;
+  int next_id;
+
+  // RANDOM
+  function automatic int unsigned rnd();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic int unsigned urand(int unsigned n);
+    if (n == 0) return 0;
+    return rnd() % n;
+  endfunction
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 30) $display("ERROR cycle %0d: %s", cycle, msg);
+  endfunction
+
+  function automatic int find_handle(int handle);
+    for (int i = pk.size() - 1; i >= 0; i--) if (pk[i].live && pk[i].handle == handle) return i;
+    return -1;
+  endfunction
+
+  // REFERENCE: RANGES OF A CHANNEL
+  // Held packets that passed their check bound the ranges, from E upwards.
+  function automatic void ranges_of(int ch, ref longint firsts[$], ref longint ends[$]);
+    int order[$];
+    longint cur;
+    firsts.delete();
+    ends.delete();
+    for (int i = 0; i < pk.size(); i++)
+      if (pk[i].live && pk[i].channel == ch && pk[i].action != DIRECT && pk[i].action != SHADOW &&
+          pk[i].checked && !pk[i].check_bad)
+        order.push_back(i);
+    order.sort() with (pk[item].first);
+    cur = expect_seq[ch];
+    foreach (order[k]) begin
+      int i;
+      i = order[k];
+      if (pk[i].first > cur) begin
+        firsts.push_back(cur);
+        ends.push_back(pk[i].first);
+      end
+      if (pk[i].s + pk[i].c > cur) cur = pk[i].s + pk[i].c;
+    end
+  endfunction
+
+  // Compares the real ranges reported on rng with the reference.
+  function automatic void check_ranges(int ch);
+    longint firsts[$];
+    longint ends[$];
+    int seen;
+    ranges_of(ch, firsts, ends);
+    seen = 0;
+    checks++;
+    for (int k = 0; k < 4; k++) if (slot_real[ch*4+k]) seen++;
+    if (seen != firsts.size())
+      fail($sformatf("ch %0d: %0d real ranges reported, reference has %0d", ch, seen, firsts.size()));
+    foreach (firsts[r]) begin
+      bit found;
+      found = 0;
+      for (int k = 0; k < 4; k++)
+        if (slot_real[ch*4+k] && slot_first[ch*4+k] == firsts[r] && slot_end[ch*4+k] == ends[r]) found = 1;
+      if (!found) fail($sformatf("ch %0d: range [%0d,%0d) not reported", ch, firsts[r], ends[r]));
+    end
+  endfunction
+
+  // SINK
+  function automatic void deliver(int ch, longint seq, longint last_end, bit gap);
+    checks++;
+    if (seq != sink_next[ch] && !(gap && seq > sink_next[ch]))
+      fail($sformatf("ch %0d: delivery from %0d, sink expects %0d (gap flag %0d)", ch, seq, sink_next[ch], gap));
+    if (seq < sink_next[ch]) fail($sformatf("ch %0d: messages from %0d delivered twice", ch, seq));
+    if (gap) gaps_seen++;
+    delivered[ch] += int'(last_end - seq);
+    sink_next[ch] = last_end;
+  endfunction
+
+  function automatic void wake(int ch);
+    wake_next[ch] = 1;
+  endfunction
+
+  // A handle given out again was freed inside hold. That is right only for a packet whose
+  // messages were all delivered already (a duplicate of held or delivered data).
+  function automatic void retire_handle(int handle);
+    for (int i = 0; i < pk.size(); i++)
+      if (pk[i].live && pk[i].handle == handle) begin
+        if (pk[i].s + pk[i].c > expect_seq[pk[i].channel] && pk[i].checked && !pk[i].check_bad &&
+            !pk[i].in_lane)
+          fail($sformatf("ch %0d: held packet [%0d,%0d) freed before delivery (E %0d)", pk[i].channel,
+                         pk[i].s, pk[i].s + pk[i].c, expect_seq[pk[i].channel]));
+        pk[i].live = 0;
+      end
+  endfunction
+
+  // ARBITER: LINE DECISION
+  function automatic bit [1:0] decide(int id, ref int winner);
+    int ch;
+    longint s;
+    longint e;
+    ch = pk[id].channel;
+    s = pk[id].s;
+    e = s + pk[id].c;
+    winner = 0;
+    if (s <= expect_seq[ch] && expect_seq[ch] < e && !pw[ch] && in_lanes[ch] == 0) return DIRECT;
+    if (e <= expect_seq[ch]) begin
+      if (pw[ch] && e > pw_d[ch]) begin
+        winner = pk[pw_id[ch]].handle;
+        return SHADOW;
+      end
+      return DISCARD;
+    end
+    return HOLD;
+  endfunction
+
+  // LINES
+  task automatic drive_lines();
+    src_beat_valid = '0;
+    arb_dec_valid = '0;
+    arb_res_valid = '0;
+    msg_admit_valid = '0;
+    msg_admit_divert = '0;
+    for (int l = 0; l < L; l++) begin
+      // frame checks
+      if (res_q[l].size() > 0 && res_q[l][0].at <= cycle) begin
+        int id;
+        id = res_q[l].pop_front().id;
+        pk[id].checked = 1;
+        pk[id].checked_at = cycle;
+        pk[id].check_bad = pk[id].bad;
+        if (pk[id].action != DISCARD) begin
+          arb_res_valid[l] = 1;
+          arb_res_bad[l] = pk[id].bad;
+          arb_res_handle[l*10+:10] = 10'(pk[id].handle);
+        end
+        if (pk[id].was_direct) check_winner(id);
+        else if (pk[id].bad && pk[id].live) pk[id].live = 0;
+        else if (pk[id].expect_drop) pk[id].live = 0;
+      end
+
+      // admission reports of direct packets
+      if (admit_q[l].size() > 0 && admit_q[l][0].at <= cycle) begin
+        int id;
+        id = admit_q[l].pop_front().id;
+        msg_admit_valid[l] = 1;
+        msg_admit_channel[l*6+:6] = 6'(pk[id].channel);
+        if (pk[id].divert >= 0) begin
+          msg_admit_divert[l] = 1;
+          msg_admit_index[l*16+:16] = 16'(pk[id].divert);
+          divert(id);
+        end else begin
+          msg_admit_index[l*16+:16] = 16'(pk[id].c);
+          pk[id].live = 0;
+        end
+        pk[id].lane_end = 1;
+        try_leave(id);
+      end
+
+      // beats
+      if (line_wait[l] > 0) begin
+        line_wait[l]--;
+      end else if (line_cur[l] < 0 && line_q[l].size() > 0) begin
+        line_cur[l] = line_q[l].pop_front();
+        line_beat[l] = 0;
+      end
+      if (line_cur[l] >= 0 && line_wait[l] == 0 && cycle % 2 == 0) begin
+        int id;
+        int b;
+        id = line_cur[l];
+        b = line_beat[l];
+        src_beat_valid[l] = 1;
+        src_beat_data[l*64+:64] = pk[id].data[b];
+        src_beat_first[l] = b == 0;
+        src_beat_last[l] = b == pk[id].beats - 1;
+        src_beat_keep[l*8+:8] = (b == pk[id].beats - 1) ? pk[id].last_keep : 8'hFF;
+        if (b == 1) line_decide(l, id);
+        line_beat[l]++;
+        if (line_beat[l] == pk[id].beats) begin
+          timed_t t;
+          t.at = cycle + 2;
+          t.id = id;
+          res_q[l].push_back(t);
+          line_cur[l] = -1;
+          line_wait[l] = 14;
+        end
+      end
+    end
+  endtask
+
+  task automatic line_decide(int l, int id);
+    int winner;
+    bit [1:0] action;
+    int ch;
+    ch = pk[id].channel;
+    action = decide(id, winner);
+    if (action != DISCARD && !hold_hdl_valid[l]) begin
+      fail($sformatf("line %0d: no ready handle", l));
+      action = DISCARD;
+    end
+    pk[id].action = action;
+    pk[id].first = pk[id].s;
+    arb_dec_valid[l] = 1;
+    arb_dec_action[l*2+:2] = action;
+    arb_dec_handle[l*10+:10] = hold_hdl_handle[l*10+:10];
+    arb_dec_channel[l*6+:6] = 6'(ch);
+    arb_dec_seq[l*64+:64] = pk[id].s;
+    arb_dec_skip[l*16+:16] = 0;
+    arb_dec_count[l*16+:16] = 16'(pk[id].c);
+    arb_dec_plen[l*11+:11] = 11'(pk[id].beats * 8);
+    arb_dec_poff[l*3+:3] = 0;
+    arb_dec_moff[l*8+:8] = 20;
+    arb_dec_lenfmt[l*4+:4] = 4'd2;
+    arb_dec_seqw[l*4+:4] = 4'd8;
+    arb_dec_time[l*64+:64] = pk[id].stamp;
+    arb_dec_flags[l*3+:3] = {l == 3, 2'b00};
+    arb_dec_winner[l*10+:10] = 10'(winner);
+    if (action != DISCARD) begin
+      retire_handle(hold_hdl_handle[l*10+:10]);
+      pk[id].handle = hold_hdl_handle[l*10+:10];
+      pk[id].live = 1;
+    end
+    if (action == DIRECT) begin
+      timed_t t;
+      longint e;
+      e = pk[id].s + pk[id].c;
+      arb_dec_seq[l*64+:64] = expect_seq[ch];
+      arb_dec_skip[l*16+:16] = 16'(expect_seq[ch] - pk[id].s);
+      arb_dec_flags[l*3+:3] = {l == 3, 1'b0, gap_next[ch]};
+      deliver(ch, expect_seq[ch], e, gap_next[ch]);
+      gap_next[ch] = 0;
+      pw[ch] = 1;
+      pw_id[ch] = id;
+      pw_d[ch] = expect_seq[ch];
+      expect_seq[ch] = e;
+      in_lanes[ch]++;
+      pk[id].in_lane = 1;
+      pk[id].was_direct = 1;
+      wake(ch);
+      t.at = cycle + 3;
+      t.id = id;
+      admit_q[l].push_back(t);
+    end
+  endtask
+
+  function automatic void try_leave(int id);
+    if (pk[id].in_lane && pk[id].lane_end && pk[id].checked) begin
+      pk[id].in_lane = 0;
+      in_lanes[pk[id].channel]--;
+      wake(pk[id].channel);
+    end
+  endfunction
+
+  // A direct packet's check. A bad one returns E to d, its messages are cancelled, and its
+  // shadows whose check is open or good become held packets. A good one frees the shadows.
+  function automatic void check_winner(int id);
+    int ch;
+    ch = pk[id].channel;
+    if (pw[ch] && pw_id[ch] == id) begin
+      pw[ch] = 0;
+      if (pk[id].bad) begin
+        expect_seq[ch] = pw_d[ch];
+        sink_next[ch] = pw_d[ch];
+        rollback_at[ch] = cycle;
+        cancels++;
+      end
+      for (int i = 0; i < pk.size(); i++)
+        if (pk[i].live && pk[i].channel == ch && pk[i].action == SHADOW) begin
+          if (pk[id].bad && !(pk[i].checked && pk[i].check_bad)) pk[i].action = HOLD;
+          else pk[i].live = 0;
+        end
+      wake(ch);
+    end
+    if (pk[id].bad) pk[id].live = 0;
+    try_leave(id);
+  endfunction
+
+  // The rest of a diverted packet stays in hold from its first undelivered message, and the
+  // winner record now ends there.
+  function automatic void divert(int id);
+    int ch;
+    ch = pk[id].channel;
+    pk[id].first = pk[id].s + pk[id].divert;
+    pk[id].action = HOLD;
+    pk[id].live = 1;
+    expect_seq[ch] = pk[id].first;
+    sink_next[ch] = pk[id].first;
+    wake(ch);
+  endfunction
+
+  // ARBITER: CANDIDATES
+  task automatic arbiter_candidates();
+    arb_grant_valid = 0;
+    if (cand_taken && cycle == grant_at) begin
+      arb_grant_valid = 1;
+      arb_grant_action = grant_action;
+      arb_grant_handle = 10'(grant_release ? 0 : pk[grant_id].handle);
+      arb_grant_seq = grant_seq;
+      arb_grant_skip = 16'(grant_skip);
+      arb_grant_flags = 3'(grant_flags);
+      arb_grant_winner = (grant_action == SHADOW) ? 10'(pk[pw_id[grant_ch]].handle) : 10'd0;
+      cand_taken = 0;
+    end
+    hold_cand_ready = !cand_taken && urand(100) < cand_ready_pct;
+  endtask
+
+  // Called when a candidate transfers. The grant follows two cycles later.
+  function automatic void take_candidate();
+    int ch;
+    ch = hold_cand_channel;
+    if (trace) $display("%0d: E %0d pw %0d lanes %0d", cycle, expect_seq[ch], pw[ch], in_lanes[ch]);
+    cand_taken = 1;
+    grant_at = cycle + 2;
+    grant_ch = ch;
+    grant_release = hold_cand_release;
+    grant_skip = 0;
+    grant_flags = 0;
+    grant_seq = 0;
+    checks++;
+    if (hold_cand_release) begin
+      longint firsts[$];
+      longint ends[$];
+      ranges_of(ch, firsts, ends);
+      if (firsts.size() == 0 || firsts[0] != expect_seq[ch] || ends[0] != hold_cand_seq)
+        fail($sformatf("ch %0d: release to %0d, reference head range %s", ch, hold_cand_seq,
+                       firsts.size() ? $sformatf("[%0d,%0d)", firsts[0], ends[0]) : "none"));
+      if (pw[ch] || in_lanes[ch] > 0) begin
+        grant_action = HOLD;
+      end else begin
+        grant_action = DIRECT;
+        if (hold_cand_seq > expect_seq[ch]) begin
+          expect_seq[ch] = hold_cand_seq;
+          gap_next[ch] = 1;
+        end
+        wake(ch);
+      end
+    end else begin
+      int id;
+      longint s;
+      longint e;
+      id = find_handle(hold_cand_handle);
+      grant_id = id;
+      if (id < 0) begin
+        fail($sformatf("ch %0d: offer of handle %0d that holds no packet", ch, hold_cand_handle));
+        grant_action = DISCARD;
+        return;
+      end
+      s = hold_cand_seq;
+      e = pk[id].s + pk[id].c;
+      if (hold_cand_channel != pk[id].channel || s != pk[id].first || hold_cand_count != e - s ||
+          hold_cand_index != s - pk[id].s ||
+          (hold_cand_good && !(pk[id].checked && !pk[id].check_bad)) ||
+          (!hold_cand_good && pk[id].checked && cycle - pk[id].checked_at > 8) ||
+          hold_cand_start !== 1'b0 || hold_cand_recovered !== (pk[id].line == 3))
+        fail($sformatf("ch %0d: offer seq %0d count %0d index %0d good %0d, packet [%0d,%0d) first %0d checked %0d",
+                       ch, s, hold_cand_count, hold_cand_index, hold_cand_good, pk[id].s, e,
+                       pk[id].first, pk[id].checked));
+      // E read by hold lags the arbiter by a cycle or two, and the arbiter answers HOLD.
+      if (s > expect_seq[ch] && cycle - rollback_at[ch] > 8) fail($sformatf("ch %0d: packet at %0d offered beyond E %0d", ch, s, expect_seq[ch]));
+      for (int i = 0; i < pk.size(); i++)
+        if (i != id && pk[i].live && pk[i].channel == ch && pk[i].action == HOLD && pk[i].checked &&
+            !pk[i].check_bad && pk[i].first < s && pk[i].s + pk[i].c > expect_seq[ch])
+          fail($sformatf("ch %0d: packet at %0d offered before held packet at %0d", ch, s, pk[i].first));
+      if (s <= expect_seq[ch] && expect_seq[ch] < e && !pw[ch] && in_lanes[ch] == 0) begin
+        rel_t r;
+        grant_action = DIRECT;
+        grant_seq = expect_seq[ch];
+        grant_skip = int'(expect_seq[ch] - pk[id].s);
+        grant_flags = {pk[id].line == 3, 1'b0, gap_next[ch]};
+        deliver(ch, expect_seq[ch], e, gap_next[ch]);
+        gap_next[ch] = 0;
+        if (!(pk[id].checked && !pk[id].check_bad)) begin
+          pw[ch] = 1;
+          pw_id[ch] = id;
+          pw_d[ch] = expect_seq[ch];
+        end
+        expect_seq[ch] = e;
+        in_lanes[ch]++;
+        wake(ch);
+        pk[id].action = DIRECT;
+        pk[id].was_direct = !pk[id].checked;
+        pk[id].in_lane = 1;
+        pk[id].lane_end = 0;
+        r.id = id;
+        r.seq = grant_seq;
+        r.skip = grant_skip;
+        r.flags = grant_flags;
+        r.open_check = !hold_cand_good;
+        rel_q.push_back(r);
+      end else if (e <= expect_seq[ch]) begin
+        if (pw[ch] && e > pw_d[ch]) begin
+          grant_action = SHADOW;
+          pk[id].action = SHADOW;
+        end else begin
+          grant_action = DISCARD;
+          pk[id].live = 0;
+        end
+      end else begin
+        grant_action = HOLD;
+      end
+    end
+  endfunction
+
+  // HOLD LANE
+  task automatic hold_lane();
+    msg_admit_valid[5] = 0;
+    if (lane_admit_q.size() > 0) begin
+      int id;
+      id = lane_admit_q.pop_front();
+      msg_admit_valid[5] = 1;
+      msg_admit_divert[5] = 0;
+      msg_admit_index[5*16+:16] = 16'(pk[id].c);
+      msg_admit_channel[5*6+:6] = 6'(pk[id].channel);
+    end
+    hold_beat_ready = urand(100) < beat_ready_pct;
+  endtask
+
+  function automatic void observe_lane();
+    if (hold_dec_valid === 1'b1) begin
+      rel_t r;
+      int id;
+      checks++;
+      if (rel_q.size() == 0) begin
+        fail("hold lane decision with no release granted");
+      end else begin
+        r = rel_q.pop_front();
+        id = r.id;
+        if (hold_dec_action !== DIRECT || hold_dec_channel !== 6'(pk[id].channel) ||
+            hold_dec_seq !== r.seq || hold_dec_skip !== 16'(r.skip) || hold_dec_flags !== 3'(r.flags) ||
+            hold_dec_count !== 16'(pk[id].c) || hold_dec_time !== pk[id].stamp ||
+            hold_dec_plen !== 11'(pk[id].beats * 8))
+          fail($sformatf("hold lane decision ch %0d seq %0d skip %0d flags %0d count %0d, expected ch %0d seq %0d skip %0d flags %0d count %0d",
+                         hold_dec_channel, hold_dec_seq, hold_dec_skip, hold_dec_flags, hold_dec_count,
+                         pk[id].channel, r.seq, r.skip, r.flags, pk[id].c));
+        lane_dec_q.push_back(r);
+        if (r.open_check) lane_pending_check.push_back(id);
+      end
+    end
+    if (hold_chk_valid === 1'b1) begin
+      int id;
+      checks++;
+      if (lane_pending_check.size() == 0) fail("hold lane check result with no open check");
+      else begin
+        id = lane_pending_check.pop_front();
+        if (hold_chk_bad !== pk[id].bad || hold_chk_channel !== 6'(pk[id].channel))
+          fail($sformatf("hold lane check bad %0d ch %0d, expected %0d ch %0d", hold_chk_bad,
+                         hold_chk_channel, pk[id].bad, pk[id].channel));
+        if (pk[id].bad && (hold_chk_end !== pk[id].s + pk[id].c))
+          fail($sformatf("hold lane cancel end %0d, expected %0d", hold_chk_end, pk[id].s + pk[id].c));
+      end
+    end
+    if (hold_beat_valid === 1'b1 && hold_beat_ready) begin
+      if (hold_beat_first && lane_beats.size() != 0) fail("hold lane first beat inside a packet");
+      lane_beats.push_back(hold_beat_data);
+      if (hold_beat_last) begin
+        int id;
+        checks++;
+        if (lane_dec_q.size() == 0) begin
+          fail("hold lane packet ended before its decision");
+        end else begin
+          id = lane_dec_q.pop_front().id;
+          if (lane_beats.size() != pk[id].beats || hold_beat_keep !== pk[id].last_keep)
+            fail($sformatf("ch %0d: released %0d beats keep %h, written %0d keep %h", pk[id].channel,
+                           lane_beats.size(), hold_beat_keep, pk[id].beats, pk[id].last_keep));
+          else
+            foreach (lane_beats[b])
+              if (lane_beats[b] !== pk[id].data[b]) begin
+                fail($sformatf("ch %0d: released beat %0d differs from the written one", pk[id].channel, b));
+                break;
+              end
+          released_packets++;
+          lane_admit_q.push_back(id);
+          lane_done(id);
+        end
+        lane_beats.delete();
+      end
+    end
+  endfunction
+
+  // A hold lane packet leaves the lanes at its last beat, or at its check when that is later.
+  function automatic void lane_done(int id);
+    pk[id].lane_end = 1;
+    pk[id].live = 0;
+    try_leave(id);
+  endfunction
+
+  // GAP MODEL
+  function automatic void observe_ranges();
+    if (rng_valid === 1'b1) begin
+      int i;
+      i = {rng_channel, rng_slot};
+      if (trace) $display("%0d: range event %0d ch %0d slot %0d [%0d,%0d)", cycle, rng_kind, rng_channel, rng_slot, rng_first, rng_end);
+      case (rng_kind)
+        HFH_RNG_OPEN: begin
+          if (slot_used[i]) fail($sformatf("open of used slot %0d", i));
+          slot_used[i] = 1;
+          slot_real[i] = 0;
+          slot_rel_sent[i] = 0;
+          slot_first[i] = rng_first;
+          slot_end[i] = rng_end;
+        end
+        HFH_RNG_REAL: begin
+          if (!slot_used[i]) fail($sformatf("real of free slot %0d", i));
+          if (!slot_real[i]) slot_real_at[i] = cycle;
+          slot_real[i] = 1;
+          slot_first[i] = rng_first;
+          slot_end[i] = rng_end;
+        end
+        HFH_RNG_UPDATE: begin
+          if (!slot_used[i]) fail($sformatf("update of free slot %0d", i));
+          slot_first[i] = rng_first;
+          slot_end[i] = rng_end;
+        end
+        default: begin
+          slot_used[i] = 0;
+          slot_real[i] = 0;
+        end
+      endcase
+    end
+    if (rng_force_valid === 1'b1) forces++;
+    if (trace && rng_force_valid === 1'b1) $display("%0d: force ch %0d", cycle, rng_force_channel);
+    if (trace && hold_cand_valid === 1'b1 && hold_cand_ready)
+      $display("%0d: candidate release %0d ch %0d handle %0d seq %0d count %0d recovered %0d", cycle,
+               hold_cand_release, hold_cand_channel, hold_cand_handle, hold_cand_seq, hold_cand_count,
+               hold_cand_recovered);
+    overflow_events += hold_event[HFH_FX_EV_HOLD_OVERFLOW*3+:3];
+    released_events += hold_event[HFH_FX_EV_RANGES_RELEASED*3+:3];
+  endfunction
+
+  task automatic gap_model();
+    gap_rel_valid = 0;
+    if (auto_release == 0) return;
+    for (int i = 0; i < CH * 4; i++) begin
+      if (slot_real[i] && !slot_rel_sent[i] && cycle >= slot_real_at[i] + auto_release) begin
+        slot_rel_sent[i] = 1;
+        if (trace) $display("%0d: gap release ch %0d slot %0d [%0d,%0d)", cycle, i / 4, i % 4, slot_first[i], slot_end[i]);
+        gap_rel_valid = 1;
+        gap_rel_channel = 6'(i / 4);
+        gap_rel_slot = 2'(i % 4);
+        break;
+      end
+    end
+  endtask
+
+  // ONE CYCLE
+  bit running;
+  int exp_channel_q;
+  int chan_clear_next;
+  bit trace;
+  bit in_clear;
+
+  task automatic cycle_work();
+    for (int c = 0; c < CH; c++) begin
+      arb_wake[c] = wake_next[c];
+      wake_next[c] = 0;
+    end
+    arb_exp_value = expect_seq[exp_channel_q];
+    arb_chan_clear_valid = 0;
+    if (chan_clear_next >= 0) begin
+      arb_chan_clear_valid = 1;
+      arb_chan_clear_channel = 6'(chan_clear_next);
+      chan_clear_next = -1;
+    in_clear = 0;
+    end
+    if (rst_n && !clear) begin
+      drive_lines();
+      arbiter_candidates();
+      hold_lane();
+      gap_model();
+    end else begin
+      src_beat_valid = '0;
+      arb_dec_valid = '0;
+      arb_res_valid = '0;
+      msg_admit_valid = '0;
+      arb_grant_valid = 0;
+      gap_rel_valid = 0;
+      hold_cand_ready = 0;
+      if (hold_cand_valid === 1'b1 || hold_beat_valid === 1'b1 || rng_valid === 1'b1 ||
+          hold_dec_valid === 1'b1)
+        if (in_clear) fail("hold output valid during the datapath clear");
+    end
+    #0.2;
+    if (rst_n && !clear) begin
+      if (hold_cand_valid === 1'b1 && hold_cand_ready) take_candidate();
+      observe_lane();
+      observe_ranges();
+    end
+    exp_channel_q = hold_exp_channel;
+    cycle++;
+  endtask
+
+  always @(negedge clk) begin
+    if (running) cycle_work();
+  end
+
+  task automatic tick();
+    @(posedge clk);
+    if (cycle > max_cycles) begin
+      fail("watchdog");
+      finish_test();
+    end
+  endtask
+
+  task automatic idle(int n);
+    repeat (n) tick();
+  endtask
+
+  // STIMULUS
+  // Queues a copy of [s, s + c) on a line and returns its packet id.
+  function automatic int copy(int line, int ch, longint s, int c, bit bad = 0, int divert_at = -1,
+                             int beats = 0);
+    pkt_t p;
+    p.id = pk.size();
+    p.line = line;
+    p.channel = ch;
+    p.s = s;
+    p.c = c;
+    p.bad = bad;
+    p.beats = (beats > 0) ? beats : 3 + urand(10);
+    p.stamp = {32'h5000_0000 | 32'(p.id), rnd()};
+    for (int b = 0; b < p.beats; b++) p.data.push_back({rnd(), rnd()});
+    p.last_keep = 8'hFF >> urand(8);
+    p.divert = divert_at;
+    p.action = DISCARD;
+    p.handle = -1;
+    p.first = s;
+    p.checked = 0;
+    p.check_bad = 0;
+    p.live = 0;
+    p.was_direct = 0;
+    p.in_lane = 0;
+    p.lane_end = 0;
+    p.expect_drop = 0;
+    pk.push_back(p);
+    line_q[line].push_back(p.id);
+    return p.id;
+  endfunction
+
+  function automatic void start_channel(int ch, longint e);
+    expect_seq[ch] = e;
+    sink_next[ch] = e;
+  endfunction
+
+  // Waits until the lines, the lanes and the candidate port are quiet.
+  task automatic quiet(int limit = 20000);
+    int n;
+    int still;
+    n = 0;
+    still = 0;
+    while (n < limit && still < 60) begin
+      bit busy;
+      busy = rel_q.size() > 0 || lane_dec_q.size() > 0 || cand_taken;
+      for (int l = 0; l < L; l++)
+        if (line_q[l].size() > 0 || line_cur[l] >= 0 || res_q[l].size() > 0 || admit_q[l].size() > 0) busy = 1;
+      if (busy || hold_cand_valid || hold_beat_valid || rng_valid) still = 0;
+      else still++;
+      tick();
+      n++;
+    end
+    if (n >= limit) fail("traffic did not settle");
+  endtask
+
+  // Every handle and page must be free: all ranges gone, HOLD_FREE full, and a sweep of
+  // direct packets on the four lines must be handed every handle but the one the fix
+  // source keeps ready.
+  task automatic check_returned();
+    bit seen[1024];
+    int distinct;
+    quiet();
+    checks++;
+    for (int c = 0; c < CH; c++) check_ranges(c);
+    for (int i = 0; i < CH * 4; i++)
+      if (slot_used[i]) fail($sformatf("ch %0d slot %0d still open at the end", i / 4, i % 4));
+    for (int i = 0; i < pk.size(); i++)
+      if (pk[i].live && pk[i].s + pk[i].c > expect_seq[pk[i].channel])
+        fail($sformatf("packet %0d [%0d,%0d) of ch %0d kept and not delivered (E %0d)", i, pk[i].s,
+                       pk[i].s + pk[i].c, pk[i].channel, expect_seq[pk[i].channel]));
+    if (hold_free_words !== 14'd8192) begin
+      fail($sformatf("HOLD_FREE %0d after the test, expected 8192", hold_free_words));
+      idle(3000);
+      $display("HOLD_FREE %0d after 3,000 more idle cycles", hold_free_words);
+    end
+    for (int i = 0; i < 1024; i++) seen[i] = 0;
+    distinct = 0;
+    for (int k = 0; k < 700; k++) begin
+      for (int l = 0; l < L; l++) begin
+        start_channel(60 + l, expect_seq[60+l]);
+        void'(copy(l, 60 + l, expect_seq[60+l] + k * 0, 1));
+      end
+      quiet_lines();
+      for (int i = pk.size() - 4; i < pk.size(); i++)
+        if (pk[i].action == DIRECT && !seen[pk[i].handle]) begin
+          seen[pk[i].handle] = 1;
+          distinct++;
+        end
+      if (distinct == 1023) break;
+    end
+
+    // The fix source never takes here, so its ready handle is the last one.
+    if (hold_hdl_valid[4] === 1'b1 && !seen[hold_hdl_handle[4*10+:10]]) distinct++;
+    if (distinct != 1024) fail($sformatf("handle sweep found %0d of 1024 handles", distinct));
+    quiet();
+    if (hold_free_words !== 14'd8192) fail($sformatf("HOLD_FREE %0d after the sweep, expected 8192", hold_free_words));
+  endtask
+
+  task automatic quiet_lines();
+    int n;
+    n = 0;
+    while (n < 2000) begin
+      bit busy;
+      busy = 0;
+      for (int l = 0; l < L; l++)
+        if (line_q[l].size() > 0 || line_cur[l] >= 0 || res_q[l].size() > 0 || admit_q[l].size() > 0) busy = 1;
+      if (!busy) break;
+      tick();
+      n++;
+    end
+    idle(2);
+  endtask
+
+  function automatic void expect_delivered(int ch, longint last_end, int gaps = -1);
+    checks++;
+    if (sink_next[ch] != last_end)
+      fail($sformatf("ch %0d: delivered up to %0d, expected %0d", ch, sink_next[ch], last_end));
+  endfunction
+
+  // Datapath clear of n cycles. Everything the reference keeps is dropped with it.
+  task automatic datapath_clear(int n);
+    clear = 1;
+    tick();
+    for (int i = 0; i < pk.size(); i++) begin
+      pk[i].live = 0;
+      pk[i].in_lane = 0;
+    end
+    for (int c = 0; c < CH; c++) begin
+      pw[c] = 0;
+      in_lanes[c] = 0;
+      gap_next[c] = 0;
+      wake_next[c] = 0;
+    end
+    for (int i = 0; i < CH * 4; i++) begin
+      slot_used[i] = 0;
+      slot_real[i] = 0;
+    end
+    for (int l = 0; l < L; l++) begin
+      line_q[l].delete();
+      res_q[l].delete();
+      admit_q[l].delete();
+      line_cur[l] = -1;
+      line_wait[l] = 0;
+    end
+    rel_q.delete();
+    lane_dec_q.delete();
+    lane_beats.delete();
+    lane_admit_q.delete();
+    lane_pending_check.delete();
+    cand_taken = 0;
+    in_clear = 1;
+    idle(n - 1 + ((cycle + n - 1) % 2));
+    in_clear = 0;
+    clear = 0;
+  endtask
+
+  task automatic finish_test();
+    int fd;
+    string verdict;
+    if (checks == 0) fail("nothing was checked");
+    verdict = (errors == 0) ? "PASS" : $sformatf("FAIL %0d errors", errors);
+    $display("%s: %s (%0d checks, %0d packets, %0d released on the hold lane, %0d forces, %0d cycles)",
+             test_name, verdict, checks, pk.size(), released_packets, forces, cycle);
+    if (res_path != "") begin
+      fd = $fopen(res_path, "w");
+      $fdisplay(fd, "%s", verdict);
+      $fdisplay(fd, "%0d checks, %0d packets, %0d released on the hold lane, %0d cycles", checks,
+                pk.size(), released_packets, cycle);
+      $fclose(fd);
+    end
+    $finish;
+  endtask
+
+  `include "hold_tests.svh"
+
+  // MAIN
+  initial begin
+    int unsigned seed;
+    errors = 0;
+    checks = 0;
+    cycle = 0;
+    released_packets = 0;
+    max_cycles = 2000000;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "hold_gap_release";
+    if (!$value$plusargs("res=%s", res_path)) res_path = "";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    trace = $test$plusargs("trace");
+    rng_state = 32'h9E37_79B9 ^ (seed * 32'h85EB_CA6B);
+    if (rng_state == 0) rng_state = 1;
+    for (int c = 0; c < CH; c++) begin
+      expect_seq[c] = 0;
+      sink_next[c] = 0;
+      pw[c] = 0;
+      in_lanes[c] = 0;
+      gap_next[c] = 0;
+      wake_next[c] = 0;
+      delivered[c] = 0;
+      rollback_at[c] = -100;
+    end
+    for (int i = 0; i < CH * 4; i++) begin
+      slot_used[i] = 0;
+      slot_real[i] = 0;
+    end
+    for (int l = 0; l < L; l++) begin
+      line_cur[l] = -1;
+      line_wait[l] = 0;
+    end
+    auto_release = 300;
+    cand_ready_pct = 100;
+    beat_ready_pct = 100;
+    cand_taken = 0;
+    exp_channel_q = 0;
+    chan_clear_next = -1;
+    in_clear = 0;
+    rst_n = 0;
+    clear = 0;
+    src_beat_valid = '0;
+    src_beat_data = '0;
+    src_beat_keep = '0;
+    src_beat_first = '0;
+    src_beat_last = '0;
+    arb_dec_valid = '0;
+    arb_dec_action = '0;
+    arb_dec_handle = '0;
+    arb_dec_channel = '0;
+    arb_dec_seq = '0;
+    arb_dec_skip = '0;
+    arb_dec_count = '0;
+    arb_dec_plen = '0;
+    arb_dec_poff = '0;
+    arb_dec_moff = '0;
+    arb_dec_lenfmt = '0;
+    arb_dec_seqw = '0;
+    arb_dec_time = '0;
+    arb_dec_flags = '0;
+    arb_dec_winner = '0;
+    fix_dec_valid = 0;
+    arb_res_valid = '0;
+    arb_res_bad = '0;
+    arb_res_handle = '0;
+    hold_cand_ready = 0;
+    arb_grant_valid = 0;
+    arb_grant_action = 0;
+    arb_grant_handle = 0;
+    arb_grant_seq = 0;
+    arb_grant_skip = 0;
+    arb_grant_flags = 0;
+    arb_grant_winner = 0;
+    arb_exp_value = 0;
+    arb_wake = '0;
+    arb_chan_clear_valid = 0;
+    arb_chan_clear_channel = 0;
+    msg_admit_valid = '0;
+    msg_admit_divert = '0;
+    msg_admit_index = '0;
+    msg_admit_channel = '0;
+    hold_beat_ready = 1;
+    gap_rel_valid = 0;
+    gap_rel_channel = 0;
+    gap_rel_slot = 0;
+    running = 1;
+    idle(3);
+    rst_n = 1;
+    idle(4);
+    run_test(test_name);
+    check_returned();
+    finish_test();
+  end
+
+endmodule
