@@ -77,8 +77,10 @@ model:
 	bash scripts/model.sh $(BUILD)/model
 
 # MUTANTS
-# Units whose own tests pass; their rows of dv/mutants/mutants.tsv run in CI.
-MUTANT_UNITS ?= common,rx,msg,arb,csr
+# Units whose own tests pass; their rows of dv/mutants/mutants.tsv run in CI. The rows of
+# syn (M38) and fix (M42) survive every test of their units, so those two units stay out
+# until tests kill them.
+MUTANT_UNITS ?= common,rx,msg,arb,csr,era,kes,req
 mutants:
 	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --build $(abspath $(BUILD))/mutants
 

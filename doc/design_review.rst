@@ -21,11 +21,11 @@ First review
    * - R1. A lagging line's copy of the old session flips the session back, so E falls back and messages repeat.
      - Data corruption
      - Keep current and previous session, drop previous-session packets, switch only on a session not seen before.
-     - ``arb_session_lag`` (unit), ``top_session_lagging``. The hold part (old ranges drained first) is not built yet.
+     - ``arb_session_lag`` (unit), ``top_session_lagging``. The hold part (old ranges drained first) needs the arbiter's hold ports, which are not built, so ``top_wrap_session_gap`` is a known failing case.
    * - R2. A winner fails while its shadow is still arriving, so the range opens needlessly and the shadow leaks hold space.
      - Wrong output, then hold exhaustion
      - Promote the oldest shadow whose check is open or good, the next if it fails, free the rest.
-     - Not built yet (hold store). Planned tests are in the verification plan. ``top_late_bad_fcs`` covers the bad winner without hold.
+     - ``hold_shadow_promote`` (hfh_hold unit test) and the designer test ``hold_smoke``. At the top, ``top_shadow_still_arriving`` and ``top_shadow_bad_winner`` wait for the arbiter's hold ports (known failing). ``top_late_bad_fcs`` covers the bad winner without hold.
    * - R3. A cancel of a partly skipped winner retracts good messages.
      - Wrong output, duplicates
      - The pending winner keeps d = E at admission. Cancel [d, s+c) and roll back to d.
@@ -33,15 +33,15 @@ First review
    * - R4. A channel reset stalls every line and loses a cancel.
      - Data corruption
      - A channel reset leaves TREADY alone, lets in-flight packets finish and resolve, drops new traffic, then clears.
-     - ``arb_chan_reset`` (unit), ``top_reset_traffic``, ``top_reset_apb_access``. Rebuild and reply in flight are not built yet.
+     - ``arb_chan_reset`` (unit), ``top_reset_traffic``, ``top_reset_apb_access``, ``syn_chan_clear`` and ``fix_chan_clear`` (units). A reply in flight needs ranges, which wait for the arbiter's hold ports.
    * - R5. A finished block takes a slot again for its late parity.
      - Target missed
      - Keep the last finished block per channel and discard its positions and older ones.
-     - Not built yet (FEC).
+     - ``syn_late_parity`` (unit), ``syn_stress_1`` to ``syn_stress_6`` (designer tests with four slots in use).
    * - R6. A direct packet overtakes its channel's hold release.
      - Wrong output (order)
      - Count each channel's packets inside the message unit and send nothing of that channel direct on another lane while it is non-zero.
-     - The count and lane rule are built (``arb_decide``, ``top_pending_hold``). The hold release case is not built yet.
+     - The count and lane rule are built (``arb_decide``, ``top_pending_hold``). The hold release cases ``top_race_release`` and ``top_race_release_backpressure`` wait for the arbiter's hold ports (known failing).
    * - R7. A corrupted copy changes state before its frame check and silences the channel.
      - Hang
      - State opened by a packet is undone by its bad check, rollback uses the saved d, and the radio FEC header has a CRC and the venue fields.
@@ -61,19 +61,19 @@ First review
    * - R11. A second block freezing while the rebuild datapath is busy waits.
      - Target missed
      - None to the datapath, whose size the requirements fix. See S6 below.
-     - Not built yet (FEC).
+     - ``fec_first_beat_four`` and ``fec_first_beat_worst`` (``make fec-figures``), ``fix_smoke_fec_burst``.
    * - R12. Radio parity frames exceed 1,518 bytes.
      - Data corruption
      - Radio frames up to 1,536 bytes, a 16-byte FEC header, no VLAN tag or IP options on R.
-     - ``rx_radio`` (unit), ``top_radio_max``.
+     - ``rx_radio`` (unit), ``top_radio_max``, ``syn_smoke`` and ``syn_stress_*`` (1,536-byte parity frames on R).
    * - R13. The slow path takes 32 to 64 cycles per column.
      - Target missed
      - Two columns interleaved per solver lane, four positions per cycle in Chien and Forney.
-     - Not built yet (FEC).
+     - ``kes_era_slow_path`` (``make fec-figures``), ``kes_e0_t8``, ``kes_e14_t1`` (units), ``kes_smoke``.
    * - R14. R headers pull the position tracker back behind A and B.
      - Target missed
      - An R header sets the tracker only when it is invalid or behind.
-     - Not built yet (FEC). See S5 below.
+     - ``syn_ab_lead``, ``syn_ab_lead_blocks`` (units). See S5 below.
 
 Second review
 -------------
@@ -89,15 +89,15 @@ Second review
    * - S1. A bad frame whose session field is corrupted switches the session, and the restore of E alone leaves the good session as the previous one, so the channel falls silent.
      - Hang
      - A session switch is undone when the switching packet's check fails (sessions and E). With the hold store, the first packet of an unseen session is held until its check is good.
-     - ``arb_corrupt`` (unit), ``top_corrupt_fields``, ``top_review_corrupt_session``, ``top_ce1_session_cancel``. The held form is not built yet.
+     - ``arb_corrupt`` (unit), ``top_corrupt_fields``, ``top_review_corrupt_session``, ``top_ce1_session_cancel``. The held form needs the arbiter's hold ports (``top_corrupt_hold`` is known failing).
    * - S2. A failed frame's count opens a false range whose end lies far ahead, and releasing it drops good packets.
      - Data loss
      - A failed frame's s + c is never used. A range end comes from a later packet with a good check.
-     - ``arb_corrupt`` (unit), ``top_corrupt_fields``, ``top_review_corrupt_count``. Ranges are not built yet, so the rule is in the specification and the protocol model.
+     - ``arb_corrupt`` (unit), ``top_corrupt_fields``, ``top_review_corrupt_count``. hfh_hold forms ranges only from packets whose check passed (``hold_bad_held`` unit test). At the top, ranges wait for the arbiter's hold ports.
    * - S3. Withdrawing a tentative range when its opener fails leaves a real gap with no owner.
      - Hang
      - A range is tied to every held packet beyond it, any good check makes it real, and it is withdrawn only when none remains.
-     - Protocol model ``ordering.m``. Not built yet in RTL (gap unit).
+     - Protocol model ``ordering.m``. hfh_hold reports a range only once a held packet beyond it passed its check, so no range is withdrawn (``hold_open_check``, ``hold_bad_held`` unit tests). ``top_tentative_fail`` waits for the arbiter's hold ports.
    * - S4. A datapath reset cuts a message or request frame in the middle.
      - Data corruption
      - The block stops admitting packets, finishes every open message and frame, and only then clears and lowers TREADY.
@@ -105,8 +105,8 @@ Second review
    * - S5. When the radio leads, A and B copies of packets it lost never enter the syndromes.
      - Target missed (FEC)
      - Keep the first and end sequence of each known position of a live block, and place an A or B packet behind the tracker where it meets a neighbour's boundary.
-     - Not built yet (FEC). The rule is in the specification (Positions and rebuild), and the case is a planned test in the verification plan.
+     - ``syn_radio_lead`` (unit), ``syn_stress_*``.
    * - S6. A second block waits about 237 cycles for its first rebuilt beat against 64.
      - Target missed
      - A newly frozen block interrupts the rebuild at a word boundary, with a rebuild buffer, word index and CRC state per slot.
-     - Not built yet (FEC). The rule is in the specification (Positions and rebuild), and the case is a planned test in the verification plan.
+     - ``fix_preempt`` (unit), ``fec_first_beat_four`` (``make fec-figures``).

@@ -18,7 +18,7 @@ IFS=$'\t' read -r _ _ file line _ old new _ <<< "$row"
 rm -rf "$work/$id"
 mkdir -p "$work/$id/gold" "$work/$id/gate"
 for side in gold gate; do
-  cp rtl/include/*.vh rtl/common/*.v rtl/rx/*.v rtl/msg/*.v rtl/arb/*.v "$work/$id/$side/"
+  cp rtl/include/*.vh rtl/*/*.v "$work/$id/$side/"
 done
 
 target="$work/$id/gate/$(basename "$file")"
