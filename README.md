@@ -184,4 +184,6 @@ reason. Open items:
   few cycles (`hold_five_ranges`), keeps 8 to 16 words after traffic stops
   (`hold_random_1`, `hold_random_2`), and the store's checker fires in the first cycle
   after a datapath clear (`hold_clear`).
+- Mutant M22 (arbiter) is listed as equivalent from a proof on the arbiter before its
+  split. Its rerun on the split arbiter (`make mutants-prove`) has not finished yet.
 - Coverage is not measured, and formal is not in CI.
