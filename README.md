@@ -121,8 +121,9 @@ from the request unit's own test with the gap unit driving it. At the top level 
 request is sent yet.
 
 Synthesis (`make synth`) of the design before the hold, gap, FEC and request units took
-74 minutes, most of it in ABC on the arbiter's channel state (`hfh_arb_state`, 372,708
-of 1,025,888 cells, 142,474 um^2 in all). `make timing` on that netlist gave a worst slack
+110 minutes with ABC's speed script and 74 with its area script. ABC on the arbiter's
+channel state alone took 54 and 24 minutes of that (`hfh_arb_state`, 372,708 of 1,025,888
+cells, 142,474 um^2 in all with the area script). `make timing` on that netlist gave a worst slack
 of -851 ps at the slow corner, on a 64-deep priority chain in the arbiter's table reads.
 The table reads and next-state logic were rewritten as indexed selects with one-hot
 write enables since then. No synthesis of the current design has finished.
