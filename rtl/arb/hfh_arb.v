@@ -208,9 +208,8 @@ module hfh_arb (
   // FIFTH SOURCE
   // A rebuilt packet's header takes slot 0 in a cycle with no line header, so it goes
   // through the same compares and forwarding as a line header. Its check is good at once,
-  // so it leaves no pending-winner record.
-  // A rebuilt header is refused while the synchronized reset is low, because a header
-  // taken then is never decided. The first cycle after reset takes one as usual.
+  // so it leaves no pending-winner record. It is refused while the synchronized reset is
+  // low, because a header taken then is never decided.
   wire fix_take = rst_n && fix_hdr_valid && !(|rx_hdr_valid) && !quiesce && !clear;
   wire [L-1:0] fix_slot = {{(L - 1) {1'b0}}, fix_take};
   wire [L-1:0] in_valid = rx_hdr_valid | fix_slot;
@@ -233,7 +232,6 @@ module hfh_arb (
   wire [L-1:0] in_fc_valid = rx_fc_valid & ~fix_slot;  // a rebuilt packet has no own check
 
   assign fix_hdr_ready = fix_take;
-
 
   // STAGE 0: FIELDS AND PROFILE
   wire [L*3-1:0] h0_top;

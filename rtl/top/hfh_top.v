@@ -270,8 +270,6 @@ module hfh_top (
   wire [HFH_HOLD_WORD_W-1:0] sus_rsp_data;
 
   // FEC UNIT OUTPUTS
-  // The rebuilt-packet and suspect-row outputs go to the arbiter and the hold unit.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire fix_hdr_valid;
   wire [HFH_KIND_W-1:0] fix_hdr_kind;
   wire [HFH_CH_W-1:0] fix_hdr_channel;
@@ -285,7 +283,6 @@ module hfh_top (
   wire [HFH_KEEP_W-1:0] fix_beat_keep;
   wire fix_beat_first;
   wire fix_beat_last;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire sus_wr_valid;
   wire [HFH_SUS_ROW_W-1:0] sus_wr_row;
   wire [HFH_DATA_W-1:0] sus_wr_data;
