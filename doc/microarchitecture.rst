@@ -509,6 +509,61 @@ The gap unit also takes ``fec_busy`` (64, a block of the channel is in flight in
 hfh_syn) and ``fec_fail_valid`` with ``fec_fail_channel`` (hfh_fix could not rebuild a
 packet of the channel), after which the channel's ranges stop waiting for FEC.
 
+Sessions and held channels (hfh_arb and hfh_hold)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The arbiter owns the sessions and E, and hfh_hold owns which packets are held. Two
+signals and one flag carry what each side needs of the other.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``hold_chan_busy``
+     - hold to arb
+     - 64
+     - The channel has a kept packet of its current session in hold (in a source
+       register, a segment or the shadow table, or a release not yet decided on the hold
+       lane). It rises in the cycle after the arbiter's ``HOLD`` decision leaves stage 2
+       at the latest and falls one cycle after the last such packet leaves.
+   * - ``arb_dec_flags[1]`` and ``fix_dec_flags[1]`` with ``HOLD``
+     - arb to hold
+     - 1
+     - The held packet belongs to a new session of the channel (neither current nor
+       previous, or the session of a switch in progress).
+   * - ``hold_cand_start``
+     - hold to arb
+     - 1
+     - The offered packet is the first of the new session, to be decided after the old
+       session has drained.
+
+A switch runs in three steps:
+
+* Wait. A header of an unseen session is decided ``HOLD`` with the new-session flag, and
+  the arbiter keeps the session in its spare slot. Later headers of that session are held
+  the same way. A header of a third session while one waits is discarded and counted
+  ``PREV_SESSION``. When every new-session packet of the channel has failed its check,
+  the spare slot is dropped and nothing else changes.
+* Drain. The first good check of a new-session packet (on ``arb_res``) commits the
+  switch in the arbiter: the new session becomes current and the old one previous, so
+  late line copies of the old session are dropped. E still counts the old session. hfh_hold
+  sees the same good check, asks the release of every old range (each granted
+  ``DIRECT`` with E moved to the range end and the gap flag) and offers the old held
+  packets in order. New-session packets stay apart and bound no range.
+* Start. Once no old packet is held, hfh_hold offers the lowest new-session packet whose
+  check has passed, with ``hold_cand_start`` 1, when no held new-session packet below it
+  has an open check. The arbiter grants ``DIRECT`` when no winner is pending and no
+  packet of the channel is in the lanes (otherwise ``HOLD``), sets E to the packet end,
+  and puts the session flag on the grant. The channel's other new-session packets are
+  then placed in its segments against the new E.
+
+A heartbeat or end-of-session header beyond E is held with count 0 when
+``hold_chan_busy`` is set or a ``HOLD`` of the channel is in stages 1 and 2, and moves E
+with gap pending otherwise.
+
 Rebuilt packets
 ~~~~~~~~~~~~~~~
 
