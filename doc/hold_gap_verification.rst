@@ -150,8 +150,91 @@ passed, and checks:
      - 8 channels on two lines and 16 channels on three lines with losses and bad checks,
        the second with hold lane and candidate backpressure.
 
+Top-level cases
+---------------
+
+With ``rtl/hold/hfh_hold.v`` in the top file list, the top-level testbench
+(``doc/testbench.rst``) runs the hold, gap and request cases of ``dv/tests/cases`` under
+the rules of "Ordering with the hold store". The checker does not predict release cycles.
+It binds every output message to the frame that carried it and checks the outcome against
+what had arrived and what had been sent (``doc/verification.rst``, "Rules with the hold
+store"). For sessions it also follows the switch in header and check order: wait for the
+first good check of the new session, drain the old one, then start at the lowest held
+new-session packet whose check passed. A packet of the previous session, and a packet of a
+third session that arrives while a new one waits, must never be delivered. A heartbeat or
+end of session decided while the channel holds packets excuses no early release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Case
+     - Covers
+   * - ``shadow_bad_winner``
+     - B trails A by less than a frame, so B's copy is A's shadow. A's winner fails after its
+       messages went out, the cancel record follows and the shadow leaves on the hold lane.
+   * - ``shadow_still_arriving``
+     - The winner fails while its shadow is still arriving, so the shadow is promoted with
+       its check open. Where the shadow fails too, R's later copy fills the range.
+   * - ``shadow_good_early``
+     - A shadow whose good check comes while its longer winner is pending is kept and
+       released when the winner fails.
+   * - ``wrap_session_gap``
+     - A range open across the wrap of a 1-byte sequence and across a session change of an
+       8-byte one, with B lagging into the new session.
+   * - ``session_third_wait``
+     - B's copy of a new session's first packet fails while A's copy is still arriving, and
+       B's next packet is of a third session. That packet is dropped, A's copy starts the
+       session, and B's failed copy alone leaves the channel unchanged.
+   * - ``heartbeat_held``
+     - Heartbeats and an end of session beyond E while the channel holds packets, the end
+       of session just before a session change, and a heartbeat with nothing held that
+       moves E at once.
+   * - ``race_release``, ``race_release_backpressure``
+     - A held release in the lanes while the channel's next packets arrive direct, without
+       and with sink backpressure and stalls.
+   * - ``corrupt_hold``
+     - Corrupted session, count and sequence fields with bad checks while the channel holds
+       packets behind a range.
+   * - ``tentative_fail``
+     - The packet that opened a tentative range fails while a good later packet is held.
+   * - ``hold_overflow``
+     - A 110,000-cycle sink stall with maximum-size packets fills the store.
+   * - ``range_timeout``, ``five_ranges``
+     - Release by ``GAP_TIMEOUT``, and a fifth range on one channel forcing a release.
+   * - ``held_resets``
+     - Channel, datapath and hardware resets with packets held, a transfer on every line and
+       APB in the first cycle after the datapath and hardware resets.
+   * - ``latency_hold_return``
+     - A channel leaves hold and returns to the direct lane, with the 12-cycle latency
+       measured on every direct packet (``make latency``).
+   * - ``reply_late_copy``, ``reply_after_fec``
+     - A reply that arrives after B's late copy, or after a FEC rebuild, filled the range is
+       a late duplicate.
+   * - ``retry_exhaust``, ``rate_limit``, ``req_backpressure``, ``dp_reset_request``
+     - Retries up to ``RETRY_LIMIT`` and the release after them, ``REQ_RATE`` under a loss
+       burst on eight channels, ``m_req_tready`` high one cycle in ten, and a datapath
+       reset during a request frame. tshark checks every captured request frame.
+   * - ``request_latency``
+     - Requests of four channels declared close together with ``m_req`` always ready and
+       ``REQ_RATE`` shorter than a frame, measured against 32 cycles by
+       ``make request-latency``.
+   * - ``counters_hold``, ``stale_irq``
+     - Every counter read back against the checker's bounds, and stale detection with its
+       interrupt.
+
 Not covered
 -----------
+
+At the top level:
+
+* a hardware reset in the middle of a request frame, and a channel reset with a rebuild or
+  a reply in flight;
+* the exact cycle of a release, a request or a retry. The checker compares each with the
+  earliest cycle at which it is allowed, and a release that comes late is seen only as a
+  held packet never delivered by the end of the run.
+
+In the unit testbenches:
 
 * Session switches with held packets. ``doc/hold.rst`` has no ports for them yet, so no
   test drives them.

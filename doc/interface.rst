@@ -456,6 +456,13 @@ Sessions:
 * A packet of a session that is neither current nor previous is held. The session
   changes only when a held packet of that session passes its check. If it fails, it is
   freed and nothing changes.
+* While a session waits this way, a packet of a third session (neither current, previous
+  nor waiting) is dropped and counted ``OLD_SESSION``. Once every held packet of the
+  waiting session has failed its check, the channel forgets it, and the next unseen
+  session may wait in its place.
+* The first packet after a reset is decided as in the table of `Ordering and delivery`_.
+  It goes direct when no packet of the channel is in another lane, and a bad check
+  returns the channel to no state.
 * On that good check, the current session becomes the previous one and the old
   session's ranges are released. The old session's held packets then drain in order,
   and all new-session packets are held while they do.

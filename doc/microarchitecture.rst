@@ -545,7 +545,7 @@ A switch runs in three steps:
 * Wait. A header of an unseen session is decided ``HOLD`` with the new-session flag, and
   the arbiter keeps the session in its spare slot. Later headers of that session are held
   the same way. A header of a third session while one waits is discarded and counted
-  ``PREV_SESSION``. When every new-session packet of the channel has failed its check,
+  ``OLD_SESSION``. When every new-session packet of the channel has failed its check,
   the spare slot is dropped and nothing else changes.
 * Drain. The first good check of a new-session packet (on ``arb_res``) commits the
   switch in the arbiter: the new session becomes current and the old one previous, so

@@ -269,10 +269,11 @@ Capture files
    Written only when the build has the gap unit. One request decision per line:
    ``<cycle> <channel> <first_hex> <count> <retry>``, taken in the first cycle of every
    ``gap_req_valid`` of the gap unit's request output, at the instance path that
-   ``make`` takes in ``TOP_GAP_PATH`` (for example ``TOP_GAP_PATH=u_dut.u_gap``). The
-   interface specification counts the 32-cycle request target from this internal cycle,
-   so this is the one place where the testbench probes inside the design. Without the
-   path the probe is not compiled and a case that measures the target fails.
+   ``make`` takes in ``TOP_GAP_PATH`` (``tb_top.u_dut.u_gap`` by default). A request
+   that waits for ``gap_req_ready`` is logged once, in its first cycle. The interface
+   specification counts the 32-cycle request target from this internal cycle, so this is
+   the one place where the testbench probes inside the design. With an empty path the
+   probe is not compiled and a case that measures the target fails.
 
 ``apb_log.txt``
    One completed APB transfer per line: ``<cycle> <R|W> <addr_hex> <data_hex>
@@ -300,14 +301,21 @@ Capture files
 The checker also writes ``latency.txt``. Its first line is ``max <cycles>``, or ``max
 none`` when no byte was measured. With the gap unit it writes ``request_latency.txt`` in
 the same form, with the cycles from a request decision to the first beat of its frame.
+Every request counts when ``m_req_tready`` is always high, including one that waits
+behind another request frame. Only where ``REQ_RATE`` is longer than a frame (8 beats)
+is a request left out whose decision came less than ``REQ_RATE`` cycles after the
+previous frame started, because the rate limit may hold it back.
 
 Units in the build
 ------------------
 
 The ordering rules depend on the units that ``rtl/hfh_top.f`` builds. ``dv/top/top.mk``
-looks for ``hfh_hold``, ``hfh_gap``, ``hfh_req``, ``hfh_csr_settings`` and ``hfh_fec`` in
-the file list and exports the words found (``hold``, ``gap``, ``req``, ``settings``,
-``fec``) as ``HFH_FEATURES``. The generator copies them into ``case.json`` and adapts
+looks for ``rtl/hold/hfh_hold.v``, ``hfh_gap``, ``hfh_req``, ``hfh_csr_settings`` and
+``hfh_fec`` in the file list and exports the words found (``hold``, ``gap``, ``req``,
+``settings``, ``fec``) as ``HFH_FEATURES``. The page store alone (``hfh_hold_store``)
+does not select the hold rules. With ``hold`` the checker applies the rules of
+"Ordering with the hold store" in the interface specification (see
+``doc/verification.rst``) instead of the decision model of the current release. The generator copies them into ``case.json`` and adapts
 the script to them:
 
 * With ``settings`` the settings registers are written and read back, and the
@@ -333,6 +341,22 @@ first of these that applies:
 #. the first line of ``verdict.txt``.
 
 The checker runs after a testbench failure as well, so its report is in
-``build/top/NAME/check.log``. ``make latency`` runs the cases whose scenario sets
-``latency_max`` and prints the largest ``max`` of their ``latency.txt`` against the
-12-cycle target. A missing figure fails it.
+``build/top/NAME/check.log``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Runs
+     - Prints
+   * - ``make latency``
+     - The cases whose scenario sets ``latency_max``.
+     - The largest ``max`` of their ``latency.txt`` against the 12-cycle target.
+   * - ``make request-latency``
+     - The cases whose scenario sets ``request_latency_max`` (``request_latency``).
+     - The largest ``max`` of their ``request_latency.txt`` and the number of requests
+       measured, against the 32-cycle target.
+
+Both fail on a missing figure and on a missed target. The top-level build can be pointed
+at another file list with ``TOP_F``, for example to run the cases against a build that
+is not yet in ``rtl/hfh_top.f``.
