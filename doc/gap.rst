@@ -39,7 +39,8 @@ ranges below a released one and the old session's ranges.
    * - ``rng_force_valid`` ``rng_force_channel``
      - in
      - 1, 6
-     - Release the channel's oldest real range at once (hold overflow or a fifth range).
+     - Release the channel's oldest real range (hold overflow or a fifth range). See
+       `Range events`_ for how a force is ordered with the events.
    * - ``fec_busy``
      - in
      - 64
@@ -93,6 +94,12 @@ Range events
 
 A slot is named by its channel and slot number. The unit takes one range event per
 cycle and applies it three cycles later.
+
+A force is applied three cycles after ``rng_force_valid`` as well, after the event of
+its own cycle. It therefore sees every event given up to and including the cycle of the
+force, whatever the spacing. A force in the same cycle as the ``HFH_RNG_REAL`` of a
+channel's first real range releases that range, and a force right after the close of
+the oldest range releases the next one.
 
 .. list-table::
    :header-rows: 1
@@ -175,9 +182,9 @@ Retry timing belongs to this unit. ``hfh_req`` sends each request it is given, k
 table of outstanding requests for reply matching, and never retries on its own. The
 retry timer of a request starts at its transfer on ``gap_req``, so a request that waited
 at the port (behind other channels or the rate limit) still gets the whole
-``REQ_RETRY`` before its retry. ``hfh_req`` takes a request only when it can build the
-frame at once, so the transfer is a fixed 7 cycles ahead of the first beat when
-``m_req_tready`` is high.
+``REQ_RETRY`` before its retry. ``hfh_req`` takes a request only when its frame can
+start at once, so the transfer is a fixed 2 cycles ahead of the first beat (3 for a
+retry) when ``m_req_tready`` is high.
 
 A FEC failure report makes every range of the channel in FEC wait leave for the
 requested state at its next scan, and a range of the channel declared in that time skips
@@ -196,11 +203,16 @@ cycles after the cycle that started it. The timers start as follows:
 * ``REQ_RETRY`` at the transfer on ``gap_req``.
 
 The declaration is the cycle in which the scan finds the skew window passed. When the
-scan chooses a request, at the declaration or later, ``gap_req_valid`` rises 3 cycles
-later if no other request is waiting, and ``gap_rel_valid`` rises 2 cycles
-after the scan or the force chooses a release. Pending requests are served in
-round-robin order over the 256 slots, and so are pending releases. A force takes effect
-2 cycles after ``rng_force_valid``.
+scan chooses a request, at the declaration or later, ``gap_req_valid`` rises 2 cycles
+later if no other request is offered or pending, so the decision is seen on the port.
+A request that waits behind others rises 3 cycles after the previous transfer at the
+earliest. The decision itself is the internal signal ``gap_req_decide_valid``, with
+``gap_req_decide_channel``, ``gap_req_decide_slot`` and ``gap_req_decide_retry``, high
+for one cycle when the scan sets a slot's request pending. Testbenches probe it to
+measure the request latency of every request, queued ones included. ``gap_rel_valid`` rises 2 cycles after the scan or the force chooses a
+release. Pending requests are served in round-robin order over the 256 slots, and so
+are pending releases. A force releases its range at the end of the third cycle after
+``rng_force_valid``, so ``gap_rel_valid`` can rise in the fifth.
 
 The deadline compare is made modulo 2^26 and the longest timer is 2^24 cycles, so a
 deadline is never mistaken for one in the past while it is armed.
@@ -227,10 +239,14 @@ constants are in ``rtl/include/hfh_gap_defs.vh``.
   later.
 * Slot state (3 bits), the pending request, retry and release-sent flags, the age order
   (16 bits per channel) and the FEC failure count (2 bits per channel) are flops.
-* The request port picks a pending slot, reads its bounds in the next cycle and offers
-  them. An update of the slot's bounds while it is offered makes the port read them
-  again. A close on ``rng_*`` or in the first two event stages lowers both valids at
-  once, so a closed range is never offered.
+* The request port picks a pending slot and reads its bounds in the same cycle, and
+  offers them in the next. A bounds write to the slot in the pick cycle, or an update
+  while it is offered, makes the port read them again. A close on ``rng_*`` or in the
+  first two event stages lowers both valids at once, so a closed range is never offered.
+* A force runs through three registers like an event. In the third it finds the
+  channel's oldest real slot from the slot states and the age order, with the event of
+  the same stage applied to both (a slot that becomes real is the youngest), and the
+  slot update gives the force priority over that event's ``HFH_RNG_REAL``.
 
 Datapath clear and reset
 ------------------------
@@ -252,6 +268,8 @@ in the matching state, and that no range stays in the skew state longer than
 ``dv/unit/req`` holds a designer smoke test of ``hfh_gap`` driving ``hfh_req`` with a
 stand-in hold unit (see the request unit note). It exercises the skew window, FEC wait,
 FEC failure, retries up to the limit, a retry limit of 0, the gap timeout, forced
-release of the oldest range, all 256 slots at once and a datapath clear, and checks the
-timer windows and port delays of `Timing`_. It is not the unit's verification. A fault
-on a scratch copy that picks the youngest real range on a force fails ``req_force``.
+release of the oldest range (also two cycles after a ``HFH_RNG_REAL`` or a close of the
+channel, and in the cycle of a ``HFH_RNG_REAL``), all 256 slots at once and a datapath
+clear, and checks the timer windows and port delays of `Timing`_. It is not the unit's
+verification. A fault on a scratch copy that picks the youngest real range on a force
+fails ``req_force``.

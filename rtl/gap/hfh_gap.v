@@ -481,37 +481,79 @@ module hfh_gap (
   assign timer_wdata = {next_gap_due_s2, next_phase_due_s2, next_tries_s2};
 
   // FORCED RELEASE
-  // The oldest real slot of the channel is the one no other real slot is older than.
+  // A force runs through three stages like an event, so it meets the event of its own
+  // cycle in stage 3 and sees that event's effect on the slot state and age order. The
+  // oldest real slot of the channel is the one no other real slot is older than.
   reg                force_valid_f1;
   reg [HFH_CH_W-1:0] force_channel_f1;
+  reg                force_valid_f2;
+  reg [HFH_CH_W-1:0] force_channel_f2;
+  reg                force_valid_f3;
+  reg [HFH_CH_W-1:0] force_channel_f3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       force_valid_f1   <= 1'b0;
       force_channel_f1 <= {HFH_CH_W{1'b0}};
+      force_valid_f2   <= 1'b0;
+      force_channel_f2 <= {HFH_CH_W{1'b0}};
+      force_valid_f3   <= 1'b0;
+      force_channel_f3 <= {HFH_CH_W{1'b0}};
     end else begin
       force_valid_f1   <= rng_force_valid & ~clear;
       force_channel_f1 <= rng_force_channel;
+      force_valid_f2   <= force_valid_f1 & ~clear;
+      force_channel_f2 <= force_channel_f1;
+      force_valid_f3   <= force_valid_f2 & ~clear;
+      force_channel_f3 <= force_channel_f2;
     end
   end
 
-  reg     [HFH_SEGMENTS-1:0] force_real;
-  reg     [HFH_SEGMENTS-1:0] force_oldest;
-  reg     [   HFH_SEG_W-1:0] force_slot;
-  reg                        force_found;
-  integer                    fi;
-  integer                    fj;
+  // Event of stage 3 on the forced channel
+  wire                         force_meets_event = event_valid_e3 &&
+      (event_index_e3[HFH_GAP_IDX_W-1:HFH_SEG_W] == force_channel_f3);
+  wire [HFH_SEG_W-1:0] force_event_slot = event_index_e3[HFH_SEG_W-1:0];
+  wire [HFH_GAP_ORDER_W-1:0] force_older =
+      older_q[force_channel_f3*HFH_GAP_ORDER_W+:HFH_GAP_ORDER_W];
+  wire [HFH_SEGMENTS*HFH_GAP_ST_W-1:0] force_states =
+      state_q[force_channel_f3*HFH_SEGMENTS*HFH_GAP_ST_W+:HFH_SEGMENTS*HFH_GAP_ST_W];
+
+  reg [HFH_SEGMENTS-1:0] force_real;
+  reg [HFH_SEGMENTS-1:0] force_released;
+  reg [HFH_SEGMENTS-1:0] force_becomes_real;
+  reg [HFH_SEGMENTS-1:0] force_oldest;
+  reg [HFH_SEG_W-1:0] force_slot;
+  reg force_found;
+  reg force_older_ji;
+  integer fi;
+  integer fj;
 
   always @* begin
     for (fi = 0; fi < HFH_SEGMENTS; fi = fi + 1) begin
-      force_real[fi] =
-          is_real(state_q[(force_channel_f1*HFH_SEGMENTS+fi)*HFH_GAP_ST_W+:HFH_GAP_ST_W]);
+      force_becomes_real[fi] = force_meets_event && event_real_e3 &&
+          (force_event_slot == fi[HFH_SEG_W-1:0]);
+      force_real[fi] = is_real(force_states[fi*HFH_GAP_ST_W+:HFH_GAP_ST_W]);
+      force_released[fi] = is_released(force_states[fi*HFH_GAP_ST_W+:HFH_GAP_ST_W]);
+      if (force_meets_event && (force_event_slot == fi[HFH_SEG_W-1:0]) &&
+          (event_open_e3 || event_close_e3)) begin
+        force_real[fi] = 1'b0;
+      end
+      if (force_becomes_real[fi]) begin
+        force_real[fi] = 1'b1;
+      end
     end
     for (fi = 0; fi < HFH_SEGMENTS; fi = fi + 1) begin
       force_oldest[fi] = force_real[fi];
       for (fj = 0; fj < HFH_SEGMENTS; fj = fj + 1) begin
-        if ((fj != fi) && force_real[fj] &&
-            older_q[force_channel_f1*HFH_GAP_ORDER_W+fj*HFH_SEGMENTS+fi]) begin
+        // A slot that becomes real in this cycle is the youngest of its channel.
+        if (force_becomes_real[fi]) begin
+          force_older_ji = 1'b1;
+        end else if (force_becomes_real[fj]) begin
+          force_older_ji = 1'b0;
+        end else begin
+          force_older_ji = force_older[fj*HFH_SEGMENTS+fi];
+        end
+        if ((fj != fi) && force_real[fj] && force_older_ji) begin
           force_oldest[fi] = 1'b0;
         end
       end
@@ -526,9 +568,8 @@ module hfh_gap (
     end
   end
 
-  wire [HFH_GAP_IDX_W-1:0] force_index_f1 = {force_channel_f1, force_slot};
-  wire [HFH_GAP_ST_W-1:0] force_state_f1 = state_q[force_index_f1*HFH_GAP_ST_W+:HFH_GAP_ST_W];
-  wire force_act_f1 = force_valid_f1 && force_found && !is_released(force_state_f1);
+  wire [HFH_GAP_IDX_W-1:0] force_index_f3 = {force_channel_f3, force_slot};
+  wire force_act_f3 = force_valid_f3 && force_found && !force_released[force_slot];
 
   // CLOSES IN FLIGHT
   // A close reaches the slot state at the end of its third stage, so the ports also
@@ -588,15 +629,26 @@ module hfh_gap (
     gap_rel_reason = release_reason(state_q[rel_index*HFH_GAP_ST_W+:HFH_GAP_ST_W]);
   end
 
+  // REQUEST DECISIONS
+  // Cycle in which the scan sets a slot's pending request, at the declaration or later.
+  // The request latency is measured from here, so the names are kept for testbench probes.
+  wire gap_req_decide_valid = scan_live_s2 && decide_request_s2 && !clear &&
+      !(force_act_f3 && (force_index_f3 == scan_index_s2));
+  wire [HFH_CH_W-1:0] gap_req_decide_channel = scan_channel_s2;
+  wire [HFH_SEG_W-1:0] gap_req_decide_slot = scan_slot_s2;
+  wire gap_req_decide_retry = decide_retry_s2;
+
   // SLOT STATE UPDATE
   // Priority: event, then forced release, then the scan.
   genvar gi;
   generate
     for (gi = 0; gi < HFH_GAP_RANGES; gi = gi + 1) begin : g_slot
       wire event_here = event_valid_e3 && (event_index_e3 == gi);
-      wire force_here = force_act_f1 && (force_index_f1 == gi);
+      wire force_here = force_act_f3 && (force_index_f3 == gi);
       wire scan_here = scan_live_s2 && (scan_index_s2 == gi);
       wire sent_here = req_done && (req_index == gi);
+      wire decide_here = gap_req_decide_valid &&
+          ({gap_req_decide_channel, gap_req_decide_slot} == gi);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -609,7 +661,7 @@ module hfh_gap (
           req_pending_q[gi] <= 1'b0;
           req_retry_q[gi] <= 1'b0;
           rel_sent_q[gi] <= 1'b0;
-        end else if (event_here && event_real_e3) begin
+        end else if (event_here && event_real_e3 && !force_here) begin
           state_q[gi*HFH_GAP_ST_W+:HFH_GAP_ST_W] <= HFH_GAP_ST_SKEW;
         end else if (force_here || (scan_here && scan_release_s2)) begin
           state_q[gi*HFH_GAP_ST_W+:HFH_GAP_ST_W] <= force_here ? HFH_GAP_ST_REL_OVERFLOW : decide_next_s2;
@@ -619,9 +671,9 @@ module hfh_gap (
           if (scan_here && decide_state_s2) begin
             state_q[gi*HFH_GAP_ST_W+:HFH_GAP_ST_W] <= decide_next_s2;
           end
-          if (scan_here && decide_request_s2) begin
+          if (decide_here) begin
             req_pending_q[gi] <= 1'b1;
-            req_retry_q[gi]   <= decide_retry_s2;
+            req_retry_q[gi]   <= gap_req_decide_retry;
           end else if (sent_here) begin
             req_pending_q[gi] <= 1'b0;
           end

@@ -67,6 +67,7 @@ module hfh_gap_port (
   // BOUNDS
   // Written by range events only, read by the request port only.
   wire                        bounds_re;
+  wire [   HFH_GAP_IDX_W-1:0] bounds_raddr;
   wire [HFH_GAP_BOUNDS_W-1:0] bounds_rdata;
 
   hfh_ram_1r1w #(
@@ -78,12 +79,13 @@ module hfh_gap_port (
       .waddr(bounds_waddr),
       .wdata(bounds_wdata),
       .re   (bounds_re),
-      .raddr(req_index),
+      .raddr(bounds_raddr),
       .rdata(bounds_rdata)
   );
 
   // REQUEST PORT
-  // One request at a time: pick a pending slot, read its bounds, offer it.
+  // One request at a time: pick a pending slot and read its bounds in the same cycle,
+  // then offer it. A bounds write to the slot in that cycle makes the port read again.
   localparam [1:0] RQ_IDLE = 2'd0;
   localparam [1:0] RQ_READ = 2'd1;
   localparam [1:0] RQ_OFFER = 2'd2;
@@ -94,6 +96,7 @@ module hfh_gap_port (
   wire [HFH_GAP_IDX_W-1:0] rq_pick;
   wire                     rq_pending = req_pending[req_index];
   wire                     rq_bounds_hit = bounds_we && (bounds_waddr == req_index);
+  wire                     rq_pick_hit = bounds_we && (bounds_waddr == rq_pick);
 
   hfh_gap_pick u_req_pick (
       .request(req_pending),
@@ -114,7 +117,7 @@ module hfh_gap_port (
       case (rq_state_q)
         RQ_IDLE: begin
           if (rq_found) begin
-            rq_state_q <= RQ_READ;
+            rq_state_q <= rq_pick_hit ? RQ_READ : RQ_OFFER;
             req_index  <= rq_pick;
             rq_start_q <= rq_pick + 1'b1;
           end
@@ -138,7 +141,11 @@ module hfh_gap_port (
     end
   end
 
-  assign bounds_re       = (rq_state_q == RQ_READ) && !rq_bounds_hit;
+  wire rq_pick_read = (rq_state_q == RQ_IDLE) && rq_found && !rq_pick_hit;
+  wire rq_read_again = (rq_state_q == RQ_READ) && !rq_bounds_hit;
+
+  assign bounds_re       = rq_pick_read || rq_read_again;
+  assign bounds_raddr    = (rq_state_q == RQ_IDLE) ? rq_pick : req_index;
   assign gap_req_valid   = (rq_state_q == RQ_OFFER) && rq_pending && !req_closing;
   assign req_done        = gap_req_valid & gap_req_ready;
   assign gap_req_channel = req_index[HFH_GAP_IDX_W-1:HFH_SEG_W];
