@@ -945,8 +945,9 @@ wait state. Channel status reads take one wait state.
      - Recovery-line data packets discarded because no request of their channel was
        outstanding.
 
-A shadow freed by its winner's good check and a held packet found to be a duplicate when
-hold offers it count ``DUPLICATE``. A held packet freed by its own bad check counts
+A shadow freed by its winner's good check counts ``DUPLICATE`` in the cycle the winner's
+check is applied, unless its own check failed before. A held packet found to be a
+duplicate when hold offers it counts ``DUPLICATE``. A held packet freed by its own bad check counts
 nothing beyond ``FCS_BAD``.
 
 Counters are 32 bits and wrap. A counter event in the same cycle as ``COUNTER_CLEAR``
@@ -1018,7 +1019,9 @@ is lost.
      - Previous-session packets dropped.
    * - 3
      - ``SESSION``
-     - Session switches when decided, including those undone later. The first packet after a reset is not a switch.
+     - Session switches: a packet of a new session held while the channel waits for the
+       switch, including waits dropped later because every new-session packet failed. The
+       first packet after a reset is not a switch.
    * - 4
      - ``CANCEL``
      - Cancel records sent.
