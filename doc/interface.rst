@@ -936,10 +936,11 @@ wait state. Channel status reads take one wait state.
      - Request frames that repeat an earlier request of the same range.
    * - 11
      - ``REPLIES``
-     - Recovery-line data packets matched to an outstanding request.
+     - Replies accepted: recovery-line data packets matched to an outstanding request and
+       not found to be duplicates.
    * - 12
      - ``REPLIES_LATE``
-     - Replies found to be duplicates.
+     - Replies found to be duplicates. They do not count in ``REPLIES``.
    * - 13
      - ``REPLIES_UNMATCHED``
      - Recovery-line data packets discarded because no request of their channel was
