@@ -22,7 +22,7 @@ Structure
      - Header byte capture, registered header geometry, IPv4 checksum, early checks,
        lookup key, payload window.
    * - ``hfh_rx_lookup``
-     - 64-entry compare stage, lowest-entry encoder, registered result.
+     - 64-entry compare and lowest-entry OR-encoder in one stage, registered result.
    * - ``hfh_rx_fields``
      - Combinational session, sequence and count extraction for one profile from a
        venue-aligned byte window. The rebuild unit reuses it.
@@ -41,9 +41,11 @@ Every beat goes through three registers:
 
 #. Stage 1 holds the input beat as received. Header bytes are captured at lanes that
    depend only on the tag and IHL, the checksum accumulates, the lookup compares
-   destination address and port in the port beat, and the payload window is written.
-#. Stage 2 holds the beat one cycle later. The encoder runs on the compare result, the
-   early checks are decided, the pass and decision are made and the header kind is formed.
+   destination address and port in the port beat and encodes the lowest matching entry,
+   and the payload window is written.
+#. Stage 2 holds the beat one cycle later. The registered channel and profile of the
+   lookup are used, the early checks are decided, the pass and decision are made and the
+   header kind is formed.
 #. The output registers drive the receiver outputs.
 
 .. list-table::
@@ -65,6 +67,12 @@ Every beat goes through three registers:
      - the frame's last beat
      - 3
 
+The lookup isolates the lowest matching entry with a log-depth prefix OR over the 64
+match bits and forms the channel number and the profile with OR trees, so there is no
+priority chain. Its channel, profile and found flag are registered at the port beat and
+copied once more, one cycle later, into the result that stays valid for the rest of the
+frame.
+
 The registered lookup result is ready three cycles after the port beat (the beat with
 the UDP destination port). A venue header can end before that, so the fields come
 from one of three paths, chosen by how early the profile is known:
@@ -77,7 +85,7 @@ from one of three paths, chosen by how early the profile is known:
   registered profile.
 * Header ending in the port beat (payload at lane 6, first-message offset up to 2):
   the fields and kind of all eight profiles are formed from venue bytes 0 and 1, and the
-  encoder output selects one.
+  profile registered at the port beat selects one.
 
 The decision position of every profile is registered from the header geometry, so a
 decision needs only a select and a compare once the channel is known.
@@ -188,7 +196,8 @@ Resets and enable
 -----------------
 
 ``s_tready`` is low during ``rst_n``, for one cycle after it, and while ``clear`` is
-high. ``clear`` returns all control state to reset in one cycle but keeps the frame
+high. It comes from a flop that is reset low and set at the first clock edge after
+``rst_n`` rises, so the reset net never reaches the handshake or the beat enables. ``clear`` returns all control state to reset in one cycle but keeps the frame
 tracker, which follows the MAC's framing. After a clear that cut a frame, the rest of
 that frame is discarded up to its ``tlast`` and raises no event. Outputs already in the
 pipeline when ``clear`` rises are cancelled. ``rst_n`` clears the frame tracker as

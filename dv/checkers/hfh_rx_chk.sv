@@ -69,8 +69,16 @@ module hfh_rx_chk #(
   end
 
   // INPUT
+  // The ready is a flop. A reset that is low from time 0 has no falling edge, so the
+  // flop is cleared only by the first clock edge in reset, and the rule starts there.
+  logic reset_edge_seen_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reset_edge_seen_q <= 1'b1;
+  end
+
   a_ready_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_tready)
+  assert property (@(posedge clk) (!rst_n && reset_edge_seen_q) |-> !s_tready)
   else $error("hfh_rx line %0d: s_tready high in reset", LINE);
 
   a_ready_clear :

@@ -104,8 +104,19 @@ module hfh_rx #(
   output reg [HFH_RX_EV_N-1:0] rx_event;
 
   // INPUT HANDSHAKE
-  // The reset arrives synchronized, so its release is already a register output.
-  assign s_tready = rst_n && !clear;
+  // The ready is a register, so the reset net never reaches the handshake or the
+  // beat enables. It rises in the second cycle after the reset ends.
+  reg ready_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign s_tready = ready_q && !clear;
 
   wire in_fire;
 

@@ -1,4 +1,4 @@
-// Channel table match of one line: parallel compare, then a registered-input encoder.
+// Channel table match of one line: parallel compare and OR-encoder, then the registered result.
 
 module hfh_rx_lookup (
     clk,
@@ -24,7 +24,6 @@ module hfh_rx_lookup (
 
   localparam ADDR_W = 32;
   localparam PORT_W = 16;
-  localparam GROUPS = HFH_CHANNELS / 8;
 
   input wire clk;
   input wire rst_n;
@@ -45,62 +44,94 @@ module hfh_rx_lookup (
   output reg [HFH_PROF_IDX_W-1:0] lk_prof_q;
 
   // COMPARE STAGE
-  wire [HFH_CHANNELS-1:0] match;
-  reg  [HFH_CHANNELS-1:0] hit_q;
-  reg                     encode_q;
+  // The lowest matching entry wins. It is isolated with a log-depth prefix OR and
+  // encoded with OR trees, so the stage has no priority chain.
+  localparam LEVELS = 6;
+
+  wire [           HFH_CHANNELS-1:0] match;
+  wire [(LEVELS+1)*HFH_CHANNELS-1:0] below;  // level l: a match among the 2^l entries beneath
+  wire [           HFH_CHANNELS-1:0] lowest;
 
   genvar e;
+  genvar l;
   generate
     for (e = 0; e < HFH_CHANNELS; e = e + 1) begin : g_entry
       assign match[e] = tbl_valid[e] &
                         (tbl_addr[e*ADDR_W+:ADDR_W] == key_addr) &
                         (tbl_port[e*PORT_W+:PORT_W] == key_port);
     end
+
+    assign below[0+:HFH_CHANNELS] = {match[HFH_CHANNELS-2:0], 1'b0};
+    for (l = 0; l < LEVELS; l = l + 1) begin : g_level
+      assign below[(l+1)*HFH_CHANNELS+:HFH_CHANNELS] = below[l*HFH_CHANNELS+:HFH_CHANNELS] |
+          (below[l*HFH_CHANNELS+:HFH_CHANNELS] << (1 << l));
+    end
   endgenerate
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hit_q    <= {HFH_CHANNELS{1'b0}};
-      encode_q <= 1'b0;
-    end else if (clear) begin
-      hit_q    <= {HFH_CHANNELS{1'b0}};
-      encode_q <= 1'b0;
-    end else begin
-      if (key_valid) hit_q <= match;
-      encode_q <= key_valid;
-    end
-  end
+  assign lowest = match & ~below[LEVELS*HFH_CHANNELS+:HFH_CHANNELS];
 
   // ENCODER
-  // Lowest set bit of each group of eight, then the lowest group.
-  function [2:0] lowest8;
-    input [7:0] bits;
-    integer i;
+  // Channel bit b is the OR of the entries whose number has bit b set.
+  function [HFH_CHANNELS-1:0] entries_with_bit;
+    input integer bit_index;
+    integer entry;
     begin
-      lowest8 = 3'd0;
-      for (i = 7; i >= 0; i = i - 1) begin
-        if (bits[i]) lowest8 = i[2:0];
+      entries_with_bit = {HFH_CHANNELS{1'b0}};
+      for (entry = 0; entry < HFH_CHANNELS; entry = entry + 1) begin
+        entries_with_bit[entry] = ((entry >> bit_index) % 2) == 1;
       end
     end
   endfunction
 
-  wire [  GROUPS-1:0] group_any;
-  wire [GROUPS*3-1:0] group_low;
+  wire [      HFH_CH_W-1:0] encode_channel;
+  wire [HFH_PROF_IDX_W-1:0] encode_prof;
 
-  genvar g;
+  genvar c;
   generate
-    for (g = 0; g < GROUPS; g = g + 1) begin : g_group
-      assign group_any[g]      = |hit_q[g*8+:8];
-      assign group_low[g*3+:3] = lowest8(hit_q[g*8+:8]);
+    for (c = 0; c < HFH_CH_W; c = c + 1) begin : g_channel_bit
+      assign encode_channel[c] = |(lowest & entries_with_bit(c));
+    end
+
+    for (c = 0; c < HFH_PROF_IDX_W; c = c + 1) begin : g_prof_bit
+      wire [HFH_CHANNELS-1:0] prof_bit;
+
+      for (e = 0; e < HFH_CHANNELS; e = e + 1) begin : g_prof_entry
+        assign prof_bit[e] = chan_prof[e*HFH_PROF_IDX_W+c];
+      end
+
+      assign encode_prof[c] = |(lowest & prof_bit);
     end
   endgenerate
 
-  wire [2:0] group_sel;
+  reg                      found_q;
+  reg [      HFH_CH_W-1:0] channel_q;
+  reg [HFH_PROF_IDX_W-1:0] prof_q;
+  reg                      encode_q;
 
-  assign group_sel  = lowest8(group_any);
-  assign lk_found   = |group_any;
-  assign lk_channel = {group_sel, group_low[group_sel*3+:3]};
-  assign lk_prof    = chan_prof[lk_channel*HFH_PROF_IDX_W+:HFH_PROF_IDX_W];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      found_q   <= 1'b0;
+      channel_q <= {HFH_CH_W{1'b0}};
+      prof_q    <= {HFH_PROF_IDX_W{1'b0}};
+      encode_q  <= 1'b0;
+    end else if (clear) begin
+      found_q   <= 1'b0;
+      channel_q <= {HFH_CH_W{1'b0}};
+      prof_q    <= {HFH_PROF_IDX_W{1'b0}};
+      encode_q  <= 1'b0;
+    end else begin
+      if (key_valid) begin
+        found_q   <= |match;
+        channel_q <= encode_channel;
+        prof_q    <= encode_prof;
+      end
+      encode_q <= key_valid;
+    end
+  end
+
+  assign lk_found   = found_q;
+  assign lk_channel = channel_q;
+  assign lk_prof    = prof_q;
 
   // RESULT REGISTER
   always @(posedge clk or negedge rst_n) begin

@@ -179,7 +179,7 @@ module hfh_tb_apb (
           while (rst_n) tick();
           while (!rst_n) tick();
           start_cycle = cycle;
-          while (cycle + 1 < start_cycle + tb_top.ready_delay) tick();
+          while (cycle + 1 < start_cycle + tb_top.apb_ready_delay) tick();
         end
 
         "GO": begin

@@ -8,6 +8,7 @@ module hfh_tb_protocol #(
     input longint unsigned cycle,
     input logic            go,
     input int unsigned     ready_delay,
+    input int unsigned     apb_ready_delay,
     input int unsigned     clear_cycles,
     input logic            line_tvalid [LINES],
     input logic            line_tready [LINES],
@@ -26,6 +27,7 @@ module hfh_tb_protocol #(
   bit              require_access = 1'b0;
   bit              apb_first_pending = 1'b0;
   bit              apb_status_wait = 1'b0;
+  bit              apb_hw_access = 1'b0;   // APB setup phase in its first cycle after rst_n
   bit              rst_seen_low = 1'b0;
   bit              in_hw_reset = 1'b1;     // from rst_n low until tready returns
   longint unsigned rst_rise_cycle = 0;
@@ -90,13 +92,19 @@ module hfh_tb_protocol #(
       rst_rise_cycle = cycle + 1;
     end else if (in_hw_reset && rst_seen_low) begin
       if (cycle == rst_rise_cycle) $fdisplay(event_fd, "%0d rst_rise", cycle);
+      if (cycle < rst_rise_cycle + apb_ready_delay && pready) begin
+        tb_top.fail($sformatf("pready high %0d cycles after rst_n rose, expected %0d",
+                              cycle - rst_rise_cycle, apb_ready_delay));
+      end
+      // APB leaves reset on its own cycle, which may come before the lines'.
+      if (cycle == rst_rise_cycle + apb_ready_delay) begin
+        apb_hw_access = access[LINES];
+        apb_status_wait = access[LINES] && !pwrite && paddr >= 16'h3000 && paddr < 16'h3400;
+        apb_first_pending = access[LINES] && !apb_status_wait;
+      end
       if (cycle < rst_rise_cycle + ready_delay) begin
         if (any_ready) begin
           tb_top.fail($sformatf("s_*_tready high %0d cycles after rst_n rose, expected %0d",
-                                cycle - rst_rise_cycle, ready_delay));
-        end
-        if (pready) begin
-          tb_top.fail($sformatf("pready high %0d cycles after rst_n rose, expected %0d",
                                 cycle - rst_rise_cycle, ready_delay));
         end
       end else if (!all_ready) begin
@@ -118,6 +126,7 @@ module hfh_tb_protocol #(
 
     if (ready_low && all_ready && rst_n) begin
       ready_low = 1'b0;
+      if (ready_fall_in_hw) access[LINES] = apb_hw_access;
       $fdisplay(event_fd, "%0d reset_end %s %02h", cycle, ready_fall_in_hw ? "hw" : "dp", access);
       if (!ready_fall_in_hw && cycle - ready_fall_cycle != clear_cycles) begin
         tb_top.fail($sformatf("datapath reset held s_*_tready low %0d cycles, expected %0d",
@@ -128,8 +137,10 @@ module hfh_tb_protocol #(
         tb_top.fail($sformatf("no access on every port in the first cycle after a reset (%02h)",
                               access));
       end
-      apb_status_wait = access[LINES] && !pwrite && paddr >= 16'h3000 && paddr < 16'h3400;
-      apb_first_pending = access[LINES] && !apb_status_wait;
+      if (!ready_fall_in_hw) begin
+        apb_status_wait = access[LINES] && !pwrite && paddr >= 16'h3000 && paddr < 16'h3400;
+        apb_first_pending = access[LINES] && !apb_status_wait;
+      end
       in_hw_reset = 1'b0;
     end else if (!ready_low && !any_ready) begin
       ready_low = 1'b1;
