@@ -76,10 +76,6 @@ Every output is a flop or a wire from a flop.
      - out
      - 24
      - ``HOLD_TIMEOUT``.
-   * - ``csr_stale_timeout``
-     - out
-     - 32
-     - ``STALE_TIMEOUT``. Also used inside the unit.
    * - ``csr_req_src_mac`` ``csr_req_dst_mac``
      - out
      - 48, 48
@@ -200,7 +196,8 @@ We avoid 64 counters of 32 bits. A free-running 32-bit cycle counter is stamped 
 per-channel register by every header record of the channel, on any line, and a channel
 is watched from its first header record after reset. A scan pipeline visits one channel
 per cycle. It reads the stamp, forms the age against the cycle counter in the next stage,
-and compares it with ``STALE_TIMEOUT`` in the third. A header record of the channel in
+and compares it with ``STALE_TIMEOUT`` in the third. ``STALE_TIMEOUT`` is used only
+here, so it is not a port of the unit. A header record of the channel in
 any stage cancels that compare, because the stamp it carries is out of date. A header
 record clears the channel's bit in its own cycle and wins over an expiry in the same
 cycle.

@@ -221,7 +221,7 @@ bind hfh_csr hfh_csr_chk u_hfh_csr_chk (
     .time_inc_q        (time_inc_q),
     .irq_status_q      (irq_status_q),
     .irq_enable_q      (irq_enable_q),
-    .csr_stale_timeout (csr_stale_timeout),
+    .csr_stale_timeout (stale_timeout),
     .chan_stale        (chan_stale),
     .stale_set         (stale_set),
     .rx_hdr_valid      (rx_hdr_valid),

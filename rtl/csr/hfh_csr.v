@@ -36,7 +36,6 @@ module hfh_csr (
     csr_fec_settle,
     csr_block_timeout,
     csr_hold_timeout,
-    csr_stale_timeout,
     csr_req_src_mac,
     csr_req_dst_mac,
     csr_req_src_addr,
@@ -108,7 +107,6 @@ module hfh_csr (
   output wire [HFH_FEC_SETTLE_W-1:0] csr_fec_settle;
   output wire [HFH_BLOCK_TIMEOUT_W-1:0] csr_block_timeout;
   output wire [HFH_HOLD_TIMEOUT_W-1:0] csr_hold_timeout;
-  output wire [HFH_STALE_TIMEOUT_W-1:0] csr_stale_timeout;
   output wire [HFH_MAC_W-1:0] csr_req_src_mac;
   output wire [HFH_MAC_W-1:0] csr_req_dst_mac;
   output wire [HFH_IP_ADDR_W-1:0] csr_req_src_addr;
@@ -400,9 +398,10 @@ module hfh_csr (
   end
 
   // SETTINGS AND STALE CHANNELS
-  wire [HFH_CHANNELS-1:0] chan_stale;
-  wire                    stale_set;
-  wire [      WORD_W-1:0] settings_rd_data;
+  wire [HFH_STALE_TIMEOUT_W-1:0] stale_timeout;
+  wire [       HFH_CHANNELS-1:0] chan_stale;
+  wire                           stale_set;
+  wire [             WORD_W-1:0] settings_rd_data;
 
   hfh_csr_settings u_settings (
       .clk                (clk),
@@ -424,7 +423,7 @@ module hfh_csr (
       .csr_fec_b          (csr_fec_b),
       .csr_fec_settle     (csr_fec_settle),
       .csr_block_timeout  (csr_block_timeout),
-      .csr_stale_timeout  (csr_stale_timeout),
+      .csr_stale_timeout  (stale_timeout),
       .csr_hold_timeout   (csr_hold_timeout),
       .csr_req_src_mac    (csr_req_src_mac),
       .csr_req_dst_mac    (csr_req_dst_mac),
@@ -437,7 +436,7 @@ module hfh_csr (
   hfh_csr_stale u_stale (
       .clk          (clk),
       .rst_n        (rst_n),
-      .stale_timeout(csr_stale_timeout),
+      .stale_timeout(stale_timeout),
       .hdr_valid    (rx_hdr_valid),
       .hdr_channel  (rx_hdr_channel),
       .chan_stale   (chan_stale),

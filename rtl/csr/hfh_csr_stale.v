@@ -129,6 +129,7 @@ module hfh_csr_stale (
     end
   end
 
-  assign chan_stale = stale_q;
+  // The bits are masked as well, so a read right after a write of 0 already sees 0.
+  assign chan_stale = stale_q & {HFH_CHANNELS{stale_timeout != {STAMP_W{1'b0}}}};
 
 endmodule

@@ -150,9 +150,6 @@ module hfh_top (
   wire [HFH_FEC_SETTLE_W-1:0] csr_fec_settle;
   wire [HFH_BLOCK_TIMEOUT_W-1:0] csr_block_timeout;
   wire [HFH_HOLD_TIMEOUT_W-1:0] csr_hold_timeout;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [HFH_STALE_TIMEOUT_W-1:0] csr_stale_timeout;  // used inside the register unit
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [HFH_MAC_W-1:0] csr_req_src_mac;
   wire [HFH_MAC_W-1:0] csr_req_dst_mac;
   wire [HFH_IP_ADDR_W-1:0] csr_req_src_addr;
@@ -621,7 +618,6 @@ module hfh_top (
       .csr_fec_settle      (csr_fec_settle),
       .csr_block_timeout   (csr_block_timeout),
       .csr_hold_timeout    (csr_hold_timeout),
-      .csr_stale_timeout   (csr_stale_timeout),
       .csr_req_src_mac     (csr_req_src_mac),
       .csr_req_dst_mac     (csr_req_dst_mac),
       .csr_req_src_addr    (csr_req_src_addr),
@@ -641,13 +637,13 @@ module hfh_top (
       .req_idle            (req_idle & fec_idle)
   );
 
-  assign m_msg_tvalid    = msg_tvalid & rst_sync_n;
+  assign m_msg_tvalid = msg_tvalid & rst_sync_n;
 
   // FEC, HOLD, GAP AND REQUEST EVENTS
   // The units raise disjoint events, so OR merges them.
-  assign fx_event        = arb_fx_event | req_event | fec_event;
-  assign pready          = csr_pready & rst_sync_n;
-  assign irq             = csr_irq & rst_sync_n;
+  assign fx_event     = arb_fx_event | req_event | fec_event;
+  assign pready       = csr_pready & rst_sync_n;
+  assign irq          = csr_irq & rst_sync_n;
 
   // HOLD STORE
   // No packet source is connected until the ordering part of the hold unit is wired, so

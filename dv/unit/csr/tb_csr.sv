@@ -165,7 +165,6 @@ module tb_csr;
   logic [                       15:0] csr_fec_settle;
   logic [                       23:0] csr_block_timeout;
   logic [                       23:0] csr_hold_timeout;
-  logic [                       31:0] csr_stale_timeout;
   logic [                       47:0] csr_req_src_mac;
   logic [                       47:0] csr_req_dst_mac;
   logic [                       31:0] csr_req_src_addr;
@@ -211,7 +210,6 @@ module tb_csr;
       .csr_fec_settle      (csr_fec_settle),
       .csr_block_timeout   (csr_block_timeout),
       .csr_hold_timeout    (csr_hold_timeout),
-      .csr_stale_timeout   (csr_stale_timeout),
       .csr_req_src_mac     (csr_req_src_mac),
       .csr_req_dst_mac     (csr_req_dst_mac),
       .csr_req_src_addr    (csr_req_src_addr),
@@ -230,6 +228,13 @@ module tb_csr;
       .msg_idle            (msg_idle),
       .req_idle            (req_idle)
   );
+
+  // Trace of the channel reset handshake, with +trace
+  always @(posedge clk)
+    if ($test$plusargs("trace"))
+      $display("[%0d] psel %b pen %b wr %b addr %h wdata %h rdy %b err %b rdata %h pulse %b busy %b release %b",
+               cyc, psel, penable, pwrite, paddr, pwdata, pready, pslverr, prdata, csr_chan_rst_valid,
+               arb_chan_rst_busy, stub_release);
 
   // STUB ARBITER
   // Busy rises in the cycle after the start pulse and falls when the test
@@ -303,6 +308,8 @@ module tb_csr;
   logic [31:0] m_fx_count[FX_COUNTERS];
   logic m_dp_busy;
   logic m_chan_busy;
+  logic m_setup_seen;  // a setup phase was seen for the transfer in progress
+  logic m_setup_err;
   logic m_chan_seen;
   logic [5:0] m_chan_channel;
   logic [31:0] m_time_inc;
@@ -330,6 +337,8 @@ module tb_csr;
     for (int i = 0; i < FX_COUNTERS; i++) m_fx_count[i] = '0;
     m_dp_busy       = 1'b0;
     m_chan_busy     = 1'b0;
+    m_setup_seen    = 1'b0;
+    m_setup_err     = 1'b0;
     m_chan_seen     = 1'b0;
     m_chan_channel  = '0;
     m_time_inc      = 32'h0002_C71C;
@@ -431,7 +440,9 @@ module tb_csr;
     int index, sub;
     reg_class_e cls = classify(address, index, sub);
     if (cls == C_UNMAPPED) return 1'b1;
-    if (write && cls == C_CHAN_RESET && m_chan_busy) return 1'b1;
+    // The busy flag is decoded at the setup phase, with the arbiter's flag of that cycle.
+    if (write && cls == C_CHAN_RESET && m_chan_busy && !(m_chan_seen && !arb_chan_rst_busy))
+      return 1'b1;
     return 1'b0;
   endfunction
 
@@ -530,10 +541,18 @@ module tb_csr;
       model_reset();
     end else begin
       automatic logic done = psel && penable && pready;
-      automatic logic wr = done && pwrite && !model_error(paddr, 1'b1);
+      // a write is refused by the state at its setup phase
+      automatic logic wr = done && pwrite && !(m_setup_seen ? m_setup_err : model_error(paddr, 1'b1));
       automatic int index, sub;
       automatic reg_class_e cls = classify(paddr, index, sub);
       automatic logic [8:0] set = event_irq(rx_event, am_event, fx_event);
+
+      if (psel && !penable) begin
+        m_setup_seen = 1'b1;
+        m_setup_err  = model_error(paddr, pwrite);
+      end else if (done) begin
+        m_setup_seen = 1'b0;
+      end
 
       // Read snapshot of the time counter at setup and access
       if (psel && !penable && !pwrite && cls == C_TIME_LO) m_time_setup = m_time;
@@ -651,7 +670,6 @@ module tb_csr;
       if (csr_fec_b !== m_setting[18][7:0]) fail("csr_fec_b");
       if (csr_fec_settle !== m_setting[19][15:0]) fail("csr_fec_settle");
       if (csr_block_timeout !== m_setting[20][23:0]) fail("csr_block_timeout");
-      if (csr_stale_timeout !== m_setting[21]) fail("csr_stale_timeout");
       if (csr_hold_timeout !== m_setting[24][23:0]) fail("csr_hold_timeout");
       if (csr_req_src_mac !== {m_setting[27][15:0], m_setting[26]}) fail("csr_req_src_mac");
       if (csr_req_dst_mac !== {m_setting[29][15:0], m_setting[28]}) fail("csr_req_dst_mac");
@@ -1322,6 +1340,7 @@ module tb_csr;
   // The register map allows a stale bit to rise from STALE_TIMEOUT to
   // STALE_TIMEOUT + 66 cycles after the channel's last header record.
   localparam int STALE_LATE = 66;
+  int stale_offsets[10] = '{36, 38, 39, 40, 41, 42, 60, 90, 104, 110};
   longint last_header                                                   [CHANNELS];
   logic   armed                                                         [CHANNELS];
   longint timeout_written = 0;  // cycle of the last STALE_TIMEOUT write
@@ -1444,6 +1463,58 @@ module tb_csr;
     end
   endtask
 
+  // TWO WRITERS
+  // The meeting points of the register unit, each at several offsets.
+  task automatic test_meet();
+    logic [63:0] stale;
+
+    // CHAN_RESET written around the cycle the busy flag falls: the setup phase decides
+    for (int d = 0; d < 6; d++) begin
+      write_reg(A_CHAN_RESET, 32'h8000_0000 | d);
+      idle(3);
+      fork
+        begin
+          idle(d);
+          stub_release = 1'b1;
+          @(negedge clk);
+          stub_release = 1'b0;
+        end
+        begin
+          idle(2);
+          write_reg(A_CHAN_RESET, 32'h8000_0010 | d);
+        end
+      join
+      idle(3);
+      read_check(A_CHAN_RESET);
+      read_check(A_STATUS);
+      stub_release = 1'b1;
+      @(negedge clk);
+      stub_release = 1'b0;
+      idle(3);
+      read_check(A_CHAN_RESET);
+      read_check(A_IRQ_STATUS);
+      write_reg(A_IRQ_STATUS, 32'h002);
+      read_check(A_IRQ_STATUS);
+    end
+
+    // STALE_TIMEOUT written to 0 around the expiry of a channel
+    stale_loose = 1'b1;
+    stale_reset_model();
+    foreach (stale_offsets[i]) begin
+      write_reg(16'h0054, 32'd40);
+      timeout_written = cyc;
+      headers(11, -1, -1, -1);
+      idle(stale_offsets[i]);
+      write_reg(16'h0054, 32'd0);
+      check_stale(0, stale);
+      if (stale != 0) fail($sformatf("stale %h after STALE_TIMEOUT 0 at offset %0d", stale, stale_offsets[i]));
+      idle(80);
+      check_stale(0, stale);
+      if (stale != 0) fail($sformatf("stale %h with detection off", stale));
+      write_reg(A_IRQ_STATUS, 32'h040);
+    end
+  endtask
+
   // MAIN
   initial begin
     int seed = 1;
@@ -1470,6 +1541,7 @@ module tb_csr;
       "csr_hw_reset":   test_hw_reset();
       "csr_random":     test_random();
       "csr_stale":      test_stale();
+      "csr_meet":       test_meet();
       default:          fail($sformatf("unknown test '%s'", test_name));
     endcase
     idle(5);
