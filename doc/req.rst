@@ -2,12 +2,13 @@ Request unit (hfh_req)
 ======================
 
 ``hfh_req`` turns the requests of the gap unit into retransmission request frames on
-``m_req``, one frame at a time, and keeps a table of outstanding requests that the
-arbiter uses to accept or drop replies on the recovery line. It takes a request from
-``gap_req`` only when it can start building the frame, so the queue of waiting requests
-is the set of pending slots inside ``hfh_gap``, served round robin over the 256 range
-slots. No request is lost under output backpressure, because a pending slot stays
-pending until ``hfh_req`` takes it.
+``m_req`` and keeps a table of outstanding requests that the arbiter uses to accept or
+drop replies on the recovery line. It holds one taken request besides the frame on the
+port, and takes the next request while the last two beats of a frame leave, so frames
+follow back to back. It takes a request from ``gap_req`` only when the frame can start
+two cycles later, so the queue of waiting requests is the set of pending slots inside
+``hfh_gap``, served round robin over the 256 range slots. No request is lost under
+output backpressure, because a pending slot stays pending until ``hfh_req`` takes it.
 
 Retry timing belongs to ``hfh_gap`` (see the gap unit note). ``hfh_req`` sends each
 request it takes exactly once and never retries on its own.
@@ -134,34 +135,67 @@ order, so MAC bits 47:40, IPv4 address bits 31:24 and port bits 15:8 are sent fi
      - count
      - ``gap_req_count``, big endian.
 
-Settings are copied when the build starts, so a register write never changes a frame
-that is waiting or being sent.
+Settings, the server of the channel's profile included, are copied at the transfer, so
+a register write never changes a frame that is waiting or being sent.
 
 Timing
 ------
 
-A request taken in cycle h has its server and session read in cycles h+1 and h+2. The
-IPv4 checksum is a three-stage adder tree (address halves, their sum with the fixed
-fields, carry fold) followed by the final fold and inversion, so the frame is built in
-cycle h+5 and its first beat is offered in cycle h+7. ``hfh_gap`` offers a request 3
-cycles after the cycle it decides to request, so the first beat leaves 10 cycles and the
-last beat 17 cycles after that decision when no other request waits and the output is
-ready. The specification asks for 32. The figure is the worst case over the requests of
-``req_retries`` (``make test``), from the decision to the last beat, and every test
-without output backpressure fails a request that is taken at once and takes more than
-32.
+The beat on ``m_req`` is a register, loaded when the frame starts and at every beat
+transfer. A request taken in cycle h has its fields and settings in place in cycle h+1,
+and its session is read from the arbiter in cycle h+2. The IPv4 checksum is a
+three-stage adder tree (address halves, their sum with the fixed fields, carry fold)
+followed by the final fold and inversion, and is ready in cycle h+4, when beat 3 is
+loaded at the earliest. The frame of a first request therefore starts in cycle h+1 and
+its first beat is offered in cycle h+2. A retry waits one more cycle for its spacing
+check, so its first beat is offered in cycle h+3.
+
+``hfh_gap`` offers a request 2 cycles after the cycle it decides to request, so with the
+output ready the first beat of a request that does not wait leaves 4 cycles after that
+decision and its last beat 11 cycles after it. A request decided while others wait
+leaves when the frames ahead of it have left, 8 cycles per frame. The specification
+asks for the first beat within 32 cycles of the decision. A burst of n requests decided
+in consecutive cycles (neighbouring range slots) leaves its last first beat
+4 + 7 (n - 1) cycles after its decision, so up to five such requests meet the target and
+a sixth does not. Requests of different channels on the same slot are decided 4 cycles
+apart, and up to eight of them meet it. These bounds follow from the frame length and
+were not all run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure (``make req-latency``, test ``req_latency``)
+     - Result
+     - Target
+   * - Decision to first beat, every first request
+     - 25 cycles
+     - 32
+   * - Decision to last beat, every first request
+     - 32 cycles
+     - none
+
+``req_latency`` runs twelve rounds with ``REQ_RATE`` 0 and the output ready. Each round
+makes the ranges of several channels real in consecutive event cycles, at a different
+point of the scan: six channels on slot 0, four ranges on neighbouring slots of two
+channels, or four channels on random slots. The worst case is a request that waits
+behind three others of neighbouring slots.
 
 ``REQ_RATE`` is the least number of cycles between the first beats of two frames. A
-request is taken only when the rate limit lets its frame start 7 cycles later, so the
-retry timer of ``hfh_gap``, which starts at the transfer, starts with the frame. No new
-request is taken while a frame is built, waits or is sent, so frames start at least 15
-cycles apart whatever ``REQ_RATE`` is. A 62-byte frame with its preamble and gap takes
-about 24 cycles on a 10 Gb/s MAC, so this never limits the port.
+request is taken only when the rate limit lets its frame start 2 cycles later, so the
+retry timer of ``hfh_gap``, which starts at the transfer, starts with the frame. Frames
+start exactly ``REQ_RATE`` cycles apart when requests wait, and 8 cycles apart when
+``REQ_RATE`` is 8 or less. A 62-byte frame with its preamble and gap takes about 24
+cycles on a 10 Gb/s MAC, so a MAC without a frame buffer paces the frames with
+``m_req_tready``.
 
 A retry also waits until ``REQ_RETRY`` has passed since the first beat of the previous
 frame of its range. A 256-entry RAM keeps the first-beat cycle of each range slot for
 this. It matters only when ``m_req_tready`` held back that previous first beat, because
 the gap unit times retries from the transfer.
+
+Because the next request is taken during beat 6 of a frame, its fields replace those of
+the frame on the port while beat 7 is still to come. Beat 7 (the low half of the first
+sequence and the count) is therefore taken from a copy made when the frame starts.
 
 Outstanding requests
 --------------------
@@ -234,7 +268,7 @@ byte by byte against its request, with the IPv4 checksum summed independently.
      - Covers
    * - ``req_retries``
      - One range: request, two retries at least ``REQ_RETRY`` apart, release for retries,
-       counter events, latency from declaration to last beat.
+       counter events.
    * - ``req_replies``
      - Reply accepted, range closed, lingering entry, late reply counted and closing
        the entry, no further request, an unanswered entry expiring, a sequence wrap in
@@ -242,11 +276,13 @@ byte by byte against its request, with the IPv4 checksum summed independently.
    * - ``req_policy``
      - FEC wait, FEC failure, gap timeout, retry limit 0.
    * - ``req_force``
-     - Forced release of the oldest of three ranges, then of the next.
+     - Forced release of the oldest of three ranges, then of the next. A force two
+       cycles after a ``HFH_RNG_REAL`` and after a close of its channel, and one in the
+       cycle of a ``HFH_RNG_REAL``.
    * - ``req_rate``
-     - Six ranges at once with ``m_req_tready`` high and ``REQ_RATE`` from 9 to 41 in
-       steps of 8: frames exactly ``REQ_RATE`` apart (15 for 9), each first beat 7 cycles
-       after its request was taken.
+     - Six ranges declared in one scan pass with ``m_req_tready`` high and ``REQ_RATE``
+       from 1 to 41 in steps of 8: frames exactly ``REQ_RATE`` apart (8 for 1), each
+       first beat 2 cycles after its request was taken.
    * - ``req_load``
      - All 256 slots at once with random output backpressure and a retry time shorter
        than one round of requests: every range requested twice with the retry spacing
@@ -255,6 +291,11 @@ byte by byte against its request, with the IPv4 checksum summed independently.
      - Datapath reset in a frame held by backpressure, no frame in quiesce, clear, a
        request after the clear, channel reset withdrawing the entry, hardware reset in a
        frame with a range opened in the first cycle after it.
+   * - ``req_latency``
+     - Bursts of requests of several channels with ``REQ_RATE`` 0 and the output ready
+       (see `Timing`_). Every test without output backpressure and with ``REQ_RATE`` of
+       8 or less also fails a first request whose first beat leaves more than 32 cycles
+       after its decision.
 
-All seven pass (``make test`` with the req tests, seed 1). Frame headers are not yet read
+All eight pass (``make test`` with the req tests, seed 1). Frame headers are not yet read
 by tshark at this level. The top-level tests do that.

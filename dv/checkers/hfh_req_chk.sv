@@ -86,8 +86,11 @@ module hfh_req_chk (
   // DATAPATH RESET
   // A frame in progress is finished, no frame starts while quiesce is high, and
   // nothing is sent in the clear.
+  // A frame starts after an idle cycle or right behind the last beat of the previous one.
   a_no_start_quiesce :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(m_req_tvalid) |-> !$past(quiesce))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_req_tvalid && beat == 0 && (!$past(m_req_tvalid) || $past(m_req_tvalid && m_req_tready && m_req_tlast)))
+      |-> !$past(quiesce))
   else $error("%m: frame started during a datapath reset");
 
   a_idle_frame :

@@ -51,12 +51,13 @@ module hfh_req (
 
   localparam BEAT_W = 3;
   localparam [BEAT_W-1:0] LAST_BEAT = 3'd7;  // 62-byte frame in 8 beats
+  localparam [BEAT_W-1:0] TAKE_BEAT = 3'd6;  // beat from which the next request is taken
   localparam [HFH_KEEP_W-1:0] LAST_KEEP = 8'h3F;
-  localparam [3:0] BUILD_CYCLES = 4'd5;  // session read and checksum tree
+  localparam [1:0] BUILD_CYCLES = 2'd1;  // fields copied, checksum tree runs behind the beats
   localparam INDEX_W = HFH_CH_W + HFH_SEG_W;
   localparam RANGES = HFH_CHANNELS * HFH_SEGMENTS;
   localparam TIME_W = 27;  // frame start times modulo 2^27
-  localparam [HFH_REQ_RATE_W-1:0] RATE_LEAD = 16'd8;  // accept to first beat, plus one
+  localparam [HFH_REQ_RATE_W-1:0] RATE_LEAD = 16'd3;  // accept to first beat, plus one
   localparam [HFH_REQ_RATE_W-1:0] RATE_OPEN = 16'd2;
 
   // Fixed header fields
@@ -120,86 +121,95 @@ module hfh_req (
   input wire [HFH_REQ_RATE_W-1:0] csr_req_rate;
   input wire [HFH_REQ_RETRY_W-1:0] csr_req_retry;
 
-  // FRAME STATES
+  // TAKEN REQUEST
+  // One request is held from its transfer until its frame starts. The frame on the
+  // port has its own beat counter, so the next request is taken while the last
+  // beats of the previous frame leave, and frames follow back to back.
   localparam [1:0] FR_IDLE = 2'd0;
   localparam [1:0] FR_BUILD = 2'd1;
-  localparam [1:0] FR_WAIT = 2'd2;  // built, held by the rate limit or a datapath reset
-  localparam [1:0] FR_SEND = 2'd3;
+  localparam [1:0] FR_WAIT = 2'd2;  // built, held by the port, rate, retry or quiesce
 
   reg [1:0] frame_state_q;
-  reg [3:0] build_count_q;
-  reg [BEAT_W-1:0] beat_q;
+  reg [1:0] build_count_q;
+  reg sending_q;
+  reg [BEAT_W-1:0] beat_q;  // beat on the port
   reg [HFH_REQ_RATE_W-1:0] rate_wait_q;
-  // The wait state leaves one cycle before the first beat, so it looks one cycle ahead.
+  // A frame starts one cycle after its start is decided, so the rate looks one cycle ahead.
   wire rate_open = (rate_wait_q <= RATE_OPEN);
   wire accept = gap_req_valid & gap_req_ready;
   wire beat_done = m_req_tvalid & m_req_tready;
   wire first_beat_done = beat_done && (beat_q == {BEAT_W{1'b0}});
   wire last_beat_done = beat_done && (beat_q == LAST_BEAT);
+  wire port_free = !sending_q || last_beat_done;
+  wire retry_open;
+  wire built;
+  wire frame_start;
 
-  // A request is taken only when its frame can start 7 cycles later, so the retry
+  // A request is taken only when its frame can start 2 cycles later, so the retry
   // timer of hfh_gap, which starts at the transfer, also starts at the frame.
-  assign gap_req_ready = (frame_state_q == FR_IDLE) && (rate_wait_q <= RATE_LEAD) && !quiesce &&
-      !clear;
+  assign gap_req_ready = (frame_state_q == FR_IDLE) && (!sending_q || (beat_q >= TAKE_BEAT)) &&
+      (rate_wait_q <= RATE_LEAD) && !quiesce && !clear;
 
   // ACCEPTED REQUEST
+  // Settings are copied at the transfer, so a register write never changes a frame
+  // that is waiting or being sent.
+  wire [HFH_PROF_IDX_W-1:0] accept_profile =
+      csr_chan_prof[gap_req_channel*HFH_PROF_IDX_W+:HFH_PROF_IDX_W];
   reg [HFH_CH_W-1:0] channel_q;
   reg [HFH_SEQ_W-1:0] first_q;
   reg [HFH_CNT_W-1:0] count_q;
   reg retry_q;
   reg [INDEX_W-1:0] index_q;
+  reg [HFH_MAC_W-1:0] dst_mac_q;
+  reg [HFH_MAC_W-1:0] src_mac_q;
+  reg [HFH_IP_ADDR_W-1:0] src_addr_q;
+  reg [HFH_IP_ADDR_W-1:0] dst_addr_q;
+  reg [HFH_UDP_PORT_W-1:0] src_port_q;
+  reg [HFH_UDP_PORT_W-1:0] dst_port_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      channel_q <= {HFH_CH_W{1'b0}};
-      first_q   <= {HFH_SEQ_W{1'b0}};
-      count_q   <= {HFH_CNT_W{1'b0}};
-      retry_q   <= 1'b0;
-      index_q   <= {INDEX_W{1'b0}};
-    end else if (accept) begin
-      channel_q <= gap_req_channel;
-      first_q   <= gap_req_first;
-      count_q   <= gap_req_count;
-      retry_q   <= gap_req_retry;
-      index_q   <= {gap_req_channel, gap_req_slot};
-    end
-  end
-
-  assign sess_rd_channel = channel_q;
-
-  // HEADER FIELDS
-  // Settings are copied when the build starts, so a register write never changes
-  // a frame that is waiting or being sent.
-  wire [HFH_PROF_IDX_W-1:0] profile = csr_chan_prof[channel_q*HFH_PROF_IDX_W+:HFH_PROF_IDX_W];
-  reg  [     HFH_MAC_W-1:0] dst_mac_q;
-  reg  [     HFH_MAC_W-1:0] src_mac_q;
-  reg  [ HFH_IP_ADDR_W-1:0] src_addr_q;
-  reg  [ HFH_IP_ADDR_W-1:0] dst_addr_q;
-  reg  [HFH_UDP_PORT_W-1:0] src_port_q;
-  reg  [HFH_UDP_PORT_W-1:0] dst_port_q;
-  reg  [    HFH_SESS_W-1:0] session_q;
-  wire                      build_start = (frame_state_q == FR_BUILD) && (build_count_q == 4'd0);
-  wire                      session_take = (frame_state_q == FR_BUILD) && (build_count_q == 4'd1);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+      channel_q  <= {HFH_CH_W{1'b0}};
+      first_q    <= {HFH_SEQ_W{1'b0}};
+      count_q    <= {HFH_CNT_W{1'b0}};
+      retry_q    <= 1'b0;
+      index_q    <= {INDEX_W{1'b0}};
       dst_mac_q  <= {HFH_MAC_W{1'b0}};
       src_mac_q  <= {HFH_MAC_W{1'b0}};
       src_addr_q <= {HFH_IP_ADDR_W{1'b0}};
       dst_addr_q <= {HFH_IP_ADDR_W{1'b0}};
       src_port_q <= {HFH_UDP_PORT_W{1'b0}};
       dst_port_q <= {HFH_UDP_PORT_W{1'b0}};
-      session_q  <= {HFH_SESS_W{1'b0}};
+    end else if (accept) begin
+      channel_q  <= gap_req_channel;
+      first_q    <= gap_req_first;
+      count_q    <= gap_req_count;
+      retry_q    <= gap_req_retry;
+      index_q    <= {gap_req_channel, gap_req_slot};
+      dst_mac_q  <= csr_req_dst_mac;
+      src_mac_q  <= csr_req_src_mac;
+      src_addr_q <= csr_req_src_addr;
+      dst_addr_q <= csr_req_server_addr[accept_profile*HFH_IP_ADDR_W+:HFH_IP_ADDR_W];
+      src_port_q <= csr_req_src_port;
+      dst_port_q <= csr_req_server_port[accept_profile*HFH_UDP_PORT_W+:HFH_UDP_PORT_W];
+    end
+  end
+
+  // SESSION
+  // The arbiter answers one cycle after the channel, so the session is in place three
+  // cycles after the transfer, well before beat 5.
+  reg [HFH_SESS_W-1:0] session_q;
+  reg [1:0] session_wait_q;
+
+  assign sess_rd_channel = channel_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      session_wait_q <= 2'b00;
+      session_q      <= {HFH_SESS_W{1'b0}};
     end else begin
-      if (build_start) begin
-        dst_mac_q  <= csr_req_dst_mac;
-        src_mac_q  <= csr_req_src_mac;
-        src_addr_q <= csr_req_src_addr;
-        dst_addr_q <= csr_req_server_addr[profile*HFH_IP_ADDR_W+:HFH_IP_ADDR_W];
-        src_port_q <= csr_req_src_port;
-        dst_port_q <= csr_req_server_port[profile*HFH_UDP_PORT_W+:HFH_UDP_PORT_W];
-      end
-      if (session_take) begin
+      session_wait_q <= {session_wait_q[0], accept};
+      if (session_wait_q[1]) begin
         session_q <= sess_rd_session;
       end
     end
@@ -207,7 +217,8 @@ module hfh_req (
 
   // IPV4 HEADER CHECKSUM
   // Three adder stages: address halves, their sum with the fixed fields, and the
-  // carry fold. The second fold cannot carry again.
+  // carry fold. The second fold cannot carry again. The checksum is ready four
+  // cycles after the transfer, when beat 3 is loaded at the earliest.
   reg  [16:0] src_sum_q;
   reg  [16:0] dst_sum_q;
   reg  [18:0] total_sum_q;
@@ -231,12 +242,14 @@ module hfh_req (
   // RETRY SPACING
   // A retry also waits until REQ_RETRY has passed since the first beat of the
   // range's previous frame, which covers a previous first beat held back by
-  // m_req_tready.
+  // m_req_tready. The deadline is ready in the cycle after the build.
   reg  [TIME_W-1:0] now_q;
   reg  [TIME_W-1:0] retry_due_q;
   wire [TIME_W-1:0] last_start;
   wire [TIME_W-1:0] retry_distance = now_q - retry_due_q;
-  wire              retry_open = !retry_q || !retry_distance[TIME_W-1];
+  wire              build_start = (frame_state_q == FR_BUILD) && (build_count_q == 2'd0);
+
+  assign retry_open = !retry_q || !retry_distance[TIME_W-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -264,45 +277,67 @@ module hfh_req (
   );
 
   // FRAME SEQUENCE
+  // A first request may start at the end of its build. A retry waits one cycle more
+  // for its spacing check.
+  assign built = ((frame_state_q == FR_BUILD) && (build_count_q == BUILD_CYCLES - 1) && !retry_q) ||
+      ((frame_state_q == FR_WAIT) && retry_open);
+  assign frame_start = built && port_free && rate_open && !quiesce && !clear;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_state_q <= FR_IDLE;
-      build_count_q <= 4'd0;
-      beat_q        <= {BEAT_W{1'b0}};
+      build_count_q <= 2'd0;
     end else if (clear) begin
       frame_state_q <= FR_IDLE;
-      build_count_q <= 4'd0;
-      beat_q        <= {BEAT_W{1'b0}};
+      build_count_q <= 2'd0;
     end else begin
       case (frame_state_q)
         FR_IDLE: begin
           if (accept) begin
             frame_state_q <= FR_BUILD;
-            build_count_q <= 4'd0;
+            build_count_q <= 2'd0;
           end
         end
         FR_BUILD: begin
-          build_count_q <= build_count_q + 4'd1;
+          build_count_q <= build_count_q + 2'd1;
           if (build_count_q == BUILD_CYCLES - 1) begin
-            frame_state_q <= FR_WAIT;
+            frame_state_q <= frame_start ? FR_IDLE : FR_WAIT;
           end
         end
         FR_WAIT: begin
-          if (rate_open && retry_open && !quiesce) begin
-            frame_state_q <= FR_SEND;
-            beat_q        <= {BEAT_W{1'b0}};
-          end
-        end
-        FR_SEND: begin
-          if (last_beat_done) begin
+          if (frame_start) begin
             frame_state_q <= FR_IDLE;
-          end
-          if (beat_done) begin
-            beat_q <= beat_q + 1'b1;
           end
         end
         default: frame_state_q <= FR_IDLE;
       endcase
+    end
+  end
+
+  // PORT
+  // The beat on the port is a register. Beat 7 comes from its own copy of the
+  // request's tail, because the next request overwrites the fields during beat 6.
+  reg [HFH_SEQ_W/2+HFH_CNT_W-1:0] tail_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sending_q <= 1'b0;
+      beat_q    <= {BEAT_W{1'b0}};
+      tail_q    <= {HFH_SEQ_W / 2 + HFH_CNT_W{1'b0}};
+    end else if (clear) begin
+      sending_q <= 1'b0;
+      beat_q    <= {BEAT_W{1'b0}};
+    end else begin
+      if (frame_start) begin
+        sending_q <= 1'b1;
+        beat_q    <= {BEAT_W{1'b0}};
+        tail_q    <= {first_q[HFH_SEQ_W/2-1:0], count_q};
+      end else if (last_beat_done) begin
+        sending_q <= 1'b0;
+        beat_q    <= {BEAT_W{1'b0}};
+      end else if (beat_done) begin
+        beat_q <= beat_q + 1'b1;
+      end
     end
   end
 
@@ -334,10 +369,14 @@ module hfh_req (
     end
   endfunction
 
+  wire [BEAT_W-1:0] next_beat = frame_start ? {BEAT_W{1'b0}} : beat_q + 1'b1;
+  wire load_beat = frame_start || (beat_done && !last_beat_done);
+  reg [HFH_DATA_W-1:0] beat_data;
+
   always @* begin
-    case (beat_q)
+    case (next_beat)
       3'd0:
-      m_req_tdata = beat_bytes(
+      beat_data = beat_bytes(
         dst_mac_q[47:40],
         dst_mac_q[39:32],
         dst_mac_q[31:24],
@@ -348,7 +387,7 @@ module hfh_req (
         src_mac_q[39:32]
       );
       3'd1:
-      m_req_tdata = beat_bytes(
+      beat_data = beat_bytes(
         src_mac_q[31:24],
         src_mac_q[23:16],
         src_mac_q[15:8],
@@ -359,7 +398,7 @@ module hfh_req (
         IP_VERSION_TOS[7:0]
       );
       3'd2:
-      m_req_tdata = beat_bytes(
+      beat_data = beat_bytes(
         IP_TOTAL_LEN[15:8],
         IP_TOTAL_LEN[7:0],
         IP_IDENT[15:8],
@@ -370,7 +409,7 @@ module hfh_req (
         IP_TTL_PROTO[7:0]
       );
       3'd3:
-      m_req_tdata = beat_bytes(
+      beat_data = beat_bytes(
         ip_checksum[15:8],
         ip_checksum[7:0],
         src_addr_q[31:24],
@@ -381,7 +420,7 @@ module hfh_req (
         dst_addr_q[23:16]
       );
       3'd4:
-      m_req_tdata = beat_bytes(
+      beat_data = beat_bytes(
         dst_addr_q[15:8],
         dst_addr_q[7:0],
         src_port_q[15:8],
@@ -392,7 +431,7 @@ module hfh_req (
         UDP_LEN[7:0]
       );
       3'd5:
-      m_req_tdata = beat_bytes(
+      beat_data = beat_bytes(
         8'h00,
         8'h00,
         session_q[7:0],
@@ -403,7 +442,7 @@ module hfh_req (
         session_q[47:40]
       );
       3'd6:
-      m_req_tdata = beat_bytes(
+      beat_data = beat_bytes(
         session_q[55:48],
         session_q[63:56],
         session_q[71:64],
@@ -414,23 +453,31 @@ module hfh_req (
         first_q[39:32]
       );
       default:
-      m_req_tdata = beat_bytes(
-        first_q[31:24],
-        first_q[23:16],
-        first_q[15:8],
-        first_q[7:0],
-        count_q[15:8],
-        count_q[7:0],
+      beat_data = beat_bytes(
+        tail_q[47:40],
+        tail_q[39:32],
+        tail_q[31:24],
+        tail_q[23:16],
+        tail_q[15:8],
+        tail_q[7:0],
         8'h00,
         8'h00
       );
     endcase
   end
 
-  assign m_req_tvalid = (frame_state_q == FR_SEND);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_req_tdata <= {HFH_DATA_W{1'b0}};
+    end else if (load_beat) begin
+      m_req_tdata <= beat_data;
+    end
+  end
+
+  assign m_req_tvalid = sending_q;
   assign m_req_tlast  = (beat_q == LAST_BEAT);
   assign m_req_tkeep  = m_req_tlast ? LAST_KEEP : {HFH_KEEP_W{1'b1}};
-  assign req_idle     = (frame_state_q != FR_SEND);
+  assign req_idle     = !sending_q;
 
   // OUTSTANDING REQUESTS
   wire reply_valid;

@@ -9,7 +9,9 @@ module tb_req;
   localparam int CHANNELS = 64;
   localparam int FX_EV_W = HFH_FX_EV_N * HFH_EV_CNT_W;
   localparam int FRAME_BYTES = 62;
-  localparam int LATENCY_TARGET = 32;  // request within 32 cycles of the declaration
+  localparam int LATENCY_TARGET = 32;  // first beat within 32 cycles of the decision
+  localparam int TAKE_TO_FIRST = 2;  // request taken to first beat, first requests
+  localparam int TAKE_TO_RETRY = 3;  // request taken to first beat, retries
 
   // CLOCK AND RESET
   logic   clk = 1'b0;
@@ -240,8 +242,11 @@ module tb_req;
   int     late_counted = 0;
   int     released_counted = 0;
   longint declared_cycle                                                                  [256];
-  int     worst_latency = 0;
+  int     worst_first_beat = 0;  // decision to first beat, over every first request
+  int     worst_last_beat = 0;  // decision to last beat
+  int     latency_samples = 0;
   bit     m_req_tready_always = 1'b1;  // latency target applies only without backpressure
+  localparam int MIN_SPACING = 8;  // first beat to first beat, frames back to back
 
   function automatic int index_of(int ch, int slot);
     return ch * 4 + slot;
@@ -303,7 +308,7 @@ module tb_req;
   // PORT TIMING
   // Cycles of REAL events and of transfers on both ports, against the bounds of the
   // gap unit note: a timer of V cycles acts V to V + 260 cycles after its start, and
-  // gap_req_valid follows the decision by 3 cycles.
+  // gap_req_valid follows the decision by 2 cycles.
   localparam int LATE = 260;
   longint real_at     [256];
   longint request_at  [256];
@@ -326,8 +331,8 @@ module tb_req;
 
   // Declarations, for the latency figure
   always @(posedge clk) begin
-    if (rst_n && u_gap.scan_live_s2 && u_gap.decide_request_s2)
-      declared_cycle[u_gap.scan_index_s2] <= cyc;
+    if (rst_n && u_gap.gap_req_decide_valid)
+      declared_cycle[{u_gap.gap_req_decide_channel, u_gap.gap_req_decide_slot}] <= cyc;
   end
 
   // FRAME CAPTURE
@@ -409,11 +414,14 @@ module tb_req;
            i,
            frame_start - slots[i].request_cycle[$]
            ));
-    if (!retry && accepted_at == declared_cycle[i] + 3) begin
-      automatic int latency = int'(cyc - declared_cycle[i]);
-      if (latency > worst_latency) worst_latency = latency;
-      if (m_req_tready_always && latency > LATENCY_TARGET)
-        fail($sformatf("slot %0d: last beat %0d cycles after the declaration", i, latency));
+    if (!retry && m_req_tready_always && req_rate <= MIN_SPACING) begin
+      automatic int first_beat = int'(frame_start - declared_cycle[i]);
+      automatic int last_beat = int'(cyc - declared_cycle[i]);
+      latency_samples++;
+      if (first_beat > worst_first_beat) worst_first_beat = first_beat;
+      if (last_beat > worst_last_beat) worst_last_beat = last_beat;
+      if (first_beat > LATENCY_TARGET)
+        fail($sformatf("slot %0d: first beat %0d cycles after the decision", i, first_beat));
     end
     slots[i].requests++;
     slots[i].request_cycle.push_back(frame_start);
@@ -426,8 +434,9 @@ module tb_req;
         if (accept_cycle_q.size() == 0) fail("first beat without a request");
         else begin
           accepted_at = accept_cycle_q.pop_front();
-          if (cyc - accepted_at != 7 && m_req_tready_always)
-            fail("first beat not 7 cycles after the request was taken");
+          if (m_req_tready_always &&
+              cyc - accepted_at != (request_retry_q[0] ? TAKE_TO_RETRY : TAKE_TO_FIRST))
+            fail($sformatf("first beat %0d cycles after the request was taken", cyc - accepted_at));
         end
       end
       for (int b = 0; b < 8; b++) if (m_req_tkeep[b]) frame.push_back(m_req_tdata[8*b+:8]);
@@ -494,7 +503,6 @@ module tb_req;
       fail("no release for retries");
     if (requests_counted != 3 || retries_counted != 2) fail("REQUESTS or RETRIES events");
     if (released_counted != 1) fail("RANGES_RELEASED event");
-    $display("worst declaration to last beat: %0d cycles", worst_latency);
   endtask
 
   // A reply fills the range after the first request, then a late copy of the reply.
@@ -553,7 +561,7 @@ module tb_req;
     idle(1600);
     if (!slots[index_of(6, 0)].released || slots[index_of(6, 0)].reason != HFH_REL_TIMEOUT)
       fail("no release for the gap timeout");
-    check_window("gap timeout", first_req_at[24] - 3, release_at[24], gap_timeout);
+    check_window("gap timeout", first_req_at[24] - 2, release_at[24], gap_timeout);
 
     // A hold timeout shorter than the skew window waits for the declaration
     retry_limit  = 4'd3;
@@ -591,8 +599,8 @@ module tb_req;
     @(negedge clk);
     rng_force_valid = 1'b0;
     idle(10);
-    if (release_at[30] - force_cycle != 3)
-      fail($sformatf("release %0d cycles after the force, expected 3", release_at[30] - force_cycle
+    if (release_at[30] - force_cycle != 5)
+      fail($sformatf("release %0d cycles after the force, expected 5", release_at[30] - force_cycle
            ));
     if (!slots[index_of(7, 2)].released || slots[index_of(7, 2)].reason != HFH_REL_OVERFLOW)
       fail("oldest range not released on force");
@@ -603,17 +611,58 @@ module tb_req;
     rng_force_valid = 1'b0;
     idle(10);
     if (!slots[index_of(7, 0)].released) fail("second force did not release the next range");
+
+    // A force two cycles after a REAL of its channel sees that range
+    open_range(8, 3, 64'd50, 64'd60);
+    @(negedge clk);
+    rng_force_valid   = 1'b1;
+    rng_force_channel = 6'd8;
+    @(negedge clk);
+    rng_force_valid = 1'b0;
+    idle(10);
+    if (!slots[index_of(8, 3)].released || slots[index_of(8, 3)].reason != HFH_REL_OVERFLOW)
+      fail("force two cycles after a REAL released nothing");
+
+    // A force two cycles after the close of the oldest range releases the next one
+    open_range(9, 0, 64'd10, 64'd20);
+    open_range(9, 1, 64'd30, 64'd40);
+    idle(5);
+    close_range(9, 0);
+    @(negedge clk);
+    rng_force_valid   = 1'b1;
+    rng_force_channel = 6'd9;
+    @(negedge clk);
+    rng_force_valid = 1'b0;
+    idle(10);
+    if (!slots[index_of(9, 1)].released || slots[index_of(9, 1)].reason != HFH_REL_OVERFLOW)
+      fail("force two cycles after a close released nothing");
+
+    // A force in the same cycle as a REAL, with the channel's other range older
+    open_range(10, 2, 64'd10, 64'd20);
+    idle(5);
+    range_event(HFH_RNG_OPEN, 10, 0, 64'd30, 64'd40);
+    slots[index_of(10, 0)].used = 1'b1;
+    rng_force_valid   = 1'b1;
+    rng_force_channel = 6'd10;
+    range_event(HFH_RNG_REAL, 10, 0, 64'd30, 64'd40);
+    rng_force_valid = 1'b0;
+    idle(10);
+    if (!slots[index_of(10, 2)].released || slots[index_of(10, 0)].released)
+      fail("force with a REAL in its cycle did not release the older range");
   endtask
 
-  // Several ranges at once without backpressure: frames exactly REQ_RATE apart, or 15
-  // cycles when REQ_RATE is shorter, because a frame is built after the previous one
-  localparam int MIN_SPACING = 15;
+  // Several ranges at once without backpressure: frames exactly REQ_RATE apart, or 8
+  // cycles when REQ_RATE is shorter, because frames follow back to back
 
   task automatic test_rate();
     longint starts[$];
-    for (int rate = 9; rate <= 41; rate += 8) begin
+    for (int rate = 1; rate <= 41; rate += 8) begin
       req_rate = 16'(rate);
       starts   = {};
+      // The scan reaches slot 160 some 60 cycles later, after every skew window ended,
+      // so all six ranges are declared in one pass.
+      wait (u_gap.scan_q == 8'd100);
+      @(negedge clk);
       for (int ch = 40; ch < 46; ch++) open_range(ch, 0, 64'(ch * 10), 64'(ch * 10 + 4));
       for (int n = 0; n < 6; n++) begin
         wait_frames(frames + 1);
@@ -650,7 +699,47 @@ module tb_req;
     if (released_counted != 256)
       fail($sformatf("%0d ranges released, expected 256", released_counted));
     if (frames != 512) fail($sformatf("%0d frames, expected 512", frames));
-    $display("worst declaration to last beat under load: %0d cycles", worst_latency);
+  endtask
+
+  // Ranges of several channels declared together, with REQ_RATE 0 and the output
+  // ready. Each round makes the ranges real in consecutive event cycles and starts at
+  // a different point of the scan. The worst case over every first request is
+  // written for make req-latency.
+  task automatic test_latency();
+    int fd;
+    string path;
+    req_rate    = 16'd0;
+    retry_limit = 4'd1;
+    req_retry   = 24'd5000;
+    for (int round = 0; round < 12; round++) begin
+      idle(37 * round % 256);
+      if (round % 3 == 0) begin
+        // six channels, slot 0, four scan positions apart
+        for (int ch = 16; ch < 22; ch++) open_range(ch, 0, 64'(ch * 100), 64'(ch * 100 + 3));
+      end else if (round % 3 == 1) begin
+        // four ranges on neighbouring scan positions of two channels
+        open_range(40, 2, 64'd100, 64'd105);
+        open_range(40, 3, 64'd200, 64'd205);
+        open_range(41, 0, 64'd300, 64'd305);
+        open_range(41, 1, 64'd400, 64'd405);
+      end else begin
+        // four channels on random slots
+        for (int n = 0; n < 4; n++)
+          open_range(48 + n * 3, $urandom_range(3), 64'(n * 1000), 64'(n * 1000 + 9));
+      end
+      idle(2000);
+      for (int i = 0; i < 256; i++) if (slots[i].used) close_range(i / 4, i % 4);
+      idle(100);
+    end
+    if (latency_samples < 40) fail($sformatf("only %0d requests measured", latency_samples));
+    $display("decision to first beat: max %0d cycles, to last beat: max %0d, over %0d requests",
+             worst_first_beat, worst_last_beat, latency_samples);
+    if ($value$plusargs("latency=%s", path)) begin
+      fd = $fopen(path, "w");
+      $fdisplay(fd, "max %0d\nlast %0d\nsamples %0d", worst_first_beat, worst_last_beat,
+                latency_samples);
+      $fclose(fd);
+    end
   endtask
 
   // Datapath reset in the middle of a frame: the frame finishes, no new one starts.
@@ -738,6 +827,7 @@ module tb_req;
       "req_load":    test_load();
       "req_rate":    test_rate();
       "req_reset":   test_reset();
+      "req_latency": test_latency();
       default:       fail($sformatf("unknown test '%s'", test_name));
     endcase
     idle(20);
