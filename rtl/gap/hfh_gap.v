@@ -84,14 +84,14 @@ module hfh_gap (
   input wire [HFH_HOLD_TIMEOUT_W-1:0] csr_hold_timeout;
 
   // SLOT STATE HELPERS
-  function is_real;
+  function automatic is_real;
     input [HFH_GAP_ST_W-1:0] state;
     begin
       is_real = (state != HFH_GAP_ST_FREE) && (state != HFH_GAP_ST_OPEN);
     end
   endfunction
 
-  function is_released;
+  function automatic is_released;
     input [HFH_GAP_ST_W-1:0] state;
     begin
       is_released = (state == HFH_GAP_ST_REL_TIMEOUT) || (state == HFH_GAP_ST_REL_RETRIES) ||
@@ -99,7 +99,7 @@ module hfh_gap (
     end
   endfunction
 
-  function [HFH_REL_W-1:0] release_reason;
+  function automatic [HFH_REL_W-1:0] release_reason;
     input [HFH_GAP_ST_W-1:0] state;
     begin
       case (state)
@@ -111,7 +111,7 @@ module hfh_gap (
   endfunction
 
   // A deadline has passed when the cycle counter is at or beyond it, modulo 2^26.
-  function expired;
+  function automatic expired;
     input [HFH_GAP_TIME_W-1:0] now;
     input [HFH_GAP_TIME_W-1:0] deadline;
     reg [HFH_GAP_TIME_W-1:0] distance;
@@ -574,7 +574,7 @@ module hfh_gap (
   // CLOSES IN FLIGHT
   // A close reaches the slot state at the end of its third stage, so the ports also
   // look at the closes still in the event pipeline and never offer a closed range.
-  function closing;
+  function automatic closing;
     input [HFH_GAP_IDX_W-1:0] index;
     begin
       closing = (rng_valid && (rng_kind == HFH_RNG_CLOSE) && ({rng_channel, rng_slot} == index)) ||
