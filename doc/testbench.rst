@@ -48,7 +48,7 @@ run status. Every check reports through ``tb_top.fail``. The first failure is wr
 ``tb_status.txt``, and the run goes on so that the checker still gets a whole capture
 (``+stop_on_fail`` ends it at once). The first 20 failures are printed. A run ends
 normally when the APB script is done, every line model has sent its last frame and both
-outputs have had ``tvalid`` low for ``drain_cycles`` cycles.
+outputs have had ``tvalid`` low for ``drain_cycles`` cycles since then.
 
 Stimulus files
 --------------
@@ -98,12 +98,14 @@ Stimulus files
      cycle after its ``clear_cycles`` clear cycles. Put it between the ``SW_RESET``
      write and that transfer.
    * ``<cycle> IDLE <cycles>``: wait until every line model has sent its last frame and
-     both outputs have had ``tvalid`` low for that many cycles. Counter reads at the end
-     of a case go after it.
+     both outputs have had ``tvalid`` low for that many cycles since then. Counter reads
+     at the end of a case go after it. The generator waits 500 cycles, at least 12,000
+     in a case with FEC so that the last block can be rebuilt, and with the hold store
+     long enough for every range to be released by its timeouts.
 
    For a transfer, "no earlier than its cycle" applies to the setup phase. Transfers run
    back to back when they are due. After ``RST`` the next transfer's setup phase is the
-   first cycle after the reset (r + ``ready_delay``) when it is due by then, and its
+   first cycle after the reset (r + ``apb_ready_delay``) when it is due by then, and its
    access phase must complete in the next cycle with no wait state. ``pslverr``
    is checked on every write and ignored on reads.
 
@@ -156,8 +158,12 @@ Run-time options
      - 2000
      - Quiet output cycles that end a run.
    * - ``+ready_delay=N``
+     - 3
+     - Cycles from the ``rst_n`` rise to ``s_*_tready`` high.
+   * - ``+apb_ready_delay=N``
      - 2
-     - Cycles from the ``rst_n`` rise to ``s_*_tready`` and ``pready`` high.
+     - Cycles from the ``rst_n`` rise to the first cycle in which ``pready`` may be high
+       and an APB transfer may start.
    * - ``+clear_cycles=N``
      - 16
      - Cycles that ``s_*_tready`` is low in a datapath reset.
@@ -213,7 +219,8 @@ when that option is given), then rises so that it is sampled high first
 a random point inside a cycle, to exercise the asynchronous path, and releases it
 right after an edge, so ``rst_n`` is sampled low in exactly n cycles. We call the first
 cycle with ``rst_n`` sampled high the rise cycle r. The APB master waits for the rise
-before its next operation, whose setup phase is then cycle r + ``ready_delay``.
+before its next operation, whose setup phase is then cycle r + ``apb_ready_delay``. The
+lines leave reset in cycle r + ``ready_delay``, one cycle later by default.
 
 Checks in the testbench
 -----------------------
@@ -224,8 +231,8 @@ net can start low and so see no falling edge, which leaves its flops unreset unt
 first edge in simulation, whereas the clear pins of real flops are level-sensitive.
 
 * ``s_*_tready``, ``pready`` or ``irq`` high in a cycle with ``rst_n`` low.
-* ``s_*_tready`` or ``pready`` high before cycle r + ``ready_delay``, or
-  ``s_*_tready`` low in that cycle.
+* ``s_*_tready`` high before cycle r + ``ready_delay`` or low in that cycle, and
+  ``pready`` high before cycle r + ``apb_ready_delay``.
 * The four ``s_*_tready`` differ in any cycle.
 * A datapath reset holds ``s_*_tready`` low for other than ``clear_cycles`` cycles.
 * ``m_msg_tvalid`` or ``m_req_tvalid`` high with ``rst_n`` low, or unknown out of reset.
@@ -266,11 +273,24 @@ Capture files
    line's frames before it parses the capture.
 
 ``gap_req.txt``
-   Written only when the build has the gap unit. One request decision per line:
-   ``<cycle> <channel> <first_hex> <count> <retry>``, taken in the first cycle of every
-   ``gap_req_valid`` of the gap unit's request output, at the instance path that
-   ``make`` takes in ``TOP_GAP_PATH`` (``tb_top.u_dut.u_gap`` by default). A request
-   that waits for ``gap_req_ready`` is logged once, in its first cycle. The interface
+   Written only when the build has the gap unit, probed at the instance path that
+   ``make`` takes in ``TOP_GAP_PATH`` (``tb_top.u_dut.u_gap`` by default). It has three
+   kinds of lines:
+
+   * ``<cycle> D <channel> <slot> <retry>``: a pulse of the gap unit's internal
+     ``gap_req_decide_valid``, the cycle the unit decides to request.
+   * ``<cycle> <channel> <first_hex> <count> <retry> <slot>``: the first cycle of every
+     ``gap_req_valid`` of the gap unit's request output. A request that waits for
+     ``gap_req_ready`` is logged once.
+   * ``<cycle> T``: a transfer on the gap unit's request output.
+
+   The interface specification counts the 32-cycle request target from the decision,
+   which no port shows, so this is the one place where the testbench probes inside the
+   design. With an empty path the probe is not compiled and a case that measures the
+   target fails. ``TOP_GAP_DECIDE=0`` leaves out the ``D`` lines for a gap unit without
+   the decide signal. The checker then counts from the request output, and reports apart,
+   as a lower bound, a request that shows there within 3 cycles of the previous transfer,
+   because it may have waited inside the gap unit. The interface
    specification counts the 32-cycle request target from this internal cycle, so this is
    the one place where the testbench probes inside the design. With an empty path the
    probe is not compiled and a case that measures the target fails.
@@ -287,9 +307,11 @@ Capture files
    * ``<cycle> rst_rise``: the rise cycle r.
    * ``<cycle> ready_fall``: ``s_*_tready`` fell with ``rst_n`` high (datapath reset).
    * ``<cycle> reset_end <hw|dp> <mask_hex>``: first cycle with ``s_*_tready`` high
-     after a reset. Mask bits 0 to 3 are the lines with a handshake in that cycle and bit
-     4 is an APB setup phase in that cycle (whose transfer must then complete with no
-     wait state).
+     after a reset. Mask bits 0 to 3 are the lines with a handshake in that cycle. Bit 4
+     is an APB setup phase in APB's first cycle after the reset, which is cycle r +
+     ``apb_ready_delay`` after a hardware reset and the same cycle after a datapath
+     reset. That transfer must complete with no wait state, except a channel status read,
+     which takes one.
    * ``<cycle> irq <0|1>``: ``irq`` changed. It is taken as 0 before its first line.
    * ``<cycle> end``: the run ended.
 

@@ -40,6 +40,7 @@ TEST_SETTINGS = {
     "REQ_SRC_PORT": 41000,
 }
 SERVER_PORT = 50000
+FEC_IDLE = 12000
 
 
 # VENUE FEEDS
@@ -470,7 +471,13 @@ class Generator:
         return ops
 
     def idle_cycles(self):
-        return self.release_bound() if "hold" in self.features else 500
+        idle = self.release_bound() if "hold" in self.features else 500
+        radio = self.case.get("lines", {}).get("r", {})
+        if radio.get("fec") and any(c.get("fec_en") for c in self.case["channels"]):
+            # The last block may be rebuilt only after the last radio frame, by the slow
+            # path in up to 9,000 cycles.
+            idle = max(idle, FEC_IDLE)
+        return idle
 
     def final_ops(self, cycle, counts_exact):
         ops = ["%d IDLE %d" % (cycle, self.idle_cycles())]

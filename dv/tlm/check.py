@@ -13,6 +13,8 @@ import req  # noqa: E402
 import spec  # noqa: E402
 
 MASK64 = 2**64 - 1
+REQUEST_BEATS = 8
+GAP_QUEUE_CYCLES = 3
 
 
 class CheckError(Exception):
@@ -546,7 +548,8 @@ def check_hold(directory, case, beats_in, items, resets, enables, table_writes, 
 
     time_inc = case.get("time_inc", spec.RESET_TIME_INC)
     time_epochs = epochs + [c for c, rw, a, d, e in apb_log if rw == "W" and a == spec.TIME_HI]
-    checker = hold.run(case, packets, items, resets, settings, time_inc, time_epochs)
+    checker = hold.run(case, packets, items, resets, settings, time_inc, time_epochs,
+                       model_events)
     problems.extend(checker.problems)
     for ch in sorted({item.channel for item in items}):
         stream = [i for i in items if i.channel == ch]
@@ -624,29 +627,51 @@ def check_hold(directory, case, beats_in, items, resets, enables, table_writes, 
 
 
 def request_latency(directory, case, requests, settings, limit, features, report, checker):
-    """Cycles from the gap unit's request decision to the first beat of its frame."""
+    """Cycles from the gap unit's request decision to the first beat of its frame.
+
+    The decision is the gap unit's internal decide pulse when the probe logs it. Without
+    it, the cycle the request shows on the gap unit's port stands in. A request that
+    waited inside the gap unit behind another one shows there no earlier than 3 cycles
+    after that transfer, later than its decision, so it is then reported apart as a lower
+    bound.
+    """
     problems = []
     path = os.path.join(directory, "gap_req.txt")
     if "gap" not in features or not os.path.exists(path):
         if limit is not None:
             problems.append("request latency: no gap_req.txt, the build has no gap unit probe")
         return problems
-    decisions = []
+    offers = []
+    decides = []
+    queued = set()
+    transfer = None
     for number, line in enumerate(read_lines(path), 1):
         fields = line.split()
         try:
-            decisions.append((int(fields[0]), int(fields[1]), int(fields[2], 16),
-                              int(fields[3])))
+            if len(fields) == 2 and fields[1] == "T":
+                transfer = int(fields[0])
+            elif len(fields) == 5 and fields[1] == "D":
+                decides.append((int(fields[0]), int(fields[2]), int(fields[3])))
+            elif len(fields) == 6:
+                offers.append((int(fields[0]), int(fields[1]), int(fields[2], 16),
+                               int(fields[3]), int(fields[5])))
+                if transfer is not None and offers[-1][0] <= transfer + GAP_QUEUE_CYCLES:
+                    queued.add(len(offers) - 1)
+            else:
+                raise ValueError
         except (ValueError, IndexError):
             raise CheckError("gap_req.txt line %d not parsed: %r" % (number, line))
     ready_full = not any(arg.startswith("+req_ready_pct") for arg in case.get("plusargs", []))
     rate = settings.get("REQ_RATE", 0)
     worst = None
+    worst_queued = None
     samples = 0
+    samples_queued = 0
     used = set()
+    used_decides = set()
     for index, request in enumerate(requests):
         match = None
-        for number, (cycle, channel, first, count) in enumerate(decisions):
+        for number, (cycle, channel, first, count, slot) in enumerate(offers):
             if number in used or cycle > request.first_cycle:
                 continue
             if first == request.first and count == request.count:
@@ -657,28 +682,68 @@ def request_latency(directory, case, requests, settings, limit, features, report
                             "unit" % (index, request.first_cycle))
             continue
         used.add(match)
-        decided = decisions[match][0]
+        offered, channel, _, _, slot = offers[match]
+        decided = offered
+        exact = False
+        if decides:
+            found = [n for n, (cycle, ch, sl) in enumerate(decides)
+                     if n not in used_decides and ch == channel and sl == slot
+                     and cycle <= offered]
+            if not found:
+                problems.append("request %d (cycle %d) of ch %d slot %d follows no decide "
+                                "pulse of the gap unit" % (index, request.first_cycle,
+                                                           channel, slot))
+                continue
+            # A slot has one request pending at a time, so an older pulse of the same slot
+            # belonged to a request withdrawn before it was taken.
+            used_decides.update(found)
+            decided = decides[found[-1]][0]
+            exact = True
         previous = requests[index - 1] if index else None
-        if not ready_full or (previous is not None and (
-                previous.last_cycle >= decided or previous.first_cycle + rate > decided)):
+        # A request queued behind another frame counts, because the target allows only
+        # for the rate limit. The limit can hold a request back only when it is longer
+        # than a frame.
+        held = previous is not None and rate > REQUEST_BEATS and \
+            previous.first_cycle + rate > decided
+        if not ready_full or held:
             continue
         value = request.first_cycle - decided
+        if match in queued and not exact:
+            samples_queued += 1
+            if worst_queued is None or value > worst_queued[0]:
+                worst_queued = (value, index)
+            continue
         samples += 1
         if worst is None or value > worst[0]:
             worst = (value, index)
-    unsent = len(decisions) - len(used)
+    unsent = len(offers) - len(used)
     if unsent:
         checker.hit("gap_req_unsent", unsent)
     with open(os.path.join(directory, "request_latency.txt"), "w") as handle:
         handle.write("max %s\nsamples %d\n" % ("none" if worst is None else worst[0], samples))
+        if worst is not None:
+            handle.write("worst request %d at cycle %d\n" % (
+                worst[1], requests[worst[1]].first_cycle))
+        handle.write("decided at %s\n" % ("the decide pulse" if decides else "the port"))
+        handle.write("queued max %s samples %d\n" % (
+            "none" if worst_queued is None else worst_queued[0], samples_queued))
     if worst is not None:
-        report.append("request latency: max %d cycles over %d requests" % (worst[0], samples))
+        report.append("request latency: max %d cycles over %d requests, from %s" % (
+            worst[0], samples, "the decide pulse" if decides else "the gap unit's port"))
+    if worst_queued is not None:
+        report.append("request latency of requests queued in the gap unit: at least %d "
+                      "cycles over %d requests (decision cycle not seen)" % (
+                          worst_queued[0], samples_queued))
     if limit is not None:
         if worst is None:
             problems.append("request latency: no request measured")
         elif worst[0] > limit:
             problems.append("request %d left %d cycles after the gap unit decided it, target "
                             "%d" % (worst[1], worst[0], limit))
+        if worst_queued is not None and worst_queued[0] > limit:
+            problems.append("request %d, queued in the gap unit, left %d cycles after it "
+                            "showed on the gap unit's port, target %d" % (
+                                worst_queued[1], worst_queued[0], limit))
     return problems
 
 
@@ -825,6 +890,7 @@ def check_registers_hold(apb_log, rx, checker, packets, events, items, clear, fe
         exact["HOLD_DROP"] = (0, data_high if overflow else 0)
         for name in ("OLD_SESSION", "MSG_OVERFLOW", "CHAN_RESET_DROP"):
             exact[name] = (0, data_high)
+        exact["OLD_SESSION"] = (len(checker.verdicts), data_high)
         exact["DUPLICATE"] = (0 if overflow else checker.duplicates_sure, data_high)
     else:
         overflow = True

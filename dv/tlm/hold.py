@@ -1,3 +1,4 @@
+import model
 import spec
 
 try:
@@ -56,6 +57,7 @@ class HoldCheck:
         self.duplicates_sure = 0
         self.left = None
         self.zeros = {}
+        self.verdicts = {}
 
     def hit(self, name, amount=1):
         self.cover[name] = self.cover.get(name, 0) + amount
@@ -268,7 +270,9 @@ class HoldCheck:
         """Earliest header of a frame beyond this position, which opens its range."""
         cycles = []
         for pkt in self.decided(ch):
-            if pkt.kind != "data" or pkt.cut or self.session_of(pkt) != session:
+            if pkt.cut or self.session_of(pkt) != session:
+                continue
+            if pkt.kind != "data" and (pkt.bad_check or self.absolute[pkt.key] <= position):
                 continue
             if self.absolute[pkt.key] > position:
                 cycles.append(pkt.beat_cycles[pkt.decision_beat])
@@ -320,13 +324,33 @@ class HoldCheck:
         return self.waiting_bytes(cycle, 200) >= OVERFLOW_SHARE * capacity
 
     def heartbeat_jump(self, ch, session, position, cycle):
-        """A heartbeat or end-of-session packet beyond the message moves E past it."""
+        """A heartbeat or end-of-session packet beyond the message moves E past it.
+
+        While the channel holds packets the heartbeat is held instead and bounds a range,
+        which the gap unit releases like any other, so it excuses nothing.
+        """
         for pkt in self.decided(ch):
             if pkt.kind == "data" or pkt.bad_check or self.session_of(pkt) != session:
                 continue
-            if self.absolute[pkt.key] > position and \
-                    pkt.beat_cycles[pkt.decision_beat] < cycle:
+            header = pkt.beat_cycles[pkt.decision_beat]
+            if self.absolute[pkt.key] > position and header < cycle:
+                if self.holding(ch, session, header):
+                    self.hit("heartbeat_held")
+                    continue
                 self.hit("release_by_heartbeat")
+                return True
+        return False
+
+    def holding(self, ch, session, cycle):
+        """The channel had a packet in hold at this cycle: a packet decided before it went
+        out on the hold lane clearly after it."""
+        for (key, tid), delivery in self.deliveries.items():
+            pkt = delivery.pkt
+            if tid != 5 or not delivery.items or pkt.channel != ch or \
+                    self.session_of(pkt) != session:
+                continue
+            if pkt.beat_cycles[pkt.decision_beat] < cycle - DECIDE_MARGIN and \
+                    delivery.items[0].first_cycle > cycle + DECIDE_MARGIN:
                 return True
         return False
 
@@ -392,6 +416,113 @@ class HoldCheck:
                 holes += 1
         return holes
 
+    # SESSIONS
+    def session_rules(self, ch, channel_events):
+        """Follows the session switch in header and check order and marks the packets
+        that must never be delivered: previous-session packets and packets of a third
+        session that arrive while a new session waits for its first good check.
+
+        A mark needs DECIDE_MARGIN cycles between the header and the events that set and
+        end the state it depends on, because headers and checks of different lines may
+        reach the arbiter a few cycles apart from their beats. An optional header or a
+        channel reset in progress leaves the state unknown until the next reset, and
+        nothing is marked meanwhile.
+        """
+        fresh = {"has": False, "current": None, "previous": None, "waiting": None,
+                 "open": set(), "first": None, "known": True, "since": 0, "third": []}
+        state = dict(fresh)
+
+        def end_wait(cycle):
+            for pkt, header in state["third"]:
+                if cycle - header >= DECIDE_MARGIN:
+                    self.verdicts[pkt.key] = "third session while %s waits" % (
+                        state["waiting"].hex())
+            state["third"] = []
+
+        for event in channel_events:
+            kind = event[0]
+            if kind in ("reset", "chan_clear"):
+                state = dict(fresh, open=set(), third=[])
+                continue
+            if kind == "chan_reset":
+                state["known"] = False
+                continue
+            if kind == "header":
+                _, cycle, pkt, optional, cut_ok = event
+                if pkt.kind != "data" or not pkt.profile.session_width or not state["known"]:
+                    continue
+                session = self.session_of(pkt)
+                if optional or cut_ok:
+                    if session != state["current"]:
+                        state["known"] = False
+                    continue
+                if not state["has"]:
+                    state.update(has=True, current=session, first=pkt.key)
+                elif session == state["previous"]:
+                    if cycle - state["since"] >= DECIDE_MARGIN:
+                        self.verdicts[pkt.key] = "previous session"
+                elif session == state["current"]:
+                    pass
+                elif state["waiting"] is None:
+                    state.update(waiting=session, open={pkt.key}, since=cycle, third=[])
+                elif session == state["waiting"]:
+                    state["open"].add(pkt.key)
+                elif cycle - state["since"] >= DECIDE_MARGIN:
+                    state["third"].append((pkt, cycle))
+                continue
+            _, cycle, pkt, cut_ok = event
+            if pkt.key == state["first"]:
+                state["first"] = None
+                if pkt.bad_check:
+                    state = dict(fresh, open=set(), third=[])
+                continue
+            if pkt.key not in state["open"]:
+                continue
+            state["open"].discard(pkt.key)
+            if not pkt.bad_check:
+                end_wait(cycle)
+                state.update(previous=state["current"], current=state["waiting"],
+                             waiting=None, open=set(), since=cycle)
+                self.hit("session_commit")
+            elif not state["open"]:
+                end_wait(cycle)
+                state.update(waiting=None, since=cycle)
+                self.hit("session_wait_dropped")
+        for key, reason in sorted(self.verdicts.items()):
+            pkt = self.packets[key]
+            if pkt.channel != ch:
+                continue
+            self.hit("session_third_discarded" if reason.startswith("third")
+                     else "session_previous_dropped")
+            for (other, tid), delivery in self.deliveries.items():
+                if other == key and delivery.items:
+                    self.fail("ch %d: frame %s (%s) must be dropped, but seq %d went out on "
+                              "TID %d at cycle %d" % (ch, key, reason, delivery.items[0].seq,
+                                                      tid, delivery.items[0].first_cycle))
+                    break
+
+    def session_start(self, ch, pkt, position, item):
+        """A new session starts at its lowest held packet whose check passed.
+
+        Every good packet of the new session decided before the starting packet's check
+        was held then, so none of them may lie below the start.
+        """
+        session = self.session_of(pkt)
+        limit = pkt.beat_cycles[-1] - DECIDE_MARGIN
+        for other in self.decided(ch):
+            if other.kind != "data" or other.bad_check or other.cut or not other.messages \
+                    or self.session_of(other) != session or other.key in self.verdicts:
+                continue
+            if other.beat_cycles[other.decision_beat] >= limit or \
+                    self.position(other, other.seq) >= position:
+                continue
+            if self.overflow_possible(other.beat_cycles[-1]):
+                continue
+            self.fail("ch %d: session %s starts at seq %d (cycle %d), above frame %s at seq %d "
+                      "whose check had passed" % (ch, session.hex(), item.seq, item.first_cycle,
+                                                  other.key, other.seq))
+            return
+
     # SINK VIEW
     def replay(self, ch, bound, epochs, end_of_run):
         """Plays a channel's output as a sink would and checks flags and releases."""
@@ -421,6 +552,7 @@ class HoldCheck:
             if new_session:
                 if state["session"] is not None:
                     self.old_session_tail(ch, state, pkt)
+                    self.session_start(ch, pkt, position, item)
                     self.session_switches += 1
                     self.hit("session_switch_in_output")
                 state["history"].append((state["session"], state["last"], state["gap_owed"],
@@ -594,7 +726,7 @@ def output_cover(checker, items):
     checker.hit("counter_SESSION", checker.session_switches)
 
 
-def run(case, packets, items, resets, settings, time_inc, time_epochs):
+def run(case, packets, items, resets, settings, time_inc, time_epochs, events=()):
     checker = HoldCheck(case, packets, items, resets, settings, time_inc, time_epochs)
     hard_ends = [r["end"] for r in resets if r["kind"] in ("hw", "dp")]
     channels = sorted({p.channel for p in packets.values() if p.channel is not None}
@@ -625,6 +757,7 @@ def run(case, packets, items, resets, settings, time_inc, time_epochs):
                 epochs.append(flagged[0] if flagged else r["end"])
         epochs.sort()
         checker.check_cancels(ch, reset_near)
+        checker.session_rules(ch, model.channel_events(events, resets, ch))
         checker.replay(ch, bound[ch], epochs, end_of_run=True)
     output_cover(checker, items)
     return checker

@@ -176,7 +176,8 @@ class HoldDevice(Device):
     overlaps the pending winner is its shadow, freed by a good check and held after a
     bad one. A held packet that fails its check is freed. A packet of a new session is
     held until its good check, then the old session's held packets drain with their
-    ranges released and E takes the lowest good new-session packet.
+    ranges released and E takes the lowest good new-session packet. A packet of a third
+    session that arrives while one waits is dropped.
     """
 
     RELEASE_WAIT = 1500
@@ -191,6 +192,7 @@ class HoldDevice(Device):
         self.checked = set()
         self.released = 0
         self.skew = case.get("settings", {}).get("SKEW_WINDOW", 0)
+        self.third_session_drop = True
 
     def header(self, pkt, cycle, line):
         st = self.channel(pkt.channel)
@@ -202,6 +204,10 @@ class HoldDevice(Device):
             self.counters["OLD_SESSION"] += 1
             return
         if st["valid"] and session is not None and session != st["cur"]:
+            waiting = {entry[1].session for entry in self.arriving.get(pkt.channel, [])}
+            if self.third_session_drop and waiting and session not in waiting:
+                self.counters["OLD_SESSION"] += 1
+                return
             self.arriving.setdefault(pkt.channel, []).append((cycle, pkt))
             return
         end = (pkt.seq + pkt.count) % modulus
@@ -328,7 +334,7 @@ class HoldDevice(Device):
                 return
 
 
-def synthesize(directory, seed=1, ready_pct=None, hold=False):
+def synthesize(directory, seed=1, ready_pct=None, hold=False, third_session_drop=True):
     with open(os.path.join(directory, "case.json")) as handle:
         case = json.load(handle)
     config = Config.from_case(case)
@@ -389,6 +395,8 @@ def synthesize(directory, seed=1, ready_pct=None, hold=False):
     out = []
     kind = HoldDevice if hold else Device
     device = kind(case, packets, rng, ready_pct, out)
+    if hold:
+        device.third_session_drop = third_session_drop
     rx = {}
     for pkt in packets.values():
         for counter, value in rx_counts(pkt).items():

@@ -265,13 +265,13 @@ def test_early_hold_release_fails(golden_release, tmp_path):
     assert any("before its range" in p for p in problems), problems
 
 
-def hold_case(tmp_path, monkeypatch, name):
+def hold_case(tmp_path, monkeypatch, name, **options):
     monkeypatch.setenv("HFH_FEATURES", "hold")
     here = os.path.dirname(os.path.abspath(__file__))
     case = yaml.safe_load(open(os.path.join(here, "..", "tests", "cases", name + ".yaml")))
     directory = str(tmp_path / name)
     gen.write_outputs(gen.Generator(dict(case, name=name)), directory)
-    synth.synthesize(directory, hold=True)
+    synth.synthesize(directory, hold=True, **options)
     return directory
 
 
@@ -279,7 +279,7 @@ def hold_case(tmp_path, monkeypatch, name):
                                   "five_ranges", "shadow_bad_winner", "shadow_good_early",
                                   "tentative_fail", "pending_hold", "late_bad_fcs",
                                   "wrap_session_gap", "corrupt_hold", "ce1_session_cancel",
-                                  "review_corrupt_session"])
+                                  "review_corrupt_session", "session_third_wait"])
 def test_hold_case_passes_on_idealized_device(tmp_path, monkeypatch, name):
     # The hold cases without resets must accept a block that follows the hold rules.
     assert run(hold_case(tmp_path, monkeypatch, name)) == []
@@ -290,3 +290,9 @@ def test_promoted_shadow_missing_fails(tmp_path, monkeypatch):
     edit(directory, "out_beats.txt", lambda lines: [l for l in lines if l.split()[1] != "5"])
     problems = run(directory)
     assert any("never delivered" in p or "without a gap flag" in p for p in problems), problems
+
+
+def test_third_session_delivered_fails(tmp_path, monkeypatch):
+    directory = hold_case(tmp_path, monkeypatch, "session_third_wait", third_session_drop=False)
+    problems = run(directory)
+    assert any("third session" in p for p in problems), problems

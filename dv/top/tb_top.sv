@@ -17,7 +17,8 @@ module tb_top;
   int unsigned seed = 1;
   longint unsigned max_cycles = 1000000;
   int unsigned drain_cycles = 2000;
-  int unsigned ready_delay = 2;
+  int unsigned ready_delay = 3;         // rst_n rise to s_*_tready
+  int unsigned apb_ready_delay = 2;     // rst_n rise to the first APB setup phase
   int unsigned clear_cycles = 16;
   bit stop_on_fail = 1'b0;
 
@@ -27,6 +28,7 @@ module tb_top;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("drain_cycles=%d", drain_cycles));
     void'($value$plusargs("ready_delay=%d", ready_delay));
+    void'($value$plusargs("apb_ready_delay=%d", apb_ready_delay));
     void'($value$plusargs("clear_cycles=%d", clear_cycles));
     stop_on_fail = $test$plusargs("stop_on_fail");
     void'($urandom(seed));
@@ -284,7 +286,7 @@ module tb_top;
 
   // GAP UNIT REQUEST PROBE
   // The request target is counted from the cycle the gap unit decides to request, which
-  // no port shows, so its request output is logged for the checker.
+  // no port shows, so its decisions and its request output are logged for the checker.
 `ifdef HFH_TB_GAP_PROBE
   int gap_fd;
   logic gap_waiting = 1'b0;
@@ -299,10 +301,19 @@ module tb_top;
     if (!rst_n) begin
       gap_waiting <= 1'b0;
     end else begin
+`ifdef HFH_TB_GAP_DECIDE
+      if (`HFH_TB_GAP_PATH.gap_req_decide_valid) begin
+        $fdisplay(gap_fd, "%0d D %0d %0d %0d", cycle, `HFH_TB_GAP_PATH.gap_req_decide_channel,
+                  `HFH_TB_GAP_PATH.gap_req_decide_slot, `HFH_TB_GAP_PATH.gap_req_decide_retry);
+      end
+`endif
       if (`HFH_TB_GAP_PATH.gap_req_valid && !gap_waiting) begin
-        $fdisplay(gap_fd, "%0d %0d %h %0d %0d", cycle, `HFH_TB_GAP_PATH.gap_req_channel,
+        $fdisplay(gap_fd, "%0d %0d %h %0d %0d %0d", cycle, `HFH_TB_GAP_PATH.gap_req_channel,
                   `HFH_TB_GAP_PATH.gap_req_first, `HFH_TB_GAP_PATH.gap_req_count,
-                  `HFH_TB_GAP_PATH.gap_req_retry);
+                  `HFH_TB_GAP_PATH.gap_req_retry, `HFH_TB_GAP_PATH.gap_req_slot);
+      end
+      if (`HFH_TB_GAP_PATH.gap_req_valid && `HFH_TB_GAP_PATH.gap_req_ready) begin
+        $fdisplay(gap_fd, "%0d T", cycle);
       end
       gap_waiting <= `HFH_TB_GAP_PATH.gap_req_valid && !`HFH_TB_GAP_PATH.gap_req_ready;
     end
@@ -318,6 +329,7 @@ module tb_top;
       .cycle       (cycle),
       .go          (go),
       .ready_delay (ready_delay),
+      .apb_ready_delay(apb_ready_delay),
       .clear_cycles(clear_cycles),
       .line_tvalid (line_tvalid),
       .line_tready (line_tready),
@@ -334,8 +346,10 @@ module tb_top;
   );
 
   // WATCHDOG AND END OF RUN
+  // Quiet cycles count only once every line has sent its last frame, so that work the
+  // last frames start (a rebuild, a release) is waited for after them.
   always @(posedge clk) begin
-    if (!m_msg_tvalid && !m_req_tvalid) quiet_cycles <= quiet_cycles + 1;
+    if (!m_msg_tvalid && !m_req_tvalid && lines_done) quiet_cycles <= quiet_cycles + 1;
     else quiet_cycles <= 0;
   end
 

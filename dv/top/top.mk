@@ -4,10 +4,12 @@ TOP_SIM           := $(TOP_BUILD)/obj/Vtb_top
 TOP_STATUS        := $(TOP_BUILD)/build.status
 TOP_CASE_DIR      ?= dv/tests/cases
 TOP_CASES         := $(sort $(basename $(notdir $(wildcard $(TOP_CASE_DIR)/*.yaml))))
-TOP_LATENCY_CASES := $(sort $(basename $(notdir $(shell grep -l latency_max $(TOP_CASE_DIR)/*.yaml 2>/dev/null))))
+TOP_LATENCY_CASES := $(sort $(basename $(notdir $(shell grep -l '[{ ]latency_max' $(TOP_CASE_DIR)/*.yaml 2>/dev/null))))
+TOP_REQUEST_CASES := $(sort $(basename $(notdir $(shell grep -l request_latency_max $(TOP_CASE_DIR)/*.yaml 2>/dev/null))))
 TOP_TB_SOURCES    := dv/top/tb_top.sv $(sort $(wildcard dv/top/bfm/*.sv))
 TOP_CHECKERS      := $(sort $(wildcard dv/checkers/*.sv))
-TOP_DEPENDS       := $(TOP_TB_SOURCES) $(TOP_CHECKERS) dv/top/top.mk \
+TOP_F_LISTS       := $(TOP_F) $(shell sed -n 's/^-f  *//p' $(TOP_F) 2>/dev/null)
+TOP_DEPENDS       := $(TOP_TB_SOURCES) $(TOP_CHECKERS) dv/top/top.mk $(TOP_F_LISTS) \
                      $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.v rtl/*/*.sv rtl/include/*.vh \
                                 dv/common_models/*.sv dv/common_models/*.f)
 
@@ -15,20 +17,25 @@ TESTS += $(addprefix top_,$(TOP_CASES))
 
 # UNITS IN THE BUILD
 # The stimulus and the checker follow the rules of the units that the file list builds:
-# the hold store and gap unit change the ordering rules, the settings registers read back,
-# and the request unit drives m_req.
+# the ordering part of the hold unit and the gap unit change the ordering rules, the
+# settings registers read back, and the request unit drives m_req. Lists named with -f
+# are searched one level down.
 TOP_FEATURES := $(strip \
-    $(if $(shell grep -s -l 'rtl/hold/hfh_hold.v' $(TOP_F)),hold) \
-    $(if $(shell grep -s -l 'hfh_gap' $(TOP_F)),gap) \
-    $(if $(shell grep -s -l 'hfh_req' $(TOP_F)),req) \
-    $(if $(shell grep -s -l 'hfh_csr_settings' $(TOP_F)),settings) \
-    $(if $(shell grep -s -l 'hfh_fec' $(TOP_F)),fec))
+    $(if $(shell grep -s -l 'rtl/hold/hfh_hold\.v' $(TOP_F_LISTS)),hold) \
+    $(if $(shell grep -s -l 'hfh_gap' $(TOP_F_LISTS)),gap) \
+    $(if $(shell grep -s -l 'hfh_req' $(TOP_F_LISTS)),req) \
+    $(if $(shell grep -s -l 'hfh_csr_settings' $(TOP_F_LISTS)),settings) \
+    $(if $(shell grep -s -l 'hfh_fec' $(TOP_F_LISTS)),fec))
 export HFH_FEATURES := $(TOP_FEATURES)
 # The request-latency probe needs the gap unit's instance path inside hfh_top, so it is
 # compiled only when that path is given.
-TOP_GAP_PATH ?= tb_top.u_dut.u_gap
-TOP_DEFINES  := $(if $(and $(filter gap,$(TOP_FEATURES)),$(TOP_GAP_PATH)), \
-                    +define+HFH_TB_GAP_PROBE +define+HFH_TB_GAP_PATH=$(TOP_GAP_PATH))
+# TOP_GAP_DECIDE=0 leaves out the probe of the gap unit's internal decision signal, for a
+# gap unit that does not have it yet.
+TOP_GAP_PATH   ?= tb_top.u_dut.u_gap
+TOP_GAP_DECIDE ?= 1
+TOP_DEFINES    := $(if $(and $(filter gap,$(TOP_FEATURES)),$(TOP_GAP_PATH)), \
+                      +define+HFH_TB_GAP_PROBE +define+HFH_TB_GAP_PATH=$(TOP_GAP_PATH) \
+                      $(if $(filter 1,$(TOP_GAP_DECIDE)),+define+HFH_TB_GAP_DECIDE))
 
 .PHONY: top-build
 
@@ -77,6 +84,34 @@ latency: $(addprefix $(RES)/top_,$(addsuffix .res,$(TOP_LATENCY_CASES)))
 		echo "latency: maximum $$worst cycles per byte, target 12, met"; \
 	else \
 		echo "latency: maximum $$worst cycles per byte, target 12, MISSED"; exit 1; \
+	fi
+
+# REQUEST LATENCY
+# Runs the cases that set request_latency_max and compares the largest time from the gap
+# unit's request decision to the request's first beat with the 32-cycle target. The
+# decision is probed at TOP_GAP_PATH, so a build without the probe has no figure and fails.
+.PHONY: request-latency
+
+request-latency: $(addprefix $(RES)/top_,$(addsuffix .res,$(TOP_REQUEST_CASES)))
+	@worst=-1; missing=0; \
+	if [ -z "$(TOP_REQUEST_CASES)" ]; then echo "no request latency cases in $(TOP_CASE_DIR)"; missing=1; fi; \
+	for name in $(TOP_REQUEST_CASES); do \
+		verdict=$$(head -n 1 $(RES)/top_$$name.res); \
+		figure=$$(awk '$$1 == "max" && $$2 ~ /^[0-9]+$$/ { print $$2 }' $(TOP_BUILD)/$$name/request_latency.txt 2>/dev/null); \
+		count=$$(awk '$$1 == "samples" { print $$2 }' $(TOP_BUILD)/$$name/request_latency.txt 2>/dev/null); \
+		if [ -z "$$figure" ]; then \
+			missing=1; printf '  %-32s %8s  %s\n' "$$name" "none" "$$verdict"; \
+		else \
+			printf '  %-32s %8s  %s requests  %s\n' "$$name" "$$figure" "$$count" "$$verdict"; \
+			if [ "$$figure" -gt "$$worst" ]; then worst=$$figure; fi; \
+		fi; \
+	done; \
+	if [ "$$missing" -ne 0 ]; then \
+		echo "request-latency: FAIL, a request latency figure is missing"; exit 1; \
+	elif [ "$$worst" -le 32 ]; then \
+		echo "request-latency: maximum $$worst cycles from decision to first beat, target 32, met"; \
+	else \
+		echo "request-latency: maximum $$worst cycles from decision to first beat, target 32, MISSED"; exit 1; \
 	fi
 
 # RECOVERY SERVER MODEL
