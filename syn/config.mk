@@ -16,6 +16,9 @@ export SYNTH_HIERARCHICAL = 1
 # The area script of ABC maps the 64-channel state tables in about half the time of the
 # speed script.
 export ABC_AREA          = 1
+# The position table of hfh_syn (256 x 32) is kept in flops, so the flow's limit on
+# inferred memories is raised to its size.
+export SYNTH_MEMORY_MAX_BITS = 8192
 
 export SYN_MACROS        = fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 fakeram7_2048x39 fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64
 export ADDITIONAL_LEFS   = $(foreach m,$(SYN_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
