@@ -4,10 +4,11 @@ Sequence arbiter (hfh_arb)
 The arbiter decides every header record of the four lines against its channel's
 sequence state and sends one decision per header to the lane of the header's line. It
 also resolves frame checks against the pending winners, sends the check results to the
-lanes and runs channel resets. The decision latency is 2 cycles for every line, and up to
-four headers and four frame checks are taken in every cycle.
+lanes and to hfh_hold, answers the offers and range releases of hfh_hold, and runs
+channel resets. The decision latency is 2 cycles for every line, and up to four headers
+and four frame checks are taken in every cycle.
 
-The unit is split into seven modules:
+The unit is split into nine modules:
 
 .. list-table::
    :header-rows: 1
@@ -15,8 +16,8 @@ The unit is split into seven modules:
    * - Module
      - Contents
    * - ``hfh_arb``
-     - Stage 1 registers, frame-check match, the rebuilt-packet entry, and the instances
-       below.
+     - Slot 0 sharing, stage 1 registers, frame-check match, the rebuilt-packet outputs,
+       and the instances below.
    * - ``hfh_arb_fields``
      - Stage 0 profile lookup, sequence mask, s + c, own-check detection, session compares
        between the cycle's headers, and the recovery-line filter bit.
@@ -27,9 +28,16 @@ The unit is split into seven modules:
    * - ``hfh_arb_decide``
      - Stage 1 decisions of the cycle's four headers, in line order.
    * - ``hfh_arb_state``
-     - Channel state, pending-winner records, channel reset, status and session reads.
+     - Channel state, pending-winner records, channel reset, status, session and E reads,
+       wake-ups.
    * - ``hfh_arb_out``
-     - Stage 2 decision, check result and counter event registers.
+     - Stage 2 decision, grant, check result and counter event registers.
+   * - ``hfh_arb_res``
+     - Ready handles, the kept packets whose check is open, ``arb_res``, new-session
+       checks and shadow counts.
+   * - ``hfh_arb_admit``
+     - Admission reports: the first sequence of every direct packet per lane and the E
+       of a diversion.
 
 State
 -----
@@ -50,31 +58,41 @@ Every channel keeps its state in flops:
      - Next expected sequence, within the profile's width.
    * - session slots
      - 3 x 80
-     - Current, previous, and the slot that keeps the older session while a switch is
-       tentative.
+     - Current, previous, and a new session waiting for its first good check.
    * - current, previous
      - 2 + 2 + 1
      - Slot numbers of the current and previous session, and whether a previous one exists.
+   * - phase, waiting slot
+     - 2 + 2
+     - Session switch in progress (normal, waiting, draining) and the slot of the waiting
+       session.
    * - gap pending
      - 1
-     - E moved without a delivery (a heartbeat beyond E), so the next delivered message
-       carries the gap flag.
+     - E moved without a delivery (a heartbeat beyond E, a range release, an offer
+       without messages), so the next delivered message carries the gap flag.
    * - packets in lanes
      - 8
-     - Direct decisions minus ``msg_done`` events.
+     - Direct decisions and grants (lanes 0 to 5) minus ``msg_done`` events.
    * - lane
      - 3
      - Lane of the channel's last direct packet.
 
-A switch writes the new session into the free slot and moves the current and previous
-pointers, so undoing it only moves the pointers back and no session value is copied.
+A waiting session is written into the free slot, and the switch only moves the current
+and previous pointers, so no session value is copied.
 
 Pending winners are kept per line, not per channel. A line has at most one packet whose
 frame check is open, because the receiver sends a packet's frame check before or with the
-next header of that line. The record holds the channel, the tag, d, s + c, the restore
-value of E, the timestamp, the saved previous-session slot, the saved gap-pending bit,
-and whether the packet is direct, the channel's first packet or a session switch. A channel
-has a pending winner when a record names it. A frame check is matched by its line and tag.
+next header of that line. The record holds the channel, the tag, the store handle, d,
+s + c, the restore value of E, the timestamp and the saved gap-pending bit, and whether
+the packet is direct on the line's lane, released from hold, or the channel's first
+packet. A channel has a pending winner when a record names it. A frame check is matched
+by its line and tag. A packet released from hold with its check open takes the record of
+the line it came on.
+
+Every kept packet (any action but ``DISCARD``) of a line whose check is open also has a
+kept record in ``hfh_arb_res``: tag, handle, channel, whether it is a new-session packet
+or a shadow, and for a shadow its winner's line and handle. Its check is sent on
+``arb_res`` by handle.
 
 Pipeline
 --------
@@ -87,15 +105,15 @@ Pipeline
      - Work
    * - 0
      - t
-     - Profile lookup, sequence mask, s + c, own-check detection, session compares between
-       the cycle's headers, 64-bit serial compares, forwarding select.
+     - Slot 0 select, profile lookup, sequence mask, s + c, own-check detection, session
+       compares between the cycle's headers, 64-bit serial compares, forwarding select.
    * - 1
      - t + 1
      - Frame checks, then headers in line order A, B, R, recovery. State and records are
        written at the end of the cycle.
    * - 2
      - t + 2
-     - Decisions, check results and counter events leave registered.
+     - Decisions, grants, check results and counter events leave registered.
 
 Stage 0 compares each header's s and s + c with every value its E can have by the time
 it is decided: the stored E, the restore value of the channel's pending winner, the ends of
@@ -110,7 +128,9 @@ stage 1 only selects among precomputed results: the forwarded E, the restore val
 check of this cycle), or the end of an earlier header of the same cycle. Stage 1 reads the
 other channel fields directly, because they are written one cycle before the read and need
 no arithmetic. Session equality is computed in stage 1 against the stored slots, with the
-cycle's header-to-header session compares from stage 0.
+cycle's header-to-header session compares from stage 0. The overlap of a copy with the
+pending winner needs no compare of its own, because the winner's d is the E its header
+was decided on, so the compare that picked that E is reused.
 
 Latency and timing seen at the ports
 ------------------------------------
@@ -123,50 +143,125 @@ Latency and timing seen at the ports
    * - ``rx_hdr_valid``
      - ``arb_dec_valid`` on the line's lane in cycle t + 2.
    * - ``rx_fc_valid``, header already decided
-     - ``arb_chk_valid`` in cycle t + 2.
+     - ``arb_chk_valid`` (direct packet) and ``arb_res_valid`` (kept packet) in cycle t + 2.
    * - ``rx_fc_valid`` with its own header in the same cycle
-     - ``arb_chk_valid`` in cycle t + 3, one cycle after the decision.
+     - ``arb_chk_valid`` and ``arb_res_valid`` in cycle t + 3, one cycle after the
+       decision.
+   * - ``hold_cand_valid`` and ``hold_cand_ready``
+     - ``arb_grant_valid`` in cycle t + 2.
+   * - ``fix_hdr_valid`` and ``fix_hdr_ready``
+     - ``fix_dec_valid`` in t + 2, ``fix_chk_valid`` (direct) and ``arb_res_valid[4]``
+       (kept) in t + 3.
    * - ``msg_done_valid``
      - Seen by headers of cycle t and later.
+   * - ``msg_admit_valid`` with ``msg_admit_divert``
+     - E written at the end of cycle t + 2 at the earliest (see `Diversions`_).
+   * - ``hold_exp_channel``
+     - ``arb_exp_value`` in t + 1, the E before the writes of cycle t.
+   * - E, a record or a lane count written at the end of cycle t
+     - ``arb_wake`` of the channel in t + 1. A channel reset also raises it together
+       with ``arb_chan_clear_valid``, whether or not anything changed.
    * - ``chan_rst_valid``
      - Headers of cycle t and later are dropped. ``chan_rst_busy`` is high from t + 1.
    * - ``stat_channel``
      - ``stat_expect`` and ``stat_state`` in cycle t + 1, showing the state written by
        headers up to cycle t - 2.
    * - ``clear``
-     - Headers and checks of cycles t - 1 and t are lost with every state.
+     - Headers, candidates and checks of cycles t - 1 and t are lost with every state.
 
-A channel reset completes in the first cycle in which its channel has no record and no
-packet in the lanes, judged on the state before that cycle's writes. The state is cleared
-at the end of that cycle, ``arb_chan_clear_valid`` pulses in the next cycle and
-``chan_rst_busy`` falls with it. Headers of that next cycle see the cleared channel.
+A channel reset completes in the first cycle in which its channel has no record, no kept
+packet with an open check and no packet in the lanes, judged on the state before that
+cycle's writes. The state is cleared at the end of that cycle, ``arb_chan_clear_valid``
+pulses in the next cycle and ``chan_rst_busy`` falls with it. Headers of that next cycle
+see the cleared channel. Every ``arb_res`` of the channel therefore leaves before
+``arb_chan_clear_valid``.
 
 Decisions
 ---------
 
-The rules are those of the interface specification. We decided the following cases
-that it leaves open.
+The rules are those of the interface specification ("Ordering and delivery" and
+"Ordering with the hold store"). A data packet of the current session is decided as
+follows, after the session rules below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Action
+   * - s + c <= E, overlaps the pending winner's [d, s + c)
+     - ``SHADOW``, with the winner's handle on ``arb_dec_winner``.
+   * - s + c <= E otherwise
+     - ``DISCARD``, ``DUPLICATE``.
+   * - s <= E < s + c, no winner, no packet of the channel in another lane, fewer than
+       255 packets of the channel in the lanes
+     - ``DIRECT`` on the line's lane, skip E - s, d = E, E becomes s + c.
+   * - any other
+     - ``HOLD``, sequence s, skip 0.
+
+Every action but ``DISCARD`` needs the source's ready handle (``hold_hdl_valid`` high in
+the decision's stage 1 cycle, and no kept decision of that source leaving stage 2 in that
+cycle) and, for a line, no kept packet of the line with its check still open. Without
+them the packet is discarded and counted ``HOLD_DROP``. The handle is registered with the
+decision and equals ``hold_hdl_handle`` of the decision cycle, because hold changes a
+ready handle only after a take.
+
+We decided the following cases that the interface specification leaves open.
 
 * A frame check that arrives with its own header is applied right after that header and
   before the next line's header. The lane gets the result one cycle after the decision.
-* A heartbeat or end-of-session packet only moves E forward, and only in the current
-  session with no pending winner. Its move is tentative like a direct packet: it takes its
-  line's record without a lane, and a bad frame check restores E and gap pending. It sends
-  no check result. On a channel without state, or in another session, it changes nothing.
-* A header whose line still has an open record (the receiver broke its order) is not
-  direct and is counted as ``HOLD_DROP``.
-* The first packet after a reset records d = s. A bad check returns the channel to no
-  state, so the next packet is again a first packet with the session flag.
-* A session switch records d = s and keeps the old E apart, so the cancel record covers
-  the switched packet's own range and E returns to the old session's value.
-* A direct packet with the session flag has no gap flag.
-* Every direct decision (first packet, switch, in order or with a gap) needs no pending
-  winner, no packet of the channel in another lane and a free record on its line.
-* ``SESSION`` counts switches when they are decided, including those undone later. The
-  first packet after a reset is not a switch. Headers of a resetting channel count
-  ``CHAN_RESET_DROP`` only for data, heartbeat and end-of-session kinds, and headers
-  during ``quiesce`` count nothing.
+* Frame checks are applied before the headers of their cycle. A copy decided in the
+  cycle its winner's check is applied sees no pending winner, so a ``SHADOW`` decision
+  always leaves before its winner's ``arb_res``.
+* A copy that overlaps a pending first packet of a channel is dropped as a duplicate,
+  not kept as its shadow, because a held packet of a channel without state is discarded.
+  A heartbeat that moved E is not a winner with a handle, so it has no shadows either.
+* A heartbeat or end-of-session packet beyond E is held with count 0 when
+  ``hold_chan_busy`` of its channel is set, or a ``HOLD`` without the new-session flag of
+  the channel leaves stage 2 in its stage 1 cycle or is decided earlier in the same cycle.
+  Otherwise it only moves E forward, and only in the current session with no pending
+  winner. Its move is tentative like a direct packet: it takes its line's record without
+  a lane, and a bad frame check restores E and gap pending. It sends no check result. On a
+  channel without state, in another session, or while a switch drains, it changes nothing.
+* A header whose line still has an open record or kept packet (the receiver broke its
+  order) is discarded and counted as ``HOLD_DROP``.
+* The first packet after a reset records d = s and is direct when nothing is in the way.
+  A bad check returns the channel to no state, so the next packet is again a first packet
+  with the session flag. If it cannot go direct, it is discarded as ``HOLD_DROP``.
+* Every direct decision needs no pending winner, no packet of the channel in another
+  lane, fewer than 255 packets of the channel in the lanes and a free record on its line.
+  The lane count is read in stage 1 and never wraps.
+* ``SESSION`` counts a header of a new session held while no switch is in progress,
+  including one whose own check fails with it and waits that are dropped later. The first
+  packet after a reset is not a switch. Headers of a resetting channel count ``CHAN_RESET_DROP`` only for data,
+  heartbeat and end-of-session kinds, and headers during ``quiesce`` count nothing.
+* ``DUPLICATE`` also counts, in the cycle a winner's good check is applied, its shadows
+  whose own check has not failed, and a ``DISCARD`` grant of an offer with messages. The
+  per-cycle field saturates at 7.
 * A sequence width outside 1 to 8 bytes is taken as 8 bytes.
+
+Sessions
+--------
+
+A session switch runs in the three steps of the microarchitecture ("Sessions and held
+channels"). We keep the step in the channel's phase.
+
+* Normal. A data header of a session that is neither current nor previous is held with
+  the new-session flag (``arb_dec_flags[1]``), its session is written into the free slot
+  and the phase becomes waiting. With its own check good in the same cycle, or for a
+  rebuilt packet, the switch is made at once.
+* Waiting. Headers of the waiting session are held with the flag. A header of a third
+  session is dropped and counted ``OLD_SESSION``. The first good check of a new-session
+  packet (a kept packet's check in stage 1, or its own check with its header) makes the
+  waiting session current and the old one previous, and the phase becomes draining. When
+  the check of the last open new-session packet fails, the phase returns to normal.
+* Draining. E still counts the old session. Headers of the new (current) session are
+  held with the flag. Old-session headers, and headers of any other session, are dropped
+  and counted ``OLD_SESSION`` until the start grant, because no slot is free. Hold's
+  offers and releases are decided against E as usual. An offer with
+  ``hold_cand_start`` is granted ``DIRECT`` when no winner is pending and no packet of the
+  channel is in any lane, with sequence ``hold_cand_seq``, skip ``hold_cand_index`` and
+  the session flag, and E becomes ``hold_cand_seq + hold_cand_count``. The phase returns
+  to normal. Otherwise it is answered ``HOLD``, and ``DISCARD`` when no switch drains.
 
 Request unit ports
 ------------------
@@ -200,16 +295,15 @@ filtered packet gets a ``DISCARD`` decision, changes no state and counts nothing
 Rebuilt packets
 ---------------
 
-A rebuilt header from hfh_fix (``fix_hdr_*``) is taken in a cycle in which no line header
-enters stage 0 and no quiesce or clear is active (``fix_hdr_ready`` is high only then).
-It takes slot 0 of stage 0 through a 2:1 multiplexer in front of the field lookup, so it
-goes through the same compares, forwarding and stage 1 rules as a line header. Its lane
-is the fix lane (4), it needs no pending-winner record because its CRC has passed, and
-its recovered flag is set. The decision leaves on ``fix_dec_*`` two cycles after the
-transfer, and for a direct packet ``fix_chk_valid`` with ``fix_chk_bad`` 0 follows one
-cycle later. ``fix_dec_handle`` is 0 until the hold ports are built. While those are
-missing, a rebuilt packet beyond E with nothing in the way goes direct with the gap flag,
-and one that would be held is dropped (``HOLD_DROP``), as for the lines.
+A rebuilt header from hfh_fix (``fix_hdr_*``) takes slot 0 of stage 0 in a cycle with no
+line header, so it goes through the same compares, forwarding and stage 1 rules as a line
+header. Its lane is the fix lane (4), it needs no pending-winner record because its CRC
+has passed, and its recovered flag is set. ``fix_hdr_ready`` is high only when no line
+header enters stage 0, no quiesce or clear is active, ``hold_hdl_valid[4]`` is high, no
+rebuilt header is in stage 1 and no kept fix decision leaves stage 2, so a rebuilt packet
+is never dropped for want of a handle. The decision leaves on ``fix_dec_*`` two cycles
+after the transfer. A direct packet gets ``fix_chk_valid`` with ``fix_chk_bad`` 0 one
+cycle later, and every kept one gets ``arb_res_valid[4]`` with bad 0 in that cycle.
 
 .. list-table::
    :header-rows: 1
@@ -224,7 +318,7 @@ and one that would be held is dropped (``HOLD_DROP``), as for the lines.
      - in, out, in
      - as in ``doc/microarchitecture.rst``
      - Rebuilt packet header.
-   * - ``fix_dec_*`` (with ``fix_dec_handle``)
+   * - ``fix_dec_*`` (with ``fix_dec_handle`` and ``fix_dec_winner``)
      - out
      - as ``arb_dec_*``, one lane
      - Decision for the fix lane, two cycles after the transfer.
@@ -233,18 +327,11 @@ and one that would be held is dropped (``HOLD_DROP``), as for the lines.
      - as ``arb_chk_*``, one lane
      - Good check of a direct rebuilt packet, one cycle after its decision.
 
-Note that the multiplexer adds one gate level to the stage 0 path. A separate compare
-set for the fix header, muxed at the stage 1 registers instead, would avoid it at the
-cost of six more serial compares.
-
 Hold ports
 ----------
 
-These ports join the arbiter to hfh_hold. hfh_hold is built against them, and they are
-not yet built in the arbiter (see Status). The candidate port takes a cycle in which no
-line header enters stage 0, and a fix header goes first when both wait. A fix header goes first when both wait in
-the same free cycle, and the hold candidate goes first in the next one, so neither can
-starve the other.
+These ports join the arbiter to hfh_hold. Sources are numbered A 0, B 1, R 2, recovery
+3 and fix 4, and a five-source bus puts source g at ``[g*W +: W]``.
 
 .. list-table::
    :header-rows: 1
@@ -261,62 +348,164 @@ starve the other.
      - out
      - 4 x 10
      - The pending winner's handle for ``SHADOW``.
-   * - ``hold_hdl_valid`` ``hold_hdl_handle``
-     - in
-     - 5, 5 x 10
-     - Ready handle per source. A source without one gets no decision other than
-       ``DISCARD`` and counts ``HOLD_DROP``.
    * - ``fix_dec_winner``
      - out
      - 10
      - The pending winner's handle for a rebuilt packet kept as ``SHADOW``.
+   * - ``hold_hdl_valid`` ``hold_hdl_handle``
+     - in
+     - 5, 5 x 10
+     - Ready handle per source.
    * - ``arb_res_valid`` ``arb_res_bad`` ``arb_res_handle``
      - out
      - 5, 5, 5 x 10
-     - Frame check of every kept packet, by handle, never before its decision.
-   * - ``hold_cand_*`` / ``arb_grant_*``
-     - in / out
-     - see ``doc/hold.rst``
-     - Hold offers and range releases, and their answers two cycles after the transfer.
-       The grant's skip counts from message 0 of the packet (index plus E - seq).
+     - Frame check of every kept packet, by source and handle, after its decision.
+   * - ``hold_cand_valid`` ``hold_cand_ready``
+     - in, out
+     - 1, 1
+     - Offer or range release. Ready only in a cycle that slot 0 gives to it.
+   * - ``hold_cand_release`` ``hold_cand_channel`` ``hold_cand_handle`` ``hold_cand_seq``
+       ``hold_cand_count`` ``hold_cand_index`` ``hold_cand_good`` ``hold_cand_start``
+       ``hold_cand_recovered``
+     - in
+     - 1, 6, 10, 64, 16, 16, 1, 1, 1
+     - As in ``doc/hold.rst``. A release has count 0.
+   * - ``arb_grant_valid`` ``arb_grant_action`` ``arb_grant_handle`` ``arb_grant_seq``
+       ``arb_grant_skip`` ``arb_grant_flags`` ``arb_grant_winner``
+     - out
+     - 1, 2, 10, 64, 16, 3, 10
+     - Answer two cycles after the transfer, with the candidate's handle.
    * - ``hold_exp_channel`` / ``arb_exp_value``
      - in / out
      - 6 / 64
-     - E read port for hold, one cycle.
+     - E read, one cycle.
    * - ``arb_wake``
      - out
      - 64
-     - Per channel, E, the pending winner or the lane count changed in the cycle before.
+     - E, the pending winner or the lane count of the channel was written at the end of
+       the cycle before.
+   * - ``hold_chan_busy``
+     - in
+     - 64
+     - Hold keeps a current-session packet of the channel.
    * - ``msg_admit_valid`` ``msg_admit_divert`` ``msg_admit_index`` ``msg_admit_channel``
      - in
      - 6, 6, 6 x 16, 6 x 6
-     - Lane admission reports. A diversion moves E and the winner's end to s + index.
+     - Admission reports of lanes 0 to 5.
 
-The count of a channel's packets in the lanes is 8 bits wide. A header that finds it at
-255 is to be held instead of going direct, so the count never wraps.
+Candidates share slot 0 with rebuilt headers. When both wait in a free cycle, the rebuilt
+header goes first, and the candidate goes first in the next free cycle in which both
+wait, so neither can starve the other. A candidate of a channel without state or in
+channel reset is answered ``DISCARD``. Otherwise, with E the channel's E as a line header
+would see it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Candidate
+     - Answer
+   * - Release, no winner, E before the range end
+     - ``DIRECT``. E becomes the range end and gap pending is set. Grant sequence is the
+       range end, skip 0.
+   * - Release with a winner pending
+     - ``HOLD``.
+   * - Release, range end at or behind E
+     - ``DISCARD``.
+   * - Offer without messages (held heartbeat), s beyond E
+     - ``DISCARD``, and E becomes s with gap pending when no winner is pending, or
+       ``HOLD`` with one.
+   * - Offer without messages, s at or behind E
+     - ``DISCARD``.
+   * - Offer with ``hold_cand_start``
+     - See `Sessions`_.
+   * - Offer behind E, overlapping the pending winner
+     - ``SHADOW`` with ``arb_grant_winner``.
+   * - Offer behind E otherwise
+     - ``DISCARD``, ``DUPLICATE``.
+   * - Offer with seq <= E < seq + count, no winner, no packet of the channel in lanes 0
+       to 4, fewer than 255 packets in the lanes
+     - ``DIRECT`` on the hold lane: grant sequence E, skip ``hold_cand_index`` + E - seq,
+       flags {recovered, 0, gap pending}. E becomes seq + count.
+   * - Any other offer
+     - ``HOLD``.
+
+A direct grant of an offer with ``hold_cand_good`` 0 makes the packet the channel's
+pending winner on the record of the line it came on, found by handle among the lines'
+kept packets. This needs its check to be still open when the candidate is decided, which
+is the case when its ``rx_fc_valid`` comes after the transfer cycle. When the check came
+in the transfer cycle or earlier, or no kept packet has the handle, the offer is answered
+``HOLD``, so hold places the packet and offers it again with good 1. The record's check
+then resolves the winner like any other: a good check clears it, a bad one restores E and
+the gap-pending bit. Its result goes out on ``arb_res`` only, and hold sends the hold
+lane's check result.
+
+Grants count nothing except ``DUPLICATE`` for an offer with messages answered
+``DISCARD``. A direct grant of an offer puts a packet of the channel in lane 5, and
+``msg_done`` of lane 5 takes it out.
+
+``arb_exp_value`` in cycle t + 1 is the E of channel ``hold_exp_channel`` before the
+writes of cycle t. A write at the end of t raises ``arb_wake`` in t + 1, so hold reads
+again. Reading after the writes would put the 64-way read behind the stage 1 next-state
+logic.
+
+Diversions
+----------
+
+Every direct packet is queued on its lane with its s (16 per lane, lanes 0 to 5) until
+its admission report. For a hold lane packet s is ``hold_cand_seq - hold_cand_index``. A
+report with ``msg_admit_divert`` 1 in cycle t takes the queue head and works out
+E' = s + ``msg_admit_index`` at the profile's width in that cycle. E' is written at the end
+of cycle t + 2, unless in that cycle a header or candidate of the channel is in stage 0
+or stage 1, or a frame check (of any tag) is in stage 1 on a line whose pending-winner
+record names the channel. The check of a held packet has no record and does not delay it.
+Then the write waits for the next cycle without any of these, so it never meets another
+writer of E and no stage 0 compare needs E'. Reports of several lanes
+are applied one per cycle, lowest lane first. When the diverted packet is the channel's
+pending winner, its record's end moves to E' too, so a later bad check cancels only what
+the lane delivered. A report is ignored when the packet's own check failed with its
+header, or when its record's bad check is applied before E' is written. A report with
+``msg_admit_divert`` 0 only takes the queue head.
 
 Status
 ------
 
-The hold ports above, the ``HOLD`` and ``SHADOW`` actions, handles on the decisions, hold
-candidates and range releases, and the lane-count rule are not built. The rebuilt-packet
-source is tested by the unit testbench in ``dv/unit/arb_fix`` (doc/arb_fix_verification.rst); the bound checker covers its check timing and
-its lane count.
-Until they are, the arbiter keeps the interim behaviour of the interface specification
-(Current release): a packet beyond E with nothing in the way goes direct with the gap
-flag, and any other packet that would be held is dropped and counted ``HOLD_DROP``.
+The hold ports above are built. These limits are known:
+
+* A diversion only takes effect two cycles after its report, and a later packet of the
+  same channel that was decided direct on the same lane before the report is still
+  delivered by its lane, ahead of the diverted messages. The message unit does not
+  divert the rest of a channel's packets after a diversion.
+* While a switch drains, ``sess_rd_session`` returns the new session, so a request for an
+  old-session range carries the new session.
+* A shadow offered by hold with its check still open is counted as a duplicate at its
+  winner's good check even if its own check fails later.
 
 Verification
 ------------
 
-The unit testbench (``dv/unit/arb``) drives the four lines with a reference model in
-SystemVerilog (``arb_ref_pkg``) and a model of the message unit that sends ``msg_done``
-after a random delay once a packet's decision and check result have arrived. Every
-decision, check result, counter event and channel clear is compared in its cycle, and the
-directed tests also compare hand-written values. The assertions in
-``dv/checkers/hfh_arb_chk.sv`` are bound in every run. Among them, ``arb_event`` must be
-zero in the cycle after a cycle with ``clear`` high, because the headers lost with the
-clear count nothing.
+The unit testbench (``dv/unit/arb``) drives the four lines, the rebuilt headers and the
+hold side against a reference model in SystemVerilog (``arb_ref_pkg``). The hold side
+gives each source a new handle two cycles after a take, drives ``hold_chan_busy`` from
+the packets it keeps, offers candidates and range releases in directed tests, and in the
+random tests offers every channel's lowest kept packet or the release of the range before
+it, round robin, and starts a drained switch. A model of the message unit reports the
+admission of every direct packet (a diversion where a test asks for one) and sends
+``msg_done`` after a random delay once the packet's check result has arrived. Every
+decision with its handle and winner, check result, ``arb_res``, grant, counter event,
+channel clear and ``arb_wake`` is compared in its cycle, and ``arb_exp_value`` one cycle
+after a random channel is given. The directed tests also compare hand-written values.
+The tests of ``dv/unit/arb_fix`` run on the same testbench and model
+(``doc/arb_fix_verification.rst``). The assertions in ``dv/checkers/hfh_arb_chk.sv`` are
+bound in every run. Among them, ``arb_event`` must be zero in the cycle after a cycle with
+``clear`` high, because the headers lost with the clear count nothing.
+
+For the hold ports the checker asserts that every kept decision carries its source's
+ready handle, that every ``arb_res`` names the source's last kept packet and comes after
+its decision and before the source's next kept decision, that a candidate holds its
+fields until it is taken, that every transfer gets one grant two cycles later with its
+handle, that a hold lane packet finds its channel in no other lane, that a lane's
+admission queue never overflows and is never read empty, and that a channel's lane count
+never wraps from 255 to 0.
 
 .. list-table::
    :header-rows: 1
@@ -324,37 +513,93 @@ clear count nothing.
    * - Test
      - Covers
    * - ``arb_decide``
-     - Every decision kind on one channel, heartbeats and end of session, recovery flag.
+     - Every decision kind on one channel: direct, duplicate, held beyond E and released
+       with the gap flag, held behind a pending winner and behind a packet in another lane,
+       a held duplicate discarded at its offer, a held session switch and its start,
+       heartbeats and end of session, recovery flag, ``CHAN_STATE`` packet count saturating
+       at 7.
    * - ``arb_same_cycle``
-     - Headers of several lines in one cycle for one and for different channels, and
-       back-to-back cycles through the stage 1 forwarding.
+     - Headers of several lines in one cycle for one and for different channels (direct,
+       shadow, held), back-to-back cycles through the stage 1 forwarding, a second header
+       of one line without a handle, a bad check in the cycle of the next header of the
+       same line and of another line, no shadow of a first packet.
    * - ``arb_check_meet``
-     - A frame check and a header of the same channel in one cycle.
+     - A frame check and a header of the same channel in one cycle, a header while its
+       line's record is open.
    * - ``arb_partial_cancel``
      - A winner [100, 110) admitted at E = 105 fails: cancel [105, 110), E back to 105.
    * - ``arb_session_lag``
-     - A lagging line's previous-session copy is dropped, a failed switch is undone.
+     - Held switches with a lagging line's previous-session copies dropped, and a held
+       switch whose only packet fails.
    * - ``arb_corrupt``
      - Bad checks with corrupted session, count and sequence leave no state.
    * - ``arb_wrap``
-     - Sequence wrap at 1-byte and 2-byte widths.
+     - Sequence wrap at 1-byte and 2-byte widths, releases far ahead of E.
    * - ``arb_heartbeat``
      - Heartbeats beyond E with good, bad and same-cycle checks.
    * - ``arb_chan_reset``
-     - Channel reset with a direct packet whose check fails after the request, and a
-       header in the first cycle after the reset ends.
+     - Channel reset with a direct packet whose check fails after the request, a header in
+       the first cycle after the reset ends, and a reset that waits for a held packet's
+       check with an offer of the resetting channel.
    * - ``arb_quiesce``
      - Quiesce, datapath clear and hardware reset in mid-traffic.
    * - ``arb_rec_filter``
      - Recovery-line data with and without a request open and with unsolicited replies
        allowed, a heartbeat that is not filtered, and the session read port.
+   * - ``arb_cand_offer``
+     - Offers answered ``HOLD``, ``DIRECT``, ``DISCARD`` and ``SHADOW``, a shadow freed by
+       its winner's good check and one held again after its winner fails, line copies kept
+       as shadows.
+   * - ``arb_range_release``
+     - Range releases moving E to the range end with the gap flag, ``HOLD`` while a winner
+       is pending, ``DISCARD`` of a range already filled.
+   * - ``arb_cand_open_check``
+     - A held packet offered with its check open becomes the pending winner on the hold
+       lane, with a good and with a bad check on ``arb_res``.
+   * - ``arb_divert``
+     - Diversions by ``msg_admit``: E back to s + index, the winner's end moved so a bad
+       check cancels only what was admitted, a diverted in-order copy with a skip, the rest
+       offered and released with its skip.
+   * - ``arb_fix_alternate``
+     - A rebuilt header and a candidate waiting in the same free cycles take turns.
+   * - ``arb_session_hold``
+     - A held switch: wait, third session dropped, old session still direct, commit on the
+       first good check, drain of the old range and packet, start, the rest of the new
+       session in order; a waiting session whose packets all fail.
+   * - ``arb_heartbeat_hold``
+     - Heartbeats and end-of-session packets held with count 0 while ``hold_chan_busy`` is
+       set or a ``HOLD`` of the channel is in stage 1 or 2, their ranges released and their
+       offers discarded.
+   * - ``arb_no_handle``
+     - Sources without a ready handle get ``DISCARD`` and ``HOLD_DROP``, a heartbeat moves
+       E without one, a rebuilt header waits for its handle.
+   * - ``arb_lane_limit``
+     - A channel with 255 packets in the lanes holds the next one, which goes once the
+       lanes drain.
    * - ``arb_random_1`` to ``arb_random_3``
-     - Twelve channels of mixed widths on four lines with drops, skew, duplicates,
-       replays, bad checks with corrupted fields and session changes.
+     - Twelve channels of mixed widths on four lines with drops, skew, duplicates, replays,
+       bad checks with corrupted fields and session changes, with the hold side releasing
+       what is held.
    * - ``arb_random_reset``
      - The same with channel resets and quiesce windows.
    * - ``arb_random_skew``
      - The same with every line leading some packets and long lane stalls.
+
+``make test TESTS=arb_smoke`` runs the designer smoke test in ``dv/unit/arb_smoke``, with
+small hold and message unit models in the testbench. It is not the unit testbench of
+hfh_arb. It checks, on one channel with an 8-byte sequence: a held packet offered and
+granted, range releases (moving E, and a stale one discarded), offers behind E and with
+a skip from message index, an open-check offer that becomes the winner and fails, an
+open-check offer whose check came with its decision (held), a source without a handle
+(``HOLD_DROP``), a diversion moving E to s + index, a rebuilt header and a candidate
+waiting together and the candidate held while the rebuilt packet is in the fix lane, a
+line copy and an offer kept as shadows and the duplicate count at the winner's good
+check, held heartbeat and end of session with count 0, an offer without messages moving
+E, a held session switch with a third session and old-session copies dropped and the
+start offer, a waiting session dropped by its failed check, a diverted winner whose bad
+check cancels [d, s + index), the 256th packet in the lanes held, and a channel reset
+that waits for a held packet's check. It does not cover several channels, same-cycle
+headers, quiesce, clear, or diversions of hold lane packets.
 
 The module parameter ``CHANNELS`` (64) sets how many channels keep state. It is meant
 for formal runs at a small size, where channel numbers must stay below it. With

@@ -42,12 +42,69 @@ module hfh_arb_chk #(
     input logic fix_chk_valid,
     input logic [3:0] rec_valid,
     input logic [4*6-1:0] rec_channel,
-    input logic [CHANNELS*8-1:0] chan_count
+    input logic [CHANNELS*8-1:0] chan_count,
+    input logic [4:0] hold_hdl_valid,
+    input logic [5*10-1:0] hold_hdl_handle,
+    input logic [4*10-1:0] arb_dec_handle,
+    input logic [9:0] fix_dec_handle,
+    input logic [4:0] arb_res_valid,
+    input logic [5*10-1:0] arb_res_handle,
+    input logic hold_cand_valid,
+    input logic hold_cand_ready,
+    input logic hold_cand_release,
+    input logic [5:0] hold_cand_channel,
+    input logic [9:0] hold_cand_handle,
+    input logic [63:0] hold_cand_seq,
+    input logic [15:0] hold_cand_count,
+    input logic [15:0] hold_cand_index,
+    input logic hold_cand_good,
+    input logic hold_cand_start,
+    input logic hold_cand_recovered,
+    input logic arb_grant_valid,
+    input logic [1:0] arb_grant_action,
+    input logic [9:0] arb_grant_handle,
+    input logic [5:0] msg_admit_valid,
+    input logic [5:0] admit_push,
+    input logic [5:0] admit_empty,
+    input logic [5:0] admit_full
 );
 
   localparam int LINES = 4;
   localparam int LANES = 6;
+  localparam logic [1:0] ACT_DISCARD = 2'd0;
   localparam logic [1:0] ACT_DIRECT = 2'd1;
+  localparam int SOURCES = 5;
+  localparam int HOLD_LANE = 5;
+
+  // CANDIDATES IN FLIGHT
+  // A transfer is answered two cycles later. A range release puts no packet in a lane.
+  logic cand_xfer;
+  logic [1:0] cand_stage;
+  logic [1:0] cand_release_q;
+  logic [11:0] cand_channel_q;
+  logic [19:0] cand_handle_q;
+  logic grant_packet;
+  logic [5:0] grant_channel;
+
+  assign cand_xfer = hold_cand_valid && hold_cand_ready;
+  assign grant_packet = arb_grant_valid && arb_grant_action == ACT_DIRECT && !cand_release_q[1];
+  assign grant_channel = cand_channel_q[11:6];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_stage <= '0;
+    end else if (clear) begin
+      cand_stage <= '0;
+    end else begin
+      cand_stage <= {cand_stage[0], cand_xfer};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cand_release_q <= {cand_release_q[0], hold_cand_release};
+    cand_channel_q <= {cand_channel_q[5:0], hold_cand_channel};
+    cand_handle_q  <= {cand_handle_q[9:0], hold_cand_handle};
+  end
 
   // REFERENCE COUNTS FROM THE PORTS
   logic [LINES-1:0] hdr_stage1;
@@ -101,7 +158,8 @@ module hfh_arb_chk #(
           in_lane[m][c] <= in_lane[m][c] +
               8'(m < LINES && arb_dec_valid[m] && arb_dec_action[m*2+:2] == ACT_DIRECT &&
                  arb_dec_channel[m*6+:6] == c) +
-              8'(m == 4 && fix_dec_valid && fix_dec_action == ACT_DIRECT && fix_dec_channel == c) -
+              8'(m == 4 && fix_dec_valid && fix_dec_action == ACT_DIRECT && fix_dec_channel == c) +
+              8'(m == HOLD_LANE && grant_packet && grant_channel == c) -
               8'(msg_done_valid[m] && msg_done_channel[m*6+:6] == c);
         end
       end
@@ -193,18 +251,130 @@ module hfh_arb_chk #(
 `endif
     end
 
-    // Environment: the message unit reports only packets it holds.
+    // Environment: the message unit reports only packets it holds. The admission queue of
+    // a lane holds every direct packet until its report, so it must never overflow.
     for (genvar m = 0; m < LANES; m++) begin : g_lane
       a_done_known_packet :
       assert property (@(posedge clk) disable iff (!rst_n || clear)
           !msg_done_valid[m] || in_lane[m][msg_done_channel[m*6+:6]] != 8'd0);
+
+      a_admit_known_packet :
+      assert property (@(posedge clk) disable iff (!rst_n || clear)
+          !msg_admit_valid[m] || !admit_empty[m]);
+
+      a_admit_room :
+      assert property (@(posedge clk) disable iff (!rst_n || clear)
+          !admit_push[m] || !admit_full[m] || msg_admit_valid[m]);
     end
 
+    // A hold lane packet also needs its channel out of every other lane.
+    for (genvar m = 0; m < LANES; m++) begin : g_hold_lane
+      if (m != HOLD_LANE) begin : g_ne
+        a_one_lane_hold :
+        assert property (@(posedge clk) disable iff (!rst_n || clear)
+            !grant_packet || in_lane[m][grant_channel] == 8'd0);
+      end
+    end
+
+    // A header that finds 255 packets of its channel in the lanes is held, so the count
+    // never wraps.
     for (genvar c = 0; c < CHANNELS; c++) begin : g_chan
-      a_count_range :
-      assert property (@(posedge clk) disable iff (!rst_n) chan_count[c*8+:8] != 8'hFF);
+      logic [7:0] count_q;
+
+      always_ff @(posedge clk) count_q <= chan_count[c*8+:8];
+
+      a_count_no_wrap :
+      assert property (@(posedge clk) disable iff (!rst_n || clear)
+          !(count_q == 8'hFF && chan_count[c*8+:8] == 8'd0));
     end
   endgenerate
+
+  // HOLD PORTS
+  // Every decision other than a discard carries the source's ready handle, and every kept
+  // packet gets exactly one check result, by handle, after its decision.
+  logic [SOURCES-1:0] kept;
+  logic [SOURCES*10-1:0] kept_handle;
+  logic [SOURCES-1:0] res_open;  // kept packet whose check result has not come
+  logic [SOURCES*10-1:0] res_handle_q;
+
+  always_comb begin
+    for (int l = 0; l < LINES; l++) begin
+      kept[l] = arb_dec_valid[l] && arb_dec_action[l*2+:2] != ACT_DISCARD;
+      kept_handle[l*10+:10] = arb_dec_handle[l*10+:10];
+    end
+    kept[4] = fix_dec_valid && fix_dec_action != ACT_DISCARD;
+    kept_handle[40+:10] = fix_dec_handle;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_open <= '0;
+    end else if (clear) begin
+      res_open <= '0;
+    end else begin
+      for (int g = 0; g < SOURCES; g++) begin
+        if (kept[g]) res_open[g] <= 1'b1;
+        else if (arb_res_valid[g]) res_open[g] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < SOURCES; g++) begin
+      if (kept[g]) res_handle_q[g*10+:10] <= kept_handle[g*10+:10];
+    end
+  end
+
+  generate
+    for (genvar g = 0; g < SOURCES; g++) begin : g_source
+      a_handle_ready :
+      assert property (@(posedge clk) disable iff (!rst_n || clear)
+          !kept[g] || (hold_hdl_valid[g] && kept_handle[g*10+:10] == hold_hdl_handle[g*10+:10]));
+
+      a_res_after_decision :
+      assert property (@(posedge clk) disable iff (!rst_n || clear)
+          !arb_res_valid[g] ||
+          (res_open[g] && arb_res_handle[g*10+:10] == res_handle_q[g*10+:10]));
+
+      a_res_before_next_kept :
+      assert property (@(posedge clk) disable iff (!rst_n || clear)
+          !kept[g] || !res_open[g] || arb_res_valid[g]);
+    end
+  endgenerate
+
+  // The candidate holds its fields until it is taken, and gets one grant two cycles later.
+  localparam int CAND_W = 1 + 6 + 10 + 64 + 16 + 16 + 3;
+  logic cand_wait_q;
+  logic [CAND_W-1:0] cand_fields;
+  logic [CAND_W-1:0] cand_fields_q;
+
+  assign cand_fields = {
+    hold_cand_release,
+    hold_cand_channel,
+    hold_cand_handle,
+    hold_cand_seq,
+    hold_cand_count,
+    hold_cand_index,
+    hold_cand_good,
+    hold_cand_start,
+    hold_cand_recovered
+  };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cand_wait_q <= 1'b0;
+    else cand_wait_q <= !clear && hold_cand_valid && !hold_cand_ready;
+  end
+
+  always_ff @(posedge clk) cand_fields_q <= cand_fields;
+
+  a_cand_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      !cand_wait_q || (hold_cand_valid && cand_fields == cand_fields_q));
+
+  a_grant_latency :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      arb_grant_valid == cand_stage[1] &&
+      (!arb_grant_valid || arb_grant_handle == cand_handle_q[19:10]));
 
   // CHANNEL RESET
   // Busy falls only with nothing of the channel in flight, and with the clear pulse.
@@ -316,5 +486,29 @@ bind hfh_arb hfh_arb_chk #(
     .fix_chk_valid         (fix_chk_valid),
     .rec_valid             (rec_valid),
     .rec_channel           (rec_channel),
-    .chan_count            (chan_count)
+    .chan_count            (chan_count),
+    .hold_hdl_valid        (hold_hdl_valid),
+    .hold_hdl_handle       (hold_hdl_handle),
+    .arb_dec_handle        (arb_dec_handle),
+    .fix_dec_handle        (fix_dec_handle),
+    .arb_res_valid         (arb_res_valid),
+    .arb_res_handle        (arb_res_handle),
+    .hold_cand_valid       (hold_cand_valid),
+    .hold_cand_ready       (hold_cand_ready),
+    .hold_cand_release     (hold_cand_release),
+    .hold_cand_channel     (hold_cand_channel),
+    .hold_cand_handle      (hold_cand_handle),
+    .hold_cand_seq         (hold_cand_seq),
+    .hold_cand_count       (hold_cand_count),
+    .hold_cand_index       (hold_cand_index),
+    .hold_cand_good        (hold_cand_good),
+    .hold_cand_start       (hold_cand_start),
+    .hold_cand_recovered   (hold_cand_recovered),
+    .arb_grant_valid       (arb_grant_valid),
+    .arb_grant_action      (arb_grant_action),
+    .arb_grant_handle      (arb_grant_handle),
+    .msg_admit_valid       (msg_admit_valid),
+    .admit_push            (push_valid),
+    .admit_empty           (admit_empty),
+    .admit_full            (admit_full)
 );

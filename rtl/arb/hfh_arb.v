@@ -84,7 +84,41 @@ module hfh_arb (
     fix_chk_channel,
     fix_chk_first,
     fix_chk_end,
-    fix_chk_time
+    fix_chk_time,
+    arb_dec_handle,
+    arb_dec_winner,
+    fix_dec_winner,
+    hold_hdl_valid,
+    hold_hdl_handle,
+    arb_res_valid,
+    arb_res_bad,
+    arb_res_handle,
+    hold_cand_valid,
+    hold_cand_ready,
+    hold_cand_release,
+    hold_cand_channel,
+    hold_cand_handle,
+    hold_cand_seq,
+    hold_cand_count,
+    hold_cand_index,
+    hold_cand_good,
+    hold_cand_start,
+    hold_cand_recovered,
+    arb_grant_valid,
+    arb_grant_action,
+    arb_grant_handle,
+    arb_grant_seq,
+    arb_grant_skip,
+    arb_grant_flags,
+    arb_grant_winner,
+    hold_exp_channel,
+    arb_exp_value,
+    arb_wake,
+    msg_admit_valid,
+    msg_admit_divert,
+    msg_admit_index,
+    msg_admit_channel,
+    hold_chan_busy
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -97,7 +131,9 @@ module hfh_arb (
   localparam L = HFH_LINES;
   localparam PAIRS = HFH_LINES - 1;
   localparam SRC_W = 3;
+  localparam H_W = HFH_HANDLE_W;
   localparam SLOT_W = 2;
+  localparam PH_W = 2;
   localparam PKT_W = 8;
 
   input wire clk;
@@ -205,33 +241,112 @@ module hfh_arb (
   output reg [HFH_SEQ_W-1:0] fix_chk_end;
   output reg [HFH_TS_W-1:0] fix_chk_time;
 
-  // FIFTH SOURCE
-  // A rebuilt packet's header takes slot 0 in a cycle with no line header, so it goes
-  // through the same compares and forwarding as a line header. Its check is good at once,
-  // so it leaves no pending-winner record. It is refused while the synchronized reset is
-  // low, because a header taken then is never decided.
-  wire fix_take = rst_n && fix_hdr_valid && !(|rx_hdr_valid) && !quiesce && !clear;
-  wire [L-1:0] fix_slot = {{(L - 1) {1'b0}}, fix_take};
-  wire [L-1:0] in_valid = rx_hdr_valid | fix_slot;
-  wire [L*HFH_KIND_W-1:0] in_kind = fix_take ?
-      {rx_hdr_kind[L*HFH_KIND_W-1:HFH_KIND_W], fix_hdr_kind} : rx_hdr_kind;
-  wire [L*HFH_CH_W-1:0] in_channel = fix_take ?
-      {rx_hdr_channel[L*HFH_CH_W-1:HFH_CH_W], fix_hdr_channel} : rx_hdr_channel;
+  // HOLD UNIT
+  output wire [L*H_W-1:0] arb_dec_handle;
+  output wire [L*H_W-1:0] arb_dec_winner;
+  output wire [H_W-1:0] fix_dec_winner;
+  input wire [HFH_SOURCES-1:0] hold_hdl_valid;
+  input wire [HFH_SOURCES*H_W-1:0] hold_hdl_handle;
+  output wire [HFH_SOURCES-1:0] arb_res_valid;
+  output wire [HFH_SOURCES-1:0] arb_res_bad;
+  output wire [HFH_SOURCES*H_W-1:0] arb_res_handle;
+  input wire hold_cand_valid;
+  output wire hold_cand_ready;
+  input wire hold_cand_release;
+  input wire [HFH_CH_W-1:0] hold_cand_channel;
+  input wire [H_W-1:0] hold_cand_handle;
+  input wire [HFH_SEQ_W-1:0] hold_cand_seq;
+  input wire [HFH_CNT_W-1:0] hold_cand_count;
+  input wire [HFH_CNT_W-1:0] hold_cand_index;
+  input wire hold_cand_good;
+  input wire hold_cand_start;
+  input wire hold_cand_recovered;
+  output wire arb_grant_valid;
+  output wire [HFH_ACT_W-1:0] arb_grant_action;
+  output wire [H_W-1:0] arb_grant_handle;
+  output wire [HFH_SEQ_W-1:0] arb_grant_seq;
+  output wire [HFH_SKIP_W-1:0] arb_grant_skip;
+  output wire [2:0] arb_grant_flags;
+  output wire [H_W-1:0] arb_grant_winner;
+  input wire [HFH_CH_W-1:0] hold_exp_channel;
+  output wire [HFH_SEQ_W-1:0] arb_exp_value;
+  output wire [HFH_CHANNELS-1:0] arb_wake;
+  input wire [HFH_LANES-1:0] msg_admit_valid;
+  input wire [HFH_LANES-1:0] msg_admit_divert;
+  input wire [HFH_LANES*HFH_CNT_W-1:0] msg_admit_index;
+  input wire [HFH_LANES*HFH_CH_W-1:0] msg_admit_channel;
+  input wire [HFH_CHANNELS-1:0] hold_chan_busy;
+
+  // SLOT 0 SHARING
+  // A rebuilt packet's header and a hold candidate take slot 0 in a cycle with no line
+  // header, so they go through the same compares and forwarding as a line header. When both
+  // wait, the rebuilt header goes first and the candidate goes first in the next free cycle.
+  // Both are refused while the synchronized reset is low, because a header taken then is
+  // never decided. A rebuilt header also waits for its source's ready handle, and for the
+  // decision before it to be taken, so it is never dropped for want of a handle.
+  reg cand_turn_q;
+  reg h1_fix;  // slot 0 holds a rebuilt packet
+  wire fix_kept_out = fix_dec_valid && fix_dec_action != HFH_ACT_DISCARD;
+  wire fix_want = fix_hdr_valid && hold_hdl_valid[HFH_SRC_FIX] && !h1_fix && !fix_kept_out;
+  wire slot_free = rst_n && !(|rx_hdr_valid) && !quiesce && !clear;
+  wire cand_pref = hold_cand_valid && (cand_turn_q || !fix_want);
+  wire cand_take = slot_free && cand_pref;
+  wire fix_take = slot_free && fix_want && !cand_pref;
+  wire [L-1:0] alt_slot = {{(L - 1) {1'b0}}, fix_take || cand_take};
+  wire [L-1:0] in_valid = rx_hdr_valid | alt_slot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_turn_q <= 1'b0;
+    end else if (clear) begin
+      cand_turn_q <= 1'b0;
+    end else if (cand_take) begin
+      cand_turn_q <= 1'b0;
+    end else if (fix_take && hold_cand_valid) begin
+      cand_turn_q <= 1'b1;
+    end
+  end
+
+  reg [HFH_KIND_W-1:0] alt_kind;
+  reg [  HFH_CH_W-1:0] alt_channel;
+  reg [ HFH_SEQ_W-1:0] alt_seq;
+  reg [ HFH_CNT_W-1:0] alt_count;
+
+  always @* begin
+    if (cand_pref) begin
+      alt_kind = HFH_KIND_DATA;
+      alt_channel = hold_cand_channel;
+      alt_seq = hold_cand_seq;
+      alt_count = hold_cand_count;
+    end else begin
+      alt_kind = fix_hdr_kind;
+      alt_channel = fix_hdr_channel;
+      alt_seq = fix_hdr_seq;
+      alt_count = fix_hdr_count;
+    end
+  end
+
+  wire alt_take = fix_take || cand_take;
+  wire [L*HFH_KIND_W-1:0] in_kind = alt_take ?
+      {rx_hdr_kind[L*HFH_KIND_W-1:HFH_KIND_W], alt_kind} : rx_hdr_kind;
+  wire [L*HFH_CH_W-1:0] in_channel = alt_take ?
+      {rx_hdr_channel[L*HFH_CH_W-1:HFH_CH_W], alt_channel} : rx_hdr_channel;
   wire [L*HFH_SESS_W-1:0] in_session = fix_take ?
       {rx_hdr_session[L*HFH_SESS_W-1:HFH_SESS_W], fix_hdr_session} : rx_hdr_session;
-  wire [L*HFH_SEQ_W-1:0] in_seq = fix_take ?
-      {rx_hdr_seq[L*HFH_SEQ_W-1:HFH_SEQ_W], fix_hdr_seq} : rx_hdr_seq;
-  wire [L*HFH_CNT_W-1:0] in_count = fix_take ?
-      {rx_hdr_count[L*HFH_CNT_W-1:HFH_CNT_W], fix_hdr_count} : rx_hdr_count;
+  wire [L*HFH_SEQ_W-1:0] in_seq = alt_take ?
+      {rx_hdr_seq[L*HFH_SEQ_W-1:HFH_SEQ_W], alt_seq} : rx_hdr_seq;
+  wire [L*HFH_CNT_W-1:0] in_count = alt_take ?
+      {rx_hdr_count[L*HFH_CNT_W-1:HFH_CNT_W], alt_count} : rx_hdr_count;
   wire [L*HFH_PLEN_W-1:0] in_plen = fix_take ?
       {rx_hdr_plen[L*HFH_PLEN_W-1:HFH_PLEN_W], fix_hdr_plen} : rx_hdr_plen;
   wire [L*HFH_POFF_W-1:0] in_poff = fix_take ?
       {rx_hdr_poff[L*HFH_POFF_W-1:HFH_POFF_W], {HFH_POFF_W{1'b0}}} : rx_hdr_poff;
   wire [L*HFH_TS_W-1:0] in_time = fix_take ?
       {rx_hdr_time[L*HFH_TS_W-1:HFH_TS_W], fix_hdr_time} : rx_hdr_time;
-  wire [L-1:0] in_fc_valid = rx_fc_valid & ~fix_slot;  // a rebuilt packet has no own check
+  wire [L-1:0] in_fc_valid = rx_fc_valid & ~alt_slot;  // slot 0 has no own check then
 
-  assign fix_hdr_ready = fix_take;
+  assign fix_hdr_ready   = fix_take;
+  assign hold_cand_ready = cand_take;
 
   // STAGE 0: FIELDS AND PROFILE
   wire [L*3-1:0] h0_top;
@@ -273,7 +388,14 @@ module hfh_arb (
   // STAGE 1 REGISTERS
   reg [L-1:0] h1_valid;
   reg [L-1:0] h1_live;
-  reg h1_fix;  // slot 0 holds a rebuilt packet
+  reg h1_cand;  // slot 0 holds a hold candidate
+  reg h1_cand_release;
+  reg h1_cand_good;
+  reg h1_cand_empty;  // offered packet without messages, a held heartbeat
+  reg h1_cand_start;
+  reg h1_cand_recovered;
+  reg [H_W-1:0] h1_cand_handle;
+  reg [HFH_CNT_W-1:0] h1_cand_index;
   reg [L*HFH_KIND_W-1:0] h1_kind;
   reg [L*HFH_CH_W-1:0] h1_channel;
   reg [L*HFH_SESS_W-1:0] h1_session;
@@ -314,38 +436,57 @@ module hfh_arb (
   wire [L*SLOT_W-1:0] st_cur;
   wire [L*SLOT_W-1:0] st_prev;
   wire [L-1:0] st_prev_ok;
+  wire [L*PH_W-1:0] st_phase;
+  wire [L*SLOT_W-1:0] st_wait;
   wire [L-1:0] st_busy;
   wire [L*HFH_LANE_W-1:0] st_lane;
   wire [L-1:0] st_resetting;
+  wire [L-1:0] st_full;
   wire [L*3-1:0] st_slot_eq;
   wire [L-1:0] rec_valid;
   wire [L*HFH_CH_W-1:0] rec_channel;
   wire [L*HFH_TAG_W-1:0] rec_tag;
   wire [L-1:0] rec_deliver;
+  wire [L-1:0] rec_hold;
   wire [L-1:0] rec_first;
-  wire [L-1:0] rec_switch;
   wire [L*HFH_SEQ_W-1:0] rec_cancel_first;
   wire [L*HFH_SEQ_W-1:0] rec_end;
   wire [L*HFH_TS_W-1:0] rec_time;
-  wire [L*SLOT_W-1:0] rec_prev_slot;
-  wire [L-1:0] rec_prev_ok;
   wire [L-1:0] rec_gap;
+  wire [CHANNELS-1:0] chan_wake;
 
   // Read only by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [L*HFH_SEQ_W-1:0] rec_restore;
+  wire [L*H_W-1:0] rec_handle;
   wire [CHANNELS*PKT_W-1:0] chan_count;
   wire [L-1:0] dec_in_order;
-  wire [L-1:0] dec_gap_direct;
+  wire [HFH_LANES-1:0] admit_empty;
+  wire [HFH_LANES-1:0] admit_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // STAGE 1 DECISIONS
   wire [L-1:0] dec_direct;
   wire [L-1:0] dec_first;
-  wire [L-1:0] dec_switch;
+  wire [L-1:0] dec_held_new;
+  wire [L-1:0] dec_held_empty;
+  wire [L-1:0] dec_shadow;
+  wire [L*H_W-1:0] dec_winner;
+  wire [L*HFH_LINE_W-1:0] dec_winner_line;
+  wire [L-1:0] dec_wait_start;
+  wire [L-1:0] dec_switched;
+  wire [L-1:0] dec_sess_set;
+  wire [L*SLOT_W-1:0] dec_sess_cur;
+  wire [L*SLOT_W-1:0] dec_sess_prev;
+  wire [L-1:0] dec_sess_prev_ok;
+  wire [L*PH_W-1:0] dec_sess_phase;
+  wire [L*SLOT_W-1:0] dec_sess_wait;
   wire [L-1:0] dec_advance;
   wire [L-1:0] dec_commit;
   wire [L-1:0] dec_set_record;
+  wire dec_cand_record;
+  wire dec_cand_grant;
+  wire [L-1:0] dec_held;
   wire [L-1:0] dec_duplicate;
   wire [L-1:0] dec_old_session;
   wire [L-1:0] dec_hold_drop;
@@ -358,12 +499,30 @@ module hfh_arb (
   wire [L*HFH_SEQ_W-1:0] dec_out_seq;
   wire [L*HFH_SKIP_W-1:0] dec_out_skip;
   wire [L*3-1:0] dec_out_flags;
-  wire [L*SLOT_W-1:0] dec_new_slot;
-  wire [L*SLOT_W-1:0] dec_save_prev_slot;
-  wire [L-1:0] dec_save_prev_ok;
   wire [L-1:0] dec_save_gap;
   wire [L*HFH_SEQ_W-1:0] dec_cancel_first;
   reg [L-1:0] fc_hit;
+
+  // HOLD UNIT SIGNALS
+  wire [L-1:0] dec_keep;
+  wire [L-1:0] cand_slot;
+  reg [L-1:0] cand_record_line;
+  reg [L*H_W-1:0] record_handle;
+  wire [L-1:0] keep_ok;
+  wire cand_open;
+  wire [HFH_LINE_W-1:0] cand_line;
+  wire [HFH_TAG_W-1:0] cand_tag;
+  wire [L-1:0] new_commit;
+  wire [L-1:0] new_drop;
+  wire [L-1:0] new_open;
+  wire [L*HFH_CH_W-1:0] kept_channel;
+  wire [L-1:0] kept_open;
+  wire [HFH_EV_CNT_W-1:0] shadow_dup;
+  reg [L-1:0] hold_near;
+  wire divert_apply;
+  wire [HFH_CH_W-1:0] divert_channel;
+  wire [HFH_SEQ_W-1:0] divert_value;
+  wire [L-1:0] divert_record;
 
   // STAGE 0: COMPARES AND FORWARDING
   wire [L-1:0] fwd_ge_seq;
@@ -413,20 +572,43 @@ module hfh_arb (
       h1_valid <= {L{1'b0}};
       h1_live  <= {L{1'b0}};
       h1_fix   <= 1'b0;
+      h1_cand  <= 1'b0;
       h1_own   <= {L{1'b0}};
       f1_valid <= {L{1'b0}};
     end else if (clear) begin
       h1_valid <= {L{1'b0}};
       h1_live  <= {L{1'b0}};
       h1_fix   <= 1'b0;
+      h1_cand  <= 1'b0;
       h1_own   <= {L{1'b0}};
       f1_valid <= {L{1'b0}};
     end else begin
       h1_valid <= rx_hdr_valid;
       h1_live  <= in_valid & {L{~quiesce}};
       h1_fix   <= fix_take;
+      h1_cand  <= cand_take;
       h1_own   <= h0_own;
       f1_valid <= rx_fc_valid & ~h0_own;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      h1_cand_release <= 1'b0;
+      h1_cand_good <= 1'b0;
+      h1_cand_empty <= 1'b0;
+      h1_cand_start <= 1'b0;
+      h1_cand_recovered <= 1'b0;
+      h1_cand_handle <= {H_W{1'b0}};
+      h1_cand_index <= {HFH_CNT_W{1'b0}};
+    end else begin
+      h1_cand_release <= hold_cand_release;
+      h1_cand_good <= hold_cand_good;
+      h1_cand_empty <= hold_cand_count == {HFH_CNT_W{1'b0}};
+      h1_cand_start <= hold_cand_start;
+      h1_cand_recovered <= hold_cand_recovered;
+      h1_cand_handle <= hold_cand_handle;
+      h1_cand_index <= hold_cand_index;
     end
   end
 
@@ -516,6 +698,17 @@ module hfh_arb (
       .hdr_same_session(h1_same_session),
       .hdr_unmatched   (h1_unmatched),
       .hdr_fix         (h1_fix),
+      .hdr_cand        (h1_cand),
+      .hdr_keep_ok     (keep_ok),
+      .hdr_handle      (record_handle),
+      .hdr_hold_near   (hold_near),
+      .cand_release    (h1_cand_release),
+      .cand_good       (h1_cand_good),
+      .cand_empty      (h1_cand_empty),
+      .cand_start      (h1_cand_start),
+      .cand_open       (cand_open),
+      .cand_index      (h1_cand_index),
+      .cand_recovered  (h1_cand_recovered),
       .fwd_ge_seq      (h1_fwd_ge_seq),
       .fwd_ge_end      (h1_fwd_ge_end),
       .fwd_offset      (h1_fwd_offset),
@@ -532,27 +725,42 @@ module hfh_arb (
       .st_cur          (st_cur),
       .st_prev         (st_prev),
       .st_prev_ok      (st_prev_ok),
+      .st_phase        (st_phase),
+      .st_wait         (st_wait),
       .st_busy         (st_busy),
       .st_lane         (st_lane),
       .st_resetting    (st_resetting),
+      .st_full         (st_full),
       .st_slot_eq      (st_slot_eq),
       .rec_valid       (rec_valid),
       .rec_channel     (rec_channel),
+      .rec_handle      (rec_handle),
+      .rec_deliver     (rec_deliver),
+      .rec_hold        (rec_hold),
       .rec_first       (rec_first),
-      .rec_switch      (rec_switch),
-      .rec_prev_slot   (rec_prev_slot),
-      .rec_prev_ok     (rec_prev_ok),
       .rec_gap         (rec_gap),
       .fc_hit          (fc_hit),
       .fc_bad          (f1_bad),
+      .new_commit      (new_commit),
+      .new_drop        (new_drop),
+      .new_open        (new_open),
+      .kept_channel    (kept_channel),
       .direct          (dec_direct),
       .first           (dec_first),
-      .new_session     (dec_switch),
       .in_order        (dec_in_order),
-      .gap_direct      (dec_gap_direct),
+      .held            (dec_held),
+      .held_new        (dec_held_new),
+      .held_empty      (dec_held_empty),
+      .shadow          (dec_shadow),
+      .winner          (dec_winner),
+      .winner_line     (dec_winner_line),
       .advance         (dec_advance),
       .commit          (dec_commit),
       .set_record      (dec_set_record),
+      .cand_record     (dec_cand_record),
+      .cand_grant      (dec_cand_grant),
+      .wait_start      (dec_wait_start),
+      .switched        (dec_switched),
       .duplicate       (dec_duplicate),
       .old_session     (dec_old_session),
       .hold_drop       (dec_hold_drop),
@@ -565,11 +773,14 @@ module hfh_arb (
       .out_seq         (dec_out_seq),
       .out_skip        (dec_out_skip),
       .out_flags       (dec_out_flags),
-      .new_slot        (dec_new_slot),
-      .save_prev_slot  (dec_save_prev_slot),
-      .save_prev_ok    (dec_save_prev_ok),
       .save_gap        (dec_save_gap),
-      .cancel_first    (dec_cancel_first)
+      .cancel_first    (dec_cancel_first),
+      .sess_set        (dec_sess_set),
+      .sess_cur        (dec_sess_cur),
+      .sess_prev       (dec_sess_prev),
+      .sess_prev_ok    (dec_sess_prev_ok),
+      .sess_phase      (dec_sess_phase),
+      .sess_wait       (dec_sess_wait)
   );
 
   // CHANNEL STATE
@@ -589,22 +800,24 @@ module hfh_arb (
       .read1_cur         (st_cur),
       .read1_prev        (st_prev),
       .read1_prev_ok     (st_prev_ok),
+      .read1_phase       (st_phase),
+      .read1_wait        (st_wait),
       .read1_busy        (st_busy),
       .read1_lane        (st_lane),
       .read1_resetting   (st_resetting),
+      .read1_full        (st_full),
       .read1_slot_eq     (st_slot_eq),
       .rec_valid         (rec_valid),
       .rec_channel       (rec_channel),
       .rec_tag           (rec_tag),
+      .rec_handle        (rec_handle),
       .rec_deliver       (rec_deliver),
+      .rec_hold          (rec_hold),
       .rec_first         (rec_first),
-      .rec_switch        (rec_switch),
       .rec_cancel_first  (rec_cancel_first),
       .rec_end           (rec_end),
       .rec_restore       (rec_restore),
       .rec_time          (rec_time),
-      .rec_prev_slot     (rec_prev_slot),
-      .rec_prev_ok       (rec_prev_ok),
       .rec_gap           (rec_gap),
       .fc_hit            (fc_hit),
       .fc_bad            (f1_bad),
@@ -612,20 +825,35 @@ module hfh_arb (
       .wr_direct         (dec_direct),
       .wr_fix            (h1_fix),
       .wr_commit         (dec_commit),
-      .wr_set_record     (dec_set_record),
+      .wr_set_record     (dec_set_record & ~cand_slot),
       .wr_first          (dec_first),
-      .wr_switch         (dec_switch),
       .wr_advance        (dec_advance),
-      .wr_slot           (dec_new_slot),
+      .wr_wait_start     (dec_wait_start),
+      .wr_sess_set       (dec_sess_set),
+      .wr_sess_cur       (dec_sess_cur),
+      .wr_sess_prev      (dec_sess_prev),
+      .wr_sess_prev_ok   (dec_sess_prev_ok),
+      .wr_sess_phase     (dec_sess_phase),
+      .wr_sess_wait      (dec_sess_wait),
       .wr_end            (h1_end),
       .wr_session        (h1_session),
       .wr_tag            (h1_tag),
       .wr_time           (h1_time),
       .wr_cancel_first   (dec_cancel_first),
       .wr_restore        (dec_expect_before),
-      .wr_prev_slot      (dec_save_prev_slot),
-      .wr_prev_ok        (dec_save_prev_ok),
       .wr_gap            (dec_save_gap),
+      .wr_handle         (record_handle),
+      .wr_cand           (h1_cand),
+      .wr_cand_record    (cand_record_line),
+      .wr_cand_tag       (cand_tag),
+      .divert_apply      (divert_apply),
+      .divert_channel    (divert_channel),
+      .divert_value      (divert_value),
+      .divert_record     (divert_record),
+      .new_commit        (new_commit),
+      .new_drop          (new_drop),
+      .kept_channel      (kept_channel),
+      .kept_open         (kept_open),
       .msg_done_valid    (msg_done_valid),
       .msg_done_channel  (msg_done_channel),
       .chan_rst_valid    (chan_rst_valid),
@@ -638,7 +866,192 @@ module hfh_arb (
       .stat_expect       (stat_expect),
       .stat_state        (stat_state),
       .sess_rd_channel   (sess_rd_channel),
-      .sess_rd_session   (sess_rd_session)
+      .sess_rd_session   (sess_rd_session),
+      .exp_channel       (hold_exp_channel),
+      .exp_value         (arb_exp_value),
+      .wake              (chan_wake)
+  );
+
+  generate
+    if (CHANNELS < HFH_CHANNELS) begin : g_wake_pad
+      assign arb_wake = {{(HFH_CHANNELS - CHANNELS) {1'b0}}, chan_wake};
+    end else begin : g_wake
+      assign arb_wake = chan_wake;
+    end
+  endgenerate
+
+  // KEPT PACKETS AND HANDLES
+  // A slot keeps its packet for the hold store unless it is discarded.
+  assign dec_keep  = dec_direct | dec_held | dec_shadow;
+  assign cand_slot = {{(L - 1) {1'b0}}, h1_cand};
+
+  always @* begin : b_cand_record
+    integer l;
+
+    for (l = 0; l < L; l = l + 1) begin
+      cand_record_line[l] = dec_cand_record && cand_line == l[HFH_LINE_W-1:0];
+    end
+    record_handle = hold_hdl_handle[L*H_W-1:0];
+    if (h1_cand) begin
+      record_handle[H_W-1:0] = h1_cand_handle;
+    end
+  end
+
+  // A heartbeat beyond E is held while hold keeps a current-session packet of its channel,
+  // including one whose HOLD leaves stage 2 now and is not yet seen in hold_chan_busy.
+  always @* begin : b_hold_near
+    integer i;
+    integer m;
+
+    for (i = 0; i < L; i = i + 1) begin
+      hold_near[i] = hold_chan_busy[h1_channel[i*HFH_CH_W+:HFH_CH_W]];
+      for (m = 0; m < L; m = m + 1) begin
+        if (arb_dec_valid[m] && arb_dec_action[m*HFH_ACT_W+:HFH_ACT_W] == HFH_ACT_HOLD &&
+            !arb_dec_flags[m*3+1] &&
+            arb_dec_channel[m*HFH_CH_W+:HFH_CH_W] == h1_channel[i*HFH_CH_W+:HFH_CH_W]) begin
+          hold_near[i] = 1'b1;
+        end
+      end
+      if (fix_dec_valid && fix_dec_action == HFH_ACT_HOLD && !fix_dec_flags[1] &&
+          fix_dec_channel == h1_channel[i*HFH_CH_W+:HFH_CH_W]) begin
+        hold_near[i] = 1'b1;
+      end
+    end
+  end
+
+  hfh_arb_res u_res (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (clear),
+      .hold_hdl_valid (hold_hdl_valid),
+      .hold_hdl_handle(hold_hdl_handle),
+      .arb_dec_valid  (arb_dec_valid),
+      .arb_dec_action (arb_dec_action),
+      .fix_dec_valid  (fix_dec_valid),
+      .fix_dec_action (fix_dec_action),
+      .h1_valid       (h1_valid),
+      .h1_fix         (h1_fix),
+      .h1_own         (h1_own),
+      .h1_own_bad     (h1_own_bad),
+      .h1_tag         (h1_tag),
+      .h1_channel     (h1_channel),
+      .h1_cand_handle (h1_cand_handle),
+      .f1_valid       (f1_valid),
+      .f1_bad         (f1_bad),
+      .f1_tag         (f1_tag),
+      .rec_valid      (rec_valid),
+      .rec_handle     (rec_handle),
+      .rec_set        ((dec_set_record & ~cand_slot) | cand_record_line),
+      .fc_hit         (fc_hit),
+      .dec_keep       (dec_keep),
+      .dec_new        (dec_held_new),
+      .dec_shadow     (dec_shadow),
+      .dec_winner     (dec_winner),
+      .dec_winner_line(dec_winner_line),
+      .keep_ok        (keep_ok),
+      .cand_open      (cand_open),
+      .cand_line      (cand_line),
+      .cand_tag       (cand_tag),
+      .new_commit     (new_commit),
+      .new_drop       (new_drop),
+      .new_open       (new_open),
+      .kept_channel   (kept_channel),
+      .kept_open      (kept_open),
+      .shadow_dup     (shadow_dup),
+      .arb_dec_handle (arb_dec_handle),
+      .fix_dec_handle (fix_dec_handle),
+      .arb_res_valid  (arb_res_valid),
+      .arb_res_bad    (arb_res_bad),
+      .arb_res_handle (arb_res_handle)
+  );
+
+  // ADMISSION REPORTS
+  // Every direct packet is queued on its lane with its s, so a diversion can move E back to
+  // s + index.
+  reg [HFH_LANES-1:0] push_valid;
+  reg [HFH_LANES*HFH_SEQ_W-1:0] push_seq;
+  reg [HFH_LANES*3-1:0] push_top;
+  reg [HFH_LANES-1:0] push_record;
+  reg [HFH_LANES*HFH_LINE_W-1:0] push_line;
+  reg [HFH_LANES*HFH_TAG_W-1:0] push_tag;
+  reg [HFH_LANES-1:0] push_cancel;
+  reg divert_block;
+  reg [L-1:0] fc_bad_hit;
+
+  always @* begin : b_push
+    integer l;
+    integer m;
+
+    push_valid = {HFH_LANES{1'b0}};
+    push_seq = {(HFH_LANES * HFH_SEQ_W) {1'b0}};
+    push_top = {(HFH_LANES * 3) {1'b0}};
+    push_record = {HFH_LANES{1'b0}};
+    push_line = {(HFH_LANES * HFH_LINE_W) {1'b0}};
+    push_tag = {(HFH_LANES * HFH_TAG_W) {1'b0}};
+    push_cancel = {HFH_LANES{1'b0}};
+    for (l = 0; l < L; l = l + 1) begin
+      push_valid[l] = dec_direct[l] && !(l == 0 && (h1_fix || h1_cand));
+      push_seq[l*HFH_SEQ_W+:HFH_SEQ_W] = h1_seq[l*HFH_SEQ_W+:HFH_SEQ_W];
+      push_top[l*3+:3] = h1_top[l*3+:3];
+      push_record[l] = dec_set_record[l];
+      push_line[l*HFH_LINE_W+:HFH_LINE_W] = l[HFH_LINE_W-1:0];
+      push_tag[l*HFH_TAG_W+:HFH_TAG_W] = h1_tag[l*HFH_TAG_W+:HFH_TAG_W];
+      push_cancel[l] = h1_own[l] && h1_own_bad[l];
+    end
+    for (m = L; m < HFH_LANES; m = m + 1) begin
+      push_seq[m*HFH_SEQ_W+:HFH_SEQ_W] = h1_seq[0+:HFH_SEQ_W];
+      push_top[m*3+:3] = h1_top[0+:3];
+    end
+    push_valid[HFH_LANE_FIX] = dec_direct[0] && h1_fix;
+    push_valid[HFH_LANE_HOLD] = dec_direct[0] && h1_cand;
+    // A hold lane packet is offered from message index, so its s is worked out here.
+    push_seq[HFH_LANE_HOLD*HFH_SEQ_W+:HFH_SEQ_W] = h1_seq[0+:HFH_SEQ_W] -
+        {{(HFH_SEQ_W - HFH_CNT_W) {1'b0}}, h1_cand_index};
+    push_record[HFH_LANE_HOLD] = dec_cand_record;
+    push_line[HFH_LANE_HOLD*HFH_LINE_W+:HFH_LINE_W] = cand_line;
+    push_tag[HFH_LANE_HOLD*HFH_TAG_W+:HFH_TAG_W] = cand_tag;
+
+    // A diversion waits while a header or a frame check of its channel is in stage 0 or
+    // stage 1, so it never meets another writer of E and no stage 0 compare needs its E.
+    // The test uses registered fields only, because the stage 1 decisions come too late.
+    divert_block = 1'b0;
+    for (l = 0; l < L; l = l + 1) begin
+      fc_bad_hit[l] = fc_hit[l] && f1_bad[l];
+      if ((f1_valid[l] && rec_valid[l] && rec_channel[l*HFH_CH_W+:HFH_CH_W] == divert_channel) ||
+          (h1_live[l] && h1_channel[l*HFH_CH_W+:HFH_CH_W] == divert_channel) ||
+          (in_valid[l] && in_channel[l*HFH_CH_W+:HFH_CH_W] == divert_channel)) begin
+        divert_block = 1'b1;
+      end
+    end
+  end
+
+  hfh_arb_admit u_admit (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (clear),
+      .push_valid       (push_valid),
+      .push_seq         (push_seq),
+      .push_top         (push_top),
+      .push_record      (push_record),
+      .push_line        (push_line),
+      .push_tag         (push_tag),
+      .push_cancel      (push_cancel),
+      .rec_valid        (rec_valid),
+      .rec_tag          (rec_tag),
+      .rec_deliver      (rec_deliver),
+      .rec_hold         (rec_hold),
+      .fc_bad_hit       (fc_bad_hit),
+      .msg_admit_valid  (msg_admit_valid),
+      .msg_admit_divert (msg_admit_divert),
+      .msg_admit_index  (msg_admit_index),
+      .msg_admit_channel(msg_admit_channel),
+      .block_channel    (divert_block),
+      .divert_apply     (divert_apply),
+      .divert_channel   (divert_channel),
+      .divert_value     (divert_value),
+      .divert_record    (divert_record),
+      .queue_empty      (admit_empty),
+      .queue_full       (admit_full)
   );
 
   // STAGE 2: OUTPUTS
@@ -658,6 +1071,8 @@ module hfh_arb (
       .h1_lenfmt(h1_lenfmt),
       .h1_own(h1_own),
       .h1_own_bad(h1_own_bad),
+      .h1_cand(h1_cand),
+      .h1_cand_handle(h1_cand_handle),
       .fc_hit(fc_hit),
       .f1_bad(f1_bad),
       .rec_deliver(rec_deliver),
@@ -666,13 +1081,19 @@ module hfh_arb (
       .rec_end(rec_end),
       .rec_time(rec_time),
       .dec_direct(dec_direct),
+      .dec_held(dec_held),
+      .dec_held_empty(dec_held_empty),
+      .dec_shadow(dec_shadow),
+      .dec_winner(dec_winner),
+      .shadow_dup(shadow_dup),
+      .dec_cand_grant(dec_cand_grant),
       .dec_out_seq(dec_out_seq),
       .dec_out_skip(dec_out_skip),
       .dec_out_flags(dec_out_flags),
       .dec_cancel_first(dec_cancel_first),
       .dec_duplicate(dec_duplicate),
       .dec_old_session(dec_old_session),
-      .dec_switch(dec_switch),
+      .dec_switched(dec_switched),
       .dec_hold_drop(dec_hold_drop),
       .dec_heartbeat(dec_heartbeat),
       .dec_eos(dec_eos),
@@ -697,6 +1118,14 @@ module hfh_arb (
       .arb_chk_first(arb_chk_first),
       .arb_chk_end(arb_chk_end),
       .arb_chk_time(arb_chk_time),
+      .arb_grant_valid(arb_grant_valid),
+      .arb_grant_action(arb_grant_action),
+      .arb_grant_handle(arb_grant_handle),
+      .arb_grant_seq(arb_grant_seq),
+      .arb_grant_skip(arb_grant_skip),
+      .arb_grant_flags(arb_grant_flags),
+      .arb_grant_winner(arb_grant_winner),
+      .arb_dec_winner(arb_dec_winner),
       .arb_event(arb_event),
       .arb_fx_event(arb_fx_event)
   );
@@ -738,7 +1167,6 @@ module hfh_arb (
 
   assign fix_dec_valid = fix_dec_valid_q;
   assign fix_dec_action = arb_dec_action[HFH_ACT_W-1:0];
-  assign fix_dec_handle = {HFH_HANDLE_W{1'b0}};
   assign fix_dec_channel = arb_dec_channel[HFH_CH_W-1:0];
   assign fix_dec_seq = arb_dec_seq[HFH_SEQ_W-1:0];
   assign fix_dec_skip = arb_dec_skip[HFH_SKIP_W-1:0];
@@ -751,5 +1179,6 @@ module hfh_arb (
   assign fix_dec_time = arb_dec_time[HFH_TS_W-1:0];
   assign fix_dec_flags = arb_dec_flags[2:0];
   assign fix_chk_bad = 1'b0;
+  assign fix_dec_winner = arb_dec_winner[H_W-1:0];
 
 endmodule

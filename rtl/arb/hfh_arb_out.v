@@ -16,6 +16,8 @@ module hfh_arb_out (
     h1_lenfmt,
     h1_own,
     h1_own_bad,
+    h1_cand,
+    h1_cand_handle,
     fc_hit,
     f1_bad,
     rec_deliver,
@@ -24,13 +26,19 @@ module hfh_arb_out (
     rec_end,
     rec_time,
     dec_direct,
+    dec_held,
+    dec_held_empty,
+    dec_shadow,
+    dec_winner,
+    shadow_dup,
+    dec_cand_grant,
     dec_out_seq,
     dec_out_skip,
     dec_out_flags,
     dec_cancel_first,
     dec_duplicate,
     dec_old_session,
-    dec_switch,
+    dec_switched,
     dec_hold_drop,
     dec_heartbeat,
     dec_eos,
@@ -55,6 +63,14 @@ module hfh_arb_out (
     arb_chk_first,
     arb_chk_end,
     arb_chk_time,
+    arb_grant_valid,
+    arb_grant_action,
+    arb_grant_handle,
+    arb_grant_seq,
+    arb_grant_skip,
+    arb_grant_flags,
+    arb_grant_winner,
+    arb_dec_winner,
     arb_event,
     arb_fx_event
 );
@@ -82,6 +98,8 @@ module hfh_arb_out (
   input wire [L*4-1:0] h1_lenfmt;
   input wire [L-1:0] h1_own;
   input wire [L-1:0] h1_own_bad;
+  input wire h1_cand;  // slot 0 holds a hold candidate
+  input wire [HFH_HANDLE_W-1:0] h1_cand_handle;
 
   // STAGE 1 DECISIONS
   input wire [L-1:0] fc_hit;
@@ -92,13 +110,19 @@ module hfh_arb_out (
   input wire [L*HFH_SEQ_W-1:0] rec_end;
   input wire [L*HFH_TS_W-1:0] rec_time;
   input wire [L-1:0] dec_direct;
+  input wire [L-1:0] dec_held;
+  input wire [L-1:0] dec_held_empty;  // held heartbeat or end of session, sent with count 0
+  input wire [L-1:0] dec_shadow;
+  input wire [L*HFH_HANDLE_W-1:0] dec_winner;
+  input wire [HFH_EV_CNT_W-1:0] shadow_dup;
+  input wire dec_cand_grant;  // the candidate is granted direct
   input wire [L*HFH_SEQ_W-1:0] dec_out_seq;
   input wire [L*HFH_SKIP_W-1:0] dec_out_skip;
   input wire [L*3-1:0] dec_out_flags;
   input wire [L*HFH_SEQ_W-1:0] dec_cancel_first;
   input wire [L-1:0] dec_duplicate;
   input wire [L-1:0] dec_old_session;
-  input wire [L-1:0] dec_switch;
+  input wire [L-1:0] dec_switched;  // a new session is held, counted as a switch
   input wire [L-1:0] dec_hold_drop;
   input wire [L-1:0] dec_heartbeat;
   input wire [L-1:0] dec_eos;
@@ -125,6 +149,14 @@ module hfh_arb_out (
   output reg [L*HFH_SEQ_W-1:0] arb_chk_first;
   output reg [L*HFH_SEQ_W-1:0] arb_chk_end;
   output reg [L*HFH_TS_W-1:0] arb_chk_time;
+  output reg arb_grant_valid;
+  output reg [HFH_ACT_W-1:0] arb_grant_action;
+  output reg [HFH_HANDLE_W-1:0] arb_grant_handle;
+  output reg [HFH_SEQ_W-1:0] arb_grant_seq;
+  output reg [HFH_SKIP_W-1:0] arb_grant_skip;
+  output reg [2:0] arb_grant_flags;
+  output reg [HFH_HANDLE_W-1:0] arb_grant_winner;
+  output reg [L*HFH_HANDLE_W-1:0] arb_dec_winner;
   output reg [HFH_AM_EV_N*HFH_EV_CNT_W-1:0] arb_event;
   output reg [HFH_FX_EV_N*HFH_EV_CNT_W-1:0] arb_fx_event;
 
@@ -141,13 +173,27 @@ module hfh_arb_out (
 
   reg [L*HFH_ACT_W-1:0] dec_action;
   reg [L*4-1:0] dec_seqw;
+  reg [L*HFH_CNT_W-1:0] dec_count;
+  reg [L-1:0] granted;  // direct decision or range release
 
   always @* begin : b_dec_fields
     integer i;
 
+    granted = dec_direct | {{(L - 1) {1'b0}}, dec_cand_grant};
     for (i = 0; i < L; i = i + 1) begin
-      dec_action[i*HFH_ACT_W+:HFH_ACT_W] = dec_direct[i] ? HFH_ACT_DIRECT : HFH_ACT_DISCARD;
+      if (granted[i]) begin
+        dec_action[i*HFH_ACT_W+:HFH_ACT_W] = HFH_ACT_DIRECT;
+      end else if (dec_held[i]) begin
+        dec_action[i*HFH_ACT_W+:HFH_ACT_W] = HFH_ACT_HOLD;
+      end else if (dec_shadow[i]) begin
+        dec_action[i*HFH_ACT_W+:HFH_ACT_W] = HFH_ACT_SHADOW;
+      end else begin
+        dec_action[i*HFH_ACT_W+:HFH_ACT_W] = HFH_ACT_DISCARD;
+      end
       dec_seqw[i*4+:4] = {1'b0, h1_top[i*3+:3]} + 4'd1;
+      // The count field of an end of session carries its marker value, not a count.
+      dec_count[i*HFH_CNT_W+:HFH_CNT_W] = dec_held_empty[i] ? {HFH_CNT_W{1'b0}} :
+          h1_count[i*HFH_CNT_W+:HFH_CNT_W];
     end
   end
 
@@ -165,12 +211,14 @@ module hfh_arb_out (
       arb_dec_seqw <= {(L * 4) {1'b0}};
       arb_dec_time <= {(L * HFH_TS_W) {1'b0}};
       arb_dec_flags <= {(L * 3) {1'b0}};
+      arb_dec_winner <= {(L * HFH_HANDLE_W) {1'b0}};
     end else begin
+      arb_dec_winner <= dec_winner;
       arb_dec_action <= dec_action;
       arb_dec_channel <= h1_channel;
       arb_dec_seq <= dec_out_seq;
       arb_dec_skip <= dec_out_skip;
-      arb_dec_count <= h1_count;
+      arb_dec_count <= dec_count;
       arb_dec_plen <= h1_plen;
       arb_dec_poff <= h1_poff;
       arb_dec_moff <= h1_moff;
@@ -178,6 +226,35 @@ module hfh_arb_out (
       arb_dec_seqw <= dec_seqw;
       arb_dec_time <= h1_time;
       arb_dec_flags <= dec_out_flags;
+    end
+  end
+
+  // STAGE 2: GRANTS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_grant_valid <= 1'b0;
+    end else if (clear) begin
+      arb_grant_valid <= 1'b0;
+    end else begin
+      arb_grant_valid <= h1_cand;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_grant_action <= {HFH_ACT_W{1'b0}};
+      arb_grant_handle <= {HFH_HANDLE_W{1'b0}};
+      arb_grant_seq <= {HFH_SEQ_W{1'b0}};
+      arb_grant_skip <= {HFH_SKIP_W{1'b0}};
+      arb_grant_flags <= 3'd0;
+      arb_grant_winner <= {HFH_HANDLE_W{1'b0}};
+    end else begin
+      arb_grant_winner <= dec_winner[HFH_HANDLE_W-1:0];
+      arb_grant_action <= dec_action[HFH_ACT_W-1:0];
+      arb_grant_handle <= h1_cand_handle;
+      arb_grant_seq <= dec_out_seq[HFH_SEQ_W-1:0];
+      arb_grant_skip <= dec_out_skip[HFH_SKIP_W-1:0];
+      arb_grant_flags <= dec_out_flags[2:0];
     end
   end
 
@@ -259,6 +336,7 @@ module hfh_arb_out (
   // STAGE 2: COUNTER EVENTS
   reg [HFH_AM_EV_N*HFH_EV_CNT_W-1:0] event_d;
   reg [HFH_FX_EV_N*HFH_EV_CNT_W-1:0] fx_event_d;
+  reg [HFH_EV_CNT_W:0] dup_sum;
 
   function [HFH_EV_CNT_W-1:0] ones;
     input [L-1:0] bits;
@@ -273,10 +351,13 @@ module hfh_arb_out (
 
   always @* begin
     event_d = {(HFH_AM_EV_N * HFH_EV_CNT_W) {1'b0}};
-    event_d[HFH_AM_EV_DIRECT*HFH_EV_CNT_W+:HFH_EV_CNT_W] = ones(dec_direct);
-    event_d[HFH_AM_EV_DUPLICATE*HFH_EV_CNT_W+:HFH_EV_CNT_W] = ones(dec_duplicate);
+    event_d[HFH_AM_EV_DIRECT*HFH_EV_CNT_W+:HFH_EV_CNT_W] =
+        ones(dec_direct & ~{{(L - 1) {1'b0}}, h1_cand});
+    dup_sum = {1'b0, ones(dec_duplicate)} + {1'b0, shadow_dup};
+    event_d[HFH_AM_EV_DUPLICATE*HFH_EV_CNT_W+:HFH_EV_CNT_W] =
+        dup_sum[HFH_EV_CNT_W] ? {HFH_EV_CNT_W{1'b1}} : dup_sum[HFH_EV_CNT_W-1:0];
     event_d[HFH_AM_EV_OLD_SESSION*HFH_EV_CNT_W+:HFH_EV_CNT_W] = ones(dec_old_session);
-    event_d[HFH_AM_EV_SESSION*HFH_EV_CNT_W+:HFH_EV_CNT_W] = ones(dec_switch);
+    event_d[HFH_AM_EV_SESSION*HFH_EV_CNT_W+:HFH_EV_CNT_W] = ones(dec_switched);
     event_d[HFH_AM_EV_HOLD_DROP*HFH_EV_CNT_W+:HFH_EV_CNT_W] = ones(dec_hold_drop);
     event_d[HFH_AM_EV_HEARTBEAT*HFH_EV_CNT_W+:HFH_EV_CNT_W] = ones(dec_heartbeat);
     event_d[HFH_AM_EV_EOS*HFH_EV_CNT_W+:HFH_EV_CNT_W] = ones(dec_eos);

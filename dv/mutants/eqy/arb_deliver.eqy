@@ -1,10 +1,10 @@
 [gold]
 verilog_defaults -add -Igold
-read_verilog gold/hfh_arb_cmp.v gold/hfh_arb_fields.v gold/hfh_arb_forward.v gold/hfh_arb_decide.v gold/hfh_arb_state.v gold/hfh_arb_out.v gold/hfh_arb.v
+read_verilog gold/hfh_arb_cmp.v gold/hfh_arb_fields.v gold/hfh_arb_forward.v gold/hfh_arb_decide.v gold/hfh_arb_state.v gold/hfh_arb_out.v gold/hfh_arb_res.v gold/hfh_arb_admit.v gold/hfh_arb.v
 
 [gate]
 verilog_defaults -add -Igate
-read_verilog gate/hfh_arb_cmp.v gate/hfh_arb_fields.v gate/hfh_arb_forward.v gate/hfh_arb_decide.v gate/hfh_arb_state.v gate/hfh_arb_out.v gate/hfh_arb.v
+read_verilog gate/hfh_arb_cmp.v gate/hfh_arb_fields.v gate/hfh_arb_forward.v gate/hfh_arb_decide.v gate/hfh_arb_state.v gate/hfh_arb_out.v gate/hfh_arb_res.v gate/hfh_arb_admit.v gate/hfh_arb.v
 
 # The proof starts from reset, because the two designs differ in a reset value that is
 # never read, and from any other state they do differ. The wrapper holds reset in the
@@ -96,10 +96,45 @@ module arb_start (
     fix_chk_channel,
     fix_chk_first,
     fix_chk_end,
-    fix_chk_time
+    fix_chk_time,
+    arb_dec_handle,
+    arb_dec_winner,
+    fix_dec_winner,
+    hold_hdl_valid,
+    hold_hdl_handle,
+    arb_res_valid,
+    arb_res_bad,
+    arb_res_handle,
+    hold_cand_valid,
+    hold_cand_ready,
+    hold_cand_release,
+    hold_cand_channel,
+    hold_cand_handle,
+    hold_cand_seq,
+    hold_cand_count,
+    hold_cand_index,
+    hold_cand_good,
+    hold_cand_start,
+    hold_cand_recovered,
+    arb_grant_valid,
+    arb_grant_action,
+    arb_grant_handle,
+    arb_grant_seq,
+    arb_grant_skip,
+    arb_grant_flags,
+    arb_grant_winner,
+    hold_exp_channel,
+    arb_exp_value,
+    arb_wake,
+    msg_admit_valid,
+    msg_admit_divert,
+    msg_admit_index,
+    msg_admit_channel,
+    hold_chan_busy
 );
   `include "hfh_defs.vh"
   localparam L = HFH_LINES;
+  localparam H_W = HFH_HANDLE_W;
   input wire clk;
   input wire rst_n;
   input wire clear;
@@ -184,6 +219,40 @@ module arb_start (
   output wire [HFH_SEQ_W-1:0] fix_chk_first;
   output wire [HFH_SEQ_W-1:0] fix_chk_end;
   output wire [HFH_TS_W-1:0] fix_chk_time;
+  output wire [L*H_W-1:0] arb_dec_handle;
+  output wire [L*H_W-1:0] arb_dec_winner;
+  output wire [H_W-1:0] fix_dec_winner;
+  input wire [HFH_SOURCES-1:0] hold_hdl_valid;
+  input wire [HFH_SOURCES*H_W-1:0] hold_hdl_handle;
+  output wire [HFH_SOURCES-1:0] arb_res_valid;
+  output wire [HFH_SOURCES-1:0] arb_res_bad;
+  output wire [HFH_SOURCES*H_W-1:0] arb_res_handle;
+  input wire hold_cand_valid;
+  output wire hold_cand_ready;
+  input wire hold_cand_release;
+  input wire [HFH_CH_W-1:0] hold_cand_channel;
+  input wire [H_W-1:0] hold_cand_handle;
+  input wire [HFH_SEQ_W-1:0] hold_cand_seq;
+  input wire [HFH_CNT_W-1:0] hold_cand_count;
+  input wire [HFH_CNT_W-1:0] hold_cand_index;
+  input wire hold_cand_good;
+  input wire hold_cand_start;
+  input wire hold_cand_recovered;
+  output wire arb_grant_valid;
+  output wire [HFH_ACT_W-1:0] arb_grant_action;
+  output wire [H_W-1:0] arb_grant_handle;
+  output wire [HFH_SEQ_W-1:0] arb_grant_seq;
+  output wire [HFH_SKIP_W-1:0] arb_grant_skip;
+  output wire [2:0] arb_grant_flags;
+  output wire [H_W-1:0] arb_grant_winner;
+  input wire [HFH_CH_W-1:0] hold_exp_channel;
+  output wire [HFH_SEQ_W-1:0] arb_exp_value;
+  output wire [HFH_CHANNELS-1:0] arb_wake;
+  input wire [HFH_LANES-1:0] msg_admit_valid;
+  input wire [HFH_LANES-1:0] msg_admit_divert;
+  input wire [HFH_LANES*HFH_CNT_W-1:0] msg_admit_index;
+  input wire [HFH_LANES*HFH_CH_W-1:0] msg_admit_channel;
+  input wire [HFH_CHANNELS-1:0] hold_chan_busy;
   reg started = 1'b0;
   always @(posedge clk) started <= 1'b1;
   hfh_arb #(
@@ -272,7 +341,41 @@ module arb_start (
       .fix_chk_channel(fix_chk_channel),
       .fix_chk_first(fix_chk_first),
       .fix_chk_end(fix_chk_end),
-      .fix_chk_time(fix_chk_time)
+      .fix_chk_time(fix_chk_time),
+      .arb_dec_handle(arb_dec_handle),
+      .arb_dec_winner(arb_dec_winner),
+      .fix_dec_winner(fix_dec_winner),
+      .hold_hdl_valid(hold_hdl_valid),
+      .hold_hdl_handle(hold_hdl_handle),
+      .arb_res_valid(arb_res_valid),
+      .arb_res_bad(arb_res_bad),
+      .arb_res_handle(arb_res_handle),
+      .hold_cand_valid(hold_cand_valid),
+      .hold_cand_ready(hold_cand_ready),
+      .hold_cand_release(hold_cand_release),
+      .hold_cand_channel(hold_cand_channel),
+      .hold_cand_handle(hold_cand_handle),
+      .hold_cand_seq(hold_cand_seq),
+      .hold_cand_count(hold_cand_count),
+      .hold_cand_index(hold_cand_index),
+      .hold_cand_good(hold_cand_good),
+      .hold_cand_start(hold_cand_start),
+      .hold_cand_recovered(hold_cand_recovered),
+      .arb_grant_valid(arb_grant_valid),
+      .arb_grant_action(arb_grant_action),
+      .arb_grant_handle(arb_grant_handle),
+      .arb_grant_seq(arb_grant_seq),
+      .arb_grant_skip(arb_grant_skip),
+      .arb_grant_flags(arb_grant_flags),
+      .arb_grant_winner(arb_grant_winner),
+      .hold_exp_channel(hold_exp_channel),
+      .arb_exp_value(arb_exp_value),
+      .arb_wake(arb_wake),
+      .msg_admit_valid(msg_admit_valid),
+      .msg_admit_divert(msg_admit_divert),
+      .msg_admit_index(msg_admit_index),
+      .msg_admit_channel(msg_admit_channel),
+      .hold_chan_busy(hold_chan_busy)
   );
 endmodule
 EOT

@@ -1,0 +1,339 @@
+// Store handles on the decisions and the frame checks of kept packets for the hold unit.
+
+module hfh_arb_res (
+    clk,
+    rst_n,
+    clear,
+    hold_hdl_valid,
+    hold_hdl_handle,
+    arb_dec_valid,
+    arb_dec_action,
+    fix_dec_valid,
+    fix_dec_action,
+    h1_valid,
+    h1_fix,
+    h1_own,
+    h1_own_bad,
+    h1_tag,
+    h1_channel,
+    h1_cand_handle,
+    f1_valid,
+    f1_bad,
+    f1_tag,
+    rec_valid,
+    rec_handle,
+    rec_set,
+    fc_hit,
+    dec_keep,
+    dec_new,
+    dec_shadow,
+    dec_winner,
+    dec_winner_line,
+    keep_ok,
+    cand_open,
+    cand_line,
+    cand_tag,
+    new_commit,
+    new_drop,
+    new_open,
+    kept_channel,
+    kept_open,
+    shadow_dup,
+    arb_dec_handle,
+    fix_dec_handle,
+    arb_res_valid,
+    arb_res_bad,
+    arb_res_handle
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "hfh_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam L = HFH_LINES;
+  localparam S = HFH_SOURCES;
+  localparam H_W = HFH_HANDLE_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+
+  // READY HANDLES AND DECISIONS LEAVING STAGE 2
+  input wire [S-1:0] hold_hdl_valid;
+  input wire [S*H_W-1:0] hold_hdl_handle;
+  input wire [L-1:0] arb_dec_valid;
+  input wire [L*HFH_ACT_W-1:0] arb_dec_action;
+  input wire fix_dec_valid;
+  input wire [HFH_ACT_W-1:0] fix_dec_action;
+
+  // STAGE 1
+  input wire [L-1:0] h1_valid;  // line headers
+  input wire h1_fix;
+  input wire [L-1:0] h1_own;
+  input wire [L-1:0] h1_own_bad;
+  input wire [L*HFH_TAG_W-1:0] h1_tag;
+  input wire [L*HFH_CH_W-1:0] h1_channel;
+  input wire [H_W-1:0] h1_cand_handle;
+  input wire [L-1:0] f1_valid;
+  input wire [L-1:0] f1_bad;
+  input wire [L*HFH_TAG_W-1:0] f1_tag;
+  input wire [L-1:0] rec_valid;
+  input wire [L*H_W-1:0] rec_handle;
+  input wire [L-1:0] rec_set;  // a new pending winner takes the record of line l
+  input wire [L-1:0] fc_hit;  // the check of line l resolves its record
+  input wire [L-1:0] dec_keep;  // decision of slot i is not a discard
+  input wire [L-1:0] dec_new;  // held packet of a new session
+  input wire [L-1:0] dec_shadow;
+  input wire [L*H_W-1:0] dec_winner;
+  input wire [L*HFH_LINE_W-1:0] dec_winner_line;
+  output reg [L-1:0] keep_ok;  // slot i has a ready handle and a free source register
+  output reg cand_open;
+  output reg [HFH_LINE_W-1:0] cand_line;
+  output reg [HFH_TAG_W-1:0] cand_tag;
+
+  // NEW-SESSION PACKETS AND SHADOWS
+  output reg [L-1:0] new_commit;  // good check of line l's new-session packet
+  output reg [L-1:0] new_drop;  // the last open new-session packet of its channel failed
+  output reg [L-1:0] new_open;  // open new-session packet left after this cycle
+  output wire [L*HFH_CH_W-1:0] kept_channel;
+  output wire [L-1:0] kept_open;  // line l keeps a packet whose check is open
+  output reg [HFH_EV_CNT_W-1:0] shadow_dup;  // shadows freed by their winner's good check
+
+  // TO THE HOLD UNIT
+  output reg [L*H_W-1:0] arb_dec_handle;
+  output reg [H_W-1:0] fix_dec_handle;
+  output reg [S-1:0] arb_res_valid;
+  output reg [S-1:0] arb_res_bad;
+  output reg [S*H_W-1:0] arb_res_handle;
+
+  // KEPT PACKETS WITH AN OPEN CHECK
+  // A line has at most one kept packet whose frame check is open, because the receiver
+  // sends a packet's check no later than the line's next header.
+  reg [L-1:0] open_q;
+  reg [L*HFH_TAG_W-1:0] tag_q;
+  reg [L*H_W-1:0] handle_q;
+  reg [L-1:0] own_q;  // kept with its own check in the same cycle, result one cycle later
+  reg [L-1:0] own_bad_q;
+  reg fix_q;
+  reg [L-1:0] new_q;
+  reg [L*HFH_CH_W-1:0] channel_q;
+  reg [L-1:0] shadow_q;
+  reg [L*HFH_LINE_W-1:0] winner_line_q;
+  reg [L*H_W-1:0] winner_q;
+  reg [L*3-1:0] shadows_q;  // live shadows of the winner in record l, saturating
+
+  // HANDLES
+  // Hold takes a handle in the cycle it sees the decision, and clears its valid bit one
+  // cycle later, so a handle on a decision leaving stage 2 now is not offered again.
+  reg [S-1:0] taken;
+  reg [S-1:0] handle_ok;
+  reg [L-1:0] hit;
+  reg [L-1:0] line_keep;
+  reg fix_keep;
+
+  always @* begin : b_handles
+    integer l;
+
+    for (l = 0; l < L; l = l + 1) begin
+      taken[l] = arb_dec_valid[l] && arb_dec_action[l*HFH_ACT_W+:HFH_ACT_W] != HFH_ACT_DISCARD;
+    end
+    taken[S-1] = fix_dec_valid && fix_dec_action != HFH_ACT_DISCARD;
+    handle_ok  = hold_hdl_valid & ~taken;
+
+    for (l = 0; l < L; l = l + 1) begin
+      hit[l] = f1_valid[l] && open_q[l] &&
+          f1_tag[l*HFH_TAG_W+:HFH_TAG_W] == tag_q[l*HFH_TAG_W+:HFH_TAG_W];
+      keep_ok[l] = handle_ok[l] && (!open_q[l] || hit[l]);
+      line_keep[l] = h1_valid[l] && dec_keep[l];
+    end
+    if (h1_fix) begin
+      keep_ok[0] = handle_ok[S-1];
+    end
+    fix_keep = h1_fix && dec_keep[0];
+  end
+
+  // OFFERED PACKET WITH ITS CHECK OPEN
+  always @* begin : b_cand
+    integer l;
+
+    cand_open = 1'b0;
+    cand_line = {HFH_LINE_W{1'b0}};
+    cand_tag  = {HFH_TAG_W{1'b0}};
+    for (l = 0; l < L; l = l + 1) begin
+      if (open_q[l] && !hit[l] && !rec_valid[l] && handle_q[l*H_W+:H_W] == h1_cand_handle) begin
+        cand_open = 1'b1;
+        cand_line = l[HFH_LINE_W-1:0];
+        cand_tag  = tag_q[l*HFH_TAG_W+:HFH_TAG_W];
+      end
+    end
+  end
+
+  // NEW-SESSION CHECKS
+  always @* begin : b_new
+    integer l;
+    integer m;
+    reg others;
+
+    for (l = 0; l < L; l = l + 1) begin
+      new_commit[l] = hit[l] && !f1_bad[l] && new_q[l];
+      new_open[l]   = open_q[l] && new_q[l] && !hit[l];
+    end
+    for (l = 0; l < L; l = l + 1) begin
+      others = 1'b0;
+      for (m = 0; m < L; m = m + 1) begin
+        if (m != l && new_open[m] &&
+            channel_q[m*HFH_CH_W+:HFH_CH_W] == channel_q[l*HFH_CH_W+:HFH_CH_W]) begin
+          others = 1'b1;
+        end
+      end
+      new_drop[l] = hit[l] && f1_bad[l] && new_q[l] && !others;
+    end
+  end
+
+  assign kept_channel = channel_q;
+  assign kept_open = open_q;
+
+  // SHADOW COUNTS
+  // Every record counts the shadows of its winner whose own check has not failed. The
+  // winner's good check frees them, and they are counted as duplicates then.
+  reg [L*3-1:0] shadows_d;
+  reg [HFH_EV_CNT_W+1:0] dup_sum;
+
+  always @* begin : b_shadows
+    integer r;
+    integer i;
+    integer m;
+    reg [2:0] gain;
+    reg [2:0] loss;
+    reg [3:0] sum;
+
+    dup_sum = {(HFH_EV_CNT_W + 2) {1'b0}};
+    for (r = 0; r < L; r = r + 1) begin
+      gain = 3'd0;
+      loss = 3'd0;
+      for (i = 0; i < L; i = i + 1) begin
+        if (dec_shadow[i] && !(h1_own[i] && h1_own_bad[i]) &&
+            dec_winner_line[i*HFH_LINE_W+:HFH_LINE_W] == r[HFH_LINE_W-1:0]) begin
+          gain = gain + 3'd1;
+        end
+      end
+      for (m = 0; m < L; m = m + 1) begin
+        if (hit[m] && f1_bad[m] && shadow_q[m] && rec_valid[r] &&
+            winner_line_q[m*HFH_LINE_W+:HFH_LINE_W] == r[HFH_LINE_W-1:0] &&
+            winner_q[m*H_W+:H_W] == rec_handle[r*H_W+:H_W]) begin
+          loss = loss + 3'd1;
+        end
+      end
+      if (shadows_q[r*3+:3] > loss) begin
+        sum = {1'b0, shadows_q[r*3+:3] - loss};
+      end else begin
+        sum = 4'd0;
+      end
+      if (fc_hit[r] && !f1_bad[r]) begin
+        dup_sum = dup_sum + {{(HFH_EV_CNT_W - 2) {1'b0}}, sum};
+      end
+      if (rec_set[r]) begin
+        sum = 4'd0;
+      end
+      sum = sum + {1'b0, gain};
+      shadows_d[r*3+:3] = (sum > 4'd7) ? 3'd7 : sum[2:0];
+    end
+    shadow_dup = (dup_sum > 5'd7) ? {HFH_EV_CNT_W{1'b1}} : dup_sum[HFH_EV_CNT_W-1:0];
+  end
+
+  // RECORDS
+  always @(posedge clk or negedge rst_n) begin : b_records
+    integer l;
+
+    if (!rst_n) begin
+      open_q <= {L{1'b0}};
+      own_q <= {L{1'b0}};
+      fix_q <= 1'b0;
+      shadows_q <= {(L * 3) {1'b0}};
+    end else if (clear) begin
+      open_q <= {L{1'b0}};
+      own_q <= {L{1'b0}};
+      fix_q <= 1'b0;
+      shadows_q <= {(L * 3) {1'b0}};
+    end else begin
+      shadows_q <= shadows_d;
+      for (l = 0; l < L; l = l + 1) begin
+        if (hit[l]) begin
+          open_q[l] <= 1'b0;
+        end
+        if (line_keep[l] && !h1_own[l]) begin
+          open_q[l] <= 1'b1;
+        end
+      end
+      own_q <= line_keep & h1_own;
+      fix_q <= fix_keep;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin : b_record_fields
+    integer l;
+
+    if (!rst_n) begin
+      tag_q <= {(L * HFH_TAG_W) {1'b0}};
+      handle_q <= {(L * H_W) {1'b0}};
+      new_q <= {L{1'b0}};
+      channel_q <= {(L * HFH_CH_W) {1'b0}};
+      shadow_q <= {L{1'b0}};
+      winner_line_q <= {(L * HFH_LINE_W) {1'b0}};
+      winner_q <= {(L * H_W) {1'b0}};
+      own_bad_q <= {L{1'b0}};
+      arb_dec_handle <= {(L * H_W) {1'b0}};
+      fix_dec_handle <= {H_W{1'b0}};
+    end else begin
+      for (l = 0; l < L; l = l + 1) begin
+        if (line_keep[l]) begin
+          tag_q[l*HFH_TAG_W+:HFH_TAG_W] <= h1_tag[l*HFH_TAG_W+:HFH_TAG_W];
+          handle_q[l*H_W+:H_W] <= hold_hdl_handle[l*H_W+:H_W];
+          new_q[l] <= dec_new[l];
+          channel_q[l*HFH_CH_W+:HFH_CH_W] <= h1_channel[l*HFH_CH_W+:HFH_CH_W];
+          shadow_q[l] <= dec_shadow[l];
+          winner_line_q[l*HFH_LINE_W+:HFH_LINE_W] <= dec_winner_line[l*HFH_LINE_W+:HFH_LINE_W];
+          winner_q[l*H_W+:H_W] <= dec_winner[l*H_W+:H_W];
+        end
+      end
+      own_bad_q <= h1_own_bad;
+      arb_dec_handle <= hold_hdl_handle[L*H_W-1:0];
+      fix_dec_handle <= hold_hdl_handle[L*H_W+:H_W];
+    end
+  end
+
+  // CHECK RESULTS
+  // A check that comes with its own header, and the good check of a rebuilt packet, leave
+  // one cycle after the decision, so hold always has the decision first.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_res_valid <= {S{1'b0}};
+    end else if (clear) begin
+      arb_res_valid <= {S{1'b0}};
+    end else begin
+      arb_res_valid <= {fix_q, hit | own_q};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin : b_res_fields
+    integer l;
+
+    if (!rst_n) begin
+      arb_res_bad <= {S{1'b0}};
+      arb_res_handle <= {(S * H_W) {1'b0}};
+    end else begin
+      for (l = 0; l < L; l = l + 1) begin
+        if (hit[l]) begin
+          arb_res_bad[l] <= f1_bad[l];
+          arb_res_handle[l*H_W+:H_W] <= handle_q[l*H_W+:H_W];
+        end else begin
+          arb_res_bad[l] <= own_bad_q[l];
+          arb_res_handle[l*H_W+:H_W] <= arb_dec_handle[l*H_W+:H_W];
+        end
+      end
+      arb_res_bad[S-1] <= 1'b0;
+      arb_res_handle[L*H_W+:H_W] <= fix_dec_handle;
+    end
+  end
+
+endmodule
