@@ -3,48 +3,47 @@ Rebuilt-packet source verification
 
 hfh_arb takes the checked rebuilt packets of hfh_fix as a fifth source. A rebuilt header
 is offered on ``fix_hdr_*``, decided by the same rules as a line header, and answered on
-the fix lane (``fix_dec_*``, then ``fix_chk_*`` for a direct packet). The testbench in
-``dv/unit/arb_fix`` checks this source on hfh_arb alone, together with the four lines it
-competes with. It was written from the interface specification (Ordering and delivery,
-Decision order, Late frame check, Current release, Output lanes) and from the arbiter
-notes (Latency and timing seen at the ports, Decisions, Rebuilt packets), without the RTL.
+the fix lane (``fix_dec_*`` with ``fix_dec_handle`` and ``fix_dec_winner``, then
+``fix_chk_*`` for a direct packet and ``arb_res`` of source 4 for every kept one). The
+tests in ``dv/unit/arb_fix`` check this source on hfh_arb alone, together with the four
+lines and the hold candidates it competes with. They were written from the interface
+specification (Ordering and delivery, Decision order, Late frame check, Ordering with the
+hold store, Output lanes), the microarchitecture notes (Hold, gap, FEC and request
+interfaces) and the arbiter notes (Latency and timing seen at the ports, Decisions,
+Rebuilt packets, Hold ports), without the RTL.
 
 Testbench
 ---------
 
-The testbench drives the line headers and frame checks, ``msg_done``, the channel reset
-request, ``quiesce``, ``clear``, ``rst_n`` and the rebuilt headers. The bound checker
-``hfh_arb_chk`` runs in every test.
+The block has one reference model, so these tests run on the arbiter testbench
+(``dv/unit/arb/tb_arb.sv``) and its model ``arb_ref_pkg``. The unit's make rules compile
+that testbench with ``ARB_FIX_TESTS`` defined, which selects this unit's test list. The
+testbench and the model are described in the arbiter notes (Verification). For the fix
+source the points below matter.
 
-* The reference model (``arb_fix_model_pkg``) is a transaction-level model in
-  SystemVerilog. It keeps E, the sessions, the gap-pending bit, the lane count and the
-  lane per channel, and one pending-winner record per line. It applies each input cycle
-  in the specified order: channel reset completion, ``msg_done``, the reset request,
-  frame checks, then headers A, B, R, recovery and the rebuilt header.
 * A rebuilt header is source 4. It needs no record and is never a pending winner, so a
-  direct rebuilt packet commits E and the session at once. Its decision is due two cycles
-  after the transfer and its good check result three cycles after it.
+  direct rebuilt packet commits E and the session at once. Its decision is due two
+  cycles after the transfer, and its good check result and its ``arb_res`` three cycles
+  after it. A held or shadow rebuilt packet gets its good ``arb_res`` at the same time.
 * The rebuilt-packet driver holds a header until ``fix_hdr_ready`` takes it, as hfh_fix
-  does. While a header is offered, ``fix_hdr_ready`` must be high exactly when ``rst_n``
-  is high and no line header, ``quiesce`` or ``clear`` is present. While none is offered
-  it must not be high outside those cycles, because a ready that depends on valid is
-  allowed. The header fields carry random values while valid is low.
-* A message-unit model keeps the direct packets of each source and pulses ``msg_done``
-  after a random delay once the check result has arrived. A test can stop a lane to keep
-  a channel's packet in it.
+  does. While a header is offered, ``fix_hdr_ready`` must be high exactly in a free cycle
+  (``rst_n`` high, no line header, no ``quiesce`` or ``clear``) in which the fix source
+  shows a ready handle, no rebuilt header is in stage 1, no kept rebuilt decision takes
+  the handle, and a waiting hold candidate does not have the turn. While none is offered
+  it must not be high outside a free cycle. The header fields carry random values while
+  valid is low.
+* The hold side of the testbench gives a new handle to the fix source two cycles after
+  each take. In the random tests it also offers the held packets and asks for range
+  releases, so held rebuilt packets reach the hold lane.
+* A datapath clear or a hardware reset withdraws the offered header, as hfh_fix is
+  cleared with the arbiter.
 
-Every cycle the scoreboard compares the decisions and check results of the five sources,
-``arb_event``, ``arb_fx_event`` (always zero here) and ``arb_chan_clear_*`` against the
-model. The directed tests also give hand-written action, sequence, skip and flags for
-every rebuilt decision and for the line decisions that matter, and read
-``stat_expect`` and ``stat_state`` against the model and hand values.
-
-We settled these points where the documents leave room:
-
-* A good check result is compared on channel and timestamp only, as on the line lanes.
-  ``fix_chk_first`` and ``fix_chk_end`` are compared only with a bad result, which the
-  fix lane never gets.
-* ``fix_dec_poff`` must be 0 and ``fix_dec_handle`` must be 0 on every rebuilt decision.
+Every cycle the scoreboard compares the decisions, handles, winners and check results of
+the five sources, ``arb_res``, the grants, ``arb_wake``, the E read port, ``arb_event``,
+``arb_fx_event`` and ``arb_chan_clear_*`` against the model. The directed tests also give
+hand-written action, sequence, skip and flags for every rebuilt decision and for the line
+decisions that matter, and read ``stat_expect`` and ``stat_state`` against the model and
+hand values.
 
 Tests
 -----
@@ -57,32 +56,32 @@ Tests
    * - ``arb_fix_in_order``
      - First packet of a channel from the fix source (recovered and session flags), in-order
        packets after a line packet, a partial overlap with a skip, three rebuilt packets
-       back to back while the earlier ones are still in the fix lane, and a wrap at a
-       1-byte width.
+       while the earlier ones are still in the fix lane, and a wrap at a 1-byte width.
    * - ``arb_fix_duplicate``
-     - s + c below and equal to E, across the wrap of a 2-byte width, and a previous-session
-       rebuilt packet after a switch.
+     - s + c below and equal to E, across the wrap of a 2-byte width, and previous-session
+       and duplicate rebuilt packets after a held switch.
    * - ``arb_fix_beyond``
-     - A rebuilt packet beyond E goes direct with the gap flag. Beyond E and in order, it
-       is dropped (``HOLD_DROP``) while the channel has a pending winner or a packet in
-       lane B. A line packet is dropped while the channel has a packet in the fix lane. A
-       session switch from the fix source, then a lagging line copy of the old session.
+     - A rebuilt packet beyond E is held, then released with the gap flag. Rebuilt packets
+       held while the channel has a pending winner or a packet in lane B, and released in
+       order with skips. Line packets held while the channel has a packet in the fix lane.
+       A held session switch from the fix source, its start, then a lagging line copy of
+       the old session.
    * - ``arb_fix_ready``
      - Line headers for six cycles, then the rebuilt header in the seventh. Line headers
-       in every other cycle with rebuilt headers in the gaps, quiesce holding a header
-       back, and 40 cycles of headers on all four lines.
+       every other cycle with rebuilt headers in the gaps their handle allows, quiesce
+       holding a header back, and 40 cycles of headers on all four lines.
    * - ``arb_fix_race``
      - Line and rebuilt copies of one packet in both orders in consecutive cycles, a
-       rebuilt copy dropped as a duplicate while the line winner is pending and then
-       taken after that winner fails, an overlapping rebuilt copy during a pending winner,
-       and copies on all four lines right after a rebuilt copy.
+       rebuilt copy kept as the shadow of a pending line winner and released after that
+       winner fails, an overlapping rebuilt copy held during a pending winner, and copies
+       on all four lines right after a rebuilt copy.
    * - ``arb_fix_chan_reset``
      - A channel reset that waits for a packet in the fix lane, rebuilt and line headers
        dropped during it, a rebuilt header in the cycle of ``arb_chan_clear_valid``, one
        in the cycle of the reset request, and a reset of another channel.
    * - ``arb_fix_quiesce``
      - A datapath reset as the register unit runs it (quiesce, then 16 cycles of clear)
-       with a rebuilt header waiting, which must be taken in the first cycle after, and a
+       with a rebuilt header offered through it and again in the first cycle after, and a
        header taken in the cycle before clear, which is lost with the state.
    * - ``arb_fix_reset``
      - A hardware reset in mid-traffic with rebuilt headers offered through it, and a
@@ -90,66 +89,79 @@ Tests
    * - ``arb_fix_random_1`` to ``arb_fix_random_3``
      - 6,000 cycles on eight channels at 8, 1 and 2-byte widths. Each line and the fix
        source send new or recent packets, so copies race, overlap, skip and repeat. Line
-       checks come up to three cycles late and 8 % are bad, and sessions change. The second
-       and third runs add channel resets, and the third adds slow and stalled lanes.
+       checks come up to two cycles late and 8 % are bad, sessions change, and the hold
+       side releases what is held. 3 % of the admission reports divert the rest of their
+       packet. The second and third runs add channel resets, and the third adds slow and
+       stalled lanes.
 
 Results
 -------
 
-The tests are part of ``make test``. The run below was ``make test`` with ``TESTS`` set to
-the eleven names and ``JOBS=2``. It took 75 s including the build.
+The directed tests below ran in ``make test`` with ``TESTS`` set to the eleven names together
+with the arbiter and register unit tests and ``JOBS=2``, and the random tests again after
+the drain check was added, all on the arbiter with its hold ports. Every test passed. The
+checks column counts the values the scoreboard compared.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Result
-     - Rebuilt headers taken
+     - Checks
+     - Cycles
    * - ``arb_fix_in_order``
      - pass
-     - 7
+     - 76
+     - 159
    * - ``arb_fix_duplicate``
      - pass
-     - 10
+     - 56
+     - 128
    * - ``arb_fix_beyond``
      - pass
-     - 8
+     - 88
+     - 241
    * - ``arb_fix_ready``
      - pass
-     - 11
+     - 366
+     - 172
    * - ``arb_fix_race``
      - pass
-     - 6
+     - 69
+     - 136
    * - ``arb_fix_chan_reset``
      - pass
-     - 5
+     - 41
+     - 112
    * - ``arb_fix_quiesce``
      - pass
-     - 3
+     - 15
+     - 96
    * - ``arb_fix_reset``
-     - fail
-     - 4
+     - pass
+     - 13
+     - 39
    * - ``arb_fix_random_1``
      - pass
-     - 1,414
+     - 11,215
+     - 6,030
    * - ``arb_fix_random_2``
      - pass
-     - 1,384
+     - 13,126
+     - 7,064
    * - ``arb_fix_random_3``
      - pass
-     - 1,461
+     - 13,397
+     - 7,267
 
-``arb_fix_reset`` fails because ``fix_hdr_ready`` is high while ``rst_n`` is low, so the
-two rebuilt headers offered in reset are taken and lost. No input may accept a transfer
-while the logic behind it is in reset. The test stays in the suite. The header offered in
-the first cycle after the reset is taken and decided correctly.
+After the traffic the hold side goes on offering until it keeps no packet, and a random
+test fails if a packet is still kept 5,000 cycles later. The three runs above ended with
+every kept packet released or discarded.
 
 Not covered
 -----------
 
 * Rebuilt heartbeats and end-of-session packets, and rebuilt headers of the parity or
   drop kinds.
-* The hold ports, ``HOLD`` and ``SHADOW`` actions and handles, which are not built.
-* The fix header against a hold candidate in the same free cycle, for the same reason.
-* The recovery-line filter, because ``rec_unsolicited`` is held high.
-* Lane counts near 255.
+* The recovery-line filter with rebuilt packets, because the filter applies to line 3
+  only.

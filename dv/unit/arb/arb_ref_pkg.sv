@@ -1,7 +1,13 @@
 package arb_ref_pkg;
 
   localparam int LINES = 4;
+  localparam int SOURCES = 5;  // lines, then rebuilt packets
+  localparam int FIX = 4;
+  localparam int LANES = 6;  // sources, then the hold lane
+  localparam int HOLD_LANE = 5;
   localparam int CHANNELS = 64;
+  localparam int LANE_LIMIT = 255;
+  localparam int HANDLE_REFILL = 2;
 
   localparam bit [2:0] KIND_DATA = 3'd0;
   localparam bit [2:0] KIND_HEARTBEAT = 3'd1;
@@ -11,6 +17,8 @@ package arb_ref_pkg;
 
   localparam bit [1:0] ACT_DISCARD = 2'd0;
   localparam bit [1:0] ACT_DIRECT = 2'd1;
+  localparam bit [1:0] ACT_HOLD = 2'd2;
+  localparam bit [1:0] ACT_SHADOW = 2'd3;
 
   // Counter events raised by the arbiter
   localparam int EV_DIRECT = 0;
@@ -22,6 +30,13 @@ package arb_ref_pkg;
   localparam int EV_EOS = 10;
   localparam int EV_CHAN_RESET_DROP = 11;
   localparam int EV_N = 13;
+
+  // Roles of a line record
+  localparam int ROLE_WINNER = 0;  // direct packet, pending winner
+  localparam int ROLE_BEAT = 1;  // heartbeat move of E, no handle
+  localparam int ROLE_HELD = 2;  // held packet with its check open
+  localparam int ROLE_SHADOW = 3;  // shadow with its check open
+  localparam int ROLE_HOLD_WINNER = 4;  // held packet released on the hold lane, check open
 
   typedef struct {
     bit valid;
@@ -43,6 +58,26 @@ package arb_ref_pkg;
   } fc_t;
 
   typedef struct {
+    bit valid;
+    bit is_release;
+    bit [5:0] channel;
+    bit [9:0] handle;
+    longint unsigned seq;
+    int unsigned count;
+    int unsigned index;
+    bit good;
+    bit start;
+    bit recovered;
+  } cand_t;
+
+  typedef struct {
+    bit valid;
+    bit divert;
+    int unsigned index;
+    bit [5:0] channel;
+  } admit_t;
+
+  typedef struct {
     longint unsigned due;
     bit [1:0] action;
     bit [5:0] channel;
@@ -56,6 +91,8 @@ package arb_ref_pkg;
     int unsigned seqw;
     longint unsigned time_stamp;
     bit [2:0] flags;
+    bit [9:0] handle;
+    bit [9:0] winner;
   } dec_t;
 
   typedef struct {
@@ -69,14 +106,70 @@ package arb_ref_pkg;
 
   typedef struct {
     longint unsigned due;
+    bit bad;
+    bit [9:0] handle;
+  } res_t;
+
+  typedef struct {
+    longint unsigned due;
+    bit is_release;
+    bit [1:0] action;
+    bit [9:0] handle;
+    longint unsigned seq;
+    int unsigned skip;
+    bit [2:0] flags;
+    bit [9:0] winner;
+  } grant_t;
+
+  typedef struct {
+    longint unsigned due;
     int counts[EV_N];
-    int unmatched;  // REPLIES_UNMATCHED on fx_event
+    int unmatched;  // REPLIES_UNMATCHED on arb_fx_event
   } event_t;
 
   typedef struct {
     longint unsigned due;
     bit [5:0] channel;
   } clear_t;
+
+  typedef struct {
+    longint unsigned due;
+    bit [5:0] channel;
+  } wake_t;
+
+  // A direct packet in a lane, until its admission report
+  typedef struct {
+    bit [5:0] channel;
+    longint unsigned first;  // s of message 0
+    int unsigned count;
+    bit recovered;
+    bit [9:0] handle;
+    bit failed;  // its bad check has been applied
+    int unsigned index;  // first message not admitted, for a diversion
+    longint unsigned from;  // first step that may write the diversion
+  } lane_entry_t;
+
+  // A packet kept in hold, as the testbench's hold side sees it
+  typedef struct {
+    bit [9:0] handle;
+    bit [5:0] channel;
+    longint unsigned first;  // first undelivered sequence
+    int unsigned count;  // messages from first to the end
+    int unsigned index;  // index of first in the packet
+    int check;  // 0 open, 1 good
+    bit recovered;
+    bit new_session;
+    bit shadow;
+    bit [9:0] winner;
+    longint unsigned visible;  // first cycle hold_chan_busy shows it
+    longint unsigned retry;  // earliest cycle of the next offer
+  } kept_t;
+
+  typedef struct {
+    longint unsigned from;
+    bit valid;
+    bit [9:0] handle;
+  } handle_step_t;
 
   class arb_ref;
     // Configuration: per channel sequence width in bytes, first-message offset, length format
@@ -93,24 +186,47 @@ package arb_ref_pkg;
     bit gap_pending[CHANNELS];
     int in_lanes[CHANNELS];
     int last_lane[CHANNELS];
+    bit [79:0] new_session[CHANNELS];  // spare slot of a waiting switch
+    bit new_waiting[CHANNELS];
+    bit draining[CHANNELS];  // switch committed, old session still held
+    int new_open[CHANNELS];  // new-session packets whose check is open or good
 
-    // Pending winner per channel
-    bit pw[CHANNELS];
-    int pw_line[CHANNELS];
-    bit [3:0] pw_tag[CHANNELS];
-    bit pw_deliver[CHANNELS];
-    bit pw_first[CHANNELS];
-    bit pw_switch[CHANNELS];
-    longint unsigned pw_d[CHANNELS];
-    longint unsigned pw_end[CHANNELS];
-    longint unsigned pw_restore[CHANNELS];
-    longint unsigned pw_time[CHANNELS];
-    bit [79:0] pw_saved_prev[CHANNELS];
-    bit pw_saved_prev_ok[CHANNELS];
-    bit pw_saved_gap[CHANNELS];
+    // Line records
+    bit rec_open[LINES];
+    int rec_role[LINES];
+    bit [5:0] rec_channel[LINES];
+    bit [3:0] rec_tag[LINES];
+    bit [9:0] rec_handle[LINES];
+    bit rec_deliver[LINES];
+    bit rec_first[LINES];
+    bit rec_new_session[LINES];
+    longint unsigned rec_d[LINES];
+    longint unsigned rec_end[LINES];
+    longint unsigned rec_restore[LINES];
+    longint unsigned rec_time[LINES];
+    bit rec_saved_gap[LINES];
+
+    // Hold side: ready handles, kept packets, busy bits
+    handle_step_t hdl_steps[SOURCES][$];
+    longint unsigned hdl_last_take[SOURCES];
+    bit [9:0] hdl_next;
+    bit hdl_off[SOURCES];
+    kept_t kept[$];
+    bit [63:0] busy_force;
+    longint unsigned hold_decided[CHANNELS];  // cycle of the last HOLD decision's step
+
+    // Lanes: direct packets waiting for their admission report, and diversions waiting for
+    // their write of E
+    lane_entry_t lane_fifo[LANES][$];
+    lane_entry_t divert_q[$];
+    int cleared_channel;  // channel whose reset completes in this cycle, or -1
+    bit [9:0] winners_good[$];  // winners whose good check was applied in this cycle
+    bit touched[CHANNELS];  // a header, candidate or winner check of the channel in stage 1
+    longint unsigned e_early[CHANNELS];  // E as the read port shows it in the next cycle
+    bit valid_early[CHANNELS];
 
     // Recovery-line filter
-    bit [63:0] rec_open;
+    bit [63:0] rec_open_req;
     bit unsolicited;
     int cycle_unmatched;
     int total_unmatched;
@@ -118,16 +234,26 @@ package arb_ref_pkg;
     // Channel reset
     bit reset_active;
     int reset_channel;
-    bit pending_prev1[CHANNELS];  // pending winner after the previous cycle's items
-    bit pending_prev2[CHANNELS];
+    bit record_prev1[CHANNELS];  // a record named the channel after the previous cycle
+    bit record_prev2[CHANNELS];
+
+    // Slot 0 arbitration between the fix header and the hold candidate
+    bit cand_turn;
 
     // Expected outputs
-    dec_t dec_q[LINES][$];
-    chk_t chk_q[LINES][$];
+    dec_t dec_q[SOURCES][$];
+    chk_t chk_q[SOURCES][$];
+    res_t res_q[SOURCES][$];
+    grant_t grant_q[$];
     event_t event_q[$];
     clear_t clear_q[$];
+    wake_t wake_q[$];
     int cycle_events[EV_N];
     int total_events[EV_N];
+    int total_actions[4];
+    int total_grants[4];
+    longint unsigned wake_before[CHANNELS];
+    longint unsigned now;
 
     function new();
       for (int c = 0; c < CHANNELS; c++) begin
@@ -135,13 +261,20 @@ package arb_ref_pkg;
         moff[c] = 20;
         lenfmt[c] = 2;
       end
-      rec_open = '1;
+      rec_open_req = '1;
       unsolicited = 0;
       total_unmatched = 0;
-      reset_all();
+      hdl_next = 10'd1;
+      busy_force = '0;
+      for (int g = 0; g < SOURCES; g++) hdl_off[g] = 0;
+      for (int a = 0; a < 4; a++) begin
+        total_actions[a] = 0;
+        total_grants[a] = 0;
+      end
+      reset_all(0);
     endfunction
 
-    function void reset_all();
+    function void reset_all(longint unsigned t);
       for (int c = 0; c < CHANNELS; c++) begin
         valid[c] = 0;
         expect_seq[c] = 0;
@@ -151,40 +284,155 @@ package arb_ref_pkg;
         gap_pending[c] = 0;
         in_lanes[c] = 0;
         last_lane[c] = 0;
-        pw[c] = 0;
-        pending_prev1[c] = 0;
-        pending_prev2[c] = 0;
+        new_waiting[c] = 0;
+        new_session[c] = '0;
+        draining[c] = 0;
+        new_open[c] = 0;
+        record_prev1[c] = 0;
+        record_prev2[c] = 0;
+        hold_decided[c] = 0;
+      end
+      for (int l = 0; l < LINES; l++) rec_open[l] = 0;
+      for (int l = 0; l < LANES; l++) lane_fifo[l].delete();
+      divert_q.delete();
+      kept.delete();
+      for (int g = 0; g < SOURCES; g++) begin
+        handle_step_t h;
+        hdl_steps[g].delete();
+        h.from = t;
+        h.valid = 1;
+        h.handle = hdl_next;
+        hdl_next++;
+        hdl_steps[g].push_back(h);
+        hdl_last_take[g] = 0;
       end
       reset_active = 0;
       reset_channel = 0;
+      cand_turn = 0;
+      for (int c = 0; c < CHANNELS; c++) begin
+        wake_before[c] = wake_view(c);
+        valid_early[c] = 0;
+        touched[c] = 0;
+      end
     endfunction
 
     // Datapath clear in cycle t: expected outputs due after t are never sent.
     function void datapath_clear(longint unsigned t);
-      for (int l = 0; l < LINES; l++) begin
-        while (dec_q[l].size() > 0 && dec_q[l][$].due > t) void'(dec_q[l].pop_back());
-        while (chk_q[l].size() > 0 && chk_q[l][$].due > t) void'(chk_q[l].pop_back());
+      for (int g = 0; g < SOURCES; g++) begin
+        while (dec_q[g].size() > 0 && dec_q[g][$].due > t) void'(dec_q[g].pop_back());
+        while (chk_q[g].size() > 0 && chk_q[g][$].due > t) void'(chk_q[g].pop_back());
+        while (res_q[g].size() > 0 && res_q[g][$].due > t) void'(res_q[g].pop_back());
       end
+      while (grant_q.size() > 0 && grant_q[$].due > t) void'(grant_q.pop_back());
       while (event_q.size() > 0 && event_q[$].due > t) void'(event_q.pop_back());
       while (clear_q.size() > 0 && clear_q[$].due > t) void'(clear_q.pop_back());
-      reset_all();
+      while (wake_q.size() > 0 && wake_q[$].due > t) void'(wake_q.pop_back());
+      reset_all(t);
     endfunction
 
+    // SEQUENCE ARITHMETIC
     function longint unsigned mask(int ch);
-      if (width[ch] >= 8) return 64'hFFFF_FFFF_FFFF_FFFF;
+      if (width[ch] < 1 || width[ch] >= 8) return 64'hFFFF_FFFF_FFFF_FFFF;
       return (64'd1 << (8 * width[ch])) - 1;
+    endfunction
+
+    function int top_bit(int ch);
+      return (width[ch] < 1 || width[ch] >= 8) ? 63 : 8 * width[ch] - 1;
     endfunction
 
     // Serial-number a < b at the channel's width
     function bit is_before(int ch, longint unsigned a, longint unsigned b);
       longint unsigned diff;
       diff = (a - b) & mask(ch);
-      return diff[8*width[ch]-1];
+      return diff[top_bit(ch)];
     endfunction
 
-    function bit line_busy(int line);
-      for (int c = 0; c < CHANNELS; c++) if (pw[c] && pw_line[c] == line) return 1;
+    // HANDLES
+    // The ready handle a source shows in cycle x.
+    function handle_step_t hdl_shown(int g, longint unsigned x);
+      handle_step_t h;
+      h.from = 0;
+      h.valid = 0;
+      h.handle = 0;
+      foreach (hdl_steps[g][i]) if (hdl_steps[g][i].from <= x) h = hdl_steps[g][i];
+      if (hdl_off[g] && x != hdl_last_take[g]) h.valid = 0;
+      return h;
+    endfunction
+
+    function void hdl_prune(longint unsigned x);
+      for (int g = 0; g < SOURCES; g++)
+        while (hdl_steps[g].size() > 1 && hdl_steps[g][1].from <= x) void'(hdl_steps[g].pop_front());
+    endfunction
+
+    // A header in stage 0 in cycle t finds a handle in stage 1 that no decision in stage 2
+    // has taken.
+    function bit hdl_ready(int g, longint unsigned t);
+      handle_step_t h;
+      h = hdl_shown(g, t + 1);
+      return h.valid && hdl_last_take[g] != t + 1;
+    endfunction
+
+    // A handle is live while a kept packet, a record, a lane entry or a source holds it.
+    function bit hdl_live(bit [9:0] handle);
+      foreach (kept[i]) if (kept[i].handle == handle) return 1;
+      for (int l = 0; l < LINES; l++) if (rec_open[l] && rec_handle[l] == handle) return 1;
+      for (int l = 0; l < LANES; l++) foreach (lane_fifo[l][i]) if (lane_fifo[l][i].handle == handle) return 1;
+      for (int g = 0; g < SOURCES; g++) foreach (hdl_steps[g][i]) if (hdl_steps[g][i].handle == handle) return 1;
       return 0;
+    endfunction
+
+    function bit [9:0] hdl_take(int g, longint unsigned due);
+      handle_step_t h, off, on;
+      h = hdl_shown(g, due);
+      for (int n = 0; n < 1024 && hdl_live(hdl_next); n++) hdl_next++;
+      off.from = due + 1;
+      off.valid = 0;
+      off.handle = hdl_next;
+      on.from = due + HANDLE_REFILL;
+      on.valid = 1;
+      on.handle = hdl_next;
+      hdl_next++;
+      hdl_steps[g].push_back(off);
+      hdl_steps[g].push_back(on);
+      hdl_last_take[g] = due;
+      return h.handle;
+    endfunction
+
+    // CHANNEL QUERIES
+    function int winner_line(int ch);
+      for (int l = 0; l < LINES; l++)
+        if (rec_open[l] && rec_channel[l] == ch &&
+            (rec_role[l] == ROLE_WINNER || rec_role[l] == ROLE_BEAT || rec_role[l] == ROLE_HOLD_WINNER))
+          return l;
+      return -1;
+    endfunction
+
+    function bit pending(int ch);
+      return winner_line(ch) >= 0;
+    endfunction
+
+    function bit has_record(int ch);
+      for (int l = 0; l < LINES; l++) if (rec_open[l] && rec_channel[l] == ch) return 1;
+      return 0;
+    endfunction
+
+    function bit busy(int ch, longint unsigned x);
+      if (busy_force[ch]) return 1;
+      // packets of a session that waits are not of the current session yet
+      foreach (kept[i])
+        if (kept[i].channel == ch && kept[i].visible <= x && !(kept[i].new_session && new_waiting[ch]))
+          return 1;
+      return 0;
+    endfunction
+
+    // hold_chan_busy as the hold side drives it in cycle x
+    function bit [63:0] busy_vector(longint unsigned x);
+      bit [63:0] v;
+      v = busy_force;
+      foreach (kept[i])
+        if (kept[i].visible <= x && !(kept[i].new_session && new_waiting[kept[i].channel]))
+          v[kept[i].channel] = 1'b1;
+      return v;
     endfunction
 
     function void count_event(int ev);
@@ -192,42 +440,183 @@ package arb_ref_pkg;
       total_events[ev]++;
     endfunction
 
-    // Apply a frame check. Returns nothing; queues a check result for a direct packet.
-    function void frame_check(longint unsigned t, int line, bit [3:0] tag, bit bad, bit own);
-      chk_t r;
-      for (int c = 0; c < CHANNELS; c++) begin
-        if (pw[c] && pw_line[c] == line && pw_tag[c] == tag) begin
-          if (pw_deliver[c]) begin
-            r.due = own ? t + 3 : t + 2;
-            r.bad = bad;
-            r.channel = c[5:0];
-            r.first = pw_d[c];
-            r.last_end = pw_end[c];
-            r.time_stamp = pw_time[c];
-            chk_q[line].push_back(r);
-          end
+    // What arb_wake reports a change of
+    function longint unsigned wake_view(int ch);
+      int w;
+      w = winner_line(ch);
+      return expect_seq[ch] ^ {in_lanes[ch][7:0], 56'd0} ^
+             ((w < 0) ? 64'd0 : {w[1:0], rec_tag[w], 1'b1, 57'd0});
+    endfunction
+
+    function void lanes_add(int ch, int lane, longint unsigned first, int unsigned count,
+                            bit recovered, bit [9:0] handle);
+      lane_entry_t e;
+      in_lanes[ch]++;
+      last_lane[ch] = lane;
+      e.channel = ch[5:0];
+      e.first = first;
+      e.count = count;
+      e.recovered = recovered;
+      e.handle = handle;
+      e.failed = 0;
+      e.index = 0;
+      e.from = 0;
+      lane_fifo[lane].push_back(e);
+    endfunction
+
+    // KEPT PACKETS
+    function int kept_find(bit [9:0] handle);
+      foreach (kept[i]) if (kept[i].handle == handle) return i;
+      return -1;
+    endfunction
+
+    function void kept_add(bit [9:0] handle, int ch, longint unsigned first, int unsigned count,
+                           int check, bit recovered, bit new_sess, bit shadow, bit [9:0] winner,
+                           longint unsigned visible);
+      kept_t k;
+      k.handle = handle;
+      k.channel = ch[5:0];
+      k.first = first;
+      k.count = count;
+      k.index = 0;
+      k.check = check;
+      k.recovered = recovered;
+      k.new_session = new_sess;
+      k.shadow = shadow;
+      k.winner = winner;
+      k.visible = visible;
+      k.retry = visible;
+      kept.push_back(k);
+    endfunction
+
+    // A winner's check frees its good shadows or turns them into held packets.
+    function void shadows_resolve(bit [9:0] winner, bit bad);
+      for (int i = kept.size() - 1; i >= 0; i--) begin
+        if (kept[i].shadow && kept[i].winner == winner) begin
           if (bad) begin
-            gap_pending[c] = pw_saved_gap[c];
-            if (pw_first[c]) valid[c] = 0;
-            else expect_seq[c] = pw_restore[c];
-            if (pw_switch[c]) begin
-              cur_session[c] = prev_session[c];
-              prev_session[c] = pw_saved_prev[c];
-              prev_ok[c] = pw_saved_prev_ok[c];
-            end
+            kept[i].shadow = 0;
+            kept[i].retry = now + 4;
+          end else begin
+            count_event(EV_DUPLICATE);
+            kept.delete(i);
           end
-          pw[c] = 0;
-          return;
         end
       end
     endfunction
 
-    function void header(longint unsigned t, int line, hdr_t h, bit quiesce, bit own, bit own_bad);
+    function void kept_check(bit [9:0] handle, bit bad);
+      int i;
+      i = kept_find(handle);
+      if (i < 0) return;
+      if (bad) kept.delete(i);
+      else kept[i].check = 1;
+    endfunction
+
+    // FRAME CHECKS
+    function void frame_check(longint unsigned t, int line, bit [3:0] tag, bit bad, bit own);
+      chk_t r;
+      res_t q;
+      int ch;
+      longint unsigned due;
+      if (!rec_open[line] || rec_tag[line] != tag) return;
+      ch = rec_channel[line];
+      due = own ? t + 3 : t + 2;
+      if (rec_role[line] != ROLE_BEAT) begin
+        q.due = due;
+        q.bad = bad;
+        q.handle = rec_handle[line];
+        res_q[line].push_back(q);
+      end
+      if (rec_role[line] == ROLE_WINNER) begin
+        r.due = due;
+        r.bad = bad;
+        r.channel = ch[5:0];
+        r.first = rec_d[line];
+        r.last_end = rec_end[line];
+        r.time_stamp = rec_time[line];
+        chk_q[line].push_back(r);
+      end
+      case (rec_role[line])
+        ROLE_WINNER, ROLE_BEAT, ROLE_HOLD_WINNER: begin
+          if (bad) begin
+            if (rec_role[line] != ROLE_BEAT) begin
+              for (int l = 0; l < LANES; l++)
+                foreach (lane_fifo[l][i]) if (lane_fifo[l][i].handle == rec_handle[line]) lane_fifo[l][i].failed = 1;
+              foreach (divert_q[i]) if (divert_q[i].handle == rec_handle[line]) divert_q[i].failed = 1;
+            end
+            gap_pending[ch] = rec_saved_gap[line];
+            if (rec_first[line]) valid[ch] = 0;
+            else expect_seq[ch] = rec_restore[line];
+          end
+          // A good winner's shadows are counted after every check of the cycle, so a shadow
+          // failing in the same cycle counts nothing.
+          if (rec_role[line] != ROLE_BEAT) begin
+            if (bad) shadows_resolve(rec_handle[line], 1);
+            else winners_good.push_back(rec_handle[line]);
+            kept_check(rec_handle[line], bad);
+          end
+        end
+        ROLE_HELD, ROLE_SHADOW: begin
+          kept_check(rec_handle[line], bad);
+          if (rec_new_session[line]) session_check(ch, bad);
+        end
+        default: ;
+      endcase
+      rec_open[line] = 0;
+    endfunction
+
+    // A held new-session packet's check commits the switch or drops the spare slot.
+    function void session_check(int ch, bit bad);
+      if (!bad && new_waiting[ch]) begin
+        prev_session[ch] = cur_session[ch];
+        prev_ok[ch] = 1;
+        cur_session[ch] = new_session[ch];
+        new_waiting[ch] = 0;
+        new_open[ch] = 0;
+        draining[ch] = 1;
+      end
+      if (new_open[ch] > 0 && bad) new_open[ch]--;
+      if (bad && new_waiting[ch] && new_open[ch] == 0) new_waiting[ch] = 0;
+    endfunction
+
+    // DECISIONS
+    function dec_t dec_init(longint unsigned t, int src, hdr_t h);
       dec_t d;
       int ch;
+      ch = h.channel;
+      d.due = t + 2;
+      d.action = ACT_DISCARD;
+      d.channel = h.channel;
+      d.seq = h.seq & mask(ch);
+      d.skip = 0;
+      d.count = h.count;
+      d.plen = h.plen;
+      d.poff = (src == FIX) ? 0 : h.poff;
+      d.moff = moff[ch];
+      d.lenfmt = lenfmt[ch];
+      d.seqw = (width[ch] < 1 || width[ch] > 8) ? 8 : width[ch];
+      d.time_stamp = h.time_stamp;
+      d.flags = {src == 3 || src == FIX, 2'b00};
+      d.handle = 0;
+      d.winner = 0;
+      return d;
+    endfunction
+
+    // A HOLD decision of the channel is in stage 1 or 2.
+    function bit hold_in_flight(int ch, longint unsigned t);
+      return hold_decided[ch] == t || hold_decided[ch] + 1 == t;
+    endfunction
+
+    function void header(longint unsigned t, int src, hdr_t h, bit quiesce, bit own, bit own_bad);
+      dec_t d;
+      res_t q;
+      chk_t r;
+      int ch;
+      int lane_owner;
       longint unsigned m, s, e, fin;
       int unsigned c;
-      bit can, is_beat, take, deliver, is_first, is_switch, in_order, gap_direct;
+      bit is_beat, rec_free, keep_ok, way_clear, overlap;
+      bit take, deliver, hold, shadow, is_first, in_order, new_sess;
       ch = h.channel;
       m = mask(ch);
       is_beat = (h.kind == KIND_HEARTBEAT || h.kind == KIND_EOS);
@@ -235,73 +624,76 @@ package arb_ref_pkg;
       s = h.seq & m;
       fin = (s + c) & m;
       e = expect_seq[ch];
+      d = dec_init(t, src, h);
 
-      d.due = t + 2;
-      d.action = ACT_DISCARD;
-      d.channel = h.channel;
-      d.seq = s;
-      d.skip = 0;
-      d.count = h.count;
-      d.plen = h.plen;
-      d.poff = h.poff;
-      d.moff = moff[ch];
-      d.lenfmt = lenfmt[ch];
-      d.seqw = width[ch];
-      d.time_stamp = h.time_stamp;
-      d.flags = {line == 3, 2'b00};
+      rec_free = (src == FIX) || !rec_open[src];
+      keep_ok = rec_free && hdl_ready(src, t);
+      way_clear = !pending(ch) && !(in_lanes[ch] > 0 && last_lane[ch] != src) &&
+                  in_lanes[ch] < LANE_LIMIT;
+      lane_owner = winner_line(ch);
+      overlap = lane_owner >= 0 && rec_role[lane_owner] != ROLE_BEAT &&
+                !rec_first[lane_owner] && is_before(ch, rec_d[lane_owner], fin);
 
       take = 0;
       deliver = 0;
+      hold = 0;
+      shadow = 0;
       is_first = 0;
-      is_switch = 0;
       in_order = 0;
-      gap_direct = 0;
-      can = !pw[ch] && !(in_lanes[ch] > 0 && last_lane[ch] != line) && !line_busy(line);
+      new_sess = 0;
 
       if (quiesce || h.kind == KIND_PARITY || h.kind == KIND_DROP) begin
         // discarded without an event
       end else if (reset_active && reset_channel == ch) begin
         count_event(EV_CHAN_RESET_DROP);
-      end else if (line == 3 && h.kind == KIND_DATA && !unsolicited && !rec_open[ch]) begin
+      end else if (src == 3 && h.kind == KIND_DATA && !unsolicited && !rec_open_req[ch]) begin
         cycle_unmatched++;
         total_unmatched++;
       end else if (is_beat) begin
         count_event(h.kind == KIND_HEARTBEAT ? EV_HEARTBEAT : EV_EOS);
-        if (valid[ch] && h.session == cur_session[ch] && !pw[ch] && !line_busy(line) &&
-            is_before(ch, e, s)) begin
-          take = 1;
+        if (valid[ch] && h.session == cur_session[ch] && rec_free && is_before(ch, e, s) &&
+            !draining[ch]) begin
+          if (busy(ch, t + 1) || hold_in_flight(ch, t)) begin
+            if (keep_ok) hold = 1;
+          end else if (!pending(ch) && src != FIX) take = 1;
         end
       end else if (valid[ch] && prev_ok[ch] && h.session == prev_session[ch]) begin
         count_event(EV_OLD_SESSION);
       end else if (!valid[ch]) begin
-        if (can) begin
-          take = 1;
+        if (way_clear && keep_ok) begin
           deliver = 1;
           is_first = 1;
         end else count_event(EV_HOLD_DROP);
+      end else if (draining[ch] && h.session != cur_session[ch]) begin
+        count_event(EV_OLD_SESSION);
       end else if (h.session != cur_session[ch]) begin
-        if (can) begin
-          take = 1;
-          deliver = 1;
-          is_switch = 1;
-          count_event(EV_SESSION);
+        if (new_waiting[ch] && h.session != new_session[ch]) begin
+          count_event(EV_OLD_SESSION);
+        end else if (keep_ok) begin
+          hold = 1;
+          new_sess = 1;
+        end else count_event(EV_HOLD_DROP);
+      end else if (draining[ch]) begin
+        if (keep_ok) begin
+          hold = 1;
+          new_sess = 1;
         end else count_event(EV_HOLD_DROP);
       end else if (!is_before(ch, e, fin)) begin
-        count_event(EV_DUPLICATE);
+        if (overlap && keep_ok) shadow = 1;
+        else if (overlap) count_event(EV_HOLD_DROP);
+        else count_event(EV_DUPLICATE);
       end else if (!is_before(ch, e, s)) begin
-        if (can) begin
-          take = 1;
+        if (way_clear && keep_ok) begin
           deliver = 1;
           in_order = 1;
-        end else count_event(EV_HOLD_DROP);
+        end else if (keep_ok) hold = 1;
+        else count_event(EV_HOLD_DROP);
       end else begin
-        if (can) begin
-          take = 1;
-          deliver = 1;
-          gap_direct = 1;
-        end else count_event(EV_HOLD_DROP);
+        if (keep_ok) hold = 1;
+        else count_event(EV_HOLD_DROP);
       end
 
+      // decision fields
       if (deliver) begin
         count_event(EV_DIRECT);
         d.action = ACT_DIRECT;
@@ -309,27 +701,85 @@ package arb_ref_pkg;
           d.seq = e;
           d.skip = int'((e - s) & m & 64'hFFFF);
         end
-        d.flags[1] = is_first || is_switch;
-        d.flags[0] = gap_direct || (in_order && gap_pending[ch]);
-        in_lanes[ch]++;
-        last_lane[ch] = line;
+        d.flags[1] = is_first;
+        d.flags[0] = in_order && gap_pending[ch];
+      end else if (hold) begin
+        d.action = ACT_HOLD;
+        d.flags[1] = new_sess;
+        if (is_beat) d.count = 0;
+      end else if (shadow) begin
+        d.action = ACT_SHADOW;
+        d.winner = rec_handle[lane_owner];
       end
-      dec_q[line].push_back(d);
+      if (d.action != ACT_DISCARD) d.handle = hdl_take(src, t + 2);
+      total_actions[d.action]++;
+      dec_q[src].push_back(d);
 
-      if (take) begin
-        pw[ch] = 1;
-        pw_line[ch] = line;
-        pw_tag[ch] = h.tag;
-        pw_deliver[ch] = deliver;
-        pw_first[ch] = is_first;
-        pw_switch[ch] = is_switch;
-        pw_d[ch] = (is_first || is_switch) ? s : e;
-        pw_end[ch] = fin;
-        pw_restore[ch] = e;
-        pw_time[ch] = h.time_stamp;
-        pw_saved_prev[ch] = prev_session[ch];
-        pw_saved_prev_ok[ch] = prev_ok[ch];
-        pw_saved_gap[ch] = gap_pending[ch];
+      // kept packets
+      if (hold || shadow) begin
+        if (hold) hold_decided[ch] = t;
+        kept_add(d.handle, ch, s, c, (src == FIX) ? 1 : 0, d.flags[2], new_sess, shadow, d.winner,
+                 t + 3);
+        if (new_sess) begin
+          // SESSION counts a switch when its session starts to wait.
+          if (!draining[ch] && !new_waiting[ch]) count_event(EV_SESSION);
+          if (!draining[ch]) begin
+            new_session[ch] = h.session;
+            new_waiting[ch] = 1;
+            new_open[ch]++;
+          end
+        end
+        if (src == FIX) begin
+          q.due = t + 3;
+          q.bad = 0;
+          q.handle = d.handle;
+          res_q[FIX].push_back(q);
+          if (new_sess) session_check(ch, 0);
+        end else begin
+          rec_open[src] = 1;
+          rec_role[src] = hold ? ROLE_HELD : ROLE_SHADOW;
+          rec_channel[src] = ch[5:0];
+          rec_tag[src] = h.tag;
+          rec_handle[src] = d.handle;
+          rec_new_session[src] = new_sess;
+          if (own) frame_check(t, src, h.tag, own_bad, 1);
+        end
+        return;
+      end
+
+      if (deliver) begin
+        lanes_add(ch, src, s, c, d.flags[2], d.handle);
+        if (src == FIX) begin
+          // A rebuilt packet passed its CRC, so it commits at once.
+          r.due = t + 3;
+          r.bad = 0;
+          r.channel = ch[5:0];
+          r.first = is_first ? s : e;
+          r.last_end = fin;
+          r.time_stamp = h.time_stamp;
+          chk_q[FIX].push_back(r);
+          q.due = t + 3;
+          q.bad = 0;
+          q.handle = d.handle;
+          res_q[FIX].push_back(q);
+        end
+      end
+      if (deliver && src != FIX || take) begin
+        rec_open[src] = 1;
+        rec_role[src] = deliver ? ROLE_WINNER : ROLE_BEAT;
+        rec_channel[src] = ch[5:0];
+        rec_tag[src] = h.tag;
+        rec_handle[src] = d.handle;
+        rec_deliver[src] = deliver;
+        rec_first[src] = is_first;
+        rec_new_session[src] = 0;
+        rec_d[src] = is_first ? s : e;
+        rec_end[src] = fin;
+        rec_restore[src] = e;
+        rec_time[src] = h.time_stamp;
+        rec_saved_gap[src] = gap_pending[ch];
+      end
+      if (deliver || take) begin
         expect_seq[ch] = fin;
         gap_pending[ch] = is_beat;
         if (is_first) begin
@@ -337,32 +787,179 @@ package arb_ref_pkg;
           cur_session[ch] = h.session;
           prev_ok[ch] = 0;
         end
-        if (is_switch) begin
-          prev_session[ch] = cur_session[ch];
-          prev_ok[ch] = 1;
-          cur_session[ch] = h.session;
-        end
-        if (own) frame_check(t, line, h.tag, own_bad, 1);
+        if (own && src != FIX) frame_check(t, src, h.tag, own_bad, 1);
       end
     endfunction
 
-    // One input cycle, in the order the arbiter applies it.
-    function void step(longint unsigned t, hdr_t hdr[LINES], fc_t fc[LINES], bit quiesce,
-                       bit [5:0] done_channel[$], bit reset_request, int reset_request_channel);
+    // HOLD CANDIDATES
+    function void candidate(longint unsigned t, cand_t k);
+      grant_t g;
+      int ch, line, owner, i;
+      longint unsigned m, s, e, fin;
+      ch = k.channel;
+      m = mask(ch);
+      s = k.seq & m;
+      fin = (s + k.count) & m;
+      e = expect_seq[ch];
+      owner = winner_line(ch);
+      g.due = t + 2;
+      g.is_release = k.is_release;
+      g.action = ACT_DISCARD;
+      g.handle = k.handle;
+      g.seq = 0;
+      g.skip = 0;
+      g.flags = 0;
+      g.winner = 0;
+      i = kept_find(k.handle);
+
+      if (!valid[ch] || (reset_active && reset_channel == ch)) begin
+        g.action = ACT_DISCARD;
+      end else if (k.is_release) begin
+        // A range that a copy filled first is answered DISCARD, winner or not.
+        if (!is_before(ch, e, s)) g.action = ACT_DISCARD;
+        else if (pending(ch)) g.action = ACT_HOLD;
+        else begin
+          g.action = ACT_DIRECT;
+          g.seq = s;
+          g.flags = {k.recovered, 2'b00};
+          expect_seq[ch] = s;
+          gap_pending[ch] = 1;
+        end
+      end else if (k.start) begin
+        if (!draining[ch]) g.action = ACT_DISCARD;
+        else if (!pending(ch) && in_lanes[ch] == 0) begin
+          g.action = ACT_DIRECT;
+          g.seq = s;
+          g.skip = k.index;
+          g.flags = {k.recovered, 2'b10};
+          expect_seq[ch] = fin;
+          gap_pending[ch] = 0;
+          draining[ch] = 0;
+          lanes_add(ch, HOLD_LANE, (s - k.index) & m, k.index + k.count, k.recovered, k.handle);
+          foreach (kept[j]) if (kept[j].channel == ch) kept[j].new_session = 0;
+        end else g.action = ACT_HOLD;
+      end else if (k.count == 0) begin
+        if (is_before(ch, e, s) && pending(ch)) g.action = ACT_HOLD;
+        else if (is_before(ch, e, s)) begin
+          expect_seq[ch] = s;
+          gap_pending[ch] = 1;
+        end
+      end else if (!is_before(ch, e, fin)) begin
+        if (owner >= 0 && rec_role[owner] != ROLE_BEAT && !rec_first[owner] &&
+            is_before(ch, rec_d[owner], fin)) begin
+          g.action = ACT_SHADOW;
+          g.winner = rec_handle[owner];
+        end else count_event(EV_DUPLICATE);
+      end else if (!is_before(ch, e, s)) begin
+        // An offer with its check open goes only while its line's check is still to come.
+        line = -1;
+        for (int l = 0; l < LINES; l++)
+          if (rec_open[l] && rec_role[l] == ROLE_HELD && rec_handle[l] == k.handle) line = l;
+        if (!k.good && line < 0) g.action = ACT_HOLD;
+        else if (!pending(ch) && !(in_lanes[ch] > 0 && last_lane[ch] != HOLD_LANE) &&
+                 in_lanes[ch] < LANE_LIMIT) begin
+          g.action = ACT_DIRECT;
+          g.seq = e;
+          g.skip = (k.index + int'((e - s) & m)) & 16'hFFFF;
+          g.flags = {k.recovered, 1'b0, gap_pending[ch]};
+          lanes_add(ch, HOLD_LANE, (s - k.index) & m, k.index + k.count, k.recovered, k.handle);
+          if (!k.good) begin
+            rec_role[line] = ROLE_HOLD_WINNER;
+            rec_deliver[line] = 1;
+            rec_first[line] = 0;
+            rec_d[line] = e;
+            rec_end[line] = fin;
+            rec_restore[line] = e;
+            rec_saved_gap[line] = gap_pending[ch];
+          end
+          expect_seq[ch] = fin;
+          gap_pending[ch] = 0;
+        end else g.action = ACT_HOLD;
+      end else begin
+        g.action = ACT_HOLD;
+      end
+      total_grants[g.action]++;
+      grant_q.push_back(g);
+
+      // hold side
+      if (!k.is_release && i >= 0) begin
+        case (g.action)
+          ACT_DIRECT, ACT_DISCARD: kept.delete(i);
+          ACT_SHADOW: begin
+            kept[i].shadow = 1;
+            kept[i].winner = g.winner;
+          end
+          default: kept[i].retry = t + 20;
+        endcase
+      end
+    endfunction
+
+    // ADMISSION REPORTS
+    // A diversion is written two cycles after its report, and later while stage 1 writes E of
+    // the channel. One is written per cycle, lowest lane first.
+    function void admit(longint unsigned t, int lane, admit_t a);
+      lane_entry_t p;
+      if (lane_fifo[lane].size() == 0) return;
+      p = lane_fifo[lane].pop_front();
+      if (!a.divert || p.failed) return;
+      p.index = a.index;
+      p.from = t + 2;
+      divert_q.push_back(p);
+    endfunction
+
+    // Written at the end of cycle t, so not while a header or candidate of the channel is in
+    // stage 0 or 1 of t, or the check of the channel's pending winner is in stage 1 of t.
+    function void divert_write(longint unsigned t, hdr_t hdr[SOURCES], cand_t cand);
+      lane_entry_t p;
+      int ch, owner;
+      longint unsigned back;
+      bit busy_stage0;
+      while (divert_q.size() > 0 && divert_q[0].failed) void'(divert_q.pop_front());
+      if (divert_q.size() == 0 || divert_q[0].from > t) return;
+      ch = divert_q[0].channel;
+      busy_stage0 = cand.valid && cand.channel == ch;
+      for (int g = 0; g < SOURCES; g++) if (hdr[g].valid && hdr[g].channel == ch) busy_stage0 = 1;
+      if (busy_stage0 || touched[ch]) return;
+      p = divert_q.pop_front();
+      back = (p.first + p.index) & mask(ch);
+      expect_seq[ch] = back;
+      owner = winner_line(ch);
+      if (owner >= 0 && rec_role[owner] != ROLE_BEAT && rec_handle[owner] == p.handle)
+        rec_end[owner] = back;
+
+      // the rest of the packet stays in hold
+      kept_add(p.handle, ch, back, p.count - p.index,
+               (owner >= 0 && rec_handle[owner] == p.handle) ? 0 : 1, p.recovered, 0, 0, 0, t + 2);
+      kept[$].index = p.index;
+    endfunction
+
+    // ONE CYCLE, in the order the arbiter applies it
+    function void step(longint unsigned t, hdr_t hdr[SOURCES], fc_t fc[LINES], cand_t cand,
+                       bit quiesce, bit [5:0] done_channel[$], admit_t admits[LANES],
+                       bit reset_request, int reset_request_channel);
       event_t ev;
       bit was_active;
       bit own[LINES];
+      now = t;
+      for (int c = 0; c < CHANNELS; c++) wake_before[c] = wake_view(c);
       for (int e = 0; e < EV_N; e++) cycle_events[e] = 0;
       cycle_unmatched = 0;
+      hdl_prune(t);
 
-      // Channel reset completion, judged on state two cycles old
+      // channel reset completion, judged on state two cycles old
       was_active = reset_active;
-      if (reset_active && !pending_prev2[reset_channel] && in_lanes[reset_channel] == 0) begin
+      cleared_channel = -1;
+      if (reset_active && !record_prev2[reset_channel] && in_lanes[reset_channel] == 0) begin
         clear_t cl;
+        cleared_channel = reset_channel;
         valid[reset_channel] = 0;
         expect_seq[reset_channel] = 0;
         prev_ok[reset_channel] = 0;
         gap_pending[reset_channel] = 0;
+        new_waiting[reset_channel] = 0;
+        draining[reset_channel] = 0;
+        new_open[reset_channel] = 0;
+        for (int i = kept.size() - 1; i >= 0; i--) if (kept[i].channel == reset_channel) kept.delete(i);
         reset_active = 0;
         cl.due = t + 1;
         cl.channel = reset_channel[5:0];
@@ -370,28 +967,65 @@ package arb_ref_pkg;
       end
 
       foreach (done_channel[j]) in_lanes[done_channel[j]]--;
+      for (int l = 0; l < LANES; l++) if (admits[l].valid) admit(t, l, admits[l]);
+      divert_write(t, hdr, cand);
+
+      // writes at the end of cycle t: arb_wake and the E read port show them in t + 1
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (wake_view(c) != wake_before[c] || (c == cleared_channel)) begin
+          wake_t w;
+          w.due = t + 1;
+          w.channel = c[5:0];
+          wake_q.push_back(w);
+        end
+        wake_before[c] = wake_view(c);
+        touched[c] = 0;
+        e_early[c] = expect_seq[c];
+        valid_early[c] = valid[c];
+      end
 
       if (reset_request && !was_active) begin
         reset_active = 1;
         reset_channel = reset_request_channel;
       end
 
+      for (int g = 0; g < SOURCES; g++) if (hdr[g].valid) touched[hdr[g].channel] = 1;
+      if (cand.valid) touched[cand.channel] = 1;
+      // any frame check on a line whose record is a pending winner holds back a diversion
+      for (int l = 0; l < LINES; l++)
+        if (fc[l].valid && rec_open[l] &&
+            (rec_role[l] == ROLE_WINNER || rec_role[l] == ROLE_BEAT || rec_role[l] == ROLE_HOLD_WINNER))
+          touched[rec_channel[l]] = 1;
       for (int l = 0; l < LINES; l++) begin
         own[l] = hdr[l].valid && fc[l].valid && fc[l].tag == hdr[l].tag;
         if (fc[l].valid && !own[l]) frame_check(t, l, fc[l].tag, fc[l].bad, 0);
       end
+      foreach (winners_good[i]) shadows_resolve(winners_good[i], 0);
+      winners_good.delete();
       for (int l = 0; l < LINES; l++) begin
         if (hdr[l].valid) header(t, l, hdr[l], quiesce, own[l], fc[l].bad);
       end
+      foreach (winners_good[i]) shadows_resolve(winners_good[i], 0);
+      winners_good.delete();
+      if (hdr[FIX].valid) header(t, FIX, hdr[FIX], quiesce, 0, 0);
+      if (cand.valid) candidate(t, cand);
 
       for (int c = 0; c < CHANNELS; c++) begin
-        pending_prev2[c] = pending_prev1[c];
-        pending_prev1[c] = pw[c];
+        record_prev2[c] = record_prev1[c];
+        record_prev1[c] = has_record(c);
       end
       ev.due = t + 2;
       for (int e = 0; e < EV_N; e++) ev.counts[e] = cycle_events[e];
       ev.unmatched = cycle_unmatched;
       event_q.push_back(ev);
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (wake_view(c) != wake_before[c]) begin
+          wake_t w;
+          w.due = t + 2;
+          w.channel = c[5:0];
+          wake_q.push_back(w);
+        end
+      end
     endfunction
   endclass
 

@@ -1,7 +1,3 @@
-localparam int LA = 0;
-localparam int LB = 1;
-localparam int LR = 2;
-localparam int LREC = 3;
 localparam bit [79:0] S1 = 80'h1;
 localparam bit [79:0] S2 = 80'h2;
 localparam bit [79:0] S3 = 80'h3;
@@ -23,8 +19,13 @@ task automatic test_decide();
   data(LA, 1, S1, 100, 5);
   expect_dec(LA, ACT_DISCARD);
   idle(5);
+
+  // beyond E: held, then the range before it is released
   data(LA, 1, S1, 115, 3);
-  expect_dec(LA, ACT_DIRECT, 115, 0, 3'b001);
+  expect_dec(LA, ACT_HOLD, 115, 0, 3'b000);
+  idle(15);
+  release_expect(1, 115, ACT_DIRECT);
+  offer_kept(1, 115, ACT_DIRECT, 115, 0, 3'b001);
   idle(15);
 
   // a pending winner holds back another line
@@ -32,30 +33,35 @@ task automatic test_decide();
   expect_dec(LA, ACT_DIRECT, 118, 0, 3'b000);
   idle(3);
   data(LB, 1, S1, 120, 2);
-  expect_dec(LB, ACT_DISCARD);
+  expect_dec(LB, ACT_HOLD, 120, 0, 3'b000);
   idle(2);
   check_line(LA, tag, 0);
   idle(15);
-
-  // a packet in another lane holds back another line
-  data(LA, 1, S1, 120, 2, 0, 0);
-  expect_dec(LA, ACT_DIRECT, 120, 0, 3'b000);
-  tick();
-  data(LB, 1, S1, 122, 3);
-  expect_dec(LB, ACT_DISCARD);
+  offer_kept(1, 120, ACT_DIRECT, 120, 0, 3'b000);
   idle(15);
-  data(LA, 1, S1, 122, 3);
+
+  // a packet in another lane holds back another line, and its held copy is a duplicate later
+  data(LA, 1, S1, 122, 2, 0, 0);
   expect_dec(LA, ACT_DIRECT, 122, 0, 3'b000);
+  tick();
+  data(LB, 1, S1, 124, 3);
+  expect_dec(LB, ACT_HOLD, 124, 0, 3'b000);
   idle(15);
-  data(LREC, 1, S1, 124, 3);
-  expect_dec(LREC, ACT_DIRECT, 125, 1, 3'b100);
+  data(LA, 1, S1, 124, 3);
+  expect_dec(LA, ACT_DIRECT, 124, 0, 3'b000);
+  idle(15);
+  offer_kept(1, 124, ACT_DISCARD);
+  data(LREC, 1, S1, 126, 3);
+  expect_dec(LREC, ACT_DIRECT, 127, 1, 3'b100);
   idle(15);
 
-  // new session, then the previous one
+  // new session, held until its check, then started; then the previous one
   data(LA, 1, S2, 1, 3);
-  expect_dec(LA, ACT_DIRECT, 1, 0, 3'b010);
+  expect_dec(LA, ACT_HOLD, 1, 0, 3'b010);
   idle(15);
-  data(LB, 1, S1, 127, 2);
+  session_start(1, 1);
+  idle(15);
+  data(LB, 1, S1, 129, 2);
   expect_dec(LB, ACT_DISCARD);
   idle(5);
 
@@ -93,13 +99,14 @@ task automatic test_decide();
   idle(15);
   check_stat(1, 1, 16);
 
-  // CHAN_STATE saturates its packet count at 7
+  // CHAN_STATE saturates its packet count at 7. A line's next handle is ready three cycles
+  // after its last take.
   lat_min = 60;
   lat_max = 60;
   for (int n = 0; n < 9; n++) begin
     data(LA, 1, S2, 16 + n, 1, 0, 0);
     expect_dec(LA, ACT_DIRECT, 16 + n, 0, 3'b000);
-    tick();
+    idle(3);
   end
   check_stat(1, 1, 25);
   if (stat_state[5:3] !== 3'd7) fail("CHAN_STATE packet count not saturated at 7");
@@ -116,26 +123,30 @@ task automatic test_same_cycle();
   data(LREC, 5, S1, 30, 1);
   idle(15);
 
+  // the first line wins, the others overlap it and shadow it
   data(LA, 2, S1, 201, 4);
   data(LB, 2, S1, 201, 4);
   data(LR, 2, S1, 201, 4);
   expect_dec(LA, ACT_DIRECT, 201, 0, 3'b000);
-  expect_dec(LB, ACT_DISCARD);
-  expect_dec(LR, ACT_DISCARD);
+  expect_dec(LB, ACT_SHADOW, 201, 0, 3'b000);
+  expect_dec(LR, ACT_SHADOW, 201, 0, 3'b000);
   idle(15);
 
   data(LA, 2, S1, 205, 5);
   data(LB, 2, S1, 207, 5);
   data(LR, 2, S1, 210, 5);
   expect_dec(LA, ACT_DIRECT, 205, 0, 3'b000);
-  expect_dec(LB, ACT_DISCARD);
-  expect_dec(LR, ACT_DISCARD);
+  expect_dec(LB, ACT_HOLD, 207, 0, 3'b000);
+  expect_dec(LR, ACT_HOLD, 210, 0, 3'b000);
   idle(15);
 
   data(LA, 2, S1, 205, 5);
   data(LB, 2, S1, 210, 2);
   expect_dec(LA, ACT_DISCARD);
   expect_dec(LB, ACT_DIRECT, 210, 0, 3'b000);
+  idle(15);
+  offer_kept(2, 207, ACT_DISCARD);
+  offer_kept(2, 210, ACT_DIRECT, 212, 2, 3'b000);
   idle(15);
 
   data(LA, 3, S1, 11, 2);
@@ -148,74 +159,85 @@ task automatic test_same_cycle();
   expect_dec(LREC, ACT_DIRECT, 0, 0, 3'b110);
   idle(15);
 
-  // back to back: the later header sees the earlier one's E
-  data(LA, 2, S1, 212, 3, 0, 0);
-  expect_dec(LA, ACT_DIRECT, 212, 0, 3'b000);
-  tick();
-  data(LB, 2, S1, 212, 3);
-  expect_dec(LB, ACT_DISCARD);
-  tick();
-  data(LR, 2, S1, 213, 4);
-  expect_dec(LR, ACT_DISCARD);
-  idle(15);
-  data(LA, 2, S1, 215, 2, 0, 0);
+  // back to back on other lines: the later headers see the earlier one's E
+  data(LA, 2, S1, 215, 3, 0, 0);
   expect_dec(LA, ACT_DIRECT, 215, 0, 3'b000);
   tick();
-  data(LA, 2, S1, 217, 2, 0, 0);
-  expect_dec(LA, ACT_DIRECT, 217, 0, 3'b000);
+  data(LB, 2, S1, 215, 3);
+  expect_dec(LB, ACT_DISCARD);
   tick();
-  data(LA, 2, S1, 218, 3, 0, 0);
-  expect_dec(LA, ACT_DIRECT, 219, 1, 3'b000);
+  data(LR, 2, S1, 216, 4);
+  expect_dec(LR, ACT_HOLD, 216, 0, 3'b000);
+  idle(15);
+  offer_kept(2, 216, ACT_DIRECT, 218, 2, 3'b000);
+  idle(15);
+
+  // back to back on one line: the second header finds no handle
+  data(LA, 2, S1, 220, 2, 0, 0);
+  expect_dec(LA, ACT_DIRECT, 220, 0, 3'b000);
+  tick();
+  data(LA, 2, S1, 222, 2, 0, 0);
+  expect_dec(LA, ACT_DISCARD);
   idle(15);
 
   // a bad check restores E for a header of the same line in the check's cycle
-  tag = send(LA, KIND_DATA, 2, S1, 221, 3, 1, 1);
-  expect_dec(LA, ACT_DIRECT, 221, 0, 3'b000);
-  expect_chk(LA, 1, 221, 224);
-  tick();
-  data(LA, 2, S1, 221, 3);
-  expect_dec(LA, ACT_DIRECT, 221, 0, 3'b000);
+  tag = send(LA, KIND_DATA, 2, S1, 222, 3, 1, 3);
+  expect_dec(LA, ACT_DIRECT, 222, 0, 3'b000);
+  expect_chk(LA, 1, 222, 225);
+  idle(3);
+  data(LA, 2, S1, 222, 3);
+  expect_dec(LA, ACT_DIRECT, 222, 0, 3'b000);
   idle(15);
-  tag = send(LA, KIND_DATA, 2, S1, 224, 2, 1, 2);
-  expect_dec(LA, ACT_DIRECT, 224, 0, 3'b000);
-  expect_chk(LA, 1, 224, 226);
+
+  // and for another line, which is held while the cancelled packet is in its lane
+  tag = send(LA, KIND_DATA, 2, S1, 225, 2, 1, 2);
+  expect_dec(LA, ACT_DIRECT, 225, 0, 3'b000);
+  expect_chk(LA, 1, 225, 227);
   idle(2);
-  data(LA, 2, S1, 224, 2);
-  expect_dec(LA, ACT_DIRECT, 224, 0, 3'b000);
+  data(LB, 2, S1, 225, 2);
+  expect_dec(LB, ACT_HOLD, 225, 0, 3'b000);
+  idle(15);
+  offer_kept(2, 225, ACT_DIRECT, 225, 0, 3'b000);
   idle(15);
 
   // a heartbeat that fails with its own header leaves nothing for the next line
   void'(send(LA, KIND_HEARTBEAT, 2, S1, 240, 0, 1, 0));
-  data(LB, 2, S1, 226, 2);
+  data(LB, 2, S1, 227, 2);
   expect_dec(LA, ACT_DISCARD);
-  expect_dec(LB, ACT_DIRECT, 226, 0, 3'b000);
+  expect_dec(LB, ACT_DIRECT, 227, 0, 3'b000);
   idle(15);
 
   // four lines of one channel
-  data(LA, 2, S1, 228, 2);
-  data(LB, 2, S1, 229, 3);
-  data(LR, 2, S1, 230, 3);
-  data(LREC, 2, S1, 232, 3);
-  expect_dec(LA, ACT_DIRECT, 228, 0, 3'b000);
-  expect_dec(LB, ACT_DISCARD);
-  expect_dec(LR, ACT_DISCARD);
-  expect_dec(LREC, ACT_DISCARD);
+  data(LA, 2, S1, 229, 2);
+  data(LB, 2, S1, 230, 3);
+  data(LR, 2, S1, 231, 3);
+  data(LREC, 2, S1, 233, 3);
+  expect_dec(LA, ACT_DIRECT, 229, 0, 3'b000);
+  expect_dec(LB, ACT_HOLD, 230, 0, 3'b000);
+  expect_dec(LR, ACT_HOLD, 231, 0, 3'b000);
+  expect_dec(LREC, ACT_HOLD, 233, 0, 3'b100);
+  idle(15);
+  offer_kept(2, 230, ACT_DIRECT, 231, 1, 3'b000);
+  offer_kept(2, 231, ACT_DIRECT, 233, 2, 3'b000);
+  offer_kept(2, 233, ACT_DIRECT, 234, 1, 3'b100);
   idle(15);
 
-  // first packets of a new channel on two lines at once
+  // first packets of a new channel on two lines at once: no shadow of a first packet
   data(LB, 7, S1, 500, 2);
   data(LR, 7, S1, 500, 2);
   expect_dec(LB, ACT_DIRECT, 500, 0, 3'b010);
   expect_dec(LR, ACT_DISCARD);
   idle(15);
 
-  // a session switch on A and the old session on B in the same cycle
+  // a new session on A and the current one on B in the same cycle
   data(LA, 7, S2, 1, 2);
-  data(LB, 7, S1, 502, 2);
-  expect_dec(LA, ACT_DIRECT, 1, 0, 3'b010);
+  data(LB, 7, S1, 500, 2);
+  expect_dec(LA, ACT_HOLD, 1, 0, 3'b010);
   expect_dec(LB, ACT_DISCARD);
   idle(15);
-  check_stat(2, 1, 230);
+  session_start(7, 1);
+  idle(15);
+  check_stat(2, 1, 236);
   check_stat(7, 1, 3);
 endtask
 
@@ -230,10 +252,9 @@ task automatic test_check_meet();
   check_line(LA, tag, 1);
   expect_chk(LA, 1, 400, 410);
   data(LB, 20, S1, 400, 10);
-  expect_dec(LB, ACT_DISCARD);
+  expect_dec(LB, ACT_HOLD, 400, 0, 3'b000);
   idle(15);
-  data(LB, 20, S1, 400, 10);
-  expect_dec(LB, ACT_DIRECT, 400, 0, 3'b000);
+  offer_kept(20, 400, ACT_DIRECT, 400, 0, 3'b000);
   idle(15);
 
   tag = send(LA, KIND_DATA, 20, S1, 410, 5, 0, -1);
@@ -263,11 +284,11 @@ task automatic test_check_meet();
   data(LA, 21, S1, 7, 1);
   data(LB, 20, S1, 422, 1);
   expect_dec(LA, ACT_DIRECT, 7, 0, 3'b010);
-  expect_dec(LB, ACT_DISCARD);
+  expect_dec(LB, ACT_HOLD, 422, 0, 3'b000);
   idle(15);
   check_stat(20, 1, 420);
 
-  // a header while its line's previous check is still open is not direct
+  // a header while its line's previous check is still open is dropped
   tag = send(LA, KIND_DATA, 20, S1, 420, 2, 0, -1);
   expect_dec(LA, ACT_DIRECT, 420, 0, 3'b000);
   idle(15);
@@ -275,6 +296,8 @@ task automatic test_check_meet();
   expect_dec(LA, ACT_DISCARD);
   idle(3);
   check_line(LA, tag, 0);
+  idle(15);
+  offer_kept(20, 422, ACT_DIRECT, 422, 0, 3'b000);
   idle(15);
 
   // a heartbeat with its own good check moves E for the next line in the same cycle
@@ -311,7 +334,9 @@ task automatic test_session_lag();
   expect_dec(LA, ACT_DIRECT, 95, 0, 3'b010);
   idle(15);
   data(LA, 8, S2, 1, 3);
-  expect_dec(LA, ACT_DIRECT, 1, 0, 3'b010);
+  expect_dec(LA, ACT_HOLD, 1, 0, 3'b010);
+  idle(15);
+  session_start(8, 1);
   idle(15);
   data(LB, 8, S1, 95, 5);
   expect_dec(LB, ACT_DISCARD);
@@ -323,9 +348,10 @@ task automatic test_session_lag();
   expect_dec(LB, ACT_DIRECT, 4, 0, 3'b000);
   idle(15);
 
+  // a new session whose packet fails leaves nothing behind
   data(LA, 8, S3, 1, 1, 1);
-  expect_dec(LA, ACT_DIRECT, 1, 0, 3'b010);
-  expect_chk(LA, 1, 1, 2);
+  expect_dec(LA, ACT_HOLD, 1, 0, 3'b010);
+  expect_res(LA, 1);
   idle(15);
   check_stat(8, 1, 6);
   data(LA, 8, S2, 6, 2);
@@ -335,7 +361,9 @@ task automatic test_session_lag();
   expect_dec(LB, ACT_DISCARD);
   idle(5);
   data(LB, 8, S3, 1, 1);
-  expect_dec(LB, ACT_DIRECT, 1, 0, 3'b010);
+  expect_dec(LB, ACT_HOLD, 1, 0, 3'b010);
+  idle(15);
+  session_start(8, 1);
   idle(15);
   data(LA, 8, S2, 8, 1);
   expect_dec(LA, ACT_DISCARD);
@@ -349,8 +377,8 @@ task automatic test_corrupt();
   expect_dec(LA, ACT_DIRECT, 990, 0, 3'b010);
   idle(15);
   data(LA, 9, S5, 1000, 3, 1);
-  expect_dec(LA, ACT_DIRECT, 1000, 0, 3'b010);
-  expect_chk(LA, 1, 1000, 1003);
+  expect_dec(LA, ACT_HOLD, 1000, 0, 3'b010);
+  expect_res(LA, 1);
   idle(15);
   data(LB, 9, S7, 1000, 3);
   expect_dec(LB, ACT_DIRECT, 1000, 0, 3'b000);
@@ -364,8 +392,8 @@ task automatic test_corrupt();
   expect_dec(LB, ACT_DIRECT, 1003, 0, 3'b000);
   idle(15);
   data(LA, 9, S7, 5000000, 2, 1);
-  expect_dec(LA, ACT_DIRECT, 5000000, 0, 3'b001);
-  expect_chk(LA, 1, 1005, 5000002);
+  expect_dec(LA, ACT_HOLD, 5000000, 0, 3'b000);
+  expect_res(LA, 1);
   idle(15);
   data(LB, 9, S7, 1005, 1);
   expect_dec(LB, ACT_DIRECT, 1005, 0, 3'b000);
@@ -415,9 +443,21 @@ task automatic test_wrap();
   expect_dec(LB, ACT_DISCARD);
   idle(5);
   data(LB, 10, S1, 139, 1);
-  expect_dec(LB, ACT_DIRECT, 139, 0, 3'b001);
+  expect_dec(LB, ACT_HOLD, 139, 0, 3'b000);
+  idle(15);
+  release_expect(10, 139, ACT_DIRECT);
+  offer_kept(10, 139, ACT_DIRECT, 139, 0, 3'b001);
   idle(15);
   check_stat(10, 1, 140);
+
+  // a release far ahead of E
+  data(LA, 10, S1, 250, 4);
+  expect_dec(LA, ACT_HOLD, 250, 0, 3'b000);
+  idle(15);
+  release_expect(10, 250, ACT_DIRECT);
+  offer_kept(10, 250, ACT_DIRECT, 250, 0, 3'b001);
+  idle(15);
+  check_stat(10, 1, 254);
 
   data(LA, 22, S1, 65530, 10);
   expect_dec(LA, ACT_DIRECT, 65530, 0, 3'b010);
@@ -518,6 +558,21 @@ task automatic test_chan_reset();
   expect_dec(LB, ACT_DIRECT, 9, 0, 3'b010);
   idle(15);
   check_stat(13, 1, 10);
+
+  // reset with a held packet whose check is open, and a candidate of the resetting channel
+  tag = send(LB, KIND_DATA, 13, S1, 20, 2, 0, -1);
+  expect_dec(LB, ACT_HOLD, 20, 0, 3'b000);
+  idle(3);
+  channel_reset(13);
+  idle(3);
+  offer(13, kept_handle(13, 20), 20, 2, 0, 0);
+  expect_grant(ACT_DISCARD);
+  wait_slot0();
+  idle(3);
+  check_line(LB, tag, 0);
+  while (!(model.clear_q.size() > 0 && model.clear_q[0].due == cycle)) tick();
+  idle(15);
+  check_stat(13, 0);
 endtask
 
 // Quiesce, datapath clear and hardware reset in mid-traffic.
@@ -544,7 +599,7 @@ task automatic test_quiesce();
   expect_dec(LB, ACT_DIRECT, 15, 0, 3'b000);
   idle(15);
 
-  // datapath clear with headers in both stages
+  // datapath clear with headers in both stages and a candidate waiting
   data(LA, 15, S1, 40, 2);
   expect_dec(LA, ACT_DIRECT, 40, 0, 3'b010);
   tick();
@@ -616,6 +671,8 @@ task automatic test_random(int n_packets, bit with_resets, bit skew = 0);
   lat_min = 2;
   lat_max = 14;
   stall_pct = 2;
+  cand_auto = 1;
+  divert_pct = 3;
   for (int i = 0; i < 12; i++) begin
     int ch;
     ch = 30 + i;
@@ -652,7 +709,7 @@ task automatic test_random(int n_packets, bit with_resets, bit skew = 0);
       v.count = 1 + urand(6);
     end
     if (v.kind == KIND_DATA) next_seq[ch] = (next_seq[ch] + v.count) & model.mask(ch);
-    v.ready = start + 3 * n;
+    v.ready = start + 4 * n;
     venue.push_back(v);
   end
 
@@ -677,6 +734,7 @@ task automatic test_random(int n_packets, bit with_resets, bit skew = 0);
     last_fc[l] = 0;
   end
 
+  // A line's headers are at least three cycles apart, as its handle needs.
   while (index[LA] < venue.size() || index[LB] < venue.size() || index[LR] < venue.size()) begin
     if (with_resets && urand(1000) < 4 && !model.reset_active && !cur_reset) begin
       channel_reset(channels[urand(channels.size())]);
@@ -696,12 +754,12 @@ task automatic test_random(int n_packets, bit with_resets, bit skew = 0);
           bit bad;
           v = venue[n-1-urand((n < 40) ? n : 40)];
           if (v.kind == KIND_DATA) begin
-            fc_delay = urand(4);
+            fc_delay = urand(3);
             if (fc_delay == 0 && last_fc[l] == cycle) fc_delay = 1;
             last_fc[l] = cycle + fc_delay;
             bad = urand(100) < 5;
             tag = send(l, v.kind, v.ch, v.session, v.seq, v.count, bad, fc_delay);
-            line_free[l] = cycle + fc_delay + ((fc_delay == 0) ? 1 : 0) + urand(3);
+            line_free[l] = cycle + 3 + urand(3);
           end
         end
         continue;
@@ -724,16 +782,20 @@ task automatic test_random(int n_packets, bit with_resets, bit skew = 0);
           else if (corrupt == 1 && v.kind == KIND_DATA) v.count = urand(65536);
           else if (corrupt == 2) v.session = {48'h0, rnd()};
         end
-        fc_delay = urand(5);
+        fc_delay = urand(3);
         if (fc_delay == 0 && last_fc[l] == cycle) fc_delay = 1;
         last_fc[l] = cycle + fc_delay;
         tag = send(l, v.kind, v.ch, v.session, v.seq, v.count, bad, fc_delay);
-        line_free[l] = cycle + fc_delay + ((fc_delay == 0) ? 1 : 0) + urand(3);
+        line_free[l] = cycle + 3 + urand(3);
       end
     end
+    if (cycle % 2000 == 0) $display("cycle %0d: %0d packets kept in hold", cycle, model.kept.size());
     tick();
   end
   quiesce_next = 0;
+  drain();
+  drain_hold(5000);
+  cand_auto = 0;
   drain();
   for (int i = 0; i < channels.size(); i++) check_stat(channels[i]);
 endtask
@@ -742,7 +804,7 @@ endtask
 task automatic test_rec_filter();
   // no request open: a reply is discarded and counted, a heartbeat is not filtered
   req_chan_open[7] = 0;
-  model.rec_open[7] = 0;
+  model.rec_open_req[7] = 0;
   data(LREC, 7, S3, 100, 2);
   expect_dec(LREC, ACT_DISCARD);
   idle(15);
@@ -751,14 +813,14 @@ task automatic test_rec_filter();
 
   // a request open: the reply is the channel's first packet
   req_chan_open[7] = 1;
-  model.rec_open[7] = 1;
+  model.rec_open_req[7] = 1;
   data(LREC, 7, S3, 100, 2);
   expect_dec(LREC, ACT_DIRECT, 100, 0, 3'b110);
   idle(15);
 
   // unsolicited replies allowed while no request is open
   req_chan_open[7] = 0;
-  model.rec_open[7] = 0;
+  model.rec_open_req[7] = 0;
   rec_unsolicited = 1;
   model.unsolicited = 1;
   data(LREC, 7, S3, 102, 2);
@@ -779,7 +841,7 @@ task automatic test_rec_filter();
   checks++;
   if (sess_rd_session !== S3) fail($sformatf("session read %h, expected %h", sess_rd_session, S3));
   req_chan_open = '1;
-  model.rec_open = '1;
+  model.rec_open_req = '1;
   if (model.total_unmatched != 1)
     fail($sformatf("model counted %0d unmatched replies, expected 1", model.total_unmatched));
 endtask
@@ -787,6 +849,404 @@ endtask
 task automatic send_heartbeat(int line, int ch, bit [79:0] session, longint unsigned seq);
   bit [3:0] tag;
   tag = send(line, KIND_HEARTBEAT, ch, session, seq, 0, 0, 0);
+endtask
+
+// HOLD PORTS
+// Offers answered DIRECT, DISCARD, HOLD and SHADOW.
+task automatic test_cand_offer();
+  bit [3:0] tag;
+  data(LA, 41, S1, 100, 5);
+  idle(15);
+  data(LB, 41, S1, 110, 5);
+  expect_dec(LB, ACT_HOLD, 110, 0, 3'b000);
+  idle(4);
+  data(LR, 41, S1, 120, 2);
+  expect_dec(LR, ACT_HOLD, 120, 0, 3'b000);
+  idle(15);
+
+  // a range lies before it: HOLD, then the release and DIRECT
+  offer_kept(41, 110, ACT_HOLD);
+  release_expect(41, 110, ACT_DIRECT);
+  offer_kept(41, 110, ACT_DIRECT, 110, 0, 3'b001);
+  idle(15);
+
+  // filled by a line copy first: DISCARD
+  data(LA, 41, S1, 115, 7);
+  expect_dec(LA, ACT_DIRECT, 115, 0, 3'b000);
+  idle(15);
+  offer_kept(41, 120, ACT_DISCARD);
+
+  // overlapping the pending winner: SHADOW, freed by the winner's good check
+  data(LB, 41, S1, 124, 2);
+  expect_dec(LB, ACT_HOLD, 124, 0, 3'b000);
+  idle(15);
+  tag = send(LA, KIND_DATA, 41, S1, 122, 4, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 122, 0, 3'b000);
+  idle(4);
+  offer_kept(41, 124, ACT_SHADOW);
+  check_line(LA, tag, 0);
+  idle(15);
+
+  // a shadow of a winner that fails is held again and released in order
+  data(LB, 41, S1, 128, 2);
+  expect_dec(LB, ACT_HOLD, 128, 0, 3'b000);
+  idle(15);
+  tag = send(LA, KIND_DATA, 41, S1, 126, 4, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 126, 0, 3'b000);
+  idle(4);
+  offer_kept(41, 128, ACT_SHADOW);
+  check_line(LA, tag, 1);
+  expect_chk(LA, 1, 126, 130);
+  idle(15);
+  offer_kept(41, 128, ACT_HOLD);
+  data(LA, 41, S1, 126, 2);
+  expect_dec(LA, ACT_DIRECT, 126, 0, 3'b000);
+  idle(15);
+  offer_kept(41, 128, ACT_DIRECT, 128, 0, 3'b000);
+  idle(15);
+
+  // a line copy overlapping the pending winner is its shadow
+  tag = send(LA, KIND_DATA, 41, S1, 130, 4, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 130, 0, 3'b000);
+  idle(4);
+  data(LB, 41, S1, 131, 2);
+  expect_dec(LB, ACT_SHADOW, 131, 0, 3'b000);
+  data(LREC, 41, S1, 128, 3);
+  expect_dec(LREC, ACT_SHADOW, 128, 0, 3'b100);
+  idle(4);
+  check_line(LA, tag, 0);
+  idle(15);
+  check_stat(41, 1, 134);
+endtask
+
+// Range releases: E moves to the range end and the next message has the gap flag.
+task automatic test_range_release();
+  bit [3:0] tag;
+  data(LA, 42, S1, 10, 2);
+  idle(15);
+  data(LB, 42, S1, 20, 3);
+  expect_dec(LB, ACT_HOLD, 20, 0, 3'b000);
+  idle(15);
+  release_expect(42, 20, ACT_DIRECT);
+  check_stat(42, 1, 20);
+  offer_kept(42, 20, ACT_DIRECT, 20, 0, 3'b001);
+  idle(15);
+
+  // not while a winner is pending
+  tag = send(LA, KIND_DATA, 42, S1, 23, 2, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 23, 0, 3'b000);
+  idle(4);
+  data(LB, 42, S1, 30, 1);
+  expect_dec(LB, ACT_HOLD, 30, 0, 3'b000);
+  idle(6);
+  release_expect(42, 30, ACT_HOLD);
+  check_line(LA, tag, 0);
+  idle(15);
+  release_expect(42, 30, ACT_DIRECT);
+  data(LR, 42, S1, 30, 2);
+  expect_dec(LR, ACT_DIRECT, 30, 0, 3'b001);
+  idle(15);
+  offer_kept(42, 30, ACT_DISCARD);
+
+  // a release whose end is already behind E
+  release_expect(42, 31, ACT_DISCARD);
+  check_stat(42, 1, 32);
+endtask
+
+// A held packet offered with its check open becomes the pending winner on the hold lane.
+task automatic test_cand_open_check();
+  bit [3:0] tag_a, tag_b;
+  data(LA, 43, S1, 10, 2);
+  idle(15);
+  tag_a = send(LA, KIND_DATA, 43, S1, 12, 2, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 12, 0, 3'b000);
+  idle(4);
+  tag_b = send(LB, KIND_DATA, 43, S1, 14, 3, 0, -1);
+  expect_dec(LB, ACT_HOLD, 14, 0, 3'b000);
+  idle(4);
+  check_line(LA, tag_a, 0);
+  idle(15);
+  offer_kept(43, 14, ACT_DIRECT, 14, 0, 3'b000);
+  data(LR, 43, S1, 17, 1);
+  expect_dec(LR, ACT_HOLD, 17, 0, 3'b000);
+  idle(4);
+  check_stat(43, 1, 17);
+  if (stat_state[2] !== 1'b1) fail("released packet with its check open is not the pending winner");
+  check_line(LB, tag_b, 0);
+  expect_res(LB, 0);
+  idle(15);
+  offer_kept(43, 17, ACT_DIRECT, 17, 0, 3'b000);
+  idle(15);
+
+  // the same with a bad check: E returns, no lane check result on line B
+  tag_a = send(LA, KIND_DATA, 43, S1, 18, 2, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 18, 0, 3'b000);
+  idle(4);
+  tag_b = send(LB, KIND_DATA, 43, S1, 20, 3, 0, -1);
+  expect_dec(LB, ACT_HOLD, 20, 0, 3'b000);
+  idle(4);
+  check_line(LA, tag_a, 0);
+  idle(15);
+  offer_kept(43, 20, ACT_DIRECT, 20, 0, 3'b000);
+  check_line(LB, tag_b, 1);
+  expect_res(LB, 1);
+  idle(15);
+  check_stat(43, 1, 20);
+  data(LR, 43, S1, 20, 3);
+  expect_dec(LR, ACT_DIRECT, 20, 0, 3'b000);
+  idle(15);
+endtask
+
+// A lane that cannot admit the rest of a packet hands it to hold.
+task automatic test_divert();
+  bit [3:0] tag;
+  divert_t d;
+  data(LA, 44, S1, 10, 2);
+  idle(15);
+  d.channel = 44;
+  d.index = 2;
+  divert_plan[LA].push_back(d);
+  data(LA, 44, S1, 12, 5);
+  expect_dec(LA, ACT_DIRECT, 12, 0, 3'b000);
+  idle(15);
+  check_stat(44, 1, 14);
+  offer_kept(44, 14, ACT_DIRECT, 14, 2, 3'b000);
+  idle(15);
+  check_stat(44, 1, 17);
+
+  // diverted while its check is open: the cancel covers only what was admitted
+  d.index = 1;
+  divert_plan[LB].push_back(d);
+  tag = send(LB, KIND_DATA, 44, S1, 17, 4, 0, -1);
+  expect_dec(LB, ACT_DIRECT, 17, 0, 3'b000);
+  idle(6);
+  check_stat(44, 1, 18);
+  check_line(LB, tag, 1);
+  expect_chk(LB, 1, 17, 18);
+  idle(15);
+  check_stat(44, 1, 17);
+
+  // a diverted in-order copy that skipped messages
+  d.index = 3;
+  divert_plan[LR].push_back(d);
+  data(LR, 44, S1, 15, 6);
+  expect_dec(LR, ACT_DIRECT, 17, 2, 3'b000);
+  idle(15);
+  check_stat(44, 1, 18);
+  offer_kept(44, 18, ACT_DIRECT, 18, 3, 3'b000);
+  idle(15);
+  check_stat(44, 1, 21);
+endtask
+
+// A rebuilt header and a hold candidate waiting in the same free cycles take turns.
+task automatic test_fix_alternate();
+  data(LA, 45, S1, 100, 2);
+  idle(15);
+
+  // the rebuilt header wins the first free cycle both wait in
+  for (int n = 0; n < 2; n++) begin
+    fix_send(45, S1, 102 + 2 * n, 2);
+    offer(46, 10'(900 + n), 5, 1);
+    expect_grant(ACT_DISCARD);
+  end
+  tick();
+
+  // line headers fill the next three cycles, then the candidate goes first
+  data(LA, 47, S1, 10, 1, 0, 0);
+  tick();
+  data(LB, 48, S1, 10, 1, 0, 0);
+  tick();
+  data(LR, 48, S1, 11, 1, 0, 0);
+  tick();
+  wait_slot0();
+  idle(15);
+  checks++;
+  if (fix_taken != 2 || cand_taken != 2)
+    fail($sformatf("%0d rebuilt headers and %0d candidates taken, expected 2 each", fix_taken,
+                   cand_taken));
+  if (contended_fix != 1 || contended_cand != 1)
+    fail($sformatf("free cycles with both waiting went %0d times to the rebuilt header and %0d times to the candidate, expected 1 and 1",
+                   contended_fix, contended_cand));
+  check_stat(45, 1, 106);
+endtask
+
+// A switch with held packets: wait, commit on the first good check, drain, start.
+task automatic test_session_hold();
+  bit [3:0] tag, tag_b;
+  data(LA, 47, S1, 10, 2);
+  idle(15);
+  data(LB, 47, S1, 20, 2);
+  expect_dec(LB, ACT_HOLD, 20, 0, 3'b000);
+  idle(4);
+
+  // wait: the new session is held, a third one is dropped, the old one still goes direct
+  tag = send(LA, KIND_DATA, 47, S2, 1, 3, 0, -1);
+  expect_dec(LA, ACT_HOLD, 1, 0, 3'b010);
+  idle(4);
+  tag_b = send(LB, KIND_DATA, 47, S2, 4, 2, 0, -1);
+  expect_dec(LB, ACT_HOLD, 4, 0, 3'b010);
+  data(LR, 47, S3, 7, 1);
+  expect_dec(LR, ACT_DISCARD);
+  idle(4);
+  data(LR, 47, S1, 12, 2);
+  expect_dec(LR, ACT_DIRECT, 12, 0, 3'b000);
+  idle(15);
+
+  // commit on the first good check: the old session is previous now
+  check_line(LA, tag, 0);
+  idle(2);
+  check_line(LB, tag_b, 0);
+  idle(2);
+  data(LR, 47, S1, 14, 2);
+  expect_dec(LR, ACT_DISCARD);
+  data(LREC, 47, S2, 6, 2);
+  expect_dec(LREC, ACT_HOLD, 6, 0, 3'b110);
+  idle(15);
+  check_stat(47, 1, 14);
+
+  // drain: the old range is released, the old held packet follows
+  release_expect(47, 20, ACT_DIRECT);
+  offer_kept(47, 20, ACT_DIRECT, 20, 0, 3'b001);
+  idle(15);
+
+  // start, then the rest of the new session in order
+  session_start(47, 1);
+  idle(15);
+  check_stat(47, 1, 4);
+  offer_kept(47, 4, ACT_DIRECT, 4, 0, 3'b000);
+  idle(15);
+  offer_kept(47, 6, ACT_DIRECT, 6, 0, 3'b100);
+  idle(15);
+  check_stat(47, 1, 8);
+
+  // every new-session packet fails: the spare slot is dropped, another session can wait
+  data(LA, 48, S1, 10, 2);
+  idle(15);
+  data(LA, 48, S2, 1, 1, 1);
+  expect_dec(LA, ACT_HOLD, 1, 0, 3'b010);
+  idle(15);
+  data(LB, 48, S3, 1, 1);
+  expect_dec(LB, ACT_HOLD, 1, 0, 3'b010);
+  idle(15);
+  session_start(48, 1);
+  idle(15);
+  check_stat(48, 1, 2);
+endtask
+
+// Heartbeats and end-of-session packets beyond E are held with count 0 while the channel
+// holds packets.
+task automatic test_heartbeat_hold();
+  data(LA, 40, S1, 10, 2);
+  idle(15);
+  data(LA, 40, S1, 20, 2);
+  expect_dec(LA, ACT_HOLD, 20, 0, 3'b000);
+  idle(6);
+  void'(send(LB, KIND_HEARTBEAT, 40, S1, 30, 0));
+  expect_dec(LB, ACT_HOLD, 30, 0, 3'b000);
+  idle(4);
+  void'(send(LR, KIND_EOS, 40, S1, 35, 16'hFFFF));
+  expect_dec(LR, ACT_HOLD, 35, 0, 3'b000);
+  idle(15);
+  release_expect(40, 20, ACT_DIRECT);
+  offer_kept(40, 20, ACT_DIRECT, 20, 0, 3'b001);
+  idle(15);
+  release_expect(40, 30, ACT_DIRECT);
+  offer_kept(40, 30, ACT_DISCARD);
+  release_expect(40, 35, ACT_DIRECT);
+  offer_kept(40, 35, ACT_DISCARD);
+  idle(15);
+  check_stat(40, 1, 35);
+
+  // a HOLD of the channel in stage 2 and in stage 1
+  data(LA, 40, S1, 50, 1);
+  expect_dec(LA, ACT_HOLD, 50, 0, 3'b000);
+  tick();
+  void'(send(LB, KIND_HEARTBEAT, 40, S1, 60, 0));
+  expect_dec(LB, ACT_HOLD, 60, 0, 3'b000);
+  idle(6);
+  data(LR, 40, S1, 70, 1);
+  void'(send(LREC, KIND_HEARTBEAT, 40, S1, 80, 0));
+  expect_dec(LR, ACT_HOLD, 70, 0, 3'b000);
+  expect_dec(LREC, ACT_HOLD, 80, 0, 3'b100);
+  idle(15);
+
+  // hold_chan_busy alone
+  data(LA, 39, S1, 10, 2);
+  idle(15);
+  model.busy_force[39] = 1'b1;
+  idle(2);
+  void'(send(LB, KIND_HEARTBEAT, 39, S1, 30, 0));
+  expect_dec(LB, ACT_HOLD, 30, 0, 3'b000);
+  idle(15);
+  model.busy_force[39] = 1'b0;
+  release_expect(39, 30, ACT_DIRECT);
+  offer_kept(39, 30, ACT_DISCARD);
+  idle(2);
+  void'(send(LR, KIND_HEARTBEAT, 39, S1, 40, 0));
+  expect_dec(LR, ACT_DISCARD);
+  idle(15);
+  check_stat(39, 1, 40);
+endtask
+
+// A source without a ready handle gets DISCARD and counts HOLD_DROP.
+task automatic test_no_handle();
+  model.hdl_off[LA] = 1;
+  model.hdl_off[LB] = 1;
+  idle(4);
+  data(LA, 49, S1, 10, 2);
+  expect_dec(LA, ACT_DISCARD);
+  idle(4);
+  data(LR, 49, S1, 10, 2);
+  expect_dec(LR, ACT_DIRECT, 10, 0, 3'b010);
+  idle(15);
+  data(LB, 49, S1, 20, 2);
+  expect_dec(LB, ACT_DISCARD);
+  idle(4);
+  data(LA, 49, S1, 12, 2);
+  expect_dec(LA, ACT_DISCARD);
+  idle(4);
+  // a heartbeat needs no handle
+  void'(send(LA, KIND_HEARTBEAT, 49, S1, 16, 0));
+  idle(15);
+  check_stat(49, 1, 16);
+
+  // a rebuilt header waits for its handle
+  model.hdl_off[FIX] = 1;
+  idle(2);
+  fix_send(49, S1, 16, 2);
+  idle(10);
+  checks++;
+  if (fix_q.size() != 1) fail("rebuilt header taken without a ready handle");
+  model.hdl_off[FIX] = 0;
+  wait_slot0();
+  idle(15);
+  model.hdl_off[LA] = 0;
+  model.hdl_off[LB] = 0;
+  idle(4);
+  data(LB, 49, S1, 18, 2);
+  expect_dec(LB, ACT_DIRECT, 18, 0, 3'b000);
+  idle(15);
+  check_stat(49, 1, 20);
+endtask
+
+// A channel with 255 packets in the lanes holds the next one.
+task automatic test_lane_limit();
+  lane_stop[LA] = 1;
+  for (int n = 0; n < 255; n++) begin
+    data(LA, 50, S1, 1000 + n, 1, 0, 0);
+    idle(3);
+  end
+  idle(4);
+  check_stat(50, 1, 1255);
+  data(LA, 50, S1, 1255, 1, 0, 0);
+  expect_dec(LA, ACT_HOLD, 1255, 0, 3'b000);
+  idle(15);
+  offer_kept(50, 1255, ACT_HOLD);
+  lane_stop[LA] = 0;
+  idle(300);
+  offer_kept(50, 1255, ACT_DIRECT, 1255, 0, 3'b000);
+  idle(15);
+  check_stat(50, 1, 1256);
 endtask
 
 task automatic run_test(string name);
@@ -802,6 +1262,15 @@ task automatic run_test(string name);
     "arb_heartbeat": test_heartbeat();
     "arb_chan_reset": test_chan_reset();
     "arb_quiesce": test_quiesce();
+    "arb_cand_offer": test_cand_offer();
+    "arb_range_release": test_range_release();
+    "arb_cand_open_check": test_cand_open_check();
+    "arb_divert": test_divert();
+    "arb_fix_alternate": test_fix_alternate();
+    "arb_session_hold": test_session_hold();
+    "arb_heartbeat_hold": test_heartbeat_hold();
+    "arb_no_handle": test_no_handle();
+    "arb_lane_limit": test_lane_limit();
     "arb_random_1": test_random(3000, 0);
     "arb_random_2": test_random(3000, 0);
     "arb_random_3": test_random(3000, 0);

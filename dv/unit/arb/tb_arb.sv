@@ -6,6 +6,7 @@ module tb_arb;
   /* verilator lint_on UNUSEDPARAM */
 
   localparam int L = 4;
+  localparam int S = 5;
 
   // CLOCK, RESET, DUT
   logic clk = 1'b0;
@@ -95,6 +96,41 @@ module tb_arb;
   wire [63:0] fix_chk_end;
   wire [63:0] fix_chk_time;
 
+  wire [L*10-1:0] arb_dec_handle;
+  wire [L*10-1:0] arb_dec_winner;
+  wire [9:0] fix_dec_winner;
+  logic [S-1:0] hold_hdl_valid;
+  logic [S*10-1:0] hold_hdl_handle;
+  wire [S-1:0] arb_res_valid;
+  wire [S-1:0] arb_res_bad;
+  wire [S*10-1:0] arb_res_handle;
+  logic hold_cand_valid;
+  wire hold_cand_ready;
+  logic hold_cand_release;
+  logic [5:0] hold_cand_channel;
+  logic [9:0] hold_cand_handle;
+  logic [63:0] hold_cand_seq;
+  logic [15:0] hold_cand_count;
+  logic [15:0] hold_cand_index;
+  logic hold_cand_good;
+  logic hold_cand_start;
+  logic hold_cand_recovered;
+  wire arb_grant_valid;
+  wire [1:0] arb_grant_action;
+  wire [9:0] arb_grant_handle;
+  wire [63:0] arb_grant_seq;
+  wire [15:0] arb_grant_skip;
+  wire [2:0] arb_grant_flags;
+  wire [9:0] arb_grant_winner;
+  logic [5:0] hold_exp_channel;
+  wire [63:0] arb_exp_value;
+  wire [63:0] arb_wake;
+  logic [5:0] msg_admit_valid;
+  logic [5:0] msg_admit_divert;
+  logic [6*16-1:0] msg_admit_index;
+  logic [6*6-1:0] msg_admit_channel;
+  logic [63:0] hold_chan_busy;
+
   hfh_arb dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -179,7 +215,41 @@ module tb_arb;
       .fix_chk_channel(fix_chk_channel),
       .fix_chk_first(fix_chk_first),
       .fix_chk_end(fix_chk_end),
-      .fix_chk_time(fix_chk_time)
+      .fix_chk_time(fix_chk_time),
+      .arb_dec_handle(arb_dec_handle),
+      .arb_dec_winner(arb_dec_winner),
+      .fix_dec_winner(fix_dec_winner),
+      .hold_hdl_valid(hold_hdl_valid),
+      .hold_hdl_handle(hold_hdl_handle),
+      .arb_res_valid(arb_res_valid),
+      .arb_res_bad(arb_res_bad),
+      .arb_res_handle(arb_res_handle),
+      .hold_cand_valid(hold_cand_valid),
+      .hold_cand_ready(hold_cand_ready),
+      .hold_cand_release(hold_cand_release),
+      .hold_cand_channel(hold_cand_channel),
+      .hold_cand_handle(hold_cand_handle),
+      .hold_cand_seq(hold_cand_seq),
+      .hold_cand_count(hold_cand_count),
+      .hold_cand_index(hold_cand_index),
+      .hold_cand_good(hold_cand_good),
+      .hold_cand_start(hold_cand_start),
+      .hold_cand_recovered(hold_cand_recovered),
+      .arb_grant_valid(arb_grant_valid),
+      .arb_grant_action(arb_grant_action),
+      .arb_grant_handle(arb_grant_handle),
+      .arb_grant_seq(arb_grant_seq),
+      .arb_grant_skip(arb_grant_skip),
+      .arb_grant_flags(arb_grant_flags),
+      .arb_grant_winner(arb_grant_winner),
+      .hold_exp_channel(hold_exp_channel),
+      .arb_exp_value(arb_exp_value),
+      .arb_wake(arb_wake),
+      .msg_admit_valid(msg_admit_valid),
+      .msg_admit_divert(msg_admit_divert),
+      .msg_admit_index(msg_admit_index),
+      .msg_admit_channel(msg_admit_channel),
+      .hold_chan_busy(hold_chan_busy)
   );
 
   // TESTBENCH STATE
@@ -225,30 +295,77 @@ module tb_arb;
     int skip;  // -1 when not checked
     int flags;  // -1 when not checked
   } hand_dec_t;
-  hand_dec_t hand_dec[L][$];
+  hand_dec_t hand_dec[S][$];
   typedef struct {
     bit bad;
     longint unsigned first;
     longint unsigned last_end;
   } hand_chk_t;
   hand_chk_t hand_chk[L][$];
+  hand_dec_t hand_grant[$];
+  typedef struct {
+    bit bad;
+    int source;
+  } hand_res_t;
+  hand_res_t hand_res[$];
+
+  // Rebuilt headers and hold candidates offered to slot 0
+  typedef struct {
+    hdr_t hdr;
+    longint unsigned offered;
+  } fix_offer_t;
+  fix_offer_t fix_q[$];
+  cand_t cand_q[$];
+  cand_t cand_inflight[$];  // taken, waiting for the grant
+  bit cand_auto;  // the hold side offers kept packets by itself
+  longint unsigned cand_idle_until;
+  int fix_taken;
+  int contended_fix;  // free cycles both waited in, by winner
+  int contended_cand;
+  longint unsigned fix_last_taken;
+  int cand_taken;
+
+  // E read port
+  bit [5:0] exp_channel_next;
+  bit exp_random;
+  longint unsigned exp_want;
+  bit exp_armed;
+  int exp_reads;
+
+  int wakes_seen;
 
   // Message unit model: direct packets per lane until done
   typedef struct {
     bit [5:0] channel;
+    bit [9:0] handle;
+    int unsigned count;
+    int unsigned skip;  // index of the first message the lane delivers
     longint unsigned finish;
+    longint unsigned admit_at;
+    bit admitted;
     bit checked;
     bit bad;
     longint unsigned checked_at;
   } lane_pkt_t;
-  lane_pkt_t lane_q[L][$];
-  longint unsigned lane_finish[L];
+  lane_pkt_t lane_q[LANES][$];
+  longint unsigned lane_finish[LANES];
+  bit lane_stop[LANES];
+  typedef struct {
+    bit [5:0] channel;
+    int unsigned index;
+  } divert_t;
+  divert_t divert_plan[LANES][$];
+  admit_t cur_admit[LANES];
   int lat_min;
   int lat_max;
+  int divert_pct;
   int stall_pct;
   int dec_seen;
   int chk_seen;
   int direct_seen;
+  int res_seen;
+  int grant_seen;
+  int diverted;
 
   // RANDOM
   function automatic int unsigned rnd();
@@ -265,7 +382,7 @@ module tb_arb;
 
   function automatic void fail(string msg);
     errors++;
-    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, msg);
+    if (errors <= 30) $display("ERROR cycle %0d: %s", cycle, msg);
   endfunction
 
   // PROFILES
@@ -306,86 +423,256 @@ module tb_arb;
   endtask
 
   // SCOREBOARD
-  task automatic score();
-    // decisions
-    for (int l = 0; l < L; l++) begin
-      while (model.dec_q[l].size() > 0 && model.dec_q[l][0].due < cycle) begin
-        fail($sformatf("lane %0d: decision due at %0d missing", l, model.dec_q[l][0].due));
-        void'(model.dec_q[l].pop_front());
+  function automatic string act_name(bit [1:0] a);
+    case (a)
+      ACT_DISCARD: return "DISCARD";
+      ACT_DIRECT: return "DIRECT";
+      ACT_HOLD: return "HOLD";
+      default: return "SHADOW";
+    endcase
+  endfunction
+
+  task automatic score_decision(int g, bit v, bit [1:0] action, bit [5:0] channel, bit [63:0] seq,
+                                bit [15:0] skip, bit [15:0] count, bit [10:0] plen, bit [2:0] poff,
+                                bit [7:0] moff, bit [3:0] lenfmt, bit [3:0] seqw, bit [63:0] stamp,
+                                bit [2:0] flags, bit [9:0] handle, bit [9:0] winner);
+    while (model.dec_q[g].size() > 0 && model.dec_q[g][0].due < cycle) begin
+      fail($sformatf("source %0d: decision due at %0d missing", g, model.dec_q[g][0].due));
+      void'(model.dec_q[g].pop_front());
+    end
+    if (model.dec_q[g].size() > 0 && model.dec_q[g][0].due == cycle) begin
+      dec_t e;
+      e = model.dec_q[g].pop_front();
+      checks++;
+      if (!v) begin
+        fail($sformatf("source %0d: no decision, expected %s ch %0d seq %0d", g, act_name(e.action),
+                       e.channel, e.seq));
+      end else if (action !== e.action || channel !== e.channel || count !== e.count[15:0] ||
+                   plen !== e.plen[10:0] || poff !== e.poff[2:0] || stamp !== e.time_stamp ||
+                   moff !== e.moff[7:0] || lenfmt !== e.lenfmt[3:0] || seqw !== e.seqw[3:0]) begin
+        fail($sformatf("source %0d: decision %s ch %0d seq %0d cnt %0d, expected %s ch %0d seq %0d cnt %0d",
+                       g, act_name(action), channel, seq, count, act_name(e.action), e.channel,
+                       e.seq, e.count));
+      end else if (e.action != ACT_DISCARD &&
+                   (seq !== e.seq || skip !== e.skip[15:0] || flags !== e.flags)) begin
+        fail($sformatf("source %0d ch %0d: %s seq %0d skip %0d flags %b, expected seq %0d skip %0d flags %b",
+                       g, e.channel, act_name(e.action), seq, skip, flags, e.seq, e.skip, e.flags));
+      end else if (e.action != ACT_DISCARD && (handle !== e.handle ||
+                   hold_hdl_valid[g] !== 1'b1 || handle !== hold_hdl_handle[g*10+:10])) begin
+        fail($sformatf("source %0d ch %0d: %s handle %0d, expected %0d (ready %b %0d)", g, e.channel,
+                       act_name(e.action), handle, e.handle, hold_hdl_valid[g],
+                       hold_hdl_handle[g*10+:10]));
+      end else if (e.action == ACT_SHADOW && winner !== e.winner) begin
+        fail($sformatf("source %0d ch %0d: SHADOW winner %0d, expected %0d", g, e.channel, winner,
+                       e.winner));
       end
-      if (model.dec_q[l].size() > 0 && model.dec_q[l][0].due == cycle) begin
-        dec_t e;
-        e = model.dec_q[l].pop_front();
+    end else if (v !== 1'b0) begin
+      fail($sformatf("source %0d: unexpected decision %s ch %0d seq %0d", g, act_name(action),
+                     channel, seq));
+    end
+
+    // hand-written decision expectations; a rebuilt one is matched to the next fix decision
+    if (hand_dec[g].size() > 0 && (g == FIX ? v === 1'b1 : hand_dec[g][0].due == cycle)) begin
+      hand_dec_t h;
+      h = hand_dec[g].pop_front();
+      checks++;
+      if (v !== 1'b1 || action !== h.action)
+        fail($sformatf("source %0d: hand check: %s, expected %s", g, act_name(action),
+                       act_name(h.action)));
+      else if (h.action != ACT_DISCARD && (seq !== h.seq ||
+               (h.skip >= 0 && skip !== h.skip[15:0]) || (h.flags >= 0 && flags !== h.flags[2:0])))
+        fail($sformatf("source %0d: hand check: seq %0d skip %0d flags %b, expected %0d %0d %b", g,
+                       seq, skip, flags, h.seq, h.skip, h.flags[2:0]));
+    end
+  endtask
+
+  task automatic score_check(int g, bit v, bit bad, bit [5:0] channel, bit [63:0] first,
+                             bit [63:0] last_end, bit [63:0] stamp);
+    while (model.chk_q[g].size() > 0 && model.chk_q[g][0].due < cycle) begin
+      fail($sformatf("source %0d: check result due at %0d missing", g, model.chk_q[g][0].due));
+      void'(model.chk_q[g].pop_front());
+    end
+    if (model.chk_q[g].size() > 0 && model.chk_q[g][0].due == cycle) begin
+      chk_t e;
+      e = model.chk_q[g].pop_front();
+      checks++;
+      if (v !== 1'b1) fail($sformatf("source %0d: no check result", g));
+      else if (bad !== e.bad || channel !== e.channel || stamp !== e.time_stamp ||
+               (e.bad && (first !== e.first || last_end !== e.last_end)))
+        fail($sformatf("source %0d: check bad %0d ch %0d [%0d,%0d), expected bad %0d ch %0d [%0d,%0d)",
+                       g, bad, channel, first, last_end, e.bad, e.channel, e.first, e.last_end));
+    end else if (v !== 1'b0) begin
+      fail($sformatf("source %0d: unexpected check result", g));
+    end
+    if (g < L && v === 1'b1 && hand_chk[g].size() > 0) begin
+      hand_chk_t h;
+      h = hand_chk[g].pop_front();
+      checks++;
+      if (bad !== h.bad || (h.bad && (first !== h.first || last_end !== h.last_end)))
+        fail($sformatf("lane %0d: hand check result bad %0d [%0d,%0d), expected %0d [%0d,%0d)", g,
+                       bad, first, last_end, h.bad, h.first, h.last_end));
+    end
+  endtask
+
+  task automatic score_results();
+    for (int g = 0; g < S; g++) begin
+      while (model.res_q[g].size() > 0 && model.res_q[g][0].due < cycle) begin
+        fail($sformatf("source %0d: arb_res due at %0d (handle %0d) missing", g,
+                       model.res_q[g][0].due, model.res_q[g][0].handle));
+        void'(model.res_q[g].pop_front());
+      end
+      if (model.res_q[g].size() > 0 && model.res_q[g][0].due == cycle) begin
+        res_t e;
+        e = model.res_q[g].pop_front();
         checks++;
-        if (!arb_dec_valid[l]) begin
-          fail($sformatf("lane %0d: no decision, expected channel %0d", l, e.channel));
-        end else begin
-          if (arb_dec_action[l*2+:2] !== e.action || arb_dec_channel[l*6+:6] !== e.channel ||
-              arb_dec_count[l*16+:16] !== e.count[15:0] || arb_dec_plen[l*11+:11] !== e.plen[10:0] ||
-              arb_dec_poff[l*3+:3] !== e.poff[2:0] || arb_dec_time[l*64+:64] !== e.time_stamp ||
-              arb_dec_moff[l*8+:8] !== e.moff[7:0] || arb_dec_lenfmt[l*4+:4] !== e.lenfmt[3:0] ||
-              arb_dec_seqw[l*4+:4] !== e.seqw[3:0])
-            fail($sformatf(
-                 "lane %0d: decision act %0d ch %0d cnt %0d, expected act %0d ch %0d cnt %0d",
-                 l, arb_dec_action[l*2+:2], arb_dec_channel[l*6+:6], arb_dec_count[l*16+:16],
-                 e.action, e.channel, e.count));
-          else if (e.action == ACT_DIRECT && (arb_dec_seq[l*64+:64] !== e.seq ||
-                   arb_dec_skip[l*16+:16] !== e.skip[15:0] || arb_dec_flags[l*3+:3] !== e.flags))
-            fail($sformatf(
-                 "lane %0d ch %0d: direct seq %0d skip %0d flags %b, expected seq %0d skip %0d flags %b",
-                 l, e.channel, arb_dec_seq[l*64+:64], arb_dec_skip[l*16+:16],
-                 arb_dec_flags[l*3+:3], e.seq, e.skip, e.flags));
+        if (arb_res_valid[g] !== 1'b1)
+          fail($sformatf("source %0d: no arb_res, expected handle %0d bad %0d", g, e.handle, e.bad));
+        else if (arb_res_bad[g] !== e.bad || arb_res_handle[g*10+:10] !== e.handle)
+          fail($sformatf("source %0d: arb_res handle %0d bad %0d, expected %0d %0d", g,
+                         arb_res_handle[g*10+:10], arb_res_bad[g], e.handle, e.bad));
+      end else if (arb_res_valid[g] !== 1'b0) begin
+        fail($sformatf("source %0d: unexpected arb_res handle %0d", g, arb_res_handle[g*10+:10]));
+      end
+      if (arb_res_valid[g] === 1'b1) begin
+        res_seen++;
+        foreach (hand_res[i]) begin
+          if (hand_res[i].source == g) begin
+            checks++;
+            if (arb_res_bad[g] !== hand_res[i].bad)
+              fail($sformatf("source %0d: hand arb_res bad %0d, expected %0d", g, arb_res_bad[g],
+                             hand_res[i].bad));
+            hand_res.delete(i);
+            break;
+          end
         end
-      end else if (arb_dec_valid[l] !== 1'b0) begin
-        fail($sformatf("lane %0d: unexpected decision", l));
       end
+    end
+  endtask
 
-      // hand-written decision expectations
-      if (hand_dec[l].size() > 0 && hand_dec[l][0].due == cycle) begin
+  task automatic score_grant();
+    while (model.grant_q.size() > 0 && model.grant_q[0].due < cycle) begin
+      fail($sformatf("grant due at %0d missing", model.grant_q[0].due));
+      void'(model.grant_q.pop_front());
+    end
+    if (model.grant_q.size() > 0 && model.grant_q[0].due == cycle) begin
+      grant_t e;
+      e = model.grant_q.pop_front();
+      checks++;
+      if (arb_grant_valid !== 1'b1) begin
+        fail($sformatf("no grant, expected %s", act_name(e.action)));
+      end else if (arb_grant_action !== e.action || (!e.is_release && arb_grant_handle !== e.handle)) begin
+        fail($sformatf("grant %s handle %0d, expected %s handle %0d%s", act_name(arb_grant_action),
+                       arb_grant_handle, act_name(e.action), e.handle, e.is_release ? " (release)" : ""));
+      end else if (e.action == ACT_DIRECT && !e.is_release &&
+                   (arb_grant_seq !== e.seq || arb_grant_skip !== e.skip[15:0] ||
+                    arb_grant_flags !== e.flags)) begin
+        fail($sformatf("grant DIRECT seq %0d skip %0d flags %b, expected %0d %0d %b", arb_grant_seq,
+                       arb_grant_skip, arb_grant_flags, e.seq, e.skip, e.flags));
+      end else if (e.action == ACT_SHADOW && arb_grant_winner !== e.winner) begin
+        fail($sformatf("grant SHADOW winner %0d, expected %0d", arb_grant_winner, e.winner));
+      end
+    end else if (arb_grant_valid !== 1'b0) begin
+      fail($sformatf("unexpected grant %s", act_name(arb_grant_action)));
+    end
+    if (arb_grant_valid === 1'b1) begin
+      grant_seen++;
+      if (hand_grant.size() > 0) begin
         hand_dec_t h;
-        h = hand_dec[l].pop_front();
+        h = hand_grant.pop_front();
         checks++;
-        if (!arb_dec_valid[l] || arb_dec_action[l*2+:2] !== h.action)
-          fail($sformatf("lane %0d: hand check: action %0d, expected %0d", l,
-                         arb_dec_action[l*2+:2], h.action));
-        else if (h.action == ACT_DIRECT && (arb_dec_seq[l*64+:64] !== h.seq ||
-                 (h.skip >= 0 && arb_dec_skip[l*16+:16] !== h.skip[15:0]) ||
-                 (h.flags >= 0 && arb_dec_flags[l*3+:3] !== h.flags[2:0])))
-          fail($sformatf("lane %0d: hand check: seq %0d skip %0d flags %b, expected %0d %0d %b",
-                         l, arb_dec_seq[l*64+:64], arb_dec_skip[l*16+:16], arb_dec_flags[l*3+:3],
-                         h.seq, h.skip, h.flags[2:0]));
+        if (arb_grant_action !== h.action)
+          fail($sformatf("hand grant: %s, expected %s", act_name(arb_grant_action), act_name(h.action)));
+        else if (h.action == ACT_DIRECT && h.flags != -2 && (arb_grant_seq !== h.seq ||
+                 (h.skip >= 0 && arb_grant_skip !== h.skip[15:0]) ||
+                 (h.flags >= 0 && arb_grant_flags !== h.flags[2:0])))
+          fail($sformatf("hand grant: seq %0d skip %0d flags %b, expected %0d %0d %b", arb_grant_seq,
+                         arb_grant_skip, arb_grant_flags, h.seq, h.skip, h.flags[2:0]));
       end
+    end
+  endtask
 
-      // check results
-      while (model.chk_q[l].size() > 0 && model.chk_q[l][0].due < cycle) begin
-        fail($sformatf("lane %0d: check result due at %0d missing", l, model.chk_q[l][0].due));
-        void'(model.chk_q[l].pop_front());
-      end
-      if (model.chk_q[l].size() > 0 && model.chk_q[l][0].due == cycle) begin
-        chk_t e;
-        e = model.chk_q[l].pop_front();
-        checks++;
-        if (!arb_chk_valid[l]) fail($sformatf("lane %0d: no check result", l));
-        else if (arb_chk_bad[l] !== e.bad || arb_chk_channel[l*6+:6] !== e.channel ||
-                 arb_chk_time[l*64+:64] !== e.time_stamp ||
-                 (e.bad && (arb_chk_first[l*64+:64] !== e.first ||
-                            arb_chk_end[l*64+:64] !== e.last_end)))
-          fail($sformatf("lane %0d: check bad %0d ch %0d [%0d,%0d), expected bad %0d ch %0d [%0d,%0d)",
-                         l, arb_chk_bad[l], arb_chk_channel[l*6+:6], arb_chk_first[l*64+:64],
-                         arb_chk_end[l*64+:64], e.bad, e.channel, e.first, e.last_end));
-      end else if (arb_chk_valid[l] !== 1'b0) begin
-        fail($sformatf("lane %0d: unexpected check result", l));
-      end
-      if (arb_chk_valid[l] === 1'b1 && hand_chk[l].size() > 0) begin
-        hand_chk_t h;
-        h = hand_chk[l].pop_front();
-        checks++;
-        if (arb_chk_bad[l] !== h.bad ||
-            (h.bad && (arb_chk_first[l*64+:64] !== h.first || arb_chk_end[l*64+:64] !== h.last_end)))
-          fail($sformatf("lane %0d: hand check result bad %0d [%0d,%0d), expected %0d [%0d,%0d)",
-                         l, arb_chk_bad[l], arb_chk_first[l*64+:64], arb_chk_end[l*64+:64], h.bad,
-                         h.first, h.last_end));
-      end
+  // arb_wake in cycle w + 1 names the channels whose E, pending winner or lane count was
+  // written at the end of cycle w.
+  task automatic score_wake();
+    bit [63:0] want;
+    want = '0;
+    while (model.wake_q.size() > 0 && model.wake_q[0].due <= cycle) begin
+      wake_t w;
+      w = model.wake_q.pop_front();
+      if (w.due == cycle) want[w.channel] = 1'b1;
+    end
+    if (want != '0 || arb_wake !== '0) begin
+      checks++;
+      wakes_seen++;
+      if (arb_wake !== want) fail($sformatf("arb_wake %h, expected %h", arb_wake, want));
+    end
+  endtask
+
+  // One line per cycle of what the arbiter sent and took, with +trace.
+  bit trace;
+
+  task automatic trace_cycle();
+    string line;
+    line = "";
+    for (int l = 0; l < L; l++) begin
+      if (arb_dec_valid[l] === 1'b1)
+        line = {line, $sformatf(" dec%0d %s ch%0d s%0d k%0d f%b h%0d", l, act_name(arb_dec_action[l*2+:2]),
+                                arb_dec_channel[l*6+:6], arb_dec_seq[l*64+:64], arb_dec_skip[l*16+:16],
+                                arb_dec_flags[l*3+:3], arb_dec_handle[l*10+:10])};
+      if (arb_chk_valid[l] === 1'b1) line = {line, $sformatf(" chk%0d bad%0d", l, arb_chk_bad[l])};
+    end
+    if (fix_dec_valid === 1'b1)
+      line = {line, $sformatf(" fixdec %s ch%0d s%0d h%0d", act_name(fix_dec_action), fix_dec_channel,
+                              fix_dec_seq, fix_dec_handle)};
+    for (int g = 0; g < S; g++)
+      if (arb_res_valid[g] === 1'b1)
+        line = {line, $sformatf(" res%0d h%0d bad%0d", g, arb_res_handle[g*10+:10], arb_res_bad[g])};
+    if (arb_grant_valid === 1'b1)
+      line = {line, $sformatf(" grant %s h%0d s%0d k%0d f%b", act_name(arb_grant_action), arb_grant_handle,
+                              arb_grant_seq, arb_grant_skip, arb_grant_flags)};
+    if (arb_wake !== '0) line = {line, $sformatf(" wake %h", arb_wake)};
+    if (msg_done_valid !== '0) line = {line, $sformatf(" done %b", msg_done_valid)};
+    if (msg_admit_valid !== '0) line = {line, $sformatf(" admit %b div %b", msg_admit_valid, msg_admit_divert)};
+    if (hold_cand_valid === 1'b1 && hold_cand_ready === 1'b1)
+      line = {line, $sformatf(" cand ch%0d rel%0d s%0d", hold_cand_channel, hold_cand_release, hold_cand_seq)};
+    for (int l = 0; l < L; l++)
+      if (rx_hdr_valid[l] === 1'b1)
+        line = {line, $sformatf(" hdr%0d k%0d ch%0d ses%0h s%0d c%0d t%0d", l, rx_hdr_kind[l*3+:3],
+                                rx_hdr_channel[l*6+:6], rx_hdr_session[l*80+:16], rx_hdr_seq[l*64+:64],
+                                rx_hdr_count[l*16+:16], rx_hdr_tag[l*4+:4])};
+    for (int l = 0; l < L; l++)
+      if (rx_fc_valid[l] === 1'b1)
+        line = {line, $sformatf(" fc%0d bad%0d t%0d", l, rx_fc_bad[l], rx_fc_tag[l*4+:4])};
+    if (line != "") $display("%0d:%s", cycle, line);
+  endtask
+
+  task automatic score();
+    if (trace) trace_cycle();
+    for (int l = 0; l < L; l++) begin
+      score_decision(l, arb_dec_valid[l], arb_dec_action[l*2+:2], arb_dec_channel[l*6+:6],
+                     arb_dec_seq[l*64+:64], arb_dec_skip[l*16+:16], arb_dec_count[l*16+:16],
+                     arb_dec_plen[l*11+:11], arb_dec_poff[l*3+:3], arb_dec_moff[l*8+:8],
+                     arb_dec_lenfmt[l*4+:4], arb_dec_seqw[l*4+:4], arb_dec_time[l*64+:64],
+                     arb_dec_flags[l*3+:3], arb_dec_handle[l*10+:10], arb_dec_winner[l*10+:10]);
+      score_check(l, arb_chk_valid[l], arb_chk_bad[l], arb_chk_channel[l*6+:6],
+                  arb_chk_first[l*64+:64], arb_chk_end[l*64+:64], arb_chk_time[l*64+:64]);
+    end
+    score_decision(FIX, fix_dec_valid, fix_dec_action, fix_dec_channel, fix_dec_seq, fix_dec_skip,
+                   fix_dec_count, fix_dec_plen, fix_dec_poff, fix_dec_moff, fix_dec_lenfmt,
+                   fix_dec_seqw, fix_dec_time, fix_dec_flags, fix_dec_handle, fix_dec_winner);
+    score_check(FIX, fix_chk_valid, fix_chk_bad, fix_chk_channel, fix_chk_first, fix_chk_end,
+                fix_chk_time);
+    score_results();
+    score_grant();
+    score_wake();
+
+    // E read: the value before the writes of the cycle the channel was given
+    if (exp_armed) begin
+      checks++;
+      exp_reads++;
+      if (arb_exp_value !== exp_want)
+        fail($sformatf("arb_exp_value %0d of channel %0d, expected %0d", arb_exp_value,
+                       hold_exp_channel, exp_want));
     end
 
     // counter events
@@ -425,34 +712,119 @@ module tb_arb;
   endtask
 
   // MESSAGE UNIT MODEL
+  function automatic void lane_push(int l, bit [5:0] channel, bit [9:0] handle, int unsigned count,
+                                    int unsigned skip, bit checked);
+    lane_pkt_t p;
+    direct_seen++;
+    p.channel = channel;
+    p.handle = handle;
+    p.count = count;
+    p.skip = skip;
+    // Packets leave a lane in order, one at least every cycle, with random delay and now and
+    // then a long stall.
+    p.finish = cycle + lat_min + urand(lat_max - lat_min + 1) + ((urand(100) < stall_pct) ? 40 : 0);
+    if (p.finish <= lane_finish[l]) p.finish = lane_finish[l] + 1;
+    lane_finish[l] = p.finish;
+    p.admit_at = cycle + 1 + urand(2);
+    p.admitted = 0;
+    p.checked = checked;
+    p.bad = 0;
+    p.checked_at = cycle;
+    lane_q[l].push_back(p);
+  endfunction
+
+  function automatic void lane_checked(int l, bit bad);
+    int n;
+    chk_seen++;
+    n = -1;
+    foreach (lane_q[l][i]) if (!lane_q[l][i].checked) n = i;
+    if (n < 0) fail($sformatf("lane %0d: check result with no open packet", l));
+    else begin
+      lane_q[l][n].checked = 1;
+      lane_q[l][n].bad = bad;
+      lane_q[l][n].checked_at = cycle;
+    end
+  endfunction
+
   task automatic lanes_observe();
     for (int l = 0; l < L; l++) begin
-      if (arb_chk_valid[l] === 1'b1) begin
-        int n;
-        chk_seen++;
-        n = lane_q[l].size();
-        if (n == 0 || lane_q[l][n-1].checked) fail($sformatf("lane %0d: check with no open packet", l));
-        else begin
-          lane_q[l][n-1].checked = 1;
-          lane_q[l][n-1].bad = arb_chk_bad[l];
-          lane_q[l][n-1].checked_at = cycle;
-        end
-      end
+      if (arb_chk_valid[l] === 1'b1) lane_checked(l, arb_chk_bad[l]);
       if (arb_dec_valid[l] === 1'b1) begin
         dec_seen++;
-        if (arb_dec_action[l*2+:2] == ACT_DIRECT) begin
-          lane_pkt_t p;
-          direct_seen++;
-          p.channel = arb_dec_channel[l*6+:6];
-          // Packets leave a lane in order, one at least every cycle, with random delay
-          // and now and then a long stall.
-          p.finish = cycle + lat_min + urand(lat_max - lat_min + 1) + ((urand(100) < stall_pct) ? 40 : 0);
-          if (p.finish <= lane_finish[l]) p.finish = lane_finish[l] + 1;
-          lane_finish[l] = p.finish;
-          p.checked = 0;
-          p.bad = 0;
-          p.checked_at = 0;
-          lane_q[l].push_back(p);
+        if (arb_dec_action[l*2+:2] == ACT_DIRECT)
+          lane_push(l, arb_dec_channel[l*6+:6], arb_dec_handle[l*10+:10], arb_dec_count[l*16+:16],
+                    arb_dec_skip[l*16+:16], 0);
+      end
+    end
+    if (fix_chk_valid === 1'b1) lane_checked(FIX, fix_chk_bad);
+    if (fix_dec_valid === 1'b1) begin
+      dec_seen++;
+      if (fix_dec_action == ACT_DIRECT)
+        lane_push(FIX, fix_dec_channel, fix_dec_handle, fix_dec_count, fix_dec_skip, 0);
+    end
+
+    // A released packet joins the hold lane at its grant.
+    if (arb_grant_valid === 1'b1) begin
+      if (cand_inflight.size() == 0) fail("grant with no candidate taken");
+      else begin
+        cand_t k;
+        k = cand_inflight.pop_front();
+        if (arb_grant_action == ACT_DIRECT && !k.is_release)
+          lane_push(HOLD_LANE, k.channel, k.handle, k.index + k.count, arb_grant_skip, k.good);
+      end
+    end
+
+    // The hold lane takes the check result of a packet released with its check open from
+    // arb_res, as hfh_hold forwards it.
+    for (int g = 0; g < S; g++) begin
+      if (arb_res_valid[g] === 1'b1) begin
+        foreach (lane_q[HOLD_LANE][i]) begin
+          if (!lane_q[HOLD_LANE][i].checked && lane_q[HOLD_LANE][i].handle == arb_res_handle[g*10+:10]) begin
+            lane_q[HOLD_LANE][i].checked = 1;
+            lane_q[HOLD_LANE][i].bad = arb_res_bad[g];
+            lane_q[HOLD_LANE][i].checked_at = cycle;
+          end
+        end
+      end
+    end
+  endtask
+
+
+  task automatic lanes_admit();
+    msg_admit_valid = '0;
+    msg_admit_divert = '0;
+    msg_admit_index = '0;
+    msg_admit_channel = '0;
+    for (int l = 0; l < LANES; l++) begin
+      cur_admit[l].valid = 0;
+      cur_admit[l].divert = 0;
+      cur_admit[l].index = 0;
+      cur_admit[l].channel = 0;
+      foreach (lane_q[l][i]) begin
+        if (!lane_q[l][i].admitted) begin
+          if (lane_q[l][i].admit_at <= cycle) begin
+            lane_q[l][i].admitted = 1;
+            cur_admit[l].valid = 1;
+            cur_admit[l].index = lane_q[l][i].count;
+            cur_admit[l].channel = lane_q[l][i].channel;
+            if (divert_plan[l].size() > 0 && divert_plan[l][0].channel == lane_q[l][i].channel) begin
+              divert_t d;
+              d = divert_plan[l].pop_front();
+              cur_admit[l].divert = 1;
+              cur_admit[l].index = d.index;
+              diverted++;
+            end else if (urand(100) < divert_pct && lane_q[l][i].count > lane_q[l][i].skip) begin
+              // a full lane buffer at a random message the lane was to deliver
+              cur_admit[l].divert = 1;
+              cur_admit[l].index = lane_q[l][i].skip + urand(lane_q[l][i].count - lane_q[l][i].skip);
+              diverted++;
+            end
+            msg_admit_valid[l] = 1'b1;
+            msg_admit_divert[l] = cur_admit[l].divert;
+            msg_admit_index[l*16+:16] = 16'(cur_admit[l].index);
+            msg_admit_channel[l*6+:6] = cur_admit[l].channel;
+          end
+          break;
         end
       end
     end
@@ -461,8 +833,8 @@ module tb_arb;
   task automatic lanes_done(ref bit [5:0] done_channels[$]);
     msg_done_valid = '0;
     msg_done_channel = '0;
-    for (int l = 0; l < L; l++) begin
-      if (lane_q[l].size() > 0 && lane_q[l][0].checked &&
+    for (int l = 0; l < LANES; l++) begin
+      if (lane_q[l].size() > 0 && lane_q[l][0].checked && lane_q[l][0].admitted && !lane_stop[l] &&
           cycle >= lane_q[l][0].finish && cycle >= lane_q[l][0].checked_at + 1 + lane_q[l][0].bad) begin
         lane_pkt_t p;
         p = lane_q[l].pop_front();
@@ -473,13 +845,86 @@ module tb_arb;
     end
   endtask
 
+  // HOLD SIDE
+  // Offers each channel's lowest kept packet, or asks for a release of the range before it
+  // once its check has passed, channels in round-robin order. A drained switch starts with
+  // the lowest packet of the new session.
+  int cand_next_channel;
+
+  function automatic bit hold_offer_channel(int ch, int low_old, int low_new);
+    cand_t c;
+    kept_t k;
+    if (low_old < 0 && low_new >= 0 && model.draining[ch]) begin
+      k = model.kept[low_new];
+      if (k.check != 1 || k.retry > cycle) return 0;
+      offer(ch, k.handle, k.first, k.count, k.index, 1, k.recovered, 1);
+      return 1;
+    end
+    if (low_old < 0) return 0;
+    k = model.kept[low_old];
+    if (k.retry > cycle) return 0;
+    c.valid = 1;
+    c.channel = k.channel;
+    c.handle = k.handle;
+    c.count = k.count;
+    c.index = k.index;
+    c.good = k.check == 1;
+    c.start = 0;
+    c.recovered = k.recovered;
+    c.seq = k.first;
+    c.is_release = 0;
+    if (model.valid[ch] && model.is_before(ch, model.expect_seq[ch], k.first)) begin
+      // a range lies before it
+      if (!c.good) return 0;
+      c.is_release = 1;
+      c.handle = 0;
+      c.count = 0;
+      c.index = 0;
+    end
+    cand_q.push_back(c);
+    return 1;
+  endfunction
+
+  function automatic void hold_offer_auto();
+    int low_old[64];
+    int low_new[64];
+    if (!cand_auto || cand_q.size() > 0 || cand_inflight.size() > 0 || cycle < cand_idle_until) return;
+    if (model.kept.size() == 0) return;
+    for (int c = 0; c < 64; c++) begin
+      low_old[c] = -1;
+      low_new[c] = -1;
+    end
+    foreach (model.kept[i]) begin
+      int c;
+      c = model.kept[i].channel;
+      if (model.kept[i].shadow) continue;
+      if (model.kept[i].new_session) begin
+        if (low_new[c] < 0 || model.is_before(c, model.kept[i].first, model.kept[low_new[c]].first))
+          low_new[c] = i;
+      end else if (low_old[c] < 0 || model.is_before(c, model.kept[i].first, model.kept[low_old[c]].first)) begin
+        low_old[c] = i;
+      end
+    end
+    for (int n = 0; n < 64; n++) begin
+      int c;
+      c = (cand_next_channel + n) % 64;
+      if (hold_offer_channel(c, low_old[c], low_new[c])) begin
+        cand_next_channel = (c + 1) % 64;
+        return;
+      end
+    end
+  endfunction
+
   // ONE CYCLE
-  // All per-cycle work runs in this one process at the falling edge, between the edges
-  // at which the DUT samples its inputs.
+  // Inputs change at the falling edge. The handshakes and the model step wait half a cycle
+  // more, so the ready outputs have settled on the new inputs.
   bit running;
 
   task automatic cycle_work();
     bit [5:0] done_channels[$];
+    hdr_t hdr[S];
+    cand_t cand;
+    bit fix_offer, fix_handle, cand_offer, free, both, want_fix, want_cand;
     score();
     lanes_observe();
     busy_seen = chan_rst_busy;
@@ -491,6 +936,7 @@ module tb_arb;
     rst_prev = rst_n;
     clear_prev = clear;
     lanes_done(done_channels);
+    lanes_admit();
 
     for (int l = 0; l < L; l++) begin
       cur_fc[l].valid = 0;
@@ -504,6 +950,7 @@ module tb_arb;
         cur_fc[l].tag = f.tag;
       end
       if (fc_sched[l].size() > 0 && fc_sched[l][0].at <= cycle) fail("two frame checks of one line in a cycle");
+      hdr[l] = cur_hdr[l];
       rx_hdr_valid[l] = cur_hdr[l].valid;
       rx_hdr_kind[l*3+:3] = cur_hdr[l].kind;
       rx_hdr_channel[l*6+:6] = cur_hdr[l].channel;
@@ -521,14 +968,118 @@ module tb_arb;
     end
     chan_rst_valid = cur_reset;
     chan_rst_channel = cur_reset_channel[5:0];
+
+    // hold side: ready handles, busy channels, E read, candidates
+    for (int g = 0; g < S; g++) begin
+      handle_step_t h;
+      h = model.hdl_shown(g, cycle);
+      hold_hdl_valid[g] = rst_n && !clear && h.valid;
+      hold_hdl_handle[g*10+:10] = h.handle;
+    end
+    hold_chan_busy = model.busy_vector(cycle);
+    if (exp_random) exp_channel_next = 6'(urand(64));
+    hold_exp_channel = exp_channel_next;
+    exp_armed = rst_n && !clear && model.valid_early[exp_channel_next];
+    exp_want = model.e_early[exp_channel_next];
+    hold_offer_auto();
+    cand_offer = cand_q.size() > 0 && cand_inflight.size() == 0;
+    hold_cand_valid = cand_offer;
+    if (cand_offer) begin
+      hold_cand_release = cand_q[0].is_release;
+      hold_cand_channel = cand_q[0].channel;
+      hold_cand_handle = cand_q[0].handle;
+      hold_cand_seq = cand_q[0].seq;
+      hold_cand_count = 16'(cand_q[0].count);
+      hold_cand_index = 16'(cand_q[0].index);
+      hold_cand_good = cand_q[0].good;
+      hold_cand_start = cand_q[0].start;
+      hold_cand_recovered = cand_q[0].recovered;
+    end else begin
+      hold_cand_release = 1'(rnd());
+      hold_cand_channel = 6'(rnd());
+      hold_cand_handle = 10'(rnd());
+      hold_cand_seq = {rnd(), rnd()};
+      hold_cand_count = 16'(rnd());
+      hold_cand_index = 16'(rnd());
+      hold_cand_good = 1'(rnd());
+      hold_cand_start = 1'(rnd());
+      hold_cand_recovered = 1'(rnd());
+    end
+
+    // rebuilt header
+    fix_offer = fix_q.size() > 0 && fix_q[0].offered <= cycle;
+    fix_hdr_valid = fix_offer;
+    if (fix_offer) begin
+      fix_hdr_kind = fix_q[0].hdr.kind;
+      fix_hdr_channel = fix_q[0].hdr.channel;
+      fix_hdr_session = fix_q[0].hdr.session;
+      fix_hdr_seq = fix_q[0].hdr.seq;
+      fix_hdr_count = fix_q[0].hdr.count[15:0];
+      fix_hdr_plen = fix_q[0].hdr.plen[10:0];
+      fix_hdr_time = fix_q[0].hdr.time_stamp;
+    end else begin
+      fix_hdr_kind = 3'(rnd());
+      fix_hdr_channel = 6'(rnd());
+      fix_hdr_session = {rnd(), rnd(), rnd()};
+      fix_hdr_seq = {rnd(), rnd()};
+      fix_hdr_count = 16'(rnd());
+      fix_hdr_plen = 11'(rnd());
+      fix_hdr_time = {rnd(), rnd()};
+    end
+
+    // Slot 0: a free cycle goes to the rebuilt header, except that the candidate goes first
+    // after a rebuilt header won a cycle both waited in.
+    #0.5;
+    free = rst_n && !clear && !quiesce && rx_hdr_valid == '0;
+    // A rebuilt header waits while its source shows no handle, while the previous one is in
+    // stage 1, and while a kept rebuilt decision takes the handle.
+    begin
+      handle_step_t h;
+      h = model.hdl_shown(FIX, cycle);
+      fix_handle = h.valid && fix_last_taken + 1 != cycle && model.hdl_last_take[FIX] != cycle;
+    end
+    both = fix_offer && fix_handle && cand_offer;
+    want_fix = free && fix_offer && fix_handle && !(both && model.cand_turn);
+    want_cand = free && cand_offer && !(both && !model.cand_turn);
+    if (fix_offer ? fix_hdr_ready !== want_fix : fix_hdr_ready === 1'b1 && !free)
+      fail($sformatf("fix_hdr_ready %b, expected %b (free %b, candidate waiting %b)", fix_hdr_ready,
+                     want_fix, free, cand_offer));
+    if (cand_offer ? hold_cand_ready !== want_cand : hold_cand_ready === 1'b1 && !free)
+      fail($sformatf("hold_cand_ready %b, expected %b (free %b, rebuilt header waiting %b)",
+                     hold_cand_ready, want_cand, free, fix_offer));
+    hdr[FIX].valid = 0;
+    cand.valid = 0;
+    if (fix_offer && fix_hdr_ready === 1'b1) begin
+      fix_offer_t o;
+      o = fix_q.pop_front();
+      hdr[FIX] = o.hdr;
+      hdr[FIX].valid = 1;
+      fix_taken++;
+      fix_last_taken = cycle;
+      if (both) begin
+        model.cand_turn = 1;
+        contended_fix++;
+      end
+    end
+    if (cand_offer && hold_cand_ready === 1'b1) begin
+      cand = cand_q.pop_front();
+      cand.valid = 1;
+      cand_taken++;
+      if (both) contended_cand++;
+      model.cand_turn = 0;
+      cand_idle_until = cycle + 2;
+    end
+
     // reference state as CHAN_STATE shows it in the next cycle
     stat_valid = model.valid[stat_next];
     stat_e = model.expect_seq[stat_next];
-    stat_pending = model.pw[stat_next];
+    stat_pending = model.pending(stat_next);
     stat_lanes = model.in_lanes[stat_next];
     stat_resetting = model.reset_active && model.reset_channel == stat_next;
     if (rst_n && !clear) begin
-      model.step(cycle, cur_hdr, cur_fc, quiesce, done_channels, cur_reset, cur_reset_channel);
+      model.step(cycle, hdr, cur_fc, cand, quiesce, done_channels, cur_admit, cur_reset,
+                 cur_reset_channel);
+      if (cand.valid) cand_inflight.push_back(cand);
     end
     for (int l = 0; l < L; l++) cur_hdr[l].valid = 0;
     cur_reset = 0;
@@ -596,6 +1147,75 @@ module tb_arb;
     fc_sched[line].push_back(f);
   endfunction
 
+  // Rebuilt header, offered from the coming cycle until taken.
+  function automatic void fix_send(int ch, bit [79:0] session, longint unsigned seq,
+                                   int unsigned count, bit [2:0] kind = KIND_DATA);
+    fix_offer_t o;
+    o.hdr.valid = 1;
+    o.hdr.kind = kind;
+    o.hdr.channel = ch[5:0];
+    o.hdr.session = session;
+    o.hdr.seq = seq;
+    o.hdr.count = count;
+    o.hdr.plen = 20 + urand(1400);
+    o.hdr.poff = 0;
+    o.hdr.time_stamp = {32'h6000_0000 + cycle[31:0], rnd()};
+    o.hdr.tag = 0;
+    o.offered = cycle;
+    fix_q.push_back(o);
+  endfunction
+
+  // Hold candidate, offered from the coming cycle until taken.
+  function automatic void offer(int ch, bit [9:0] handle, longint unsigned seq, int unsigned count,
+                                int unsigned index = 0, bit good = 1, bit recovered = 0,
+                                bit start = 0);
+    cand_t c;
+    c.valid = 1;
+    c.is_release = 0;
+    c.channel = ch[5:0];
+    c.handle = handle;
+    c.seq = seq;
+    c.count = count;
+    c.index = index;
+    c.good = good;
+    c.start = start;
+    c.recovered = recovered;
+    cand_q.push_back(c);
+  endfunction
+
+  function automatic void release_range(int ch, longint unsigned range_end);
+    cand_t c;
+    c.valid = 1;
+    c.is_release = 1;
+    c.channel = ch[5:0];
+    c.handle = 0;
+    c.seq = range_end;
+    c.count = 0;
+    c.index = 0;
+    c.good = 1;
+    c.start = 0;
+    c.recovered = 0;
+    cand_q.push_back(c);
+  endfunction
+
+  task automatic wait_slot0();
+    int n;
+    n = 0;
+    while ((cand_q.size() > 0 || fix_q.size() > 0) && n < 200) begin
+      tick();
+      n++;
+    end
+    if (n >= 200) fail("slot 0 offer never taken");
+  endtask
+
+  // Handle of a kept packet of a channel, by its first undelivered sequence.
+  function automatic bit [9:0] kept_handle(int ch, longint unsigned first);
+    foreach (model.kept[i])
+      if (model.kept[i].channel == ch && model.kept[i].first == first) return model.kept[i].handle;
+    fail($sformatf("no kept packet of channel %0d at %0d", ch, first));
+    return 0;
+  endfunction
+
   function automatic void expect_dec(int line, bit [1:0] action, longint unsigned seq = 0,
                                      int skip = -1, int flags = -1);
     hand_dec_t h;
@@ -605,6 +1225,37 @@ module tb_arb;
     h.skip = skip;
     h.flags = flags;
     hand_dec[line].push_back(h);
+  endfunction
+
+  // Expected decision of the next rebuilt header taken.
+  function automatic void expect_fix(bit [1:0] action, longint unsigned seq = 0, int skip = -1,
+                                     int flags = -1);
+    hand_dec_t h;
+    h.due = 0;
+    h.action = action;
+    h.seq = seq;
+    h.skip = skip;
+    h.flags = flags;
+    hand_dec[FIX].push_back(h);
+  endfunction
+
+  // Expected answer to the next candidate, due two cycles after its transfer.
+  function automatic void expect_grant(bit [1:0] action, longint unsigned seq = 0, int skip = -1,
+                                       int flags = -1);
+    hand_dec_t h;
+    h.due = 0;
+    h.action = action;
+    h.seq = seq;
+    h.skip = skip;
+    h.flags = flags;
+    hand_grant.push_back(h);
+  endfunction
+
+  function automatic void expect_res(int g, bit bad);
+    hand_res_t h;
+    h.source = g;
+    h.bad = bad;
+    hand_res.push_back(h);
   endfunction
 
   function automatic void expect_chk(int line, bit bad, longint unsigned first = 0,
@@ -622,7 +1273,8 @@ module tb_arb;
   endfunction
 
   // Reads CHAN_STATE of a channel and compares with the reference and the given values.
-  task automatic check_stat(int ch, int want_valid = -1, longint want_expect = -1);
+  task automatic check_stat(int ch, int want_valid = -1, longint want_expect = -1,
+                            int want_lanes = -1);
     idle(3);
     stat_next = ch[5:0];
     tick();
@@ -643,27 +1295,47 @@ module tb_arb;
       fail($sformatf("channel %0d: state valid %0d, expected %0d", ch, stat_state[0], want_valid));
     if (want_expect >= 0 && stat_expect !== want_expect)
       fail($sformatf("channel %0d: E %0d, expected %0d", ch, stat_expect, want_expect));
+    if (want_lanes >= 0 && stat_state[5:3] !== want_lanes[2:0])
+      fail($sformatf("channel %0d: packets in lanes %0d, expected %0d", ch, stat_state[5:3], want_lanes));
   endtask
 
   // Drops everything the testbench expects after cycle t (datapath clear or reset).
   function automatic void flush(longint unsigned t);
     model.datapath_clear(t);
-    for (int l = 0; l < L; l++) begin
+    for (int l = 0; l < LANES; l++) begin
       lane_q[l].delete();
+      lane_finish[l] = 0;
+      divert_plan[l].delete();
+    end
+    for (int l = 0; l < L; l++) begin
       fc_sched[l].delete();
       hand_chk[l].delete();
-      lane_finish[l] = 0;
-      while (hand_dec[l].size() > 0 && hand_dec[l][$].due > t) void'(hand_dec[l].pop_back());
     end
+    for (int g = 0; g < S; g++)
+      while (hand_dec[g].size() > 0 && hand_dec[g][$].due > t) void'(hand_dec[g].pop_back());
+    cand_q.delete();
+    cand_inflight.delete();
+    fix_q.delete();
+    hand_grant.delete();
+    hand_res.delete();
   endfunction
+
+  // The hold side offers until nothing is kept, for at most a number of cycles.
+  task automatic drain_hold(int limit);
+    for (int n = 0; n < limit && model.kept.size() > 0; n++) tick();
+    checks++;
+    if (model.kept.size() != 0)
+      fail($sformatf("%0d packets still kept in hold after %0d cycles", model.kept.size(), limit));
+  endtask
 
   task automatic drain();
     int n;
     n = 0;
-    while (n < 2000) begin
+    while (n < 3000) begin
       bit busy;
-      busy = 0;
-      for (int l = 0; l < L; l++) if (lane_q[l].size() > 0 || fc_sched[l].size() > 0) busy = 1;
+      busy = cand_q.size() > 0 || fix_q.size() > 0;
+      for (int l = 0; l < LANES; l++) if (lane_q[l].size() > 0) busy = 1;
+      for (int l = 0; l < L; l++) if (fc_sched[l].size() > 0) busy = 1;
       if (!busy) break;
       tick();
       n++;
@@ -674,31 +1346,94 @@ module tb_arb;
   task automatic finish_test();
     int fd;
     string verdict;
-    for (int l = 0; l < L; l++) begin
+    for (int l = 0; l < LANES; l++)
       if (lane_q[l].size() != 0) fail($sformatf("lane %0d: %0d packets never done", l, lane_q[l].size()));
-      if (hand_dec[l].size() != 0) fail($sformatf("lane %0d: hand decision checks left", l));
+    for (int g = 0; g < S; g++)
+      if (hand_dec[g].size() != 0) fail($sformatf("source %0d: hand decision checks left", g));
+    for (int l = 0; l < L; l++)
       if (hand_chk[l].size() != 0) fail($sformatf("lane %0d: hand check results left", l));
-    end
+    if (hand_grant.size() != 0) fail($sformatf("%0d hand grant checks left", hand_grant.size()));
+    if (hand_res.size() != 0) fail($sformatf("%0d hand arb_res checks left", hand_res.size()));
     if (checks == 0) fail("nothing was checked");
+    if (trace) begin
+      foreach (model.kept[i])
+        if (i < 30)
+          $display("kept h%0d ch%0d first %0d count %0d check %0d shadow %0d new %0d retry %0d; channel E %0d waiting %0d draining %0d pending %0d lanes %0d",
+                   model.kept[i].handle, model.kept[i].channel, model.kept[i].first, model.kept[i].count,
+                   model.kept[i].check, model.kept[i].shadow, model.kept[i].new_session, model.kept[i].retry,
+                   model.expect_seq[model.kept[i].channel], model.new_waiting[model.kept[i].channel],
+                   model.draining[model.kept[i].channel], model.pending(model.kept[i].channel),
+                   model.in_lanes[model.kept[i].channel]);
+    end
     verdict = (errors == 0) ? "PASS" : $sformatf("FAIL %0d errors", errors);
     $display("events: direct %0d duplicate %0d old session %0d session %0d hold drop %0d heartbeat %0d eos %0d reset drop %0d",
              model.total_events[EV_DIRECT], model.total_events[EV_DUPLICATE],
              model.total_events[EV_OLD_SESSION], model.total_events[EV_SESSION],
              model.total_events[EV_HOLD_DROP], model.total_events[EV_HEARTBEAT],
              model.total_events[EV_EOS], model.total_events[EV_CHAN_RESET_DROP]);
-    $display("%s: %s (%0d checks, %0d decisions, %0d direct, %0d check results, %0d cycles)",
-             test_name, verdict, checks, dec_seen, direct_seen, chk_seen, cycle);
+    $display("actions: discard %0d direct %0d hold %0d shadow %0d; grants: discard %0d direct %0d hold %0d shadow %0d",
+             model.total_actions[0], model.total_actions[1], model.total_actions[2],
+             model.total_actions[3], model.total_grants[0], model.total_grants[1],
+             model.total_grants[2], model.total_grants[3]);
+    $display("arb_res %0d, diversions %0d, E reads %0d, wake cycles %0d, kept packets left %0d",
+             res_seen, diverted, exp_reads, wakes_seen, model.kept.size());
+    $display("%s: %s (%0d checks, %0d decisions, %0d direct, %0d check results, %0d grants, %0d cycles)",
+             test_name, verdict, checks, dec_seen, direct_seen, chk_seen, grant_seen, cycle);
     if (res_path != "") begin
       fd = $fopen(res_path, "w");
       $fdisplay(fd, "%s", verdict);
-      $fdisplay(fd, "%0d checks, %0d decisions, %0d direct, %0d check results, %0d cycles", checks,
-                dec_seen, direct_seen, chk_seen, cycle);
+      $fdisplay(fd, "%0d checks, %0d decisions, %0d direct, %0d check results, %0d grants, %0d cycles",
+                checks, dec_seen, direct_seen, chk_seen, grant_seen, cycle);
       $fclose(fd);
     end
     $finish;
   endtask
 
+  // HOLD SIDE HELPERS
+  localparam int LA = 0;
+  localparam int LB = 1;
+  localparam int LR = 2;
+  localparam int LREC = 3;
+
+  function automatic int kept_index(int ch, longint unsigned first);
+    foreach (model.kept[i]) if (model.kept[i].channel == ch && model.kept[i].first == first) return i;
+    return -1;
+  endfunction
+
+  // Offers a kept packet from its first undelivered sequence and expects the answer.
+  task automatic offer_kept(int ch, longint unsigned first, bit [1:0] action, longint unsigned seq = 0,
+                            int skip = -1, int flags = -1, bit start = 0);
+    int i;
+    i = kept_index(ch, first);
+    if (i < 0) begin
+      fail($sformatf("channel %0d: no kept packet at %0d to offer", ch, first));
+      return;
+    end
+    offer(ch, model.kept[i].handle, first, model.kept[i].count, model.kept[i].index,
+          model.kept[i].check == 1, model.kept[i].recovered, start);
+    expect_grant(action, seq, skip, flags);
+    wait_slot0();
+    idle(4);
+  endtask
+
+  // A range release compares the action only.
+  task automatic release_expect(int ch, longint unsigned range_end, bit [1:0] action);
+    release_range(ch, range_end);
+    expect_grant(action, 0, -1, -2);
+    wait_slot0();
+    idle(4);
+  endtask
+
+  // The first packet of a committed session, offered once the old one has drained.
+  task automatic session_start(int ch, longint unsigned first, bit recovered = 0);
+    offer_kept(ch, first, ACT_DIRECT, first, 0, {recovered, 2'b10}, 1);
+  endtask
+
+`ifdef ARB_FIX_TESTS
+  `include "arb_fix_tests.svh"
+`else
   `include "arb_tests.svh"
+`endif
 
   // MAIN
   initial begin
@@ -710,19 +1445,40 @@ module tb_arb;
     dec_seen = 0;
     chk_seen = 0;
     direct_seen = 0;
+    res_seen = 0;
+    grant_seen = 0;
+    diverted = 0;
+    exp_reads = 0;
+    wakes_seen = 0;
     lat_min = 3;
     lat_max = 8;
     stall_pct = 0;
+    divert_pct = 0;
     max_cycles = 200000;
+    cand_auto = 0;
+    cand_next_channel = 0;
+    cand_idle_until = 0;
+    fix_taken = 0;
+    contended_fix = 0;
+    contended_cand = 0;
+    fix_last_taken = 0;
+    cand_taken = 0;
+    exp_random = 1;
+    exp_channel_next = 0;
+    exp_armed = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "arb_decide";
     if (!$value$plusargs("res=%s", res_path)) res_path = "";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    trace = $test$plusargs("trace");
     rng_state = 32'h9E37_79B9 ^ (seed * 32'h85EB_CA6B);
     if (rng_state == 0) rng_state = 1;
     for (int l = 0; l < L; l++) begin
       cur_hdr[l].valid = 0;
       next_tag[l] = 0;
+    end
+    for (int l = 0; l < LANES; l++) begin
       lane_finish[l] = 0;
+      lane_stop[l] = 0;
     end
     cur_reset = 0;
     cur_reset_channel = 0;
@@ -739,6 +1495,10 @@ module tb_arb;
     rx_fc_valid = '0;
     msg_done_valid = '0;
     msg_done_channel = '0;
+    msg_admit_valid = '0;
+    msg_admit_divert = '0;
+    msg_admit_index = '0;
+    msg_admit_channel = '0;
     chan_rst_valid = 0;
     chan_rst_channel = 0;
     stat_channel = 0;
@@ -764,6 +1524,20 @@ module tb_arb;
     fix_hdr_count = '0;
     fix_hdr_plen = '0;
     fix_hdr_time = '0;
+    hold_hdl_valid = '0;
+    hold_hdl_handle = '0;
+    hold_cand_valid = 0;
+    hold_cand_release = 0;
+    hold_cand_channel = '0;
+    hold_cand_handle = '0;
+    hold_cand_seq = '0;
+    hold_cand_count = '0;
+    hold_cand_index = '0;
+    hold_cand_good = 0;
+    hold_cand_start = 0;
+    hold_cand_recovered = 0;
+    hold_exp_channel = '0;
+    hold_chan_busy = '0;
     sess_rd_channel = '0;
     setup_profiles();
     running = 1;

@@ -1,11 +1,12 @@
 ARB_TESTS := arb_decide arb_same_cycle arb_check_meet arb_partial_cancel arb_session_lag \
              arb_corrupt arb_wrap arb_heartbeat arb_chan_reset arb_quiesce arb_rec_filter \
+             arb_cand_offer arb_range_release arb_cand_open_check arb_divert arb_fix_alternate \
+             arb_session_hold arb_heartbeat_hold arb_no_handle arb_lane_limit \
              arb_random_1 arb_random_2 arb_random_3 arb_random_reset arb_random_skew
 TESTS += $(ARB_TESTS)
 
 ARB_BUILD := $(BUILD)/arb
-ARB_RTL   := rtl/arb/hfh_arb_cmp.v rtl/arb/hfh_arb_fields.v rtl/arb/hfh_arb_forward.v \
-             rtl/arb/hfh_arb_decide.v rtl/arb/hfh_arb_state.v rtl/arb/hfh_arb_out.v rtl/arb/hfh_arb.v
+ARB_RTL   := $(sort $(wildcard rtl/arb/hfh_arb*.v))
 ARB_DV    := dv/unit/arb/arb_ref_pkg.sv dv/checkers/hfh_arb_chk.sv dv/unit/arb/tb_arb.sv
 ARB_BIN   := $(ARB_BUILD)/obj/Vtb_arb
 
@@ -20,7 +21,7 @@ arb_seed_arb_random_skew  := 55
 $(ARB_BUILD)/build.status: $(ARB_RTL) $(ARB_DV) dv/unit/arb/arb_tests.svh rtl/include/hfh_defs.vh dv/unit/arb/unit.mk
 	@mkdir -p $(ARB_BUILD)
 	@if $(VERILATOR) $(VFLAGS_SIM) -CFLAGS -O0 -Idv/unit/arb --top-module tb_arb --timescale 1ns/1ps \
-	    -j 0 -Mdir $(ARB_BUILD)/obj \
+	    -j 2 -Mdir $(ARB_BUILD)/obj \
 	    $(ARB_RTL) $(ARB_DV) > $(ARB_BUILD)/build.log 2>&1; \
 	then echo ok > $@; else echo "build failed, see $(ARB_BUILD)/build.log" > $@; fi
 

@@ -1,7 +1,3 @@
-localparam int LA = 0;
-localparam int LB = 1;
-localparam int LR = 2;
-localparam int LREC = 3;
 localparam bit [79:0] S1 = 80'h31;
 localparam bit [79:0] S2 = 80'h32;
 
@@ -14,21 +10,21 @@ task automatic test_in_order();
   // first packet of a channel
   fix_send(3, S1, 500, 4);
   expect_fix(ACT_DIRECT, 500, 0, FLAG_REC_SESSION);
-  wait_fix_taken();
+  wait_slot0();
   idle(12);
   check_stat(3, 1, 504, 0);
 
   // line, then rebuilt packets in order
-  line_data(LA, 1, S1, 100, 5);
-  expect_line(LA, ACT_DIRECT, 100, 0, 3'b010);
+  data(LA, 1, S1, 100, 5);
+  expect_dec(LA, ACT_DIRECT, 100, 0, 3'b010);
   idle(12);
   fix_send(1, S1, 105, 3);
   expect_fix(ACT_DIRECT, 105, 0, FLAG_REC);
-  wait_fix_taken();
+  wait_slot0();
   idle(12);
   fix_send(1, S1, 106, 6);
   expect_fix(ACT_DIRECT, 108, 2, FLAG_REC);
-  wait_fix_taken();
+  wait_slot0();
   idle(12);
   check_stat(1, 1, 112, 0);
 
@@ -40,34 +36,34 @@ task automatic test_in_order();
   expect_fix(ACT_DIRECT, 112, 0, FLAG_REC);
   expect_fix(ACT_DIRECT, 114, 0, FLAG_REC);
   expect_fix(ACT_DIRECT, 116, 0, FLAG_REC);
-  wait_fix_taken();
+  wait_slot0();
   check_stat(1, 1, 118, 3);
   lane_stop[FIX] = 0;
   idle(20);
   check_stat(1, 1, 118, 0);
-  line_data(LB, 1, S1, 118, 4);
-  expect_line(LB, ACT_DIRECT, 118, 0, 3'b000);
+  data(LB, 1, S1, 118, 4);
+  expect_dec(LB, ACT_DIRECT, 118, 0, 3'b000);
   idle(12);
 
   // wrap at a 1-byte width
-  set_profile(7, 1);
-  line_data(LA, 7, S1, 250, 4);
-  expect_line(LA, ACT_DIRECT, 250, 0, 3'b010);
+  set_channel_profile(7, 1);
+  data(LA, 7, S1, 250, 4);
+  expect_dec(LA, ACT_DIRECT, 250, 0, 3'b010);
   idle(12);
   fix_send(7, S1, 254, 4);
   expect_fix(ACT_DIRECT, 254, 0, FLAG_REC);
-  wait_fix_taken();
+  wait_slot0();
   idle(12);
   check_stat(7, 1, 2, 0);
-  line_data(LR, 7, S1, 2, 3);
-  expect_line(LR, ACT_DIRECT, 2, 0, 3'b000);
+  data(LR, 7, S1, 2, 3);
+  expect_dec(LR, ACT_DIRECT, 2, 0, 3'b000);
   idle(12);
 endtask
 
 // DUPLICATES
 task automatic test_duplicate();
-  line_data(LA, 2, S1, 1000, 10);
-  expect_line(LA, ACT_DIRECT, 1000, 0, 3'b010);
+  data(LA, 2, S1, 1000, 10);
+  expect_dec(LA, ACT_DIRECT, 1000, 0, 3'b010);
   idle(12);
   fix_send(2, S1, 1000, 10);
   fix_send(2, S1, 995, 5);
@@ -77,14 +73,14 @@ task automatic test_duplicate();
   expect_fix(ACT_DISCARD);
   expect_fix(ACT_DISCARD);
   expect_fix(ACT_DIRECT, 1010, 1, FLAG_REC);
-  wait_fix_taken();
+  wait_slot0();
   idle(12);
   check_stat(2, 1, 1011, 0);
 
   // across the wrap of a 2-byte width
-  set_profile(9, 2);
-  line_data(LA, 9, S1, 65530, 10);
-  expect_line(LA, ACT_DIRECT, 65530, 0, 3'b010);
+  set_channel_profile(9, 2);
+  data(LA, 9, S1, 65530, 10);
+  expect_dec(LA, ACT_DIRECT, 65530, 0, 3'b010);
   idle(12);
   fix_send(9, S1, 65534, 6);
   fix_send(9, S1, 0, 4);
@@ -94,19 +90,21 @@ task automatic test_duplicate();
   expect_fix(ACT_DISCARD);
   expect_fix(ACT_DISCARD);
   expect_fix(ACT_DIRECT, 4, 0, FLAG_REC);
-  wait_fix_taken();
+  wait_slot0();
   idle(12);
   check_stat(9, 1, 5, 0);
 
   // previous session after a switch
-  line_data(LA, 2, S2, 1, 3);
-  expect_line(LA, ACT_DIRECT, 1, 0, 3'b010);
+  data(LA, 2, S2, 1, 3);
+  expect_dec(LA, ACT_HOLD, 1, 0, 3'b010);
+  idle(12);
+  session_start(2, 1);
   idle(12);
   fix_send(2, S1, 1011, 2);
   fix_send(2, S2, 1, 3);
   expect_fix(ACT_DISCARD);
   expect_fix(ACT_DISCARD);
-  wait_fix_taken();
+  wait_slot0();
   idle(12);
   check_stat(2, 1, 4, 0);
 endtask
@@ -114,68 +112,77 @@ endtask
 // BEYOND E
 task automatic test_beyond();
   bit [3:0] tag;
-  line_data(LA, 4, S1, 10, 5);
-  expect_line(LA, ACT_DIRECT, 10, 0, 3'b010);
+  data(LA, 4, S1, 10, 5);
+  expect_dec(LA, ACT_DIRECT, 10, 0, 3'b010);
   idle(12);
   fix_send(4, S1, 20, 5);
-  expect_fix(ACT_DIRECT, 20, 0, FLAG_REC_GAP);
-  wait_fix_taken();
+  expect_fix(ACT_HOLD, 20, 0, FLAG_REC);
+  wait_slot0();
+  idle(12);
+  release_expect(4, 20, ACT_DIRECT);
+  offer_kept(4, 20, ACT_DIRECT, 20, 0, FLAG_REC_GAP);
   idle(12);
   check_stat(4, 1, 25, 0);
 
   // pending winner on A
-  tag = line_send(LA, 4, S1, 25, 5, 0, -1);
-  expect_line(LA, ACT_DIRECT, 25, 0, 3'b000);
+  tag = send(LA, KIND_DATA, 4, S1, 25, 5, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 25, 0, 3'b000);
   idle(3);
   fix_send(4, S1, 40, 2);
   fix_send(4, S1, 28, 5);
-  expect_fix(ACT_DISCARD);
-  expect_fix(ACT_DISCARD);
-  wait_fix_taken();
+  expect_fix(ACT_HOLD, 40, 0, FLAG_REC);
+  expect_fix(ACT_HOLD, 28, 0, FLAG_REC);
+  wait_slot0();
   check_stat(4, 1, 30, 1);
   check_line(LA, tag, 0);
   idle(12);
 
   // packet of the channel in lane B
   lane_stop[LB] = 1;
-  line_data(LB, 4, S1, 30, 2, 0, 0);
-  expect_line(LB, ACT_DIRECT, 30, 0, 3'b000);
+  data(LB, 4, S1, 30, 2, 0, 0);
+  expect_dec(LB, ACT_DIRECT, 30, 0, 3'b000);
   idle(6);
-  fix_send(4, S1, 40, 2);
   fix_send(4, S1, 32, 2);
-  expect_fix(ACT_DISCARD);
-  expect_fix(ACT_DISCARD);
-  wait_fix_taken();
+  expect_fix(ACT_HOLD, 32, 0, FLAG_REC);
+  wait_slot0();
   check_stat(4, 1, 32, 1);
   lane_stop[LB] = 0;
   idle(15);
-  fix_send(4, S1, 36, 2);
-  expect_fix(ACT_DIRECT, 36, 0, FLAG_REC_GAP);
-  wait_fix_taken();
+
+  // the held rebuilt packets in order, the second copy of 40 a duplicate
+  offer_kept(4, 28, ACT_DIRECT, 32, 4, FLAG_REC);
+  offer_kept(4, 32, ACT_DIRECT, 33, 1, FLAG_REC);
+  release_expect(4, 40, ACT_DIRECT);
+  offer_kept(4, 40, ACT_DIRECT, 40, 0, FLAG_REC_GAP);
   idle(12);
 
   // a line packet while the channel has one in the fix lane
   lane_stop[FIX] = 1;
-  fix_send(4, S1, 38, 2);
-  expect_fix(ACT_DIRECT, 38, 0, FLAG_REC);
-  wait_fix_taken();
+  fix_send(4, S1, 42, 2);
+  expect_fix(ACT_DIRECT, 42, 0, FLAG_REC);
+  wait_slot0();
   idle(6);
-  line_data(LA, 4, S1, 40, 2);
-  expect_line(LA, ACT_DISCARD);
+  data(LA, 4, S1, 44, 2);
+  expect_dec(LA, ACT_HOLD, 44, 0, 3'b000);
   idle(4);
-  line_data(LB, 4, S1, 44, 2);
-  expect_line(LB, ACT_DISCARD);
+  data(LB, 4, S1, 46, 2);
+  expect_dec(LB, ACT_HOLD, 46, 0, 3'b000);
   idle(4);
   lane_stop[FIX] = 0;
   idle(15);
+  offer_kept(4, 44, ACT_DIRECT, 44, 0, 3'b000);
+  offer_kept(4, 46, ACT_DIRECT, 46, 0, 3'b000);
+  idle(12);
 
   // session switch from the fix source, then a lagging line copy
   fix_send(4, S2, 7, 3);
-  expect_fix(ACT_DIRECT, 7, 0, FLAG_REC_SESSION);
-  wait_fix_taken();
+  expect_fix(ACT_HOLD, 7, 0, FLAG_REC_SESSION);
+  wait_slot0();
   idle(12);
-  line_data(LA, 4, S1, 40, 2);
-  expect_line(LA, ACT_DISCARD);
+  session_start(4, 7, 1);
+  idle(12);
+  data(LA, 4, S1, 48, 2);
+  expect_dec(LA, ACT_DISCARD);
   idle(12);
   check_stat(4, 1, 10, 0);
 endtask
@@ -186,13 +193,13 @@ task automatic test_ready();
   longint unsigned taken_at;
 
   // six cycles of line headers, the rebuilt header waits for the seventh
-  line_data(LA, 6, S1, 0, 1);
+  data(LA, 6, S1, 0, 1);
   idle(12);
   start = cycle;
   fix_send(5, S1, 100, 2);
   expect_fix(ACT_DIRECT, 100, 0, FLAG_REC_SESSION);
   for (int i = 0; i < 6; i++) begin
-    line_data(i % 4, 6, S1, 1 + i, 1, 0, 0);
+    data(i % 4, 6, S1, 1 + i, 1, 0, 0);
     tick();
   end
   while (fix_q.size() > 0 && cycle < start + 50) tick();
@@ -201,14 +208,14 @@ task automatic test_ready();
   if (taken_at != start + 6) fail($sformatf("rebuilt header taken in cycle %0d, expected %0d", taken_at, start + 6));
   idle(12);
 
-  // line headers every other cycle, rebuilt headers in the gaps
+  // line headers every other cycle, rebuilt headers in the gaps their handle allows
   for (int i = 0; i < 8; i++) fix_send(5, S1, 102 + 2 * i, 2);
   for (int i = 0; i < 8; i++) expect_fix(ACT_DIRECT, 102 + 2 * i, 0, FLAG_REC);
-  for (int i = 0; i < 16; i++) begin
-    if (i % 2 == 0) line_data(LB, 6, S1, 7 + i, 1, 0, 0);
+  for (int i = 0; i < 40; i++) begin
+    if (i % 2 == 0) data((i / 2) % 2 == 0 ? LB : LR, 8, S1, 7 + i, 1, 0, 0);
     tick();
   end
-  wait_fix_taken();
+  wait_slot0();
   idle(12);
 
   // quiesce holds it back, and it is taken once quiesce falls
@@ -220,17 +227,17 @@ task automatic test_ready();
   if (fix_q.size() != 1) fail("rebuilt header taken during quiesce");
   quiesce_next = 0;
   expect_fix(ACT_DIRECT, 118, 0, FLAG_REC);
-  wait_fix_taken();
+  wait_slot0();
   idle(12);
 
   // long run of line headers on every line
   fix_send(5, S1, 120, 2);
   expect_fix(ACT_DIRECT, 120, 0, FLAG_REC);
   for (int i = 0; i < 40; i++) begin
-    for (int l = 0; l < L; l++) line_data(l, 20 + l, S1, i, 1, 0, 0);
+    for (int l = 0; l < L; l++) data(l, 20 + l, S1, i, 1, 0, 0);
     tick();
   end
-  wait_fix_taken();
+  wait_slot0();
   idle(12);
   check_stat(5, 1, 122, 0);
 endtask
@@ -238,63 +245,63 @@ endtask
 // RACES
 task automatic test_race();
   bit [3:0] tag;
-  line_data(LA, 8, S1, 0, 1);
+  data(LA, 8, S1, 0, 1);
   idle(12);
 
-  // line copy in the offer cycle, so the rebuilt copy comes one cycle later
-  line_data(LA, 8, S1, 1, 4);
+  // line copy in the offer cycle, so the rebuilt copy comes one cycle later as its shadow
+  data(LA, 8, S1, 1, 4);
   fix_send(8, S1, 1, 4);
-  expect_line(LA, ACT_DIRECT, 1, 0, 3'b000);
-  expect_fix(ACT_DISCARD);
-  wait_fix_taken();
+  expect_dec(LA, ACT_DIRECT, 1, 0, 3'b000);
+  expect_fix(ACT_SHADOW, 1, 0, FLAG_REC);
+  wait_slot0();
   idle(12);
 
   // rebuilt copy first, line copy the next cycle
   fix_send(8, S1, 5, 4);
   expect_fix(ACT_DIRECT, 5, 0, FLAG_REC);
   tick();
-  line_data(LB, 8, S1, 5, 4);
-  expect_line(LB, ACT_DISCARD);
+  data(LB, 8, S1, 5, 4);
+  expect_dec(LB, ACT_DISCARD);
   idle(12);
 
   // rebuilt copy two cycles after the line copy, whose check then fails
-  tag = line_send(LA, 8, S1, 9, 4, 0, -1);
-  expect_line(LA, ACT_DIRECT, 9, 0, 3'b000);
+  tag = send(LA, KIND_DATA, 8, S1, 9, 4, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 9, 0, 3'b000);
   idle(2);
   fix_send(8, S1, 9, 4);
-  expect_fix(ACT_DISCARD);
-  wait_fix_taken();
+  expect_fix(ACT_SHADOW, 9, 0, FLAG_REC);
+  wait_slot0();
   idle(3);
   check_line(LA, tag, 1);
   idle(12);
   check_stat(8, 1, 9, 0);
-  fix_send(8, S1, 9, 4);
-  expect_fix(ACT_DIRECT, 9, 0, FLAG_REC);
-  wait_fix_taken();
+  offer_kept(8, 9, ACT_DIRECT, 9, 0, FLAG_REC);
   idle(12);
 
   // overlapping rebuilt copy while the line winner is pending
-  line_data(LA, 8, S1, 13, 5);
+  data(LA, 8, S1, 13, 5);
   fix_send(8, S1, 15, 5);
-  expect_line(LA, ACT_DIRECT, 13, 0, 3'b000);
-  expect_fix(ACT_DISCARD);
-  wait_fix_taken();
+  expect_dec(LA, ACT_DIRECT, 13, 0, 3'b000);
+  expect_fix(ACT_HOLD, 15, 0, FLAG_REC);
+  wait_slot0();
+  idle(12);
+  offer_kept(8, 15, ACT_DIRECT, 18, 3, FLAG_REC);
   idle(12);
 
   // rebuilt copy and line copies on every line in consecutive cycles
-  fix_send(8, S1, 18, 3);
-  expect_fix(ACT_DIRECT, 18, 0, FLAG_REC);
+  fix_send(8, S1, 20, 3);
+  expect_fix(ACT_DIRECT, 20, 0, FLAG_REC);
   tick();
-  line_data(LA, 8, S1, 18, 3);
-  line_data(LB, 8, S1, 18, 3);
-  line_data(LR, 8, S1, 18, 3);
-  line_data(LREC, 8, S1, 18, 3);
-  expect_line(LA, ACT_DISCARD);
-  expect_line(LB, ACT_DISCARD);
-  expect_line(LR, ACT_DISCARD);
-  expect_line(LREC, ACT_DISCARD);
+  data(LA, 8, S1, 20, 3);
+  data(LB, 8, S1, 20, 3);
+  data(LR, 8, S1, 20, 3);
+  data(LREC, 8, S1, 20, 3);
+  expect_dec(LA, ACT_DISCARD);
+  expect_dec(LB, ACT_DISCARD);
+  expect_dec(LR, ACT_DISCARD);
+  expect_dec(LREC, ACT_DISCARD);
   idle(12);
-  check_stat(8, 1, 21, 0);
+  check_stat(8, 1, 23, 0);
 endtask
 
 // CHANNEL RESET
@@ -302,15 +309,15 @@ task automatic test_chan_reset();
   fix_send(10, S1, 50, 5);
   expect_fix(ACT_DIRECT, 50, 0, FLAG_REC_SESSION);
   lane_stop[FIX] = 1;
-  wait_fix_taken();
+  wait_slot0();
   idle(4);
   channel_reset(10);
   tick();
   fix_send(10, S1, 55, 5);
   expect_fix(ACT_DISCARD);
-  wait_fix_taken();
-  line_data(LA, 10, S1, 55, 2);
-  expect_line(LA, ACT_DISCARD);
+  wait_slot0();
+  data(LA, 10, S1, 55, 2);
+  expect_dec(LA, ACT_DISCARD);
   idle(6);
   check_stat(10);
   checks++;
@@ -321,7 +328,7 @@ task automatic test_chan_reset();
   while (!(model.clear_q.size() > 0 && model.clear_q[0].due == cycle) && cycle < max_cycles) tick();
   fix_send(10, S2, 900, 3);
   expect_fix(ACT_DIRECT, 900, 0, FLAG_REC_SESSION);
-  wait_fix_taken();
+  wait_slot0();
   idle(12);
   check_stat(10, 1, 903, 0);
 
@@ -329,17 +336,17 @@ task automatic test_chan_reset();
   channel_reset(10);
   fix_send(10, S2, 903, 2);
   expect_fix(ACT_DISCARD);
-  wait_fix_taken();
+  wait_slot0();
   idle(20);
   check_stat(10, 0);
 
   // reset of another channel leaves the fix source alone
-  line_data(LA, 11, S1, 0, 2);
+  data(LA, 11, S1, 0, 2);
   idle(12);
   channel_reset(11);
   fix_send(12, S1, 70, 2);
   expect_fix(ACT_DIRECT, 70, 0, FLAG_REC_SESSION);
-  wait_fix_taken();
+  wait_slot0();
   idle(20);
   check_stat(11, 0);
   check_stat(12, 1, 72, 0);
@@ -349,7 +356,7 @@ endtask
 task automatic test_quiesce();
   fix_send(13, S1, 10, 2);
   expect_fix(ACT_DIRECT, 10, 0, FLAG_REC_SESSION);
-  wait_fix_taken();
+  wait_slot0();
   idle(12);
 
   // datapath clear as the register unit runs it: quiesce, then 16 cycles of clear
@@ -359,15 +366,14 @@ task automatic test_quiesce();
   idle(3);
   clear_next = 1;
   idle(16);
-  checks++;
-  if (fix_q.size() != 1) fail("rebuilt header taken during quiesce or clear");
   clear_next = 0;
   quiesce_next = 0;
-  tick();
+  fix_send(13, S1, 12, 2);
   expect_fix(ACT_DIRECT, 12, 0, FLAG_REC_SESSION);
-  wait_fix_taken();
+  tick();
   checks++;
-  if (fix_last_taken != cycle - 1) fail("rebuilt header not taken in the first cycle after clear");
+  if (fix_q.size() != 0 || fix_last_taken != cycle - 1)
+    fail("rebuilt header not taken in the first cycle after clear");
   idle(12);
   check_stat(13, 1, 14, 0);
 
@@ -386,10 +392,11 @@ task automatic test_reset();
   // in mid-traffic, rebuilt headers offered through it
   fix_send(14, S1, 1, 3);
   lane_stop[FIX] = 1;
-  wait_fix_taken();
-  line_data(LA, 15, S1, 5, 2, 0, 6);
+  wait_slot0();
+  data(LA, 15, S1, 5, 2, 0, 6);
   tick();
   rst_next = 0;
+  idle(1);
   fix_send(14, S1, 4, 3);
   fix_send(16, S1, 4, 3);
   idle(5);
@@ -413,7 +420,7 @@ endtask
 
 // RANDOM TRAFFIC
 // Eight channels at widths 8, 1 and 2 bytes. Each line and the fix source send new packets
-// or recent ones, so copies race, overlap and skip.
+// or recent ones, so copies race, overlap and skip. The hold side offers what is held.
 typedef struct {
   bit [79:0] session;
   longint unsigned seq;
@@ -429,16 +436,18 @@ task automatic test_random(int cycles, bit with_resets, int slow_lanes);
   longint unsigned line_free[L];
 
   for (int i = 0; i < 8; i++) begin
-    set_profile(channels[i], profiles[i]);
+    set_channel_profile(channels[i], profiles[i]);
     head[i] = urand(300);
     session[i] = 80'h100 + i;
   end
   for (int l = 0; l < L; l++) line_free[l] = 0;
   lat_min = 2;
   lat_max = slow_lanes;
+  cand_auto = 1;
+  divert_pct = 3;
 
   for (int n = 0; n < cycles; n++) begin
-    // lines
+    // lines, whose headers are at least three cycles apart
     for (int l = 0; l < L; l++) begin
       if (cycle >= line_free[l] && urand(100) < 22) begin
         int i;
@@ -447,7 +456,7 @@ task automatic test_random(int cycles, bit with_resets, int slow_lanes);
         i = urand(8);
         if (recent[i].size() == 0 || urand(100) < 30) begin
           p.session = session[i];
-          p.seq = head[i] & model.seq_mask(channels[i]);
+          p.seq = head[i] & model.mask(channels[i]);
           p.count = 1 + urand(5);
           head[i] += p.count;
           recent[i].push_back(p);
@@ -456,9 +465,9 @@ task automatic test_random(int cycles, bit with_resets, int slow_lanes);
         end else begin
           p = recent[i][urand(recent[i].size())];
         end
-        delay = urand(4);
-        line_data(l, channels[i], p.session, p.seq, p.count, urand(100) < 8, delay);
-        line_free[l] = cycle + delay + 1;
+        delay = urand(3);
+        data(l, channels[i], p.session, p.seq, p.count, urand(100) < 8, delay);
+        line_free[l] = cycle + 3;
       end
     end
 
@@ -469,7 +478,7 @@ task automatic test_random(int cycles, bit with_resets, int slow_lanes);
       i = urand(8);
       if (recent[i].size() == 0 || urand(100) < 25) begin
         p.session = session[i];
-        p.seq = head[i] & model.seq_mask(channels[i]);
+        p.seq = head[i] & model.mask(channels[i]);
         p.count = 1 + urand(5);
         head[i] += p.count;
         recent[i].push_back(p);
@@ -487,13 +496,17 @@ task automatic test_random(int cycles, bit with_resets, int slow_lanes);
       session[i] = session[i] + 80'h1000;
       head[i] = urand(300);
     end
-    if (with_resets && !model.resetting && reset_request == 0 && urand(1000) < 4)
+    if (with_resets && !model.reset_active && !cur_reset && urand(1000) < 4)
       channel_reset(channels[urand(8)]);
 
-    for (int s = 0; s < SOURCES; s++) lane_stop[s] = slow_lanes > 20 && urand(100) < 10;
+    for (int s = 0; s < S; s++) lane_stop[s] = slow_lanes > 20 && urand(100) < 10;
     tick();
   end
-  for (int s = 0; s < SOURCES; s++) lane_stop[s] = 0;
+  for (int s = 0; s < S; s++) lane_stop[s] = 0;
+  drain();
+  drain_hold(5000);
+  cand_auto = 0;
+  drain();
   checks++;
   if (fix_taken < 100) fail($sformatf("only %0d rebuilt headers taken", fix_taken));
 endtask
