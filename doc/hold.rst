@@ -4,10 +4,10 @@ Hold ordering (hfh_hold)
 hfh_hold keeps the packets that cannot go direct and gives them back to the arbiter in
 sequence order. The unit wrapper holds the page store (``hfh_hold_store``, described in
 ``doc/hold_store.rst``) and the ordering part, which owns the handles, the per-channel
-segments, the check state of every kept packet, the shadows and the ranges. The arbiter
-keeps E, the sessions and the pending winners. Hold reads E through a read port and
-never writes it. Every change of E that hold needs, such as a range release, is asked of
-the arbiter on the candidate port.
+segments, the check state of every kept packet, the shadows, the packets of a new
+session and the ranges. The arbiter keeps E, the sessions and the pending winners. Hold
+reads E through a read port and never writes it. Every change of E that hold needs, such
+as a range release, is asked of the arbiter on the candidate port.
 
 .. list-table::
    :header-rows: 1
@@ -23,7 +23,9 @@ the arbiter on the candidate port.
    * - ``hfh_hold_slots``
      - One register per source for its packet whose check is open or not yet placed.
    * - ``hfh_hold_chan``
-     - Per-channel segments, the placement and wake pipeline, ranges and their events.
+     - Per-channel segments, the placement and wake pipeline, range events, heads.
+   * - ``hfh_hold_update``
+     - Stage 3 of that pipeline: placement, merge, channel reset and ranges of one channel.
    * - ``hfh_hold_offer``
      - Descriptor and link RAMs, candidates to the arbiter and their grants, head pops,
        channel-reset frees.
@@ -31,6 +33,10 @@ the arbiter on the candidate port.
      - Shadows whose check passed while their winner is pending (4 entries).
    * - ``hfh_hold_release``
      - Hold lane releases in packet order: store reads, lane decisions, check results.
+   * - ``hfh_hold_session``
+     - New-session packets (8 entries), the drain of the old session and the start offer.
+   * - ``hfh_hold_busy``
+     - ``hold_chan_busy``, from every place a kept packet can be.
 
 Handles
 -------
@@ -42,7 +48,9 @@ one handle ready for each of the five sources (A, B, R, recovery, fix). The arbi
 the ready handle of a source on its decision, and hold takes it when it sees that
 decision with an action other than ``DISCARD``. One source is refilled per cycle, lowest
 first, so a source's next handle is ready two cycles after a take at the earliest. A
-source with no ready handle gets no ``HOLD``, ``SHADOW`` or ``DIRECT`` decision.
+source with no ready handle gets no ``HOLD``, ``SHADOW`` or ``DIRECT`` decision. Reset and
+``clear`` make handles 0 to 4 the ready handles of sources 0 to 4, so every source has one
+in the first cycle after either ends.
 
 A handle returns to the free list only after three things: hold asked the store to free
 it (``st_free`` accepted), the store reported it written (``st_done``), and the hold lane
@@ -57,9 +65,12 @@ Hold frees a handle in these cases:
 * a packet released on the hold lane, after its admission report, its check and its
   last beat;
 * a shadow whose pending winner passed its check;
-* a head packet that the arbiter answers with ``DISCARD`` or ``SHADOW``;
+* a head packet that the arbiter answers with ``DISCARD``;
 * a packet whose range was already filled by held packets (a duplicate of held data);
-* every held packet of a channel at its channel reset.
+* every held packet of a channel at its channel reset, including new-session packets and
+  placements that were queued before the reset;
+* a new-session packet that finds the session table full, or whose start offer is
+  answered ``DISCARD`` or ``SHADOW``.
 
 Source registers
 ----------------
@@ -89,7 +100,13 @@ A shadow in a source register is freed when its winner passes and becomes a held
 when its winner fails (``arb_res`` of the winner's handle). A shadow whose own check
 passes while its winner is still pending moves to the shadow table, which frees it when
 the winner passes and hands it to the placement queue when the winner fails. The table
-has 4 entries, and a shadow that finds it full is freed.
+has 4 entries. A good shadow that finds it full goes to the placement queue at once. It
+is then a held packet at or below E, so its offers are answered ``SHADOW`` until the
+winner's check wakes the channel, and the next offer is discarded or released.
+
+A ``HOLD`` decision with the new-session flag (``arb_dec_flags[1]``) marks a packet of a
+new session. It is never offered from its register, and once its check passes it goes to
+the session table instead of the placement queue (see `Sessions`_).
 
 Segments and ranges
 -------------------
@@ -98,14 +115,18 @@ A channel keeps up to four segments of placed packets of its current session. A 
 is a run of packets with no hole between them, linked in sequence order through a link
 RAM, with its first sequence, its end, its head and tail handles and its rank in flops.
 A packet is placed by comparing its first undelivered sequence and its end against the
-bounds of the four segments. It extends a segment at its tail, is put in front of a
-segment's head, joins two segments (two link writes), or starts a new segment.
+bounds of the four segments. It extends a segment at its tail, starts a new segment, or
+reaches one or more higher segments. In the last case the higher segments merge with
+the packet into one, and a lower segment that the packet touches joins them too. The
+merge writes one link for each joint (up to four, one per cycle). A packet that spans a
+whole segment stays in front of that segment's packets, which are discarded when offered
+behind E after it.
 
 The placement pipeline has four stages: pick and index add, E read, the serial compares
-(31 in parallel, each a single subtract), and the update. A channel has at most one operation in the
-pipeline, and an operation is a placement, a wake-up (E, the pending winner or the lane
-count changed) or a channel reset. Every operation recomputes the channel's ranges and
-whether its head may be offered.
+(31 in parallel, each a single subtract), and the update. A channel has at most one
+operation in the pipeline, and an operation is a placement, a wake-up (E, the pending
+winner or the lane count changed) or a channel reset. Every operation recomputes the
+channel's ranges and whether its head may be offered.
 
 The ranges are the holes between E and the segments. The range of a segment runs from E,
 or from the end of the segment below when that is beyond E, to the segment's first
@@ -121,11 +142,14 @@ released (E becomes s, with the gap flag), hold offers it and the arbiter answer
 ``DISCARD``, so nothing of it reaches the hold lane. The arbiter must put count 0 on the
 decision of a held end-of-session packet, whose count field carries ``EOS_VAL``.
 
-A packet that would need a fifth segment is dropped, counted ``HOLD_OVERFLOW`` and
-reported on ``rng_force_*``, so the gap unit releases the channel's head range. The same
-happens when the store reports that a kept packet found no free page (``st_done_ok`` 0).
-Such a packet is dropped when it is placed, or when it reaches the head of its segment
-if it was placed before the report.
+A packet that would need a fifth segment is dropped and reported on ``rng_force_*``, so
+the gap unit releases the channel's head range. The same happens when the store reports
+that a kept packet found no free page (``st_done_ok`` 0), and that packet also counts
+``HOLD_OVERFLOW``, which hfh_top adds to the arbiter's ``HOLD_DROP`` count. Such a packet
+is dropped when it is placed, or when it reaches the head of its segment if it was
+placed before the report. A head dropped this way is followed by a read of the next
+packet's descriptor, and the segment then starts at that packet's first undelivered
+sequence, so no message of the next packet is skipped by the forced release.
 
 Offers and releases
 -------------------
@@ -137,19 +161,63 @@ the transfer:
 
 * ``DIRECT``: the packet is released on the hold lane and leaves its segment. For a range
   release, E is now the range end.
-* ``SHADOW``: the packet overlaps the pending winner.
+* ``SHADOW``: the packet overlaps the pending winner. A source register packet becomes a
+  shadow. A head stays at the head and is offered again after the next wake-up.
 * ``DISCARD``: the packet lies behind E and is freed.
 * ``HOLD``: not now. The channel is offered again after its next wake-up.
 
 A release starts the store reader (``st_rel``), sends the lane decision when the store
-reports the first beat accepted (``st_rel_first``), and sends the check result of a
-packet released with its check open after its decision. The next decision on the hold
-lane waits for that result. Up to 8 releases are in flight, and no candidate is offered
-while the release queue is full.
+reports the first beat accepted (``st_rel_first``), and sends the packet's check result
+after its decision, as the arbiter does on the line lanes. For a packet whose check
+passed before the grant the good result follows in the next cycle. For a packet released
+with its check open it follows ``arb_res``. The next decision on the hold lane waits for
+that result. Up to 8 releases are in flight, and no candidate is offered while the
+release queue is full.
 
 A ``gap_rel`` marks its range and every range below it. Hold then releases the head
 range, drains the segment above it, and goes on until the marked range is released. Each
 release counts ``RANGES_RELEASED``.
+
+Sessions
+--------
+
+New-session packets wait in the session table (8 entries), apart from the segments, so
+they bound no range. Each entry keeps a packet whose check passed. A switch of a channel
+runs as follows:
+
+* Drain. The first new-session packet that enters the table marks its channel as
+  draining and wakes it. A draining channel asks the release of its head range at every
+  operation, as if the gap unit had asked it, so the old session's ranges are released
+  and its held packets are offered in order.
+* Start. Once ``hold_chan_busy`` of the channel is low, hold finds the lowest entry of the
+  channel (a scan of one entry per cycle) and checks that no new-session packet of the
+  channel below it is still in a source register, whether its check is open or it is on
+  its way to the table. It then offers that entry with ``hold_cand_start`` and
+  ``hold_cand_good`` set, and withdraws the offer while such a packet appears below it. A
+  new-session packet of the channel whose first sequence is not yet known counts as below.
+  The search starts again when a packet of the channel enters the table during it.
+  ``DIRECT`` releases the entry and marks the channel started. ``HOLD`` is retried after
+  the channel's next ``arb_wake``.
+* Placement. The channel's other entries, and new-session packets whose check passes
+  later, go to the placement queue while the channel is marked started. The mark falls
+  when the channel has no new-session packet left in the table or with an open check.
+
+``hold_chan_busy`` is high for a channel with a packet in a source register (not a direct
+packet and not a new-session one), the placement queue, the placement pipeline, a
+segment, the shadow table, the candidate port, or the release queue before its hold lane
+decision. A ``HOLD`` decision without the new-session flag raises it in the next cycle.
+
+Resets
+------
+
+A channel reset (``arb_chan_clear``) comes from the arbiter once none of the channel's
+packets is in a lane. Hold then marks the channel's open held packets and shadows bad, so
+their registers free them, frees its shadows and session entries, marks its queued
+placements so they are freed instead of placed, and runs a channel reset operation that
+closes every range of the channel and walks its segments to free each packet. The reset
+operation waits for a placement of the channel already in the pipeline, so nothing of the
+channel is left behind. A datapath ``clear`` returns every handle, segment, range, shadow,
+session entry and queue to reset in one cycle.
 
 Ports
 -----
@@ -180,6 +248,7 @@ g at bit g or at ``[g*W +: W]``. The ports that go straight to the store (``src_
      - in
      - as the lane decision bus
      - Kept with the handle. For ``HOLD`` and ``SHADOW`` the skip is 0 and the sequence is s.
+       ``arb_dec_flags[1]`` with ``HOLD`` marks a packet of a new session.
    * - ``arb_dec_winner``
      - in
      - 4 x 10
@@ -216,7 +285,7 @@ g at bit g or at ``[g*W +: W]``. The ports that go straight to the store (``src_
    * - ``hold_cand_good`` ``hold_cand_start`` ``hold_cand_recovered``
      - out
      - 1, 1, 1
-     - Check passed, first packet of a switched session (always 0, see Status), the
+     - Check passed, first packet of a new session (``hold_cand_good`` is then 1), the
        packet came on the recovery line or from hfh_fix.
    * - ``arb_grant_valid`` ``arb_grant_action`` ``arb_grant_handle``
      - in
@@ -239,6 +308,10 @@ g at bit g or at ``[g*W +: W]``. The ports that go straight to the store (``src_
      - in
      - 1, 6
      - Channel reset done. Hold frees the channel's packets and closes its ranges.
+   * - ``hold_chan_busy``
+     - out
+     - 64
+     - The channel has a kept packet of its current session in hold (see `Sessions`_).
    * - ``msg_admit_valid`` ``msg_admit_divert`` ``msg_admit_index`` ``msg_admit_channel``
      - in
      - 6, 6, 6 x 16, 6 x 6
@@ -262,20 +335,17 @@ The parameter ``CHANNELS`` (64) sets how many channels keep segments, for formal
 Status
 ------
 
-hfh_hold builds and passes the designer smoke test below. It is not yet wired into
-hfh_top, because the arbiter does not yet drive the hold ports. These parts of the
-ordering rules are not built:
+hfh_hold builds, passes the designer smoke tests below and is wired into hfh_top. Every
+ordering rule of the interface specification that falls to hold is built. The session
+table and the drain are tested only against the smoke test's arbiter model, which has no
+sessions of its own.
 
-* sessions with held packets: a held packet of an unseen session, the switch on its good
-  check and the drain of the old session (``arb_dec_new_session`` and ``arb_sw_*`` are
-  not ports yet);
-* a head packet that the arbiter answers with ``SHADOW`` is freed instead of kept, so a
-  failing winner then leaves a range that gap handling closes. The same happens to a
-  good shadow that finds the shadow table full;
-* a placed packet that spans a whole segment, which is dropped and forces a release as
-  for a fifth range;
-* a packet dropped at the head because the store could not keep it sets the next range
-  to start at its end, so messages of the next packet below that end can be skipped.
+Known limits of the design:
+
+* A new-session packet that finds the 8-entry session table full is freed, so its
+  messages are lost and the new session starts with a gap.
+* A new-session packet of a third session that arrives while a channel is still marked
+  started from the switch before is placed with the current session's packets.
 
 Verification
 ------------
@@ -284,18 +354,25 @@ The checker ``dv/checkers/hfh_hold_chk.sv`` is bound to ``hfh_hold``. It asserts
 take uses the source's ready handle, that no handle is taken while live or freed twice,
 that live, ready and free handles add up to 1,024, that releases name live handles, that
 the candidate holds its fields until taken and only one waits for its grant, that range
-events fit the reported state of their slot, that no packet is offered beyond an open
-range of its channel, and that a hold lane check result follows its decision.
+events fit the reported state of their slot, that no range starts beyond its end, that
+no packet is offered beyond an open range of its channel, that a start offer has a passed
+check and is no range release, that a ``HOLD`` decision without the new-session flag and
+a placed segment make the channel busy in the next cycle, and that a hold lane check
+result follows its decision and comes before the next one.
+
+The checker is bound in every run that builds hfh_hold: the unit testbench in
+``dv/unit/hold`` (``doc/hold_gap_verification.rst``), the top-level cases, and the smoke
+tests below.
 
 ``make test TESTS="hold_smoke hold_smoke_random"`` runs the designer smoke tests in
 ``dv/unit/hold_smoke``, with a small arbiter, gap and hold-lane model in the testbench.
-They are not the unit testbench of hfh_hold. ``hold_smoke`` is directed (table below).
-``hold_smoke_random`` runs eight channels of 40 packets on two lines with 15 % drops, 5 %
-bad checks and both lines carrying the same packets, every copy held. It checks that no
-hold lane decision of a channel starts below the end of the one before, that every
-channel drains to the end of its feed, and that every handle returns. The seed is
-``+seed`` (11 in the make target). Seeds 3, 5, 8, 77, 99, 1234, 4242 and 31337 also
-passed when run by hand.
+They are not the unit testbench of hfh_hold (``dv/unit/hold``). ``hold_smoke`` is directed
+(table below). ``hold_smoke_random`` runs eight channels of 40 packets on two lines with
+15 % drops, 5 % bad checks and both lines carrying the same packets, every copy held. It
+checks that no hold lane decision of a channel starts below the end of the one before,
+that every channel drains to the end of its feed, and that every handle returns. The
+seed is ``+seed`` (11 in the make target). Seeds 3, 5, 8, 77, 99, 1234, 4242 and 31337
+also passed when run by hand.
 
 .. list-table::
    :header-rows: 1
@@ -326,5 +403,19 @@ passed when run by hand.
    * - 9
      - A held heartbeat beyond E bounds a range, the release moves E to its s, and it is
        then offered and discarded without a hold lane decision.
+   * - 10
+     - A packet that spans one segment and reaches the next merges both, and one release
+       delivers it while the spanned packets are discarded.
+   * - 11
+     - A head answered ``SHADOW`` stays at the head and is released after a wake-up.
+   * - 12
+     - Four good shadows fill the shadow table, a fifth is placed and answered ``SHADOW``,
+       and the winner's good check frees all five.
+   * - 13
+     - A session switch: the old range is released and its packet delivered, then the
+       lower of two new-session packets is offered with ``hold_cand_start`` and the
+       other follows.
 
-The test ends by checking that every handle is back (1,019 free and 5 ready).
+The test ends by checking that every handle is back (1,019 free and 5 ready). A head
+dropped because the store could not keep it is not covered by the smoke tests, because
+the smoke testbench cannot fill the store.

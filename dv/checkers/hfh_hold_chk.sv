@@ -27,6 +27,7 @@ module hfh_hold_chk #(
     input logic [1:0] rng_kind,
     input logic [5:0] rng_channel,
     input logic [1:0] rng_slot,
+    input logic [63:0] rng_first,
     input logic [63:0] rng_end,
     input logic [CHANNELS*3-1:0] chan_top,
     input logic hold_dec_valid,
@@ -38,12 +39,21 @@ module hfh_hold_chk #(
     input logic [5*10-1:0] slot_handle,
     input logic [5*2-1:0] slot_kind,
     input logic [4:0] slot_res,
-    input logic [4:0] slot_admit
+    input logic [4:0] slot_admit,
+    input logic [3:0] arb_dec_valid,
+    input logic [4*2-1:0] arb_dec_action,
+    input logic [4*6-1:0] arb_dec_channel,
+    input logic [4*3-1:0] arb_dec_flags,
+    input logic hold_cand_good,
+    input logic hold_cand_start,
+    input logic [CHANNELS-1:0] seg_any,
+    input logic [63:0] hold_chan_busy
 );
 
   localparam int HANDLES = 1024;
   localparam logic [1:0] RNG_OPEN = 2'd0;
   localparam logic [1:0] RNG_CLOSE = 2'd3;
+  localparam logic [1:0] ACT_HOLD = 2'd2;
 
   // HANDLE OWNERSHIP
   // A handle is live from its take until it is back on the free list, and freed from the
@@ -191,6 +201,12 @@ module hfh_hold_chk #(
         else $error("%m: range event %0d for channel %0d slot %0d in the wrong state",
                     rng_kind, rng_channel, rng_slot);
       end
+      if (rng_valid && rng_kind != RNG_CLOSE) begin
+        a_range_order :
+        assert (!seq_before(rng_end, rng_first, chan_top[rng_channel*3+:3]))
+        else $error("%m: channel %0d slot %0d range [%0d, %0d) starts beyond its end",
+                    rng_channel, rng_slot, rng_first, rng_end);
+      end
       if (hold_cand_valid && hold_cand_ready && !hold_cand_release) begin
         for (int k = 0; k < 4; k++) begin
           a_offer_no_range :
@@ -202,6 +218,32 @@ module hfh_hold_chk #(
         end
       end
     end
+  end
+
+  // START OFFERS
+  // The first packet of a new session is offered only after its check passed, never as
+  // a range release.
+  a_start_good :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      hold_cand_valid && hold_cand_start |-> hold_cand_good && !hold_cand_release)
+  else $error("%m: start offer without a passed check or as a range release");
+
+  // CHANNEL BUSY
+  // A current-session HOLD decision raises its channel's busy flag in the next cycle, and
+  // a channel with placed packets is busy.
+  for (genvar line = 0; line < 4; line++) begin : g_busy_line
+    a_busy_after_hold :
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+        arb_dec_valid[line] && arb_dec_action[line*2+:2] == ACT_HOLD &&
+        !arb_dec_flags[line*3+1] |=> hold_chan_busy[$past(arb_dec_channel[line*6+:6])])
+    else $error("%m: channel of a HOLD decision on line %0d not busy in the next cycle", line);
+  end
+
+  for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_busy_chan
+    a_busy_segments :
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+        seg_any[ch] |=> hold_chan_busy[ch])
+    else $error("%m: channel %0d has segments but is not busy", ch);
   end
 
   // HOLD LANE
@@ -223,6 +265,12 @@ module hfh_hold_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       hold_chk_valid |-> checks_q < decisions_q)
   else $error("%m: hold lane check result before its decision");
+
+  // Every release gets its check result before the next decision, as on the line lanes.
+  a_check_before_next :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      hold_dec_valid |-> checks_q == decisions_q)
+  else $error("%m: hold lane decision while the one before has no check result");
 
 endmodule
 
@@ -253,6 +301,7 @@ bind hfh_hold hfh_hold_chk #(
     .rng_kind         (rng_kind),
     .rng_channel      (rng_channel),
     .rng_slot         (rng_slot),
+    .rng_first        (rng_first),
     .rng_end          (rng_end),
     .chan_top         (u_chan.top_q),
     .hold_dec_valid   (hold_dec_valid),
@@ -264,5 +313,13 @@ bind hfh_hold hfh_hold_chk #(
     .slot_handle      (u_slots.handle_q),
     .slot_kind        (u_slots.kind_q),
     .slot_res         (u_slots.res_q),
-    .slot_admit       (u_slots.admit_q)
+    .slot_admit       (u_slots.admit_q),
+    .arb_dec_valid    (arb_dec_valid),
+    .arb_dec_action   (arb_dec_action),
+    .arb_dec_channel  (arb_dec_channel),
+    .arb_dec_flags    (arb_dec_flags),
+    .hold_cand_good   (hold_cand_good),
+    .hold_cand_start  (hold_cand_start),
+    .seg_any          (u_chan.seg_any),
+    .hold_chan_busy   (hold_chan_busy)
 );

@@ -68,6 +68,7 @@ module hfh_hold (
     arb_wake,
     arb_chan_clear_valid,
     arb_chan_clear_channel,
+    hold_chan_busy,
     msg_admit_valid,
     msg_admit_divert,
     msg_admit_index,
@@ -142,6 +143,7 @@ module hfh_hold (
   localparam H_W = HFH_HANDLE_W;
   localparam K = HFH_SEGMENTS;
   localparam SRC_W = 3;
+  localparam [SRC_W-1:0] SESSION_SLOT = 3'd7;  // grant of a start offer
 
   input wire clk;
   input wire rst_n;
@@ -210,6 +212,7 @@ module hfh_hold (
   input wire [HFH_CHANNELS-1:0] arb_wake;
   input wire arb_chan_clear_valid;
   input wire [HFH_CH_W-1:0] arb_chan_clear_channel;
+  output wire [HFH_CHANNELS-1:0] hold_chan_busy;
   input wire [HFH_LANES-1:0] msg_admit_valid;
   input wire [HFH_LANES-1:0] msg_admit_divert;
   input wire [HFH_LANES*HFH_CNT_W-1:0] msg_admit_index;
@@ -291,6 +294,16 @@ module hfh_hold (
   endgenerate
 
   assign take_valid = dec_valid & dec_keep;
+
+  // A HOLD with the session flag is a packet of a new session.
+  wire [S*3-1:0] dec_flags = {fix_dec_flags, arb_dec_flags};
+  wire [  S-1:0] dec_new;
+
+  generate
+    for (gs = 0; gs < S; gs = gs + 1) begin : g_dec_new
+      assign dec_new[gs] = dec_action[gs*HFH_ACT_W+:HFH_ACT_W] == HFH_ACT_HOLD && dec_flags[gs*3+1];
+    end
+  endgenerate
 
   // STORE
   wire st_done_valid;
@@ -388,10 +401,31 @@ module hfh_hold (
 
   // SOURCE REGISTERS
   wire [S-1:0] slot_valid;
+  wire [S-1:0] slot_kept;
+  wire [S-1:0] slot_open;
+  wire [S-1:0] slot_calc;
   wire [S*HFH_CH_W-1:0] slot_channel;
   wire [S*HFH_SEQ_W-1:0] slot_first;
   wire [S*3-1:0] slot_top;
   wire [S-1:0] slot_offer_set;
+  wire slots_offer_valid;
+  wire [SRC_W-1:0] slots_offer_slot;
+  wire [H_W-1:0] slots_offer_handle;
+  wire [HFH_CH_W-1:0] slots_offer_channel;
+  wire [HFH_SEQ_W-1:0] slots_offer_first;
+  wire [HFH_SEQ_W-1:0] slots_offer_end;
+  wire [HFH_CNT_W-1:0] slots_offer_count;
+  wire [HFH_PLEN_W-1:0] slots_offer_plen;
+  wire [HFH_POFF_W-1:0] slots_offer_poff;
+  wire [HFH_MOFF_W-1:0] slots_offer_moff;
+  wire [3:0] slots_offer_lenfmt;
+  wire [3:0] slots_offer_seqw;
+  wire [HFH_TS_W-1:0] slots_offer_time;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2:0] slots_offer_flags;  // only the recovered bit is kept
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire slots_offer_res;
+  wire use_session;  // the start offer of a new session goes to the offer engine
   wire slot_offer_valid;
   wire [SRC_W-1:0] slot_offer_slot;
   wire [H_W-1:0] slot_offer_handle;
@@ -405,9 +439,7 @@ module hfh_hold (
   wire [3:0] slot_offer_lenfmt;
   wire [3:0] slot_offer_seqw;
   wire [HFH_TS_W-1:0] slot_offer_time;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [2:0] slot_offer_flags;  // only the recovered bit is kept
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire slot_offer_recovered;
   wire slot_offer_res;
   wire slot_offer_taken;
   wire slot_grant_valid;
@@ -435,6 +467,8 @@ module hfh_hold (
   wire [2:0] slot_place_flags;  // only the recovered bit is kept
   /* verilator lint_on UNUSEDSIGNAL */
   wire slot_place_shadow;
+  wire slot_place_new;
+  wire [S-1:0] slot_new_ready;
   wire [H_W-1:0] slot_place_winner;
   wire shadow_push_ready;
   wire slot_free_valid;
@@ -458,7 +492,7 @@ module hfh_hold (
       .dec_lenfmt        ({fix_dec_lenfmt, arb_dec_lenfmt}),
       .dec_seqw          ({fix_dec_seqw, arb_dec_seqw}),
       .dec_time          ({fix_dec_time, arb_dec_time}),
-      .dec_flags         ({fix_dec_flags, arb_dec_flags}),
+      .dec_flags         (dec_flags),
       .dec_winner        ({fix_dec_winner, arb_dec_winner}),
       .res_valid         (arb_res_valid),
       .res_bad           (arb_res_bad),
@@ -469,27 +503,30 @@ module hfh_hold (
       .chan_clear_valid  (arb_chan_clear_valid),
       .chan_clear_channel(arb_chan_clear_channel),
       .slot_valid        (slot_valid),
+      .slot_kept         (slot_kept),
+      .slot_open         (slot_open),
+      .slot_calc         (slot_calc),
       .slot_channel      (slot_channel),
       .slot_first        (slot_first),
       .slot_top          (slot_top),
       .slot_offer_set    (slot_offer_set),
-      .offer_valid       (slot_offer_valid),
-      .offer_slot        (slot_offer_slot),
-      .offer_handle      (slot_offer_handle),
-      .offer_channel     (slot_offer_channel),
-      .offer_first       (slot_offer_first),
-      .offer_end         (slot_offer_end),
-      .offer_count       (slot_offer_count),
-      .offer_plen        (slot_offer_plen),
-      .offer_poff        (slot_offer_poff),
-      .offer_moff        (slot_offer_moff),
-      .offer_lenfmt      (slot_offer_lenfmt),
-      .offer_seqw        (slot_offer_seqw),
-      .offer_time        (slot_offer_time),
-      .offer_flags       (slot_offer_flags),
-      .offer_res         (slot_offer_res),
-      .offer_taken       (slot_offer_taken),
-      .grant_valid       (slot_grant_valid),
+      .offer_valid       (slots_offer_valid),
+      .offer_slot        (slots_offer_slot),
+      .offer_handle      (slots_offer_handle),
+      .offer_channel     (slots_offer_channel),
+      .offer_first       (slots_offer_first),
+      .offer_end         (slots_offer_end),
+      .offer_count       (slots_offer_count),
+      .offer_plen        (slots_offer_plen),
+      .offer_poff        (slots_offer_poff),
+      .offer_moff        (slots_offer_moff),
+      .offer_lenfmt      (slots_offer_lenfmt),
+      .offer_seqw        (slots_offer_seqw),
+      .offer_time        (slots_offer_time),
+      .offer_flags       (slots_offer_flags),
+      .offer_res         (slots_offer_res),
+      .offer_taken       (slot_offer_taken && !use_session),
+      .grant_valid       (slot_grant_valid && slot_grant_slot != SESSION_SLOT),
       .grant_slot        (slot_grant_slot),
       .grant_action      (slot_grant_action),
       .grant_winner      (slot_grant_winner),
@@ -512,6 +549,8 @@ module hfh_hold (
       .place_time        (slot_place_time),
       .place_flags       (slot_place_flags),
       .place_shadow      (slot_place_shadow),
+      .place_new         (slot_place_new),
+      .new_ready         (slot_new_ready),
       .place_winner      (slot_place_winner),
       .shadow_ready      (shadow_push_ready),
       .free_valid        (slot_free_valid),
@@ -556,6 +595,8 @@ module hfh_hold (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [2:0] done_flags;  // only the recovered bit is kept
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [7:0] pend_valid;
+  wire [8*HFH_CH_W-1:0] pend_channel;
 
   hfh_hold_release u_release (
       .clk             (clk),
@@ -624,7 +665,9 @@ module hfh_hold (
       .done_lenfmt     (done_lenfmt),
       .done_seqw       (done_seqw),
       .done_time       (done_time),
-      .done_flags      (done_flags)
+      .done_flags      (done_flags),
+      .pend_valid      (pend_valid),
+      .pend_channel    (pend_channel)
   );
 
   // PLACEMENTS
@@ -678,10 +721,21 @@ module hfh_hold (
       .count(pq_count)
   );
 
-  assign pq_push = ~pq_full && (shadow_promote_valid || (slot_place_valid && !slot_place_shadow));
-  assign pq_push_data = shadow_promote_valid ? shadow_promote_data : slot_request;
-  assign slot_place_ready = slot_place_shadow ? shadow_push_ready :
-      ~pq_full && !shadow_promote_valid;
+  // Queue order: promoted shadows, source registers, then new-session packets of a channel
+  // whose session has started.
+  wire slot_place_session;
+  wire session_push_ready;
+  wire session_promote_valid;
+  wire session_promote_ready;
+  wire [PQ_W-1:0] session_promote_data;
+  wire slot_to_queue = slot_place_valid && !slot_place_shadow && !slot_place_session;
+
+  assign pq_push = ~pq_full && (shadow_promote_valid || slot_to_queue || session_promote_valid);
+  assign pq_push_data = shadow_promote_valid ? shadow_promote_data :
+      slot_to_queue ? slot_request : session_promote_data;
+  assign slot_place_ready = slot_place_session ? session_push_ready :
+      slot_place_shadow ? shadow_push_ready : ~pq_full && !shadow_promote_valid;
+  assign session_promote_ready = ~pq_full && !shadow_promote_valid && !slot_to_queue;
 
   // SHADOWS
   // A shadow whose check passed waits here for its winner: freed when the winner passes,
@@ -689,6 +743,8 @@ module hfh_hold (
   wire shadow_free_valid;
   wire shadow_free_ready;
   wire [H_W-1:0] shadow_free_handle;
+  wire [3:0] shadow_valid;
+  wire [4*HFH_CH_W-1:0] shadow_channel;
 
   hfh_hold_shadow #(
       .DATA_W(PQ_W)
@@ -712,7 +768,9 @@ module hfh_hold (
       .promote_data      (shadow_promote_data),
       .free_valid        (shadow_free_valid),
       .free_ready        (shadow_free_ready),
-      .free_handle       (shadow_free_handle)
+      .free_handle       (shadow_free_handle),
+      .entry_valid       (shadow_valid),
+      .entry_channel     (shadow_channel)
   );
 
   wire [H_W-1:0] pq_handle;
@@ -734,7 +792,9 @@ module hfh_hold (
           pq_poff, pq_moff, pq_lenfmt, pq_seqw, pq_time, pq_recovered} = pq_head;
 
   wire replace_valid = done_valid && done_divert && !done_bad;
-  wire place_valid = replace_valid || !pq_empty;
+  wire pq_stale;  // head of a channel reset while it waited
+  wire pq_live = !pq_empty && !pq_stale;
+  wire place_valid = replace_valid || pq_live;
   wire place_ready;
   wire [H_W-1:0] place_handle = replace_valid ? done_handle : pq_handle;
   wire [HFH_CH_W-1:0] place_channel = replace_valid ? done_channel : pq_channel;
@@ -752,7 +812,119 @@ module hfh_hold (
     end
   endfunction
 
-  assign pq_pop = place_ready && !replace_valid && !pq_empty;
+  wire stale_free_ready;
+
+  assign pq_pop = (place_ready && !replace_valid && pq_live) ||
+      (!pq_empty && pq_stale && stale_free_ready);
+
+  // NEW SESSIONS
+  // New-session packets wait in the session table, apart from the segments, until the
+  // old session of their channel has drained.
+  wire session_room;
+  wire [CHANNELS-1:0] session_started;
+  wire [CHANNELS-1:0] session_drain;
+  wire drain_wake_valid;
+  wire [HFH_CH_W-1:0] drain_wake_channel;
+  wire session_offer_valid;
+  wire [PQ_W-1:0] session_offer_data;
+  wire session_offer_wait;
+  wire session_free_valid;
+  wire session_free_ready;
+  wire [H_W-1:0] session_free_handle;
+  wire [CHANNELS-1:0] chan_busy;
+
+  assign slot_place_session = slot_place_new && !session_started[slot_place_channel];
+
+  genvar gn;
+  generate
+    for (gn = 0; gn < S; gn = gn + 1) begin : g_new_ready
+      assign slot_new_ready[gn] = session_started[slot_channel[gn*HFH_CH_W+:HFH_CH_W]] ||
+          session_room;
+    end
+  endgenerate
+
+  hfh_hold_session #(
+      .CHANNELS(CHANNELS),
+      .DATA_W  (PQ_W)
+  ) u_session (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .clear             (clear),
+      .push_valid        (slot_place_valid && slot_place_session),
+      .push_ready        (session_push_ready),
+      .push_data         (slot_request),
+      .push_handle       (slot_place_handle),
+      .push_channel      (slot_place_channel),
+      .push_first        (slot_place_first),
+      .push_top          (slot_place_top),
+      .table_room        (session_room),
+      .started           (session_started),
+      .drain             (session_drain),
+      .drain_wake_valid  (drain_wake_valid),
+      .drain_wake_channel(drain_wake_channel),
+      .dec_new           (dec_valid & dec_new),
+      .dec_channel       ({fix_dec_channel, arb_dec_channel}),
+      .slot_open         (slot_open),
+      .slot_calc         (slot_calc),
+      .slot_channel      (slot_channel),
+      .slot_first        (slot_first),
+      .old_busy          (chan_busy),
+      .arb_wake          (arb_wake),
+      .chan_clear_valid  (arb_chan_clear_valid),
+      .chan_clear_channel(arb_chan_clear_channel),
+      .offer_valid       (session_offer_valid),
+      .offer_data        (session_offer_data),
+      .offer_taken       (slot_offer_taken && use_session),
+      .offer_wait        (session_offer_wait),
+      .grant_valid       (slot_grant_valid && slot_grant_slot == SESSION_SLOT),
+      .grant_action      (slot_grant_action),
+      .promote_valid     (session_promote_valid),
+      .promote_ready     (session_promote_ready),
+      .promote_data      (session_promote_data),
+      .free_valid        (session_free_valid),
+      .free_ready        (session_free_ready),
+      .free_handle       (session_free_handle)
+  );
+
+  // Source register offers go first. A start offer keeps the port from its take until its
+  // grant, so the grant's check state is its own.
+  wire [H_W-1:0] start_handle;
+  wire [HFH_CH_W-1:0] start_channel;
+  wire [HFH_SEQ_W-1:0] start_first;
+  wire [HFH_SEQ_W-1:0] start_end;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [HFH_CNT_W-1:0] start_index;  // always 0 for a new-session packet
+  wire [2:0] start_top;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [HFH_CNT_W-1:0] start_count;
+  wire [HFH_PLEN_W-1:0] start_plen;
+  wire [HFH_POFF_W-1:0] start_poff;
+  wire [HFH_MOFF_W-1:0] start_moff;
+  wire [3:0] start_lenfmt;
+  wire [3:0] start_seqw;
+  wire [HFH_TS_W-1:0] start_time;
+  wire start_recovered;
+
+  assign {start_handle, start_channel, start_first, start_end, start_index, start_count,
+          start_top, start_plen, start_poff, start_moff, start_lenfmt, start_seqw, start_time,
+          start_recovered} = session_offer_data;
+
+  assign use_session = session_offer_wait || (!slots_offer_valid && session_offer_valid);
+  assign slot_offer_valid = use_session ? session_offer_valid : slots_offer_valid;
+  assign slot_offer_slot = use_session ? SESSION_SLOT : slots_offer_slot;
+  assign slot_offer_handle = use_session ? start_handle : slots_offer_handle;
+  assign slot_offer_channel = use_session ? start_channel : slots_offer_channel;
+  assign slot_offer_first = use_session ? start_first : slots_offer_first;
+  assign slot_offer_end = use_session ? start_end : slots_offer_end;
+  assign slot_offer_count = use_session ? start_count : slots_offer_count;
+  assign slot_offer_plen = use_session ? start_plen : slots_offer_plen;
+  assign slot_offer_poff = use_session ? start_poff : slots_offer_poff;
+  assign slot_offer_moff = use_session ? start_moff : slots_offer_moff;
+  assign slot_offer_lenfmt = use_session ? start_lenfmt : slots_offer_lenfmt;
+  assign slot_offer_seqw = use_session ? start_seqw : slots_offer_seqw;
+  assign slot_offer_time = use_session ? start_time : slots_offer_time;
+  assign slot_offer_recovered = use_session ? start_recovered : slots_offer_flags[2];
+  assign slot_offer_res = use_session || slots_offer_res;
 
   // CHANNELS
   wire [CHANNELS-1:0] head_valid;
@@ -765,6 +937,8 @@ module hfh_hold (
   wire [CHANNELS-1:0] offer_want;
   wire [CHANNELS-1:0] lock;
   wire [CHANNELS-1:0] busy;
+  wire [CHANNELS-1:0] placing;
+  wire [CHANNELS-1:0] seg_any;
   wire entry_valid;
   wire [HFH_CH_W-1:0] entry_channel;
   wire pop_valid;
@@ -798,6 +972,9 @@ module hfh_hold (
     if (slot_wake_valid) begin
       wake[slot_wake_channel] = 1'b1;
     end
+    if (drain_wake_valid) begin
+      wake[drain_wake_channel] = 1'b1;
+    end
   end
 
   hfh_hold_chan #(
@@ -816,6 +993,7 @@ module hfh_hold (
       .place_top         (place_top),
       .place_failed      (handle_failed[place_handle]),
       .wake_in           (wake),
+      .drain             (session_drain),
       .chan_clear_valid  (arb_chan_clear_valid),
       .chan_clear_channel(arb_chan_clear_channel),
       .gap_rel_valid     (gap_rel_valid),
@@ -854,6 +1032,8 @@ module hfh_hold (
       .walk_head         (walk_head),
       .walk_tail         (walk_tail),
       .busy              (busy),
+      .placing           (placing),
+      .seg_any           (seg_any),
       .entry_valid       (entry_valid),
       .entry_channel     (entry_channel),
       .free_valid        (chan_free_valid),
@@ -922,8 +1102,9 @@ module hfh_hold (
       .slot_offer_lenfmt   (slot_offer_lenfmt),
       .slot_offer_seqw     (slot_offer_seqw),
       .slot_offer_time     (slot_offer_time),
-      .slot_offer_recovered(slot_offer_flags[2]),
+      .slot_offer_recovered(slot_offer_recovered),
       .slot_offer_res      (slot_offer_res),
+      .slot_offer_start    (use_session),
       .slot_offer_taken    (slot_offer_taken),
       .slot_grant_valid    (slot_grant_valid),
       .slot_grant_slot     (slot_grant_slot),
@@ -986,21 +1167,70 @@ module hfh_hold (
       .force_channel       (offer_force_channel)
   );
 
+  // CHANNELS WITH KEPT PACKETS
+  // New-session packets do not count until they are placed.
+  wire [HFH_CH_W-1:0] pq_push_channel = shadow_promote_valid ?
+      shadow_promote_data[PQ_W-H_W-1-:HFH_CH_W] : slot_to_queue ? slot_place_channel :
+      session_promote_data[PQ_W-H_W-1-:HFH_CH_W];
+
+  hfh_hold_busy #(
+      .CHANNELS(CHANNELS)
+  ) u_busy (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .clear             (clear),
+      .dec_valid         (dec_valid & ~dec_new),
+      .dec_action        (dec_action),
+      .dec_channel       ({fix_dec_channel, arb_dec_channel}),
+      .slot_kept         (slot_kept),
+      .slot_channel      (slot_channel),
+      .queue_push        (pq_push),
+      .queue_push_channel(pq_push_channel),
+      .queue_pop         (pq_pop),
+      .replace_valid     (replace_valid),
+      .replace_channel   (done_channel),
+      .placing           (placing),
+      .seg_any           (seg_any),
+      .lock              (lock),
+      .shadow_valid      (shadow_valid),
+      .shadow_channel    (shadow_channel),
+      .pend_valid        (pend_valid),
+      .pend_channel      (pend_channel),
+      .chan_clear_valid  (arb_chan_clear_valid),
+      .chan_clear_channel(arb_chan_clear_channel),
+      .queue_stale       (pq_stale),
+      .hold_chan_busy    (chan_busy)
+  );
+
+  generate
+    if (CHANNELS < HFH_CHANNELS) begin : g_busy_pad
+      assign hold_chan_busy = {{(HFH_CHANNELS - CHANNELS) {1'b0}}, chan_busy};
+    end else begin : g_busy_full
+      assign hold_chan_busy = chan_busy;
+    end
+  endgenerate
+
   // FREES
   // One free per cycle: source registers first, because a register must settle before its
   // source's next packet, then shadows, finished releases, offers and placements.
   wire done_free = done_valid && !(done_divert && !done_bad);
   wire before_done = slot_free_valid || shadow_free_valid;
 
-  assign free_valid = before_done || done_free || offer_free_valid || chan_free_valid;
+  wire stale_free_valid = !pq_empty && pq_stale;
+
+  assign free_valid = before_done || done_free || offer_free_valid || chan_free_valid ||
+      session_free_valid || stale_free_valid;
   assign free_handle = slot_free_valid ? slot_free_handle :
       shadow_free_valid ? shadow_free_handle : done_free ? done_handle :
-      offer_free_valid ? offer_free_handle : chan_free_handle;
+      offer_free_valid ? offer_free_handle : chan_free_valid ? chan_free_handle :
+      session_free_valid ? session_free_handle : pq_handle;
   assign slot_free_ready = free_ready;
   assign shadow_free_ready = free_ready && !slot_free_valid;
   assign done_ready = done_free ? free_ready && !before_done : place_ready;
   assign offer_free_ready = free_ready && !before_done && !done_free;
   assign chan_free_ready = free_ready && !before_done && !done_free && !offer_free_valid;
+  assign session_free_ready = chan_free_ready && !chan_free_valid;
+  assign stale_free_ready = session_free_ready && !session_free_valid;
 
   // FORCED RELEASES AND EVENTS
   // A forced release from the offer engine waits while the channel pipeline forces one.

@@ -14,6 +14,7 @@ module hfh_hold_chan (
     place_top,
     place_failed,
     wake_in,
+    drain,
     chan_clear_valid,
     chan_clear_channel,
     gap_rel_valid,
@@ -52,6 +53,8 @@ module hfh_hold_chan (
     walk_head,
     walk_tail,
     busy,
+    placing,
+    seg_any,
     entry_valid,
     entry_channel,
     free_valid,
@@ -102,6 +105,7 @@ module hfh_hold_chan (
 
   // EVENTS THAT MOVE A CHANNEL
   input wire [CHANNELS-1:0] wake_in;
+  input wire [CHANNELS-1:0] drain;  // release every range, the session has switched
   input wire chan_clear_valid;
   input wire [HFH_CH_W-1:0] chan_clear_channel;
   input wire gap_rel_valid;
@@ -150,6 +154,8 @@ module hfh_hold_chan (
   output reg [K*H_W-1:0] walk_head;
   output reg [K*H_W-1:0] walk_tail;
   output wire [CHANNELS-1:0] busy;
+  output reg [CHANNELS-1:0] placing;  // a placement is in the pipeline
+  output reg [CHANNELS-1:0] seg_any;
   output wire entry_valid;
   output wire [HFH_CH_W-1:0] entry_channel;
   output wire free_valid;
@@ -398,213 +404,111 @@ module hfh_hold_chan (
   // STAGE 3: SEGMENT UPDATE
   // The update is worked out on a copy of the channel's segments and written back at the
   // end of the cycle. Range events are collected and sent one per cycle afterwards.
-  reg [K-1:0] v;
-  reg [K*HFH_SEQ_W-1:0] first;
-  reg [K*HFH_SEQ_W-1:0] last;
-  reg [K*H_W-1:0] head;
-  reg [K*H_W-1:0] tail;
-  reg [K*K_W-1:0] rank;
-  reg [K-1:0] opened;
-  reg [K-1:0] asked;
-  reg [K-1:0] lo;
-  reg [K-1:0] hi;
-  reg [K-1:0] dup;
-  reg [K-1:0] exp_ge_first;  // after the update
-  reg [K-1:0] exp_ge_end;
-  reg [K_W:0] hi_count;
-  reg [K_W:0] below;
-  reg [K_W-1:0] lo_slot;
-  reg [K_W-1:0] hi_slot;
-  reg [K_W-1:0] new_slot;
-  reg new_free;
-  reg c3_drop;
-  reg c3_force;
-  reg c3_link;
-  reg [H_W-1:0] c3_link_addr;
-  reg [H_W-1:0] c3_link_data;
-  reg c3_link2;
-  reg [H_W-1:0] c3_link2_addr;
-  reg [H_W-1:0] c3_link2_data;
-  reg c3_walk;
-  reg [K-1:0] walk_snapshot;
-  reg [K-1:0] ev_close;
-  reg [K-1:0] ev_open;
-  reg [K-1:0] ev_update;
-  reg [K*HFH_SEQ_W-1:0] ev_lower;
-  reg c3_offer;
-  reg c3_rel;
-  reg [HFH_SEQ_W-1:0] c3_rel_end;
-  reg [H_W-1:0] c3_head;
-  reg [HFH_SEQ_W-1:0] c3_head_first;
-  reg c3_head_valid;
-  reg [K_W-1:0] prev;
-  reg has_prev;
-  reg lower_is_exp;
+  wire [K-1:0] v;
+  wire [K*HFH_SEQ_W-1:0] first;
+  wire [K*HFH_SEQ_W-1:0] last;
+  wire [K*H_W-1:0] head;
+  wire [K*H_W-1:0] tail;
+  wire [K*K_W-1:0] rank;
+  wire [K-1:0] opened;
+  wire [K-1:0] asked;
+  wire c3_drop;
+  wire c3_force;
+  wire c3_link;
+  wire [H_W-1:0] c3_link_addr;
+  wire [H_W-1:0] c3_link_data;
+  wire [K-2:0] c3_more;  // link writes after the first, in order
+  wire [(K-1)*H_W-1:0] c3_more_addr;
+  wire [(K-1)*H_W-1:0] c3_more_data;
+  wire c3_walk;
+  wire [K-1:0] walk_snapshot;
+  wire [K-1:0] ev_close;
+  wire [K-1:0] ev_open;
+  wire [K-1:0] ev_update;
+  wire [K*HFH_SEQ_W-1:0] ev_lower;
+  wire c3_offer;
+  wire c3_rel;
+  wire [HFH_SEQ_W-1:0] c3_rel_end;
+  wire [H_W-1:0] c3_head;
+  wire [HFH_SEQ_W-1:0] c3_head_first;
+  wire c3_head_valid;
+  reg [K-1:0] c3_seg_valid;
+  reg [K*HFH_SEQ_W-1:0] c3_seg_first;
+  reg [K*HFH_SEQ_W-1:0] c3_seg_end;
+  reg [K*H_W-1:0] c3_seg_head;
+  reg [K*H_W-1:0] c3_seg_tail;
+  reg [K*K_W-1:0] c3_seg_rank;
+  reg [K-1:0] c3_seg_open;
+  reg [K-1:0] c3_seg_ask;
 
-  always @* begin : b_update
+  always @* begin : b_c3_read
     integer k;
-    integer j;
 
     for (k = 0; k < K; k = k + 1) begin
-      v[k] = seg_valid_q[c3_channel_q*K+k];
-      first[k*HFH_SEQ_W+:HFH_SEQ_W] = seg_first_q[(c3_channel_q*K+k)*HFH_SEQ_W+:HFH_SEQ_W];
-      last[k*HFH_SEQ_W+:HFH_SEQ_W] = seg_end_q[(c3_channel_q*K+k)*HFH_SEQ_W+:HFH_SEQ_W];
-      head[k*H_W+:H_W] = seg_head_q[(c3_channel_q*K+k)*H_W+:H_W];
-      tail[k*H_W+:H_W] = seg_tail_q[(c3_channel_q*K+k)*H_W+:H_W];
-      rank[k*K_W+:K_W] = seg_rank_q[(c3_channel_q*K+k)*K_W+:K_W];
-      opened[k] = open_q[c3_channel_q*K+k];
-      asked[k] = ask_q[c3_channel_q*K+k];
-    end
-    exp_ge_first = c3_exp_ge_first_q;
-    exp_ge_end = c3_exp_ge_end_q;
-    lo = v & c3_s_ge_first_q & c3_end_ge_s_q;
-    hi = v & ~c3_s_ge_first_q & c3_e_ge_first_q;
-    dup = lo & c3_end_ge_e_q;
-    hi_count = {(K_W + 1) {1'b0}};
-    below = {(K_W + 1) {1'b0}};
-    lo_slot = {K_W{1'b0}};
-    hi_slot = {K_W{1'b0}};
-    new_slot = {K_W{1'b0}};
-    new_free = 1'b0;
-    for (k = K - 1; k >= 0; k = k - 1) begin
-      if (lo[k]) begin
-        lo_slot = k[K_W-1:0];
-      end
-      if (hi[k]) begin
-        hi_slot = k[K_W-1:0];
-      end
-      if (!v[k]) begin
-        new_slot = k[K_W-1:0];
-        new_free = 1'b1;
-      end
-    end
-    for (k = 0; k < K; k = k + 1) begin
-      hi_count = hi_count + {{K_W{1'b0}}, hi[k]};
-      below = below + {{K_W{1'b0}}, v[k] && c3_s_ge_first_q[k]};
-    end
-
-    c3_drop = 1'b0;
-    c3_force = 1'b0;
-    c3_link = 1'b0;
-    c3_link_addr = {H_W{1'b0}};
-    c3_link_data = {H_W{1'b0}};
-    c3_link2 = 1'b0;
-    c3_link2_addr = {H_W{1'b0}};
-    c3_link2_data = {H_W{1'b0}};
-    c3_walk = 1'b0;
-
-    // PLACEMENT
-    if (c3_op_q == OP_PLACE) begin
-      if (c3_failed_q || hi_count > 1 || (!(|lo) && !(|hi) && !new_free)) begin
-        // A store failure, a fifth segment, or a packet that spans a whole segment drops the
-        // packet and asks the gap unit to release the head range.
-        c3_drop  = 1'b1;
-        c3_force = 1'b1;
-      end else if (|dup) begin
-        c3_drop = 1'b1;
-      end else if ((|lo) && (|hi)) begin
-        c3_link = 1'b1;
-        c3_link_addr = tail[lo_slot*H_W+:H_W];
-        c3_link_data = c3_handle_q;
-        c3_link2 = 1'b1;
-        c3_link2_addr = c3_handle_q;
-        c3_link2_data = head[hi_slot*H_W+:H_W];
-        tail[lo_slot*H_W+:H_W] = tail[hi_slot*H_W+:H_W];
-        last[lo_slot*HFH_SEQ_W+:HFH_SEQ_W] = c3_end_ge_e_q[hi_slot] ?
-            last[hi_slot*HFH_SEQ_W+:HFH_SEQ_W] : c3_end_q;
-        exp_ge_end[lo_slot] = c3_end_ge_e_q[hi_slot] ? c3_exp_ge_end_q[hi_slot] : c3_exp_ge_e_q;
-        v[hi_slot] = 1'b0;
-        for (k = 0; k < K; k = k + 1) begin
-          if (v[k] && rank[k*K_W+:K_W] > rank[hi_slot*K_W+:K_W]) begin
-            rank[k*K_W+:K_W] = rank[k*K_W+:K_W] - 1'b1;
-          end
-        end
-      end else if (|lo) begin
-        c3_link = 1'b1;
-        c3_link_addr = tail[lo_slot*H_W+:H_W];
-        c3_link_data = c3_handle_q;
-        tail[lo_slot*H_W+:H_W] = c3_handle_q;
-        last[lo_slot*HFH_SEQ_W+:HFH_SEQ_W] = c3_end_q;
-        exp_ge_end[lo_slot] = c3_exp_ge_e_q;
-      end else if (|hi) begin
-        c3_link = 1'b1;
-        c3_link_addr = c3_handle_q;
-        c3_link_data = head[hi_slot*H_W+:H_W];
-        head[hi_slot*H_W+:H_W] = c3_handle_q;
-        first[hi_slot*HFH_SEQ_W+:HFH_SEQ_W] = c3_first_q;
-        exp_ge_first[hi_slot] = c3_exp_ge_s_q;
-        if (!c3_end_ge_e_q[hi_slot]) begin
-          last[hi_slot*HFH_SEQ_W+:HFH_SEQ_W] = c3_end_q;
-          exp_ge_end[hi_slot] = c3_exp_ge_e_q;
-        end
-      end else begin
-        for (k = 0; k < K; k = k + 1) begin
-          if (v[k] && rank[k*K_W+:K_W] >= below[K_W-1:0]) begin
-            rank[k*K_W+:K_W] = rank[k*K_W+:K_W] + 1'b1;
-          end
-        end
-        v[new_slot] = 1'b1;
-        first[new_slot*HFH_SEQ_W+:HFH_SEQ_W] = c3_first_q;
-        last[new_slot*HFH_SEQ_W+:HFH_SEQ_W] = c3_end_q;
-        head[new_slot*H_W+:H_W] = c3_handle_q;
-        tail[new_slot*H_W+:H_W] = c3_handle_q;
-        rank[new_slot*K_W+:K_W] = below[K_W-1:0];
-        opened[new_slot] = 1'b0;
-        asked[new_slot] = 1'b0;
-        exp_ge_first[new_slot] = c3_exp_ge_s_q;
-        exp_ge_end[new_slot] = c3_exp_ge_e_q;
-      end
-    end
-
-    // CHANNEL RESET
-    walk_snapshot = v;
-    if (c3_op_q == OP_CLEAR) begin
-      c3_walk = |v;
-      v = {K{1'b0}};
-    end
-
-    // RANGES AFTER THE UPDATE
-    // The range before a segment runs from E, or from the end of the segment below when
-    // that end is beyond E, to the segment's first sequence.
-    ev_close = {K{1'b0}};
-    ev_open = {K{1'b0}};
-    ev_update = {K{1'b0}};
-    ev_lower = {(K * HFH_SEQ_W) {1'b0}};
-    c3_offer = 1'b0;
-    c3_rel = 1'b0;
-    c3_rel_end = {HFH_SEQ_W{1'b0}};
-    c3_head_valid = 1'b0;
-    c3_head = {H_W{1'b0}};
-    c3_head_first = {HFH_SEQ_W{1'b0}};
-    for (k = 0; k < K; k = k + 1) begin
-      has_prev = 1'b0;
-      prev = {K_W{1'b0}};
-      for (j = 0; j < K; j = j + 1) begin
-        if (v[j] && v[k] && rank[j*K_W+:K_W] + 1'b1 == rank[k*K_W+:K_W]) begin
-          has_prev = 1'b1;
-          prev = j[K_W-1:0];
-        end
-      end
-      lower_is_exp = !has_prev || exp_ge_end[prev];
-      ev_lower[k*HFH_SEQ_W+:HFH_SEQ_W] = lower_is_exp ? c3_expect_q :
-          last[prev*HFH_SEQ_W+:HFH_SEQ_W];
-      if (opened[k] && !(v[k] && !exp_ge_first[k])) begin
-        ev_close[k] = 1'b1;
-      end else if (!opened[k] && v[k] && !exp_ge_first[k]) begin
-        ev_open[k] = 1'b1;
-      end else if (opened[k] && (c3_op_q == OP_PLACE || lower_is_exp)) begin
-        ev_update[k] = 1'b1;
-      end
-      if (v[k] && rank[k*K_W+:K_W] == {K_W{1'b0}}) begin
-        c3_head_valid = 1'b1;
-        c3_head = head[k*H_W+:H_W];
-        c3_head_first = first[k*HFH_SEQ_W+:HFH_SEQ_W];
-        c3_offer = exp_ge_first[k];
-        c3_rel = !exp_ge_first[k] && (|asked);
-        c3_rel_end = first[k*HFH_SEQ_W+:HFH_SEQ_W];
-      end
+      c3_seg_valid[k] = seg_valid_q[c3_channel_q*K+k];
+      c3_seg_first[k*HFH_SEQ_W+:HFH_SEQ_W] = seg_first_q[(c3_channel_q*K+k)*HFH_SEQ_W+:HFH_SEQ_W];
+      c3_seg_end[k*HFH_SEQ_W+:HFH_SEQ_W] = seg_end_q[(c3_channel_q*K+k)*HFH_SEQ_W+:HFH_SEQ_W];
+      c3_seg_head[k*H_W+:H_W] = seg_head_q[(c3_channel_q*K+k)*H_W+:H_W];
+      c3_seg_tail[k*H_W+:H_W] = seg_tail_q[(c3_channel_q*K+k)*H_W+:H_W];
+      c3_seg_rank[k*K_W+:K_W] = seg_rank_q[(c3_channel_q*K+k)*K_W+:K_W];
+      c3_seg_open[k] = open_q[c3_channel_q*K+k];
+      c3_seg_ask[k] = ask_q[c3_channel_q*K+k];
     end
   end
+
+  hfh_hold_update u_update (
+      .op             (c3_op_q),
+      .pkt_handle     (c3_handle_q),
+      .pkt_first      (c3_first_q),
+      .pkt_end        (c3_end_q),
+      .expect_seq     (c3_expect_q),
+      .failed         (c3_failed_q),
+      .drain_now      (drain[c3_channel_q]),
+      .s_ge_first     (c3_s_ge_first_q),
+      .end_ge_s       (c3_end_ge_s_q),
+      .e_ge_first     (c3_e_ge_first_q),
+      .end_ge_e       (c3_end_ge_e_q),
+      .exp_ge_first_in(c3_exp_ge_first_q),
+      .exp_ge_end_in  (c3_exp_ge_end_q),
+      .exp_ge_s       (c3_exp_ge_s_q),
+      .exp_ge_e       (c3_exp_ge_e_q),
+      .in_valid       (c3_seg_valid),
+      .in_first       (c3_seg_first),
+      .in_last        (c3_seg_end),
+      .in_head        (c3_seg_head),
+      .in_tail        (c3_seg_tail),
+      .in_rank        (c3_seg_rank),
+      .in_opened      (c3_seg_open),
+      .in_asked       (c3_seg_ask),
+      .v              (v),
+      .first          (first),
+      .last           (last),
+      .head           (head),
+      .tail           (tail),
+      .rank           (rank),
+      .opened         (opened),
+      .asked          (asked),
+      .ev_close       (ev_close),
+      .ev_open        (ev_open),
+      .ev_update      (ev_update),
+      .ev_lower       (ev_lower),
+      .drop           (c3_drop),
+      .forced         (c3_force),
+      .link           (c3_link),
+      .link_addr      (c3_link_addr),
+      .link_data      (c3_link_data),
+      .more           (c3_more),
+      .more_addr      (c3_more_addr),
+      .more_data      (c3_more_data),
+      .walk           (c3_walk),
+      .walk_snapshot  (walk_snapshot),
+      .offer          (c3_offer),
+      .rel            (c3_rel),
+      .rel_end        (c3_rel_end),
+      .front_handle   (c3_head),
+      .front_first    (c3_head_first),
+      .front_valid    (c3_head_valid)
+  );
 
   // EVENT EMITTER
   reg em_busy_q;
@@ -616,13 +520,15 @@ module hfh_hold_chan (
   reg [K*HFH_SEQ_W-1:0] em_lower_q;
   reg [K*HFH_SEQ_W-1:0] em_first_q;
   reg em_force_q;
-  reg link2_q;
-  reg [H_W-1:0] link2_addr_q;
-  reg [H_W-1:0] link2_data_q;
+  reg em_overflow_q;  // the forced release is for a packet the store could not keep
+  reg [K-2:0] link_more_q;  // link writes still to go, lowest first
+  reg [(K-1)*H_W-1:0] link_more_addr_q;
+  reg [(K-1)*H_W-1:0] link_more_data_q;
   reg drop_q;
   reg [H_W-1:0] drop_handle_q;
 
-  wire c3_fire = c3_valid_q && !em_busy_q && !link2_q && !drop_q && !(c3_walk && !walk_ready);
+  wire c3_fire = c3_valid_q && !em_busy_q && !(|link_more_q) && !drop_q &&
+      !(c3_walk && !walk_ready);
   assign stall = c3_valid_q && !c3_fire;
   assign free_valid = drop_q;
   assign free_handle = drop_handle_q;
@@ -672,7 +578,8 @@ module hfh_hold_chan (
       em_real_q <= {K{1'b0}};
       em_update_q <= {K{1'b0}};
       em_force_q <= 1'b0;
-      link2_q <= 1'b0;
+      em_overflow_q <= 1'b0;
+      link_more_q <= {(K - 1) {1'b0}};
       drop_q <= 1'b0;
       rng_valid <= 1'b0;
       rng_force_valid <= 1'b0;
@@ -684,7 +591,8 @@ module hfh_hold_chan (
       em_real_q <= {K{1'b0}};
       em_update_q <= {K{1'b0}};
       em_force_q <= 1'b0;
-      link2_q <= 1'b0;
+      em_overflow_q <= 1'b0;
+      link_more_q <= {(K - 1) {1'b0}};
       drop_q <= 1'b0;
       rng_valid <= 1'b0;
       rng_force_valid <= 1'b0;
@@ -701,13 +609,13 @@ module hfh_hold_chan (
         em_update_q <= rem_update;
         if (em_force_q) begin
           rng_force_valid <= 1'b1;
-          overflow_event <= 1'b1;
+          overflow_event <= em_overflow_q;
           em_force_q <= 1'b0;
         end
         em_busy_q <= |(rem_close | rem_open | rem_real | rem_update);
       end
-      if (link2_q) begin
-        link2_q <= 1'b0;
+      if (|link_more_q) begin
+        link_more_q <= link_more_q >> 1;
       end
       if (drop_q && free_ready) begin
         drop_q <= 1'b0;
@@ -719,7 +627,8 @@ module hfh_hold_chan (
         em_real_q <= ev_open;
         em_update_q <= ev_update;
         em_force_q <= c3_force;
-        link2_q <= c3_link2;
+        em_overflow_q <= c3_force && c3_failed_q;
+        link_more_q <= c3_more;
         drop_q <= c3_drop;
       end
     end
@@ -730,10 +639,13 @@ module hfh_hold_chan (
       em_channel_q <= c3_channel_q;
       em_lower_q <= ev_lower;
       em_first_q <= first;
-      link2_addr_q <= c3_link2_addr;
-      link2_data_q <= c3_link2_data;
+      link_more_addr_q <= c3_more_addr;
+      link_more_data_q <= c3_more_data;
       drop_handle_q <= c3_handle_q;
       rng_force_channel <= c3_channel_q;
+    end else if (|link_more_q) begin
+      link_more_addr_q <= link_more_addr_q >> H_W;
+      link_more_data_q <= link_more_data_q >> H_W;
     end
     if (em_busy_q) begin
       rng_kind <= em_kind;
@@ -746,10 +658,10 @@ module hfh_hold_chan (
 
   // LINK AND WALK OUTPUTS
   always @* begin
-    link_we = (c3_fire && c3_link) || link2_q;
-    link_addr = link2_q ? link2_addr_q : c3_link_addr;
-    link_data = link2_q ? link2_data_q : c3_link_data;
-    walk_valid = c3_valid_q && c3_walk && !em_busy_q && !link2_q && !drop_q;
+    link_we = (c3_fire && c3_link) || link_more_q[0];
+    link_addr = link_more_q[0] ? link_more_addr_q[0+:H_W] : c3_link_addr;
+    link_data = link_more_q[0] ? link_more_data_q[0+:H_W] : c3_link_data;
+    walk_valid = c3_valid_q && c3_walk && !em_busy_q && !(|link_more_q) && !drop_q;
     walk_mask = walk_snapshot;
     walk_head = head;
     walk_tail = tail;
@@ -815,6 +727,7 @@ module hfh_hold_chan (
       clear_pending_q <= 1'b0;
       clear_channel_q <= {HFH_CH_W{1'b0}};
       released_event <= 1'b0;
+      placing <= {CHANNELS{1'b0}};
     end else if (clear) begin
       seg_valid_q <= {(CHANNELS * K) {1'b0}};
       open_q <= {(CHANNELS * K) {1'b0}};
@@ -826,6 +739,7 @@ module hfh_hold_chan (
       rel_want <= {CHANNELS{1'b0}};
       clear_pending_q <= 1'b0;
       released_event <= 1'b0;
+      placing <= {CHANNELS{1'b0}};
     end else begin
       released_event <= rel_done_valid;
       if (c0_fire && c0_op_d == OP_CLEAR) begin
@@ -839,9 +753,11 @@ module hfh_hold_chan (
       for (c = 0; c < CHANNELS; c = c + 1) begin
         // OPERATIONS AND WAKE-UPS
         if (entry_we[c]) begin
-          busy_q[c] <= 1'b1;
+          busy_q[c]  <= 1'b1;
+          placing[c] <= c0_op_d == OP_PLACE;
         end else if (c3_we[c]) begin
-          busy_q[c] <= 1'b0;
+          busy_q[c]  <= 1'b0;
+          placing[c] <= 1'b0;
         end
         if (gap_we[c] || pop_we[c] || rel_done_we[c]) begin
           wake_q[c] <= 1'b1;
@@ -898,6 +814,14 @@ module hfh_hold_chan (
           rel_want[c]   <= 1'b0;
         end
       end
+    end
+  end
+
+  always @* begin : b_seg_any
+    integer c;
+
+    for (c = 0; c < CHANNELS; c = c + 1) begin
+      seg_any[c] = |seg_valid_q[c*K+:K];
     end
   end
 

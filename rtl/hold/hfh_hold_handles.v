@@ -30,6 +30,7 @@ module hfh_hold_handles (
   localparam COUNT_W = HFH_HANDLE_W + 1;
   localparam PREFETCH = 4;
   localparam [COUNT_W-1:0] ALL_HANDLES = HFH_HANDLES;
+  localparam [COUNT_W-1:0] FIRST_FRESH = S;
 
   input wire clk;
   input wire rst_n;
@@ -268,27 +269,34 @@ module hfh_hold_handles (
 
   assign pf_pop = give_list;
 
+  // Handles 0 to 4 are ready from the reset, so every source can keep a packet decided in
+  // the first cycle after a reset or clear.
   always @(posedge clk or negedge rst_n) begin : b_ready
     integer g;
 
     if (!rst_n) begin
-      hdl_valid <= {S{1'b0}};
-      hdl_handle <= {(S * H_W) {1'b0}};
-      fresh_q <= {COUNT_W{1'b0}};
+      hdl_valid <= {S{1'b1}};
+      for (g = 0; g < S; g = g + 1) begin
+        hdl_handle[g*H_W+:H_W] <= g[H_W-1:0];
+      end
+      fresh_q <= FIRST_FRESH;
       wr_ptr_q <= {H_W{1'b0}};
       rd_ptr_q <= {H_W{1'b0}};
       listed_q <= {COUNT_W{1'b0}};
-      free_total_q <= ALL_HANDLES;
+      free_total_q <= ALL_HANDLES - FIRST_FRESH;
       read_q <= 1'b0;
       read2_q <= 1'b0;
       read_handle_q <= {H_W{1'b0}};
     end else if (clear) begin
-      hdl_valid <= {S{1'b0}};
-      fresh_q <= {COUNT_W{1'b0}};
+      hdl_valid <= {S{1'b1}};
+      for (g = 0; g < S; g = g + 1) begin
+        hdl_handle[g*H_W+:H_W] <= g[H_W-1:0];
+      end
+      fresh_q <= FIRST_FRESH;
       wr_ptr_q <= {H_W{1'b0}};
       rd_ptr_q <= {H_W{1'b0}};
       listed_q <= {COUNT_W{1'b0}};
-      free_total_q <= ALL_HANDLES;
+      free_total_q <= ALL_HANDLES - FIRST_FRESH;
       read_q <= 1'b0;
       read2_q <= 1'b0;
     end else begin

@@ -44,6 +44,7 @@ module hfh_hold_offer (
     slot_offer_time,
     slot_offer_recovered,
     slot_offer_res,
+    slot_offer_start,
     slot_offer_taken,
     slot_grant_valid,
     slot_grant_slot,
@@ -140,6 +141,7 @@ module hfh_hold_offer (
   localparam [ST_W-1:0] ST_WAIT = 3'd4;
   localparam [ST_W-1:0] ST_FREE = 3'd5;
   localparam [ST_W-1:0] ST_POST = 3'd6;
+  localparam [ST_W-1:0] ST_NEXT = 3'd7;  // read the descriptor after a dropped head
 
   localparam ORIGIN_W = 2;
   localparam [ORIGIN_W-1:0] FROM_HEAD = 2'd0;
@@ -195,6 +197,7 @@ module hfh_hold_offer (
   input wire [HFH_TS_W-1:0] slot_offer_time;
   input wire slot_offer_recovered;
   input wire slot_offer_res;
+  input wire slot_offer_start;  // first packet of a new session
   output wire slot_offer_taken;
   output reg slot_grant_valid;
   output reg [SRC_W-1:0] slot_grant_slot;
@@ -290,6 +293,7 @@ module hfh_hold_offer (
     desc_first
   };
   wire desc_re;
+  wire [H_W-1:0] desc_raddr;
   wire [DESC_W-1:0] desc_rdata;
   wire link_re;
   wire [H_W-1:0] link_raddr;
@@ -305,7 +309,7 @@ module hfh_hold_offer (
       .waddr(desc_handle),
       .wdata(desc_wdata),
       .re   (desc_re),
-      .raddr(read_handle),
+      .raddr(desc_raddr),
       .rdata(desc_rdata)
   );
 
@@ -382,6 +386,7 @@ module hfh_hold_offer (
   reg slot_busy_q;  // a source register offer is in flight or its grant is being taken
   reg [SRC_W-1:0] slot_q;
   reg free_q;
+  reg next_data_q;  // descriptor after a dropped head on the read port
   reg [H_W-1:0] free_handle_q;
   reg [H_W-1:0] walk_data_q;
   reg [H_W-1:0] walk_handle_q;
@@ -397,7 +402,8 @@ module hfh_hold_offer (
 
   // READ PORTS
   // The reset walk reads links only in cycles when no head is read.
-  assign desc_re = start_head;
+  assign desc_re = start_head || state_q == ST_NEXT;
+  assign desc_raddr = state_q == ST_NEXT ? next_q : read_handle;
   assign link_re = start_head || walk_read;
   assign link_raddr = start_head ? read_handle : walk_handle_q;
 
@@ -410,13 +416,16 @@ module hfh_hold_offer (
       hold_cand_valid <= 1'b0;
       slot_busy_q <= 1'b0;
       free_q <= 1'b0;
+      next_data_q <= 1'b0;
     end else if (clear) begin
       state_q <= ST_IDLE;
+      next_data_q <= 1'b0;
       lock <= {CHANNELS{1'b0}};
       hold_cand_valid <= 1'b0;
       slot_busy_q <= 1'b0;
       free_q <= 1'b0;
     end else begin
+      next_data_q <= state_q == ST_NEXT;
       if (slot_grant_valid) begin
         slot_busy_q <= 1'b0;
       end
@@ -442,7 +451,7 @@ module hfh_hold_offer (
           // A packet the store could not keep is dropped at the head.
           if (handle_failed[hold_cand_handle]) begin
             free_q  <= 1'b1;
-            state_q <= ST_FREE;
+            state_q <= ST_NEXT;
           end else begin
             hold_cand_valid <= 1'b1;
             state_q <= ST_CAND;
@@ -455,9 +464,10 @@ module hfh_hold_offer (
           end
         end
         ST_WAIT: begin
+          // A head answered SHADOW stays at the head like one answered HOLD. The winner's
+          // check wakes the channel, and the next offer is then discarded or released.
           if (arb_grant_valid) begin
-            if (origin_q == FROM_HEAD &&
-                (arb_grant_action == HFH_ACT_DISCARD || arb_grant_action == HFH_ACT_SHADOW)) begin
+            if (origin_q == FROM_HEAD && arb_grant_action == HFH_ACT_DISCARD) begin
               free_q  <= 1'b1;
               state_q <= ST_FREE;
             end else begin
@@ -472,9 +482,15 @@ module hfh_hold_offer (
           end
           state_q <= ST_IDLE;
         end
+        ST_NEXT: begin
+          state_q <= ST_FREE;
+        end
         default: begin
+          // The channel stays locked until the segment update of a dropped head is sent.
           if (free_ready) begin
             free_q <= 1'b0;
+          end
+          if ((!free_q || free_ready) && !next_data_q) begin
             lock[chan_q] <= 1'b0;
             state_q <= ST_IDLE;
           end
@@ -494,8 +510,8 @@ module hfh_hold_offer (
       hold_cand_seq <= slot_offer_first;
       hold_cand_count <= slot_offer_count;
       hold_cand_index <= {HFH_CNT_W{1'b0}};
-      hold_cand_good <= 1'b0;
-      hold_cand_start <= 1'b0;
+      hold_cand_good <= slot_offer_start;
+      hold_cand_start <= slot_offer_start;
       hold_cand_recovered <= slot_offer_recovered;
       desc_q[D_FIRST+:HFH_SEQ_W] <= slot_offer_first;
       desc_q[D_INDEX+:HFH_CNT_W] <= {HFH_CNT_W{1'b0}};
@@ -560,11 +576,11 @@ module hfh_hold_offer (
       slot_grant_valid <= 1'b0;
       force_valid <= 1'b0;
     end else begin
-      pop_valid <= (grant_now && origin_q == FROM_HEAD && arb_grant_action != HFH_ACT_HOLD) ||
-          (state_q == ST_LOAD && handle_failed[hold_cand_handle]);
+      pop_valid <= (grant_now && origin_q == FROM_HEAD && (arb_grant_action == HFH_ACT_DIRECT ||
+          arb_grant_action == HFH_ACT_DISCARD)) || next_data_q;
       rel_done_valid <= grant_now && origin_q == FROM_RANGE && arb_grant_action == HFH_ACT_DIRECT;
       offer_hold_valid <= grant_now && origin_q != FROM_SLOT &&
-          (arb_grant_action == HFH_ACT_HOLD ||
+          (arb_grant_action == HFH_ACT_HOLD || arb_grant_action == HFH_ACT_SHADOW ||
            (origin_q == FROM_RANGE && arb_grant_action != HFH_ACT_DIRECT));
       push_valid <= grant_now && origin_q != FROM_RANGE && arb_grant_action == HFH_ACT_DIRECT;
       slot_grant_valid <= grant_now && origin_q == FROM_SLOT;
@@ -575,7 +591,13 @@ module hfh_hold_offer (
   always @(posedge clk) begin
     pop_channel <= chan_q;
     pop_next <= next_q;
-    pop_end <= desc_q[D_END+:HFH_SEQ_W];
+    // After a dropped head the segment starts where the next packet's undelivered messages
+    // start, which may lie below the dropped packet's end.
+    pop_end <= next_data_q ? (desc_rdata[D_FIRST+:HFH_SEQ_W] +
+        {{(HFH_SEQ_W - HFH_CNT_W) {1'b0}}, desc_rdata[D_INDEX+:HFH_CNT_W]}) &
+        mask_of(
+        desc_rdata[D_SEQW+:4]
+    ) : desc_q[D_END+:HFH_SEQ_W];
     pop_keep_offer <= state_q == ST_WAIT;
     rel_done_channel <= chan_q;
     offer_hold_channel <= chan_q;

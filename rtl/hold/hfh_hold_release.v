@@ -67,7 +67,9 @@ module hfh_hold_release (
     done_lenfmt,
     done_seqw,
     done_time,
-    done_flags
+    done_flags,
+    pend_valid,
+    pend_channel
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -154,6 +156,10 @@ module hfh_hold_release (
   output wire [HFH_TS_W-1:0] done_time;
   output wire [2:0] done_flags;
 
+  // RELEASES NOT YET DECIDED ON THE LANE
+  output reg [DEPTH-1:0] pend_valid;
+  output reg [DEPTH*HFH_CH_W-1:0] pend_channel;
+
   // RECORDS
   reg [H_W-1:0] rec_handle[0:DEPTH-1];
   reg [HFH_CH_W-1:0] rec_channel[0:DEPTH-1];
@@ -172,7 +178,7 @@ module hfh_hold_release (
   reg [HFH_CNT_W-1:0] rec_index[0:DEPTH-1];
   reg [DEPTH-1:0] res_q;  // check known, at the grant or later
   reg [DEPTH-1:0] bad_q;
-  reg [DEPTH-1:0] chk_q;  // check result sent to the lane, or none needed
+  reg [DEPTH-1:0] chk_q;  // check result sent to the lane
   reg [DEPTH-1:0] divert_q;
   reg [DEPTH-1:0] res_hit;
 
@@ -199,7 +205,9 @@ module hfh_hold_release (
   wire rel_fire = st_rel_valid & st_rel_ready;
 
   // A decision goes out once its first beat is accepted and the packet before it has its
-  // check result, because the lane pairs a check result with its latest decision.
+  // check result, because the lane pairs a check result with its latest decision. Every
+  // release gets one, a good one in the cycle after its decision when its check passed
+  // before the grant.
   wire prev_done = (dec_q == rd_q) || chk_q[dec_prev];
   wire dec_ready = (firsts_q != dec_q) && prev_done;
   wire chk_send = (dec_q != rd_q) && !chk_q[dec_prev] && res_q[dec_prev];
@@ -295,7 +303,7 @@ module hfh_hold_release (
         wr_q <= wr_q + 1'b1;
         res_q[wr_ptr] <= push_good | push_hit;
         bad_q[wr_ptr] <= !push_good && push_hit && push_hit_bad;
-        chk_q[wr_ptr] <= push_good;
+        chk_q[wr_ptr] <= 1'b0;
         divert_q[wr_ptr] <= 1'b0;
       end
       if (rel_fire) begin
@@ -374,6 +382,20 @@ module hfh_hold_release (
       hold_chk_first <= rec_seq[dec_prev];
       hold_chk_end <= rec_end[dec_prev];
       hold_chk_time <= rec_time[dec_prev];
+    end
+  end
+
+  // UNDECIDED RECORDS
+  always @* begin : b_pend
+    integer e;
+    reg [PTR_W:0] waiting;
+    reg [PTR_W-1:0] distance;
+
+    waiting = wr_q - dec_q;
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      distance = e[PTR_W-1:0] - dec_ptr;
+      pend_valid[e] = {1'b0, distance} < waiting;
+      pend_channel[e*HFH_CH_W+:HFH_CH_W] = rec_channel[e];
     end
   end
 

@@ -20,7 +20,9 @@ module hfh_hold_shadow (
     promote_data,
     free_valid,
     free_ready,
-    free_handle
+    free_handle,
+    entry_valid,
+    entry_channel
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -61,6 +63,8 @@ module hfh_hold_shadow (
   output wire free_valid;
   input wire free_ready;
   output wire [H_W-1:0] free_handle;
+  output wire [ENTRIES-1:0] entry_valid;
+  output reg [ENTRIES*HFH_CH_W-1:0] entry_channel;
 
   // ENTRIES
   reg [ENTRIES-1:0] live_q;
@@ -131,6 +135,16 @@ module hfh_hold_shadow (
   assign promote_data = data_q[out_slot];
   assign free_valid = out_any && !promote_q[out_slot];
   assign free_handle = handle_q[out_slot];
+
+  assign entry_valid = live_q;
+
+  always @* begin : b_entries
+    integer e;
+
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      entry_channel[e*HFH_CH_W+:HFH_CH_W] = channel_q[e];
+    end
+  end
 
   wire out_taken = (promote_valid && promote_ready) || (free_valid && free_ready);
   wire push_fire = push_valid && free_any;

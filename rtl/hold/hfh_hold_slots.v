@@ -28,6 +28,9 @@ module hfh_hold_slots (
     chan_clear_valid,
     chan_clear_channel,
     slot_valid,
+    slot_kept,
+    slot_open,
+    slot_calc,
     slot_channel,
     slot_first,
     slot_top,
@@ -71,6 +74,8 @@ module hfh_hold_slots (
     place_time,
     place_flags,
     place_shadow,
+    place_new,
+    new_ready,
     place_winner,
     shadow_ready,
     free_valid,
@@ -124,6 +129,9 @@ module hfh_hold_slots (
 
   // TO THE CHANNEL PIPELINE
   output reg [S-1:0] slot_valid;  // held packet with its check open, may be offered
+  output reg [S-1:0] slot_kept;  // held, shadow or diverted packet not yet settled
+  output reg [S-1:0] slot_open;  // new-session packet not yet in the session table
+  output reg [S-1:0] slot_calc;  // new-session packet whose first is not yet known
   output reg [S*HFH_CH_W-1:0] slot_channel;
   output reg [S*HFH_SEQ_W-1:0] slot_first;
   output reg [S*3-1:0] slot_top;
@@ -171,6 +179,8 @@ module hfh_hold_slots (
   output wire [HFH_TS_W-1:0] place_time;
   output wire [2:0] place_flags;
   output wire place_shadow;  // the request goes to the shadow table
+  output wire place_new;  // a packet of a new session
+  input wire [S-1:0] new_ready;  // its channel has started or the session table has room
   output wire [H_W-1:0] place_winner;
   input wire shadow_ready;
   output wire free_valid;
@@ -188,6 +198,7 @@ module hfh_hold_slots (
   reg [S-1:0] calc_q;  // first and end are being computed
   reg [S-1:0] offer_q;  // first at or before E
   reg [S-1:0] stored_q;  // handle already returned through the free queue
+  reg [S-1:0] new_q;  // held with the new-session flag
   reg [S*H_W-1:0] handle_q;
   reg [S*HFH_CH_W-1:0] channel_q;
   reg [S*HFH_SEQ_W-1:0] seq_q;
@@ -229,6 +240,8 @@ module hfh_hold_slots (
   reg [S-1:0] want_drop;  // cleared without a request
   reg [S-1:0] winner_good;
   reg [S-1:0] winner_bad;
+  reg [S-1:0] dec_winner_good;  // a new shadow's winner resolves in its decision cycle
+  reg [S-1:0] dec_winner_bad;
 
   always @* begin : b_outcome
     integer g;
@@ -236,11 +249,17 @@ module hfh_hold_slots (
 
     for (g = 0; g < S; g = g + 1) begin
       winner_good[g] = 1'b0;
-      winner_bad[g]  = 1'b0;
+      winner_bad[g] = 1'b0;
+      dec_winner_good[g] = 1'b0;
+      dec_winner_bad[g] = 1'b0;
       for (r = 0; r < S; r = r + 1) begin
         if (res_valid[r] && res_handle[r*H_W+:H_W] == winner_q[g*H_W+:H_W]) begin
           winner_good[g] = ~res_bad[r];
           winner_bad[g]  = res_bad[r];
+        end
+        if (res_valid[r] && res_handle[r*H_W+:H_W] == dec_winner[g*H_W+:H_W]) begin
+          dec_winner_good[g] = ~res_bad[r];
+          dec_winner_bad[g]  = res_bad[r];
         end
       end
       want_place[g] = 1'b0;
@@ -249,14 +268,16 @@ module hfh_hold_slots (
       if (live_q[g] && !calc_q[g] && res_q[g] && !(offer_valid && offer_slot == g[SRC_W-1:0])) begin
         case (kind_q[g*KIND_W+:KIND_W])
           KIND_HELD: begin
-            want_place[g] = ~bad_q[g];
-            want_free[g]  = bad_q[g];
+            // A new-session packet that finds the session table full is freed.
+            want_place[g] = ~bad_q[g] && (!new_q[g] || new_ready[g]);
+            want_free[g]  = bad_q[g] || (new_q[g] && !new_ready[g]);
           end
           KIND_SHADOW: begin
             // A shadow whose check passed while its winner is pending is kept in the shadow
-            // table, or freed when the table is full.
-            want_place[g] = ~bad_q[g] && shadow_ready;
-            want_free[g]  = bad_q[g] || !shadow_ready;
+            // table. When the table is full it is placed as a held packet, and its offers are
+            // answered SHADOW until the winner's check.
+            want_place[g] = ~bad_q[g];
+            want_free[g]  = bad_q[g];
           end
           KIND_DIRECT: begin
             if (admit_q[g]) begin
@@ -335,8 +356,9 @@ module hfh_hold_slots (
   assign place_seqw = seqw_q[place_index_src*4+:4];
   assign place_time = time_q[place_index_src*HFH_TS_W+:HFH_TS_W];
   assign place_flags = flags_q[place_index_src*3+:3];
-  assign place_shadow = kind_q[place_index_src*KIND_W+:KIND_W] == KIND_SHADOW;
+  assign place_shadow = kind_q[place_index_src*KIND_W+:KIND_W] == KIND_SHADOW && shadow_ready;
   assign place_winner = winner_q[place_index_src*H_W+:H_W];
+  assign place_new = new_q[place_index_src];
   assign free_valid = |free_pick;
   assign free_handle = handle_q[free_index_src*H_W+:H_W];
 
@@ -352,7 +374,7 @@ module hfh_hold_slots (
 
     offer_pick = {S{1'b0}};
     for (g = S - 1; g >= 0; g = g - 1) begin
-      if (offer_q[g] && live_q[g] && !calc_q[g] && !res_q[g] &&
+      if (offer_q[g] && live_q[g] && !calc_q[g] && !res_q[g] && !new_q[g] &&
           kind_q[g*KIND_W+:KIND_W] == KIND_HELD) begin
         offer_pick = {S{1'b0}};
         offer_pick[g] = 1'b1;
@@ -379,6 +401,7 @@ module hfh_hold_slots (
       calc_q <= {S{1'b0}};
       offer_q <= {S{1'b0}};
       stored_q <= {S{1'b0}};
+      new_q <= {S{1'b0}};
       offer_valid <= 1'b0;
       offer_held_q <= 1'b0;
       wake_valid <= 1'b0;
@@ -390,6 +413,7 @@ module hfh_hold_slots (
       calc_q <= {S{1'b0}};
       offer_q <= {S{1'b0}};
       stored_q <= {S{1'b0}};
+      new_q <= {S{1'b0}};
       offer_valid <= 1'b0;
       offer_held_q <= 1'b0;
       wake_valid <= 1'b0;
@@ -414,9 +438,11 @@ module hfh_hold_slots (
         end
 
         // CHECKS
+        // A packet already marked for freeing (winner passed, channel reset, discarded)
+        // stays marked whatever its own check says.
         if (res_valid[g] && live_q[g] && res_handle[g*H_W+:H_W] == handle_q[g*H_W+:H_W]) begin
           res_q[g] <= 1'b1;
-          bad_q[g] <= res_bad[g];
+          bad_q[g] <= res_bad[g] | (res_q[g] & bad_q[g]);
           if (kind_q[g*KIND_W+:KIND_W] == KIND_RELEASED) begin
             live_q[g] <= 1'b0;
           end
@@ -484,9 +510,16 @@ module hfh_hold_slots (
           calc_q[g] <= 1'b1;
           offer_q[g] <= 1'b0;
           stored_q[g] <= 1'b0;
+          new_q[g] <= dec_action[g*HFH_ACT_W+:HFH_ACT_W] == HFH_ACT_HOLD && dec_flags[g*3+1];
           case (dec_action[g*HFH_ACT_W+:HFH_ACT_W])
             HFH_ACT_HOLD: kind_q[g*KIND_W+:KIND_W] <= KIND_HELD;
-            HFH_ACT_SHADOW: kind_q[g*KIND_W+:KIND_W] <= KIND_SHADOW;
+            HFH_ACT_SHADOW: begin
+              // A winner that resolves in the decision cycle settles the shadow at once:
+              // freed after a good check, held after a bad one.
+              kind_q[g*KIND_W+:KIND_W] <= dec_winner_bad[g] ? KIND_HELD : KIND_SHADOW;
+              res_q[g] <= dec_winner_good[g];
+              bad_q[g] <= dec_winner_good[g];
+            end
             default: kind_q[g*KIND_W+:KIND_W] <= KIND_DIRECT;
           endcase
         end
@@ -557,7 +590,14 @@ module hfh_hold_slots (
     integer g;
 
     for (g = 0; g < S; g = g + 1) begin
-      slot_valid[g] = live_q[g] && !calc_q[g] && !res_q[g] && kind_q[g*KIND_W+:KIND_W] == KIND_HELD;
+      slot_valid[g] = live_q[g] && !calc_q[g] && !res_q[g] && !new_q[g] &&
+          kind_q[g*KIND_W+:KIND_W] == KIND_HELD;
+      slot_open[g] = live_q[g] && !calc_q[g] && !(res_q[g] && bad_q[g]) && new_q[g] &&
+          kind_q[g*KIND_W+:KIND_W] == KIND_HELD;
+      slot_calc[g] = live_q[g] && calc_q[g] && new_q[g];
+      slot_kept[g] = live_q[g] && !(res_q[g] && bad_q[g]) && !new_q[g] &&
+          (kind_q[g*KIND_W+:KIND_W] == KIND_HELD || kind_q[g*KIND_W+:KIND_W] == KIND_SHADOW ||
+           (kind_q[g*KIND_W+:KIND_W] == KIND_DIRECT && admit_q[g] && divert_q[g]));
       slot_channel[g*HFH_CH_W+:HFH_CH_W] = channel_q[g*HFH_CH_W+:HFH_CH_W];
       slot_first[g*HFH_SEQ_W+:HFH_SEQ_W] = first_q[g*HFH_SEQ_W+:HFH_SEQ_W];
       slot_top[g*3+:3] = top_w[g*3+:3];

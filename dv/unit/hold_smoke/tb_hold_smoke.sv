@@ -278,6 +278,9 @@ module tb_hold_smoke;
   longint unsigned released[$];
   logic task_wake;
   logic [63:0] model_wake;
+  bit model_shadow;  // answer SHADOW to every packet offer
+  logic cand_start;
+  int starts_seen;
 
   assign arb_wake = model_wake | {63'd0, task_wake};
 
@@ -295,6 +298,8 @@ module tb_hold_smoke;
       cand_seq <= hold_cand_seq;
       cand_count <= hold_cand_count;
       cand_index <= hold_cand_index;
+      cand_start <= hold_cand_start;
+      starts_seen <= starts_seen + int'(hold_cand_start);
     end else if (cand_pending) begin
       cand_age <= cand_age + 1;
       if (cand_age == 0) begin
@@ -305,7 +310,17 @@ module tb_hold_smoke;
         arb_grant_winner <= '0;
         arb_grant_seq <= expect_seq[cand_channel];
         arb_grant_skip <= 16'(cand_index + (expect_seq[cand_channel] - cand_seq));
-        if (cand_release) begin
+        if (!cand_release && cand_start) begin
+          arb_grant_action <= HFH_ACT_DIRECT;
+          arb_grant_flags <= 3'b010;
+          arb_grant_skip <= 16'(cand_index);
+          arb_grant_seq <= cand_seq;
+          expect_seq[cand_channel] <= cand_seq + cand_count;
+          model_wake[cand_channel] <= 1'b1;
+          $display("%0d: session start of channel %0d at %0d", cycle, cand_channel, cand_seq);
+        end else if (!cand_release && model_shadow) begin
+          arb_grant_action <= HFH_ACT_SHADOW;
+        end else if (cand_release) begin
           arb_grant_action <= HFH_ACT_DIRECT;
           expect_seq[cand_channel] <= cand_seq;
           model_wake[cand_channel] <= 1'b1;
@@ -408,7 +423,8 @@ module tb_hold_smoke;
 
   task automatic packet(input int line, input longint unsigned seq, input int count, input bit bad,
                         input int check_delay = 0, input bit direct = 0, input int divert = -1,
-                        input bit shadow = 0, input logic [H_W-1:0] winner = '0);
+                        input bit shadow = 0, input logic [H_W-1:0] winner = '0,
+                        input bit new_session = 0, input bit no_check = 0);
     logic [H_W-1:0] handle;
     handle = hold_hdl_handle[line*H_W+:H_W];
     last_handle[line] = handle;
@@ -434,7 +450,7 @@ module tb_hold_smoke;
     arb_dec_lenfmt[line*4+:4] <= 4'd1;
     arb_dec_seqw[line*4+:4] <= 4'd8;
     arb_dec_time[line*64+:64] <= 64'(cycle);
-    arb_dec_flags[line*3+:3] <= 3'd0;
+    arb_dec_flags[line*3+:3] <= {1'b0, new_session, 1'b0};
     arb_dec_winner[line*H_W+:H_W] <= winner;
     @(posedge clk);
     arb_dec_valid[line] <= 1'b0;
@@ -458,7 +474,7 @@ module tb_hold_smoke;
       task_wake <= 1'b0;
     end
     repeat (check_delay) @(posedge clk);
-    arb_res_valid[line] <= 1'b1;
+    arb_res_valid[line] <= !no_check;
     arb_res_bad[line] <= bad;
     arb_res_handle[line*H_W+:H_W] <= handle;
     if (direct && bad) begin
@@ -605,6 +621,9 @@ module tb_hold_smoke;
     arb_res_handle = '0;
     hold_cand_ready = 1'b1;
     arb_grant_valid = 1'b0;
+    model_shadow = 1'b0;
+    cand_start = 1'b0;
+    starts_seen = 0;
     model_wake = '0;
     task_wake = 1'b0;
     arb_chan_clear_valid = 1'b0;
@@ -656,9 +675,10 @@ module tb_hold_smoke;
     // A held packet at E with its check open is offered at once and checked afterwards.
     packet(2, 103, 2, 1'b0, 40);
     repeat (100) @(posedge clk);
-    if (chk_seen != 1 || chk_bad_seen != 0) begin
-      $display("FAIL check results on the hold lane: %0d (bad %0d), expected one good", chk_seen,
-               chk_bad_seen);
+    // Every release gets one check result, and the three releases so far passed.
+    if (chk_seen != 3 || chk_bad_seen != 0) begin
+      $display("FAIL check results on the hold lane: %0d (bad %0d), expected three good",
+               chk_seen, chk_bad_seen);
       errors++;
     end
 
@@ -746,9 +766,94 @@ module tb_hold_smoke;
       end
     end
 
+    // A packet that spans a whole segment and reaches the next merges the three.
+    gap_enable = 1'b0;
+    expect_seq[0] = 500;
+    packet(0, 502, 1, 1'b0);
+    packet(1, 504, 1, 1'b0);
+    packet(0, 501, 4, 1'b0);
+    repeat (20) @(posedge clk);
+    manual_req = manual_req + 1;
+    repeat (200) @(posedge clk);
+    if (expect_seq[0] != 505 || dec_seqs[dec_seqs.size()-1] != 501) begin
+      $display("FAIL spanning packet: E %0d, last hold lane sequence %0d, expected 505 and 501",
+               expect_seq[0], dec_seqs[dec_seqs.size()-1]);
+      errors++;
+    end
+    gap_enable = 1'b1;
+
+    // A head answered SHADOW stays at the head and is released after the next wake-up.
+    model_shadow = 1'b1;
+    expect_seq[0] = 600;
+    packet(1, 600, 2, 1'b0);
+    repeat (40) @(posedge clk);
+    model_shadow = 1'b0;
+    task_wake <= 1'b1;
+    @(posedge clk);
+    task_wake <= 1'b0;
+    repeat (100) @(posedge clk);
+    if (expect_seq[0] != 602 || dec_seqs[dec_seqs.size()-1] != 600) begin
+      $display("FAIL head kept as a shadow: E %0d, last hold lane sequence %0d, expected 602 and 600",
+               expect_seq[0], dec_seqs[dec_seqs.size()-1]);
+      errors++;
+    end
+
+    // Four good shadows fill the shadow table, a fifth is placed as a held packet and
+    // answered SHADOW, and the winner's good check frees all five.
+    begin
+      int decisions_before;
+      decisions_before = dec_seqs.size();
+      expect_seq[0] = 704;
+      model_shadow = 1'b1;
+      for (int k = 0; k < 5; k++) begin
+        packet(k % 4, 700, 4, 1'b0, 0, 1'b0, -1, 1'b1, 10'h3ff);
+      end
+      repeat (40) @(posedge clk);
+      @(posedge clk);
+      arb_res_valid[3] <= 1'b1;
+      arb_res_bad[3] <= 1'b0;
+      arb_res_handle[3*H_W+:H_W] <= 10'h3ff;
+      @(posedge clk);
+      arb_res_valid[3] <= 1'b0;
+      model_shadow = 1'b0;
+      task_wake <= 1'b1;
+      @(posedge clk);
+      task_wake <= 1'b0;
+      repeat (100) @(posedge clk);
+      if (dec_seqs.size() != decisions_before || expect_seq[0] != 704) begin
+        $display("FAIL shadows with a good winner: E %0d, %0d hold lane decisions, expected 704 and none",
+                 expect_seq[0], dec_seqs.size() - decisions_before);
+        errors++;
+      end
+    end
+
+    // A session switch: the old session's range is released and its held packet delivered,
+    // then the lowest new-session packet starts the new session and the next follows.
+    gap_enable = 1'b0;
+    expect_seq[0] = 800;
+    packet(0, 802, 1, 1'b0);
+    fork
+      packet(1, 7, 1, 1'b0, 0, 1'b0, -1, 1'b0, '0, 1'b1);
+      packet(2, 5, 2, 1'b0, 0, 1'b0, -1, 1'b0, '0, 1'b1);
+    join
+    repeat (200) @(posedge clk);
+    gap_enable = 1'b1;
+    if (expect_seq[0] != 8 || starts_seen != 1 || dec_seqs.size() < 3 ||
+        dec_seqs[dec_seqs.size()-3] != 802 || dec_seqs[dec_seqs.size()-2] != 5 ||
+        dec_seqs[dec_seqs.size()-1] != 7) begin
+      $display("FAIL session switch: E %0d, %0d starts, hold lane decisions %p", expect_seq[0],
+               starts_seen, dec_seqs);
+      errors++;
+    end
+
     repeat (100) @(posedge clk);
     if (dut.u_handles.handles_free != 1019) begin
       $display("FAIL %0d handles free at the end, expected 1019", dut.u_handles.handles_free);
+      errors++;
+    end
+
+    if (chk_seen != dec_seqs.size()) begin
+      $display("FAIL %0d hold lane check results for %0d decisions", chk_seen, dec_seqs.size());
       errors++;
     end
 
