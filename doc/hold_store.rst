@@ -281,11 +281,11 @@ Verification
 ------------
 
 The bound checker ``hfh_hold_store_chk`` asserts the held handshakes of ``st_free``,
-``st_rel``, ``sus_wr``, ``sus_rd`` and the hold lane, known controls, ready low after a
-clear, that no page is on two chains, that free pages plus pages on chains is 1,024,
-that the reader never reads a word its writer has not written, and that no gatherer
-loses a beat or a decision. ``hfh_fifo_chk`` and ``hfh_ram_chk`` are bound to its FIFOs
-and RAM wrappers as everywhere else.
+``st_rel``, ``sus_wr``, ``sus_rd`` and the hold lane, known controls, every ready low in a
+clear and in the first cycle after a clear or ``rst_n``, that no page is on two chains,
+that free pages plus pages on chains is 1,024, that the reader never reads a word its
+writer has not written, and that no gatherer loses a beat or a decision. ``hfh_fifo_chk``
+and ``hfh_ram_chk`` are bound to its FIFOs and RAM wrappers as everywhere else.
 
 The test ``hold_store_smoke`` in ``dv/unit/hold_store`` is a designer smoke test, not
 the unit testbench of ``hfh_hold``. Its expected values come from a scoreboard in the

@@ -4,9 +4,8 @@ Message unit
 The message unit (``hfh_msg``) turns the payload beats of direct packets into messages
 on the output stream. It has six lanes, one per source, a shared store of per-channel
 flags and an output scheduler. Lanes 0 to 3 take the beats of lines A, B, R and recovery,
-which cannot be stalled. Lanes 4 (rebuilt packets) and 5 (hold releases) are the same
-lane module with a ready output. They are tied off at the top level in the current
-release and are exercised by the unit testbench only.
+which cannot be stalled. Lanes 4 (packets rebuilt by ``hfh_fix``) and 5 (releases of
+``hfh_hold``) are the same lane module with a ready output.
 
 Lane
 ----
@@ -95,7 +94,8 @@ for example with messages whose length is a multiple of 8. Lengths of 9 to 15 by
 up to 16 output beats per 9 input beats, more than the output port could send. At line
 rate (0.434 beats per cycle) the splitter keeps up with every message of 4 bytes or
 more. With shorter messages the input backlog grows. When 12 queued beats lie beyond the
-pointer at a message start, the packet is cut there and counted as ``MSG_OVERFLOW``.
+pointer at a message start, the lane stops there, and the rest of the packet is diverted
+to hold and counted as ``MSG_OVERFLOW``.
 
 Lane buffer
 ~~~~~~~~~~~
@@ -209,14 +209,15 @@ the output register's input select.
 Channel flags
 -------------
 
-``hfh_msg_flags`` keeps a pending gap and a pending session bit per channel. A cut
-packet (overflow or malformed) sets the gap bit, and also the session bit when its
-first delivered message carried the session flag and was not sent. A direct packet that
-delivers no message adds its decision's gap and session flags. The channel's next
-admitted message takes both bits and clears them. Each lane records the channel's bits
-when it starts a direct packet, and a bad check result restores them, because the cancel
-record retracts everything the packet sent. ``arb_chan_clear_valid`` and ``clear`` reset
-the bits. The recovered flag is set on every message of a packet whose decision has it.
+``hfh_msg_flags`` keeps a pending gap and a pending session bit per channel. A packet cut
+as malformed or truncated sets the gap bit, and also the session bit when its first
+delivered message carried the session flag and was not sent. A diverted packet sets
+neither, because hold delivers the rest of it. A direct packet that delivers no message
+adds its decision's gap and session flags. The channel's next admitted message takes both
+bits and clears them. Each lane records the channel's bits when it starts a direct packet,
+and a bad check result restores them, because the cancel record retracts everything the
+packet sent. ``arb_chan_clear_valid`` and ``clear`` reset the bits. The recovered flag is
+set on every message of a packet whose decision has it.
 
 Admission reports
 -----------------
@@ -248,16 +249,13 @@ messages from the packet.
 The index counts from 0 and includes skipped messages. A packet flushed by ``quiesce``
 is not reported, because the datapath clear follows.
 
-The parameter ``DIVERT_EN`` of ``hfh_msg`` sets what a diversion does to the output.
-With 0, the rest of the packet is dropped and the channel's next delivered message
-carries the gap flag, which is the behaviour without a hold store. With 1, the lane sets
-no gap or session flag for the packet, because hold delivers the rest from ``index``.
-Lanes 4 and 5 wait for buffer space and hold back their input instead, so they never
-divert.
+On a diversion hold delivers the rest of the packet from ``index``, so the lane sets no
+gap or session flag for it. Lanes 4 and 5 wait for buffer space and hold back their input
+instead, so they never divert, and ``hfh_msg_chk`` asserts this. Their reports always
+have ``divert`` 0.
 
-``MSG_OVERFLOW`` keeps counting the packets that stop at a message for either reason in
-the table above. With ``DIVERT_EN`` at 1 these packets are diverted to hold and not lost,
-and the counter then shows how often the output fell behind.
+``MSG_OVERFLOW`` counts the packets diverted for either reason in the table above. They
+are not lost, so the counter shows how often the output fell behind.
 
 Special cases
 -------------
@@ -304,12 +302,13 @@ input beats lost at a full queue. Every test runs on a fixed seed.
      - malformed lengths, short payloads, gap and session carry, channel clear, a channel
        moving to another lane
    * - ``msg_overflow``
-     - buffer overflow under 4,000-cycle output stalls
+     - buffer overflow diversions under 4,000-cycle output stalls
    * - ``msg_divert``
-     - the ``msg_overflow`` stimulus with ``DIVERT_EN`` at 1: diverted packets report
+     - the ``msg_overflow`` stimulus on lanes 0 and 1 and the ``msg_short`` stimulus on
+       lane 2 in one run: diversions at a full buffer and at an input backlog report
        their index and set no gap flag
    * - ``msg_short``
-     - 1 to 3-byte messages at line rate, input backlog cuts
+     - 1 to 3-byte messages at line rate, input backlog diversions
    * - ``msg_lanes``
      - four lanes at once with discards and random backpressure
    * - ``msg_side``

@@ -190,11 +190,27 @@ module hfh_hold_store_chk #(
       |-> row_valid[sus_rd_row])
   else $error("%m: read of suspect row %0d that is not stored", sus_rd_row);
 
-  a_reset_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) clear |=> !(fix_beat_ready || sus_wr_ready ||
-      sus_rd_ready || st_rel_ready || st_free_ready))
-  else $error("%m: a port is ready in the cycle after clear");
+  // READY AROUND RESETS
+  // Every ready is low in each clear cycle and in the first cycle after a clear or rst_n.
+  logic after_reset_q;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) after_reset_q <= 1'b1;
+    else after_reset_q <= clear;
+  end
+
+  a_reset_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) (clear || after_reset_q) |-> !(fix_beat_ready ||
+      sus_wr_ready || sus_rd_ready || st_rel_ready || st_free_ready))
+  else
+    $error(
+        "%m: ready in reset or in the cycle after it (fix %b, sus_wr %b, sus_rd %b, st_rel %b, st_free %b)",
+        fix_beat_ready,
+        sus_wr_ready,
+        sus_rd_ready,
+        st_rel_ready,
+        st_free_ready
+    );
 
 endmodule
 

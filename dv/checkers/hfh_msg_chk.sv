@@ -158,6 +158,13 @@ module hfh_msg_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) admit_divert[l] |-> admit_valid[l])
     else $error("%m: lane %0d divert without an admission report", l);
 
+    // Lanes 4 and 5 wait for buffer space, so hold never gets a diversion from them.
+    if (l >= 4) begin : g_side
+      a_side_no_divert :
+      assert property (@(posedge clk) disable iff (!rst_n) !admit_divert[l])
+      else $error("%m: stalling lane %0d diverted a packet", l);
+    end
+
     // LANE BUFFER
     a_buffer_range :
     assert property (@(posedge clk) disable iff (!rst_n) ram_count[l*10+:10] <= BUF_DEPTH &&

@@ -442,34 +442,35 @@ module hfh_hold_store_gather (
     end
   end
 
+  integer n;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (i = 0; i < RECORDS; i = i + 1) begin
-        rec_valid_q[i]   <= 1'b0;
-        rec_decided_q[i] <= 1'b0;
-        rec_keep_q[i]    <= 1'b0;
-        rec_free_q[i]    <= 1'b0;
-        rec_ended_q[i]   <= 1'b0;
-        rec_written_q[i] <= 1'b0;
-        rec_beats_q[i]   <= {HFH_BEATS_W{1'b0}};
-        rec_head_v_q[i]  <= 1'b0;
-        rec_words_q[i]   <= {HFH_WORDS_W{1'b0}};
-        rec_pages_q[i]   <= {HFH_PAGES_W{1'b0}};
-        rec_failed_q[i]  <= 1'b0;
+      for (n = 0; n < RECORDS; n = n + 1) begin
+        rec_valid_q[n]   <= 1'b0;
+        rec_decided_q[n] <= 1'b0;
+        rec_keep_q[n]    <= 1'b0;
+        rec_free_q[n]    <= 1'b0;
+        rec_ended_q[n]   <= 1'b0;
+        rec_written_q[n] <= 1'b0;
+        rec_beats_q[n]   <= {HFH_BEATS_W{1'b0}};
+        rec_head_v_q[n]  <= 1'b0;
+        rec_words_q[n]   <= {HFH_WORDS_W{1'b0}};
+        rec_pages_q[n]   <= {HFH_PAGES_W{1'b0}};
+        rec_failed_q[n]  <= 1'b0;
       end
     end else if (clear) begin
-      for (i = 0; i < RECORDS; i = i + 1) begin
-        rec_valid_q[i]   <= 1'b0;
-        rec_decided_q[i] <= 1'b0;
-        rec_keep_q[i]    <= 1'b0;
-        rec_free_q[i]    <= 1'b0;
-        rec_ended_q[i]   <= 1'b0;
-        rec_written_q[i] <= 1'b0;
-        rec_beats_q[i]   <= {HFH_BEATS_W{1'b0}};
-        rec_head_v_q[i]  <= 1'b0;
-        rec_words_q[i]   <= {HFH_WORDS_W{1'b0}};
-        rec_pages_q[i]   <= {HFH_PAGES_W{1'b0}};
-        rec_failed_q[i]  <= 1'b0;
+      for (n = 0; n < RECORDS; n = n + 1) begin
+        rec_valid_q[n]   <= 1'b0;
+        rec_decided_q[n] <= 1'b0;
+        rec_keep_q[n]    <= 1'b0;
+        rec_free_q[n]    <= 1'b0;
+        rec_ended_q[n]   <= 1'b0;
+        rec_written_q[n] <= 1'b0;
+        rec_beats_q[n]   <= {HFH_BEATS_W{1'b0}};
+        rec_head_v_q[n]  <= 1'b0;
+        rec_words_q[n]   <= {HFH_WORDS_W{1'b0}};
+        rec_pages_q[n]   <= {HFH_PAGES_W{1'b0}};
+        rec_failed_q[n]  <= 1'b0;
       end
     end else if (shift) begin
       rec_valid_q[0]   <= rec_valid_n[1];
@@ -495,33 +496,34 @@ module hfh_hold_store_gather (
       rec_pages_q[1]   <= {HFH_PAGES_W{1'b0}};
       rec_failed_q[1]  <= 1'b0;
     end else begin
-      for (i = 0; i < RECORDS; i = i + 1) begin
-        rec_valid_q[i]   <= rec_valid_n[i];
-        rec_decided_q[i] <= rec_decided_n[i];
-        rec_keep_q[i]    <= rec_keep_n[i];
-        rec_free_q[i]    <= rec_free_n[i];
-        rec_ended_q[i]   <= rec_ended_n[i];
-        rec_written_q[i] <= rec_written_n[i];
-        rec_beats_q[i]   <= rec_beats_n[i];
-        rec_head_v_q[i]  <= rec_head_v_n[i];
-        rec_words_q[i]   <= rec_words_n[i];
-        rec_pages_q[i]   <= rec_pages_n[i];
-        rec_failed_q[i]  <= rec_failed_n[i];
+      for (n = 0; n < RECORDS; n = n + 1) begin
+        rec_valid_q[n]   <= rec_valid_n[n];
+        rec_decided_q[n] <= rec_decided_n[n];
+        rec_keep_q[n]    <= rec_keep_n[n];
+        rec_free_q[n]    <= rec_free_n[n];
+        rec_ended_q[n]   <= rec_ended_n[n];
+        rec_written_q[n] <= rec_written_n[n];
+        rec_beats_q[n]   <= rec_beats_n[n];
+        rec_head_v_q[n]  <= rec_head_v_n[n];
+        rec_words_q[n]   <= rec_words_n[n];
+        rec_pages_q[n]   <= rec_pages_n[n];
+        rec_failed_q[n]  <= rec_failed_n[n];
       end
     end
   end
 
   // Data fields without reset
+  integer d;
   always @(posedge clk) begin
     if (shift) begin
       rec_handle_q[0]    <= rec_handle_n[1];
       rec_last_keep_q[0] <= rec_last_keep_n[1];
       rec_head_q[0]      <= rec_head_n[1];
     end else begin
-      for (i = 0; i < RECORDS; i = i + 1) begin
-        rec_handle_q[i]    <= rec_handle_n[i];
-        rec_last_keep_q[i] <= rec_last_keep_n[i];
-        rec_head_q[i]      <= rec_head_n[i];
+      for (d = 0; d < RECORDS; d = d + 1) begin
+        rec_handle_q[d]    <= rec_handle_n[d];
+        rec_last_keep_q[d] <= rec_last_keep_n[d];
+        rec_head_q[d]      <= rec_head_n[d];
       end
     end
   end

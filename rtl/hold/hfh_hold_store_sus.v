@@ -316,6 +316,7 @@ module hfh_hold_store_sus (
   assign free_end = freeing_q & ((freeing_count == {HFH_PAGES_W{1'b0}}) |
       (free_step & ({1'b0, freeing_index_q} == freeing_count - 1'b1)));
 
+  integer n;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       freeing_q       <= 1'b0;
@@ -323,8 +324,8 @@ module hfh_hold_store_sus (
       freeing_index_q <= 3'd0;
       row_valid_q     <= {ROWS{1'b0}};
       row_free_q      <= {ROWS{1'b0}};
-      for (k = 0; k < ROWS; k = k + 1) begin
-        row_count_q[k] <= {HFH_PAGES_W{1'b0}};
+      for (n = 0; n < ROWS; n = n + 1) begin
+        row_count_q[n] <= {HFH_PAGES_W{1'b0}};
       end
     end else if (clear) begin
       freeing_q       <= 1'b0;
@@ -332,8 +333,8 @@ module hfh_hold_store_sus (
       freeing_index_q <= 3'd0;
       row_valid_q     <= {ROWS{1'b0}};
       row_free_q      <= {ROWS{1'b0}};
-      for (k = 0; k < ROWS; k = k + 1) begin
-        row_count_q[k] <= {HFH_PAGES_W{1'b0}};
+      for (n = 0; n < ROWS; n = n + 1) begin
+        row_count_q[n] <= {HFH_PAGES_W{1'b0}};
       end
     end else begin
       // Freer

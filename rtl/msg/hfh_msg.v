@@ -100,10 +100,6 @@ module hfh_msg (
 
   `include "hfh_defs.vh"
 
-  // 1 once a hold store takes diverted packets: a message that does not fit leaves the rest
-  // of its packet to hold without a gap flag. 0 cuts the packet and flags the gap.
-  parameter integer DIVERT_EN = 0;
-
   localparam L = HFH_LINES;
   localparam BEAT_W = HFH_DATA_W + HFH_KEEP_W + 1;
   localparam HEAD_W = HFH_OUT_USER_W + BEAT_W;
@@ -318,8 +314,7 @@ module hfh_msg (
   generate
     for (g = 0; g < HFH_LANES; g = g + 1) begin : g_lane
       hfh_msg_lane #(
-          .STALL_EN ((g >= HFH_LINES) ? 1 : 0),
-          .DIVERT_EN(DIVERT_EN)
+          .STALL_EN((g >= HFH_LINES) ? 1 : 0)
       ) u_lane (
           .clk               (clk),
           .rst_n             (rst_n),

@@ -57,7 +57,6 @@ module hfh_msg_lane (
   `include "hfh_defs.vh"
 
   parameter integer STALL_EN = 0;  // 1: backpressure the beats, wait for buffer space
-  parameter integer DIVERT_EN = 0;  // 1: the rest of a packet that does not fit goes to hold
   parameter integer IN_DEPTH = 16;
   parameter integer IN_ADDR_W = 4;
   parameter integer IN_HIGH = 12;
@@ -486,8 +485,7 @@ module hfh_msg_lane (
     if (start_admit) begin
       flag_write = 1'b1;
       flag_keep  = 2'b00;
-    end else if (start_cut_malformed | cut_trunc |
-                 ((DIVERT_EN == 0) & (start_cut_overflow | start_no_room))) begin
+    end else if (start_cut_malformed | cut_trunc) begin
       flag_write = 1'b1;
       flag_set   = {first_q & flags_q[1], 1'b1};
     end else if (start_end & direct_q & first_q) begin

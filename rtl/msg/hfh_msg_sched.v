@@ -88,6 +88,7 @@ module hfh_msg_sched (
 
   integer                  step;
   integer                  turn;
+  integer                  lane;
 
   // ELIGIBILITY
   // While a datapath reset is pending, only a lane in the middle of a message may send.
@@ -96,11 +97,11 @@ module hfh_msg_sched (
   // AGES
   // A beat that has waited in the RAM is older than any age the stamps can tell.
   always @* begin
-    for (step = 0; step < DIRECT_LANES; step = step + 1) begin
-      if (lane_stamp[step*(STAMP_W+1)+STAMP_W]) begin
-        age[step] = now - lane_stamp[step*(STAMP_W+1)+:STAMP_W];
+    for (lane = 0; lane < DIRECT_LANES; lane = lane + 1) begin
+      if (lane_stamp[lane*(STAMP_W+1)+STAMP_W]) begin
+        age[lane] = now - lane_stamp[lane*(STAMP_W+1)+:STAMP_W];
       end else begin
-        age[step] = AGE_STALE;
+        age[lane] = AGE_STALE;
       end
     end
   end

@@ -121,7 +121,7 @@ def run(args):
     for phase in ((0, 1) if two_phase else (0,)):
         prefix = two_phase and phase == 0
         mode = "prefix" if prefix else ("flexible" if flexible else "exact")
-        model = LaneModel(divert=bool(cfg.get("divert")))
+        model = LaneModel()
         cursor = defaultdict(int)
         stream = observed[phase]
 

@@ -374,12 +374,13 @@ def scenario_overflow(rng, lanes, cfg):
 
 
 def scenario_divert(rng, lanes, cfg):
+    # buffer diversions on lanes 0 and 1 and backlog diversions on lane 2 in one run
     scenario_overflow(rng, lanes, cfg)
-    cfg["divert"] = 1
+    scenario_short(rng, lanes, cfg, lane_number=2)
 
 
-def scenario_short(rng, lanes, cfg):
-    lane = lanes[0]
+def scenario_short(rng, lanes, cfg, lane_number=0):
+    lane = lanes[lane_number]
     seq = 1
     for number in range(40):
         profile = rng.choice(["one", "mold"])

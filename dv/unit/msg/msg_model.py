@@ -90,8 +90,7 @@ class Message:
 class LaneModel:
     """Walks packets in order and keeps the per-channel pending flags of the specification."""
 
-    def __init__(self, divert=False):
-        self.divert = divert  # a packet cut at a message that did not fit goes to hold
+    def __init__(self):
         self.pending = {}
         self.overflow = 0
         self.malformed = 0
@@ -178,9 +177,11 @@ class LaneModel:
             self.maybe_malformed += 1
         elif malformed:
             self.malformed += 1
-        if cut and self.divert:
+        # Hold delivers the rest of a cut packet from the reported index, so the cut leaves no
+        # pending flag.
+        if cut:
             pass
-        elif cut or malformed:
+        elif malformed:
             pend[1] = 1
             if first:
                 pend[0] |= (flags >> 1) & 1

@@ -1,8 +1,6 @@
 // Unit testbench of hfh_msg: plays the stimulus files of one test and logs every transfer.
 
-module tb_msg #(
-    parameter int DIVERT_EN = 0
-);
+module tb_msg;
 
   `include "hfh_defs.vh"
 
@@ -66,9 +64,7 @@ module tb_msg #(
   logic [N*16-1:0] admit_index;
   logic [N*6-1:0] admit_channel;
 
-  hfh_msg #(
-      .DIVERT_EN(DIVERT_EN)
-  ) u_dut (
+  hfh_msg u_dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .clear                 (clear),

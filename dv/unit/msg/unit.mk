@@ -10,7 +10,6 @@ MSG_CHK     := dv/checkers/hfh_axis_chk.sv dv/checkers/hfh_fifo_chk.sv \
                dv/checkers/hfh_ram_chk.sv dv/checkers/hfh_msg_chk.sv
 MSG_PY      := $(MSG_DIR)/msg_gen.py $(MSG_DIR)/msg_model.py $(MSG_DIR)/msg_check.py
 MSG_SIM     := $(MSG_BUILD)/obj/Vtb_msg
-MSG_DIV_SIM := $(MSG_BUILD)/obj_divert/Vtb_msg
 MSG_SEED    := 7
 MSG_TIMEOUT := 600
 
@@ -26,22 +25,8 @@ $(MSG_BUILD)/build.stamp: $(MSG_SRC) $(MSG_CHK) $(MSG_DIR)/tb_msg.sv $(MSG_DIR)/
 	  rm -f $@ $(MSG_SIM); echo "msg: build failed, see $(MSG_BUILD)/build.log"; \
 	fi
 
-# msg_divert runs the unit with DIVERT_EN at 1, as it is built once the hold store takes the
-# diverted packets.
-$(MSG_BUILD)/divert.stamp: $(MSG_SRC) $(MSG_CHK) $(MSG_DIR)/tb_msg.sv $(MSG_DIR)/unit.mk
-	@mkdir -p $(MSG_BUILD); rm -f $(MSG_DIV_SIM); \
-	if $(VERILATOR) $(VFLAGS_SIM) --top-module tb_msg -GDIVERT_EN=1 --Mdir $(MSG_BUILD)/obj_divert \
-	     -o Vtb_msg $(MSG_SRC) $(MSG_CHK) $(MSG_DIR)/tb_msg.sv > $(MSG_BUILD)/build_divert.log 2>&1; then \
-	  touch $@; \
-	else \
-	  rm -f $@ $(MSG_DIV_SIM); echo "msg: divert build failed, see $(MSG_BUILD)/build_divert.log"; \
-	fi
-
-$(RES)/msg_divert.res: MSG_RUN_SIM := $(MSG_DIV_SIM)
-$(RES)/msg_divert.res: $(MSG_BUILD)/divert.stamp
-
 $(addprefix $(RES)/,$(addsuffix .res,$(MSG_TESTS))): $(RES)/%.res: $(MSG_BUILD)/build.stamp $(MSG_PY)
-	@dir=$(MSG_BUILD)/$*; sim=$(or $(MSG_RUN_SIM),$(MSG_SIM)); rm -rf $$dir; mkdir -p $$dir $(RES); \
+	@dir=$(MSG_BUILD)/$*; sim=$(MSG_SIM); rm -rf $$dir; mkdir -p $$dir $(RES); \
 	if [ ! -x $$sim ]; then \
 	  echo "FAIL build error, see $(MSG_BUILD)/build.log" > $@; \
 	elif ! $(PYTHON) -B $(MSG_DIR)/msg_gen.py --test $* --seed $(MSG_SEED) --out $$dir \
