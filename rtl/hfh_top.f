@@ -12,6 +12,8 @@ rtl/arb/hfh_arb_forward.v
 rtl/arb/hfh_arb_decide.v
 rtl/arb/hfh_arb_state.v
 rtl/arb/hfh_arb_out.v
+rtl/arb/hfh_arb_res.v
+rtl/arb/hfh_arb_admit.v
 rtl/arb/hfh_arb.v
 rtl/msg/hfh_msg_inq.v
 rtl/msg/hfh_msg_decq.v
@@ -23,6 +25,16 @@ rtl/msg/hfh_msg_flags.v
 rtl/msg/hfh_msg_sched.v
 rtl/msg/hfh_msg.v
 -f rtl/hold/hfh_hold_store.f
+rtl/hold/hfh_hold_handles.v
+rtl/hold/hfh_hold_slots.v
+rtl/hold/hfh_hold_shadow.v
+rtl/hold/hfh_hold_update.v
+rtl/hold/hfh_hold_chan.v
+rtl/hold/hfh_hold_offer.v
+rtl/hold/hfh_hold_release.v
+rtl/hold/hfh_hold_busy.v
+rtl/hold/hfh_hold_session.v
+rtl/hold/hfh_hold.v
 rtl/csr/hfh_csr_counters.v
 rtl/csr/hfh_csr_settings.v
 rtl/csr/hfh_csr_stale.v

@@ -1,4 +1,4 @@
-// Feed handler top level: four receivers, arbiter, message unit and register file.
+// Feed handler top level: receivers, arbiter, hold, message, FEC, gap and request units.
 
 module hfh_top (
     clk,
@@ -52,7 +52,6 @@ module hfh_top (
 
   `include "hfh_defs.vh"
   `include "hfh_regs.vh"
-  `include "hfh_hold_store_defs.vh"
 
   localparam L = HFH_LINES;
   localparam FEC_W = 32;
@@ -193,6 +192,8 @@ module hfh_top (
   wire [L*4-1:0] arb_dec_seqw;
   wire [L*HFH_TS_W-1:0] arb_dec_time;
   wire [L*3-1:0] arb_dec_flags;
+  wire [L*HFH_HANDLE_W-1:0] arb_dec_handle;
+  wire [L*HFH_HANDLE_W-1:0] arb_dec_winner;
   wire [L-1:0] arb_chk_valid;
   wire [L-1:0] arb_chk_bad;
   wire [L*HFH_CH_W-1:0] arb_chk_channel;
@@ -205,6 +206,19 @@ module hfh_top (
   wire [HFH_SEQ_W-1:0] arb_stat_expect;
   wire [7:0] arb_stat_state;
   wire [EV_W-1:0] arb_event;
+  wire [HFH_SOURCES-1:0] arb_res_valid;
+  wire [HFH_SOURCES-1:0] arb_res_bad;
+  wire [HFH_SOURCES*HFH_HANDLE_W-1:0] arb_res_handle;
+  wire hold_cand_ready;
+  wire arb_grant_valid;
+  wire [HFH_ACT_W-1:0] arb_grant_action;
+  wire [HFH_HANDLE_W-1:0] arb_grant_handle;
+  wire [HFH_SEQ_W-1:0] arb_grant_seq;
+  wire [HFH_SKIP_W-1:0] arb_grant_skip;
+  wire [2:0] arb_grant_flags;
+  wire [HFH_HANDLE_W-1:0] arb_grant_winner;
+  wire [HFH_SEQ_W-1:0] arb_exp_value;
+  wire [HFH_CHANNELS-1:0] arb_wake;
 
   // MESSAGE UNIT OUTPUTS
   wire msg_tvalid;
@@ -212,16 +226,12 @@ module hfh_top (
   wire [HFH_LANES*HFH_CH_W-1:0] msg_done_channel;
   wire msg_idle;
   wire [EV_W-1:0] msg_event;
-  wire unused_hold_beat_ready;
-
-  // ADMISSION REPORTS
-  // Taken by the hold unit once it is wired here.
-  /* verilator lint_off UNUSEDSIGNAL */
+  wire msg_fix_ready;
+  wire msg_hold_ready;
   wire [HFH_LANES-1:0] msg_admit_valid;
   wire [HFH_LANES-1:0] msg_admit_divert;
   wire [HFH_LANES*HFH_CNT_W-1:0] msg_admit_index;
   wire [HFH_LANES*HFH_CH_W-1:0] msg_admit_channel;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // REQUEST UNIT OUTPUTS
   wire [HFH_CHANNELS-1:0] req_chan_open;
@@ -239,25 +249,60 @@ module hfh_top (
   wire [HFH_SEQ_W-1:0] gap_req_first;
   wire [HFH_CNT_W-1:0] gap_req_count;
   wire gap_req_retry;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire gap_rel_valid;  // to the hold unit
+  wire gap_rel_valid;
   wire [HFH_CH_W-1:0] gap_rel_channel;
   wire [HFH_SEG_W-1:0] gap_rel_slot;
   wire [HFH_REL_W-1:0] gap_rel_reason;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // HOLD UNIT OUTPUTS
-  // The ordering part of the hold unit is not wired here, because the arbiter has no hold
-  // ports yet. Ranges and releases are idle, and the store keeps only suspect rows.
-  wire rng_valid = 1'b0;
-  wire [HFH_RNG_W-1:0] rng_kind = HFH_RNG_OPEN;
-  wire [HFH_CH_W-1:0] rng_channel = {HFH_CH_W{1'b0}};
-  wire [HFH_SEG_W-1:0] rng_slot = {HFH_SEG_W{1'b0}};
-  wire [HFH_SEQ_W-1:0] rng_first = {HFH_SEQ_W{1'b0}};
-  wire [HFH_SEQ_W-1:0] rng_end = {HFH_SEQ_W{1'b0}};
-  wire rng_force_valid = 1'b0;
-  wire [HFH_CH_W-1:0] rng_force_channel = {HFH_CH_W{1'b0}};
-  wire gap_rel_ready = 1'b0;
+  wire [HFH_SOURCES-1:0] hold_hdl_valid;
+  wire [HFH_SOURCES*HFH_HANDLE_W-1:0] hold_hdl_handle;
+  wire hold_cand_valid;
+  wire hold_cand_release;
+  wire [HFH_CH_W-1:0] hold_cand_channel;
+  wire [HFH_HANDLE_W-1:0] hold_cand_handle;
+  wire [HFH_SEQ_W-1:0] hold_cand_seq;
+  wire [HFH_CNT_W-1:0] hold_cand_count;
+  wire [HFH_CNT_W-1:0] hold_cand_index;
+  wire hold_cand_good;
+  wire hold_cand_start;
+  wire hold_cand_recovered;
+  wire [HFH_CH_W-1:0] hold_exp_channel;
+  wire [HFH_CHANNELS-1:0] hold_chan_busy;
+  wire hold_fix_ready;
+  wire hold_beat_valid;
+  wire [HFH_DATA_W-1:0] hold_beat_data;
+  wire [HFH_KEEP_W-1:0] hold_beat_keep;
+  wire hold_beat_first;
+  wire hold_beat_last;
+  wire hold_dec_valid;
+  wire [HFH_ACT_W-1:0] hold_dec_action;
+  wire [HFH_CH_W-1:0] hold_dec_channel;
+  wire [HFH_SEQ_W-1:0] hold_dec_seq;
+  wire [HFH_SKIP_W-1:0] hold_dec_skip;
+  wire [HFH_CNT_W-1:0] hold_dec_count;
+  wire [HFH_PLEN_W-1:0] hold_dec_plen;
+  wire [HFH_POFF_W-1:0] hold_dec_poff;
+  wire [HFH_MOFF_W-1:0] hold_dec_moff;
+  wire [3:0] hold_dec_lenfmt;
+  wire [3:0] hold_dec_seqw;
+  wire [HFH_TS_W-1:0] hold_dec_time;
+  wire [2:0] hold_dec_flags;
+  wire hold_chk_valid;
+  wire hold_chk_bad;
+  wire [HFH_CH_W-1:0] hold_chk_channel;
+  wire [HFH_SEQ_W-1:0] hold_chk_first;
+  wire [HFH_SEQ_W-1:0] hold_chk_end;
+  wire [HFH_TS_W-1:0] hold_chk_time;
+  wire rng_valid;
+  wire [HFH_RNG_W-1:0] rng_kind;
+  wire [HFH_CH_W-1:0] rng_channel;
+  wire [HFH_SEG_W-1:0] rng_slot;
+  wire [HFH_SEQ_W-1:0] rng_first;
+  wire [HFH_SEQ_W-1:0] rng_end;
+  wire rng_force_valid;
+  wire [HFH_CH_W-1:0] rng_force_channel;
+  wire gap_rel_ready;
   wire sus_wr_ready;
   wire sus_done_valid;
   wire [HFH_SUS_ROW_W-1:0] sus_done_row;
@@ -265,6 +310,7 @@ module hfh_top (
   wire sus_rd_ready;
   wire sus_rsp_valid;
   wire [HFH_HOLD_WORD_W-1:0] sus_rsp_data;
+  wire [HFH_FX_EV_N*HFH_EV_CNT_W-1:0] hold_event;
 
   // FEC UNIT OUTPUTS
   wire fix_hdr_valid;
@@ -296,15 +342,14 @@ module hfh_top (
   wire fec_idle;
 
   // FIFTH SOURCE
-  // Rebuilt packets go through the arbiter to the fix lane. The hold store's fix gatherer
-  // is not wired yet, so the fix lane alone paces the rebuilt beats.
+  // A rebuilt beat goes to the fix lane and to the hold unit's fix gatherer at once, so it
+  // transfers only when both are ready. Neither ready depends on valid.
   wire fix_hdr_ready;
-  wire fix_beat_ready;
+  wire fix_beat_ready = msg_fix_ready & hold_fix_ready;
   wire fix_dec_valid;
   wire [HFH_ACT_W-1:0] fix_dec_action;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [HFH_HANDLE_W-1:0] fix_dec_handle;  // for the hold store's gatherer
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [HFH_HANDLE_W-1:0] fix_dec_handle;
+  wire [HFH_HANDLE_W-1:0] fix_dec_winner;
   wire [HFH_CH_W-1:0] fix_dec_channel;
   wire [HFH_SEQ_W-1:0] fix_dec_seq;
   wire [HFH_SKIP_W-1:0] fix_dec_skip;
@@ -425,6 +470,8 @@ module hfh_top (
       .arb_dec_seqw          (arb_dec_seqw),
       .arb_dec_time          (arb_dec_time),
       .arb_dec_flags         (arb_dec_flags),
+      .arb_dec_handle        (arb_dec_handle),
+      .arb_dec_winner        (arb_dec_winner),
       .arb_chk_valid         (arb_chk_valid),
       .arb_chk_bad           (arb_chk_bad),
       .arb_chk_channel       (arb_chk_channel),
@@ -459,6 +506,7 @@ module hfh_top (
       .fix_dec_valid         (fix_dec_valid),
       .fix_dec_action        (fix_dec_action),
       .fix_dec_handle        (fix_dec_handle),
+      .fix_dec_winner        (fix_dec_winner),
       .fix_dec_channel       (fix_dec_channel),
       .fix_dec_seq           (fix_dec_seq),
       .fix_dec_skip          (fix_dec_skip),
@@ -475,11 +523,41 @@ module hfh_top (
       .fix_chk_channel       (fix_chk_channel),
       .fix_chk_first         (fix_chk_first),
       .fix_chk_end           (fix_chk_end),
-      .fix_chk_time          (fix_chk_time)
+      .fix_chk_time          (fix_chk_time),
+      .hold_hdl_valid        (hold_hdl_valid),
+      .hold_hdl_handle       (hold_hdl_handle),
+      .arb_res_valid         (arb_res_valid),
+      .arb_res_bad           (arb_res_bad),
+      .arb_res_handle        (arb_res_handle),
+      .hold_cand_valid       (hold_cand_valid),
+      .hold_cand_ready       (hold_cand_ready),
+      .hold_cand_release     (hold_cand_release),
+      .hold_cand_channel     (hold_cand_channel),
+      .hold_cand_handle      (hold_cand_handle),
+      .hold_cand_seq         (hold_cand_seq),
+      .hold_cand_count       (hold_cand_count),
+      .hold_cand_index       (hold_cand_index),
+      .hold_cand_good        (hold_cand_good),
+      .hold_cand_start       (hold_cand_start),
+      .hold_cand_recovered   (hold_cand_recovered),
+      .arb_grant_valid       (arb_grant_valid),
+      .arb_grant_action      (arb_grant_action),
+      .arb_grant_handle      (arb_grant_handle),
+      .arb_grant_seq         (arb_grant_seq),
+      .arb_grant_skip        (arb_grant_skip),
+      .arb_grant_flags       (arb_grant_flags),
+      .arb_grant_winner      (arb_grant_winner),
+      .hold_exp_channel      (hold_exp_channel),
+      .arb_exp_value         (arb_exp_value),
+      .arb_wake              (arb_wake),
+      .hold_chan_busy        (hold_chan_busy),
+      .msg_admit_valid       (msg_admit_valid),
+      .msg_admit_divert      (msg_admit_divert),
+      .msg_admit_index       (msg_admit_index),
+      .msg_admit_channel     (msg_admit_channel)
   );
 
   // MESSAGE UNIT
-  // The hold lane is tied off until the hold unit is wired.
   hfh_msg u_msg (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
@@ -511,8 +589,8 @@ module hfh_top (
       .arb_chk_time          (arb_chk_time),
       .arb_chan_clear_valid  (arb_chan_clear_valid),
       .arb_chan_clear_channel(arb_chan_clear_channel),
-      .fix_beat_valid        (fix_beat_valid),
-      .fix_beat_ready        (fix_beat_ready),
+      .fix_beat_valid        (fix_beat_valid & hold_fix_ready),
+      .fix_beat_ready        (msg_fix_ready),
       .fix_beat_data         (fix_beat_data),
       .fix_beat_keep         (fix_beat_keep),
       .fix_beat_first        (fix_beat_first),
@@ -536,31 +614,31 @@ module hfh_top (
       .fix_chk_first         (fix_chk_first),
       .fix_chk_end           (fix_chk_end),
       .fix_chk_time          (fix_chk_time),
-      .hold_beat_valid       (1'b0),
-      .hold_beat_ready       (unused_hold_beat_ready),
-      .hold_beat_data        ({HFH_DATA_W{1'b0}}),
-      .hold_beat_keep        ({HFH_KEEP_W{1'b0}}),
-      .hold_beat_first       (1'b0),
-      .hold_beat_last        (1'b0),
-      .hold_dec_valid        (1'b0),
-      .hold_dec_action       (HFH_ACT_DISCARD),
-      .hold_dec_channel      ({HFH_CH_W{1'b0}}),
-      .hold_dec_seq          ({HFH_SEQ_W{1'b0}}),
-      .hold_dec_skip         ({HFH_SKIP_W{1'b0}}),
-      .hold_dec_count        ({HFH_CNT_W{1'b0}}),
-      .hold_dec_plen         ({HFH_PLEN_W{1'b0}}),
-      .hold_dec_poff         ({HFH_POFF_W{1'b0}}),
-      .hold_dec_moff         ({HFH_MOFF_W{1'b0}}),
-      .hold_dec_lenfmt       (4'd0),
-      .hold_dec_seqw         (4'd0),
-      .hold_dec_time         ({HFH_TS_W{1'b0}}),
-      .hold_dec_flags        (3'd0),
-      .hold_chk_valid        (1'b0),
-      .hold_chk_bad          (1'b0),
-      .hold_chk_channel      ({HFH_CH_W{1'b0}}),
-      .hold_chk_first        ({HFH_SEQ_W{1'b0}}),
-      .hold_chk_end          ({HFH_SEQ_W{1'b0}}),
-      .hold_chk_time         ({HFH_TS_W{1'b0}}),
+      .hold_beat_valid       (hold_beat_valid),
+      .hold_beat_ready       (msg_hold_ready),
+      .hold_beat_data        (hold_beat_data),
+      .hold_beat_keep        (hold_beat_keep),
+      .hold_beat_first       (hold_beat_first),
+      .hold_beat_last        (hold_beat_last),
+      .hold_dec_valid        (hold_dec_valid),
+      .hold_dec_action       (hold_dec_action),
+      .hold_dec_channel      (hold_dec_channel),
+      .hold_dec_seq          (hold_dec_seq),
+      .hold_dec_skip         (hold_dec_skip),
+      .hold_dec_count        (hold_dec_count),
+      .hold_dec_plen         (hold_dec_plen),
+      .hold_dec_poff         (hold_dec_poff),
+      .hold_dec_moff         (hold_dec_moff),
+      .hold_dec_lenfmt       (hold_dec_lenfmt),
+      .hold_dec_seqw         (hold_dec_seqw),
+      .hold_dec_time         (hold_dec_time),
+      .hold_dec_flags        (hold_dec_flags),
+      .hold_chk_valid        (hold_chk_valid),
+      .hold_chk_bad          (hold_chk_bad),
+      .hold_chk_channel      (hold_chk_channel),
+      .hold_chk_first        (hold_chk_first),
+      .hold_chk_end          (hold_chk_end),
+      .hold_chk_time         (hold_chk_time),
       .m_tdata               (m_msg_tdata),
       .m_tkeep               (m_msg_tkeep),
       .m_tlast               (m_msg_tlast),
@@ -579,8 +657,18 @@ module hfh_top (
   );
 
   // REGISTER FILE
-  // The arbiter and the message unit raise disjoint events, so OR merges them.
-  wire [EV_W-1:0] am_event = arb_event | msg_event;
+  // The arbiter and the message unit raise disjoint events, so OR merges them. A packet
+  // the hold store could not keep counts HOLD_DROP too, and the arbiter may count one in
+  // the same cycle, so that field is added.
+  wire [HFH_EV_CNT_W-1:0] hold_drop_count =
+      arb_event[HFH_AM_EV_HOLD_DROP*HFH_EV_CNT_W+:HFH_EV_CNT_W] +
+      hold_event[HFH_FX_EV_HOLD_OVERFLOW*HFH_EV_CNT_W+:HFH_EV_CNT_W];
+  reg [EV_W-1:0] am_event;
+
+  always @* begin
+    am_event = arb_event | msg_event;
+    am_event[HFH_AM_EV_HOLD_DROP*HFH_EV_CNT_W+:HFH_EV_CNT_W] = hold_drop_count;
+  end
 
   hfh_csr u_csr (
       .clk                 (clk),
@@ -641,76 +729,140 @@ module hfh_top (
 
   // FEC, HOLD, GAP AND REQUEST EVENTS
   // The units raise disjoint events, so OR merges them.
-  assign fx_event     = arb_fx_event | req_event | fec_event;
+  assign fx_event     = arb_fx_event | req_event | fec_event | hold_event;
   assign pready       = csr_pready & rst_sync_n;
   assign irq          = csr_irq & rst_sync_n;
 
-  // HOLD STORE
-  // No packet source is connected until the ordering part of the hold unit is wired, so
-  // every gatherer and the release reader stay idle.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire store_fix_ready;
-  wire st_done_valid;
-  wire [HFH_HANDLE_W-1:0] st_done_handle;
-  wire st_done_ok;
-  wire [HFH_BEATS_W-1:0] st_done_beats;
-  wire st_free_ready;
-  wire st_rel_ready;
-  wire st_rel_first;
-  wire hold_beat_valid;
-  wire [HFH_DATA_W-1:0] hold_beat_data;
-  wire [HFH_KEEP_W-1:0] hold_beat_keep;
-  wire hold_beat_first;
-  wire hold_beat_last;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  hfh_hold_store u_store (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .clear          (csr_clear),
-      .src_beat_valid ({HFH_SOURCES{1'b0}}),
-      .src_beat_data  ({(HFH_SOURCES * HFH_DATA_W) {1'b0}}),
-      .src_beat_keep  ({(HFH_SOURCES * HFH_KEEP_W) {1'b0}}),
-      .src_beat_first ({HFH_SOURCES{1'b0}}),
-      .src_beat_last  ({HFH_SOURCES{1'b0}}),
-      .fix_beat_ready (store_fix_ready),
-      .src_dec_valid  ({HFH_SOURCES{1'b0}}),
-      .src_dec_keep   ({HFH_SOURCES{1'b0}}),
-      .src_dec_handle ({(HFH_SOURCES * HFH_HANDLE_W) {1'b0}}),
-      .st_done_valid  (st_done_valid),
-      .st_done_handle (st_done_handle),
-      .st_done_ok     (st_done_ok),
-      .st_done_beats  (st_done_beats),
-      .st_free_valid  (1'b0),
-      .st_free_ready  (st_free_ready),
-      .st_free_handle ({HFH_HANDLE_W{1'b0}}),
-      .st_rel_valid   (1'b0),
-      .st_rel_ready   (st_rel_ready),
-      .st_rel_handle  ({HFH_HANDLE_W{1'b0}}),
-      .st_rel_first   (st_rel_first),
-      .hold_beat_valid(hold_beat_valid),
-      .hold_beat_ready(1'b0),
-      .hold_beat_data (hold_beat_data),
-      .hold_beat_keep (hold_beat_keep),
-      .hold_beat_first(hold_beat_first),
-      .hold_beat_last (hold_beat_last),
-      .sus_wr_valid   (sus_wr_valid),
-      .sus_wr_ready   (sus_wr_ready),
-      .sus_wr_row     (sus_wr_row),
-      .sus_wr_data    (sus_wr_data),
-      .sus_wr_last    (sus_wr_last),
-      .sus_done_valid (sus_done_valid),
-      .sus_done_row   (sus_done_row),
-      .sus_done_ok    (sus_done_ok),
-      .sus_free_valid (sus_free_valid),
-      .sus_free_row   (sus_free_row),
-      .sus_rd_valid   (sus_rd_valid),
-      .sus_rd_ready   (sus_rd_ready),
-      .sus_rd_row     (sus_rd_row),
-      .sus_rd_word    (sus_rd_word),
-      .sus_rsp_valid  (sus_rsp_valid),
-      .sus_rsp_data   (sus_rsp_data),
-      .hold_free_words(hold_free_words)
+  // HOLD UNIT
+  hfh_hold u_hold (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .clear                 (csr_clear),
+      .src_beat_valid        ({fix_beat_valid & msg_fix_ready, rx_beat_valid}),
+      .src_beat_data         ({fix_beat_data, rx_beat_data}),
+      .src_beat_keep         ({fix_beat_keep, rx_beat_keep}),
+      .src_beat_first        ({fix_beat_first, rx_beat_first}),
+      .src_beat_last         ({fix_beat_last, rx_beat_last}),
+      .fix_beat_ready        (hold_fix_ready),
+      .arb_dec_valid         (arb_dec_valid),
+      .arb_dec_action        (arb_dec_action),
+      .arb_dec_handle        (arb_dec_handle),
+      .arb_dec_channel       (arb_dec_channel),
+      .arb_dec_seq           (arb_dec_seq),
+      .arb_dec_skip          (arb_dec_skip),
+      .arb_dec_count         (arb_dec_count),
+      .arb_dec_plen          (arb_dec_plen),
+      .arb_dec_poff          (arb_dec_poff),
+      .arb_dec_moff          (arb_dec_moff),
+      .arb_dec_lenfmt        (arb_dec_lenfmt),
+      .arb_dec_seqw          (arb_dec_seqw),
+      .arb_dec_time          (arb_dec_time),
+      .arb_dec_flags         (arb_dec_flags),
+      .arb_dec_winner        (arb_dec_winner),
+      .fix_dec_valid         (fix_dec_valid),
+      .fix_dec_action        (fix_dec_action),
+      .fix_dec_handle        (fix_dec_handle),
+      .fix_dec_channel       (fix_dec_channel),
+      .fix_dec_seq           (fix_dec_seq),
+      .fix_dec_skip          (fix_dec_skip),
+      .fix_dec_count         (fix_dec_count),
+      .fix_dec_plen          (fix_dec_plen),
+      .fix_dec_poff          (fix_dec_poff),
+      .fix_dec_moff          (fix_dec_moff),
+      .fix_dec_lenfmt        (fix_dec_lenfmt),
+      .fix_dec_seqw          (fix_dec_seqw),
+      .fix_dec_time          (fix_dec_time),
+      .fix_dec_flags         (fix_dec_flags),
+      .fix_dec_winner        (fix_dec_winner),
+      .arb_res_valid         (arb_res_valid),
+      .arb_res_bad           (arb_res_bad),
+      .arb_res_handle        (arb_res_handle),
+      .hold_hdl_valid        (hold_hdl_valid),
+      .hold_hdl_handle       (hold_hdl_handle),
+      .hold_cand_valid       (hold_cand_valid),
+      .hold_cand_ready       (hold_cand_ready),
+      .hold_cand_release     (hold_cand_release),
+      .hold_cand_channel     (hold_cand_channel),
+      .hold_cand_handle      (hold_cand_handle),
+      .hold_cand_seq         (hold_cand_seq),
+      .hold_cand_count       (hold_cand_count),
+      .hold_cand_index       (hold_cand_index),
+      .hold_cand_good        (hold_cand_good),
+      .hold_cand_start       (hold_cand_start),
+      .hold_cand_recovered   (hold_cand_recovered),
+      .arb_grant_valid       (arb_grant_valid),
+      .arb_grant_action      (arb_grant_action),
+      .arb_grant_handle      (arb_grant_handle),
+      .arb_grant_seq         (arb_grant_seq),
+      .arb_grant_skip        (arb_grant_skip),
+      .arb_grant_flags       (arb_grant_flags),
+      .arb_grant_winner      (arb_grant_winner),
+      .hold_exp_channel      (hold_exp_channel),
+      .arb_exp_value         (arb_exp_value),
+      .arb_wake              (arb_wake),
+      .arb_chan_clear_valid  (arb_chan_clear_valid),
+      .arb_chan_clear_channel(arb_chan_clear_channel),
+      .hold_chan_busy        (hold_chan_busy),
+      .msg_admit_valid       (msg_admit_valid),
+      .msg_admit_divert      (msg_admit_divert),
+      .msg_admit_index       (msg_admit_index),
+      .msg_admit_channel     (msg_admit_channel),
+      .hold_beat_valid       (hold_beat_valid),
+      .hold_beat_ready       (msg_hold_ready),
+      .hold_beat_data        (hold_beat_data),
+      .hold_beat_keep        (hold_beat_keep),
+      .hold_beat_first       (hold_beat_first),
+      .hold_beat_last        (hold_beat_last),
+      .hold_dec_valid        (hold_dec_valid),
+      .hold_dec_action       (hold_dec_action),
+      .hold_dec_channel      (hold_dec_channel),
+      .hold_dec_seq          (hold_dec_seq),
+      .hold_dec_skip         (hold_dec_skip),
+      .hold_dec_count        (hold_dec_count),
+      .hold_dec_plen         (hold_dec_plen),
+      .hold_dec_poff         (hold_dec_poff),
+      .hold_dec_moff         (hold_dec_moff),
+      .hold_dec_lenfmt       (hold_dec_lenfmt),
+      .hold_dec_seqw         (hold_dec_seqw),
+      .hold_dec_time         (hold_dec_time),
+      .hold_dec_flags        (hold_dec_flags),
+      .hold_chk_valid        (hold_chk_valid),
+      .hold_chk_bad          (hold_chk_bad),
+      .hold_chk_channel      (hold_chk_channel),
+      .hold_chk_first        (hold_chk_first),
+      .hold_chk_end          (hold_chk_end),
+      .hold_chk_time         (hold_chk_time),
+      .sus_wr_valid          (sus_wr_valid),
+      .sus_wr_ready          (sus_wr_ready),
+      .sus_wr_row            (sus_wr_row),
+      .sus_wr_data           (sus_wr_data),
+      .sus_wr_last           (sus_wr_last),
+      .sus_done_valid        (sus_done_valid),
+      .sus_done_row          (sus_done_row),
+      .sus_done_ok           (sus_done_ok),
+      .sus_free_valid        (sus_free_valid),
+      .sus_free_row          (sus_free_row),
+      .sus_rd_valid          (sus_rd_valid),
+      .sus_rd_ready          (sus_rd_ready),
+      .sus_rd_row            (sus_rd_row),
+      .sus_rd_word           (sus_rd_word),
+      .sus_rsp_valid         (sus_rsp_valid),
+      .sus_rsp_data          (sus_rsp_data),
+      .hold_free_words       (hold_free_words),
+      .rng_valid             (rng_valid),
+      .rng_kind              (rng_kind),
+      .rng_channel           (rng_channel),
+      .rng_slot              (rng_slot),
+      .rng_first             (rng_first),
+      .rng_end               (rng_end),
+      .rng_force_valid       (rng_force_valid),
+      .rng_force_channel     (rng_force_channel),
+      .gap_rel_valid         (gap_rel_valid),
+      .gap_rel_ready         (gap_rel_ready),
+      .gap_rel_channel       (gap_rel_channel),
+      .gap_rel_slot          (gap_rel_slot),
+      .gap_rel_reason        (gap_rel_reason),
+      .hold_event            (hold_event)
   );
 
   // GAP UNIT
