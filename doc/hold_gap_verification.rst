@@ -103,6 +103,19 @@ ordering rules of the interface specification:
   admission, with random ``hold_beat_ready``,
 * a gap unit that releases a real range a set time after it became real.
 
+The arbiter model applies the frame checks of every line before the decisions of the same
+cycle, as hfh_arb does, so a copy is never decided ``SHADOW`` in the cycle that its
+winner's check arrives. It also keeps the sessions of each channel:
+
+* a packet of an unseen session is decided ``HOLD`` with the new-session flag
+  (``arb_dec_flags[1]``), a packet of a third session while one waits is discarded, and a
+  packet of the previous session is discarded,
+* the first good check of a waiting session commits the switch, and the channel drains
+  while E still counts the old session,
+* a start offer (``hold_cand_start``) is granted ``DIRECT`` with the session flag when no
+  winner is pending and no packet of the channel is in a lane, and E becomes the packet
+  end.
+
 The reference derives the ranges of a channel from E and the held packets whose check
 passed, and checks:
 
@@ -116,7 +129,15 @@ passed, and checks:
   only with the gap flag,
 * that a held packet with undelivered messages is never freed, and at the end of every
   test that no range is open, ``hold_free_words`` is 8,192, and a sweep of direct packets
-  on the four lines is handed every handle but the one kept ready for source 4.
+  on the four lines is handed every handle but the one kept ready for source 4,
+* that every hold lane decision is followed by exactly one check result before the next
+  decision, good for a packet whose check passed before its grant,
+* that a start offer names the lowest new-session packet whose check has passed, with no
+  lower new-session packet still open, and comes only while no old packet is held,
+* that ``hold_chan_busy`` is high three cycles after a ``HOLD`` decision without the
+  new-session flag while the packet is still kept, and equals the reference at every
+  quiet point: a held packet with its check open or messages beyond E, a shadow of a
+  pending winner, or a release not yet decided on the hold lane.
 
 .. list-table::
    :header-rows: 1
@@ -149,6 +170,28 @@ passed, and checks:
    * - ``hold_random_1``, ``hold_random_2``
      - 8 channels on two lines and 16 channels on three lines with losses and bad checks,
        the second with hold lane and candidate backpressure.
+   * - ``hold_shadow_head``
+     - A head offered while the winner that covers it is open is answered ``SHADOW`` and
+       stays. The winner fails, a late copy fills the hole below, the head is delivered.
+   * - ``hold_span``
+     - A packet that spans a whole segment, placed after and before the spanned packet,
+       and one that spans two segments. No drop and no force.
+   * - ``hold_shadow_full``
+     - Five good shadows of one open winner, one more than the shadow table holds. A bad
+       winner delivers all five, a good one frees them.
+   * - ``hold_chan_reset_open``
+     - Channel reset with a good held packet, an open range and a held packet still
+       arriving, whose check comes after the reset.
+   * - ``hold_reset``
+     - A 5-cycle hardware reset with packets held, ranges open and a release under
+       backpressure, then new packets from the first cycle after it.
+   * - ``hold_session_switch``
+     - A switch with an old held packet beyond a range: the range is released, the old
+       packet delivered, then the lower of two new-session packets starts the session and
+       the other follows. A late copy of the old session is discarded.
+   * - ``hold_session_fail``
+     - A failed new-session packet is forgotten, a third session is discarded while the
+       next one waits, and that one switches with nothing old held.
 
 Top-level cases
 ---------------
@@ -205,20 +248,29 @@ end of session decided while the channel holds packets excuses no early release.
    * - ``held_resets``
      - Channel, datapath and hardware resets with packets held, a transfer on every line and
        APB in the first cycle after the datapath and hardware resets.
+   * - ``chan_reset_inflight``
+     - A channel reset while a reply is being delivered and the FEC rebuild of the same
+       range is in progress.
    * - ``latency_hold_return``
      - A channel leaves hold and returns to the direct lane, with the 12-cycle latency
        measured on every direct packet (``make latency``).
    * - ``reply_late_copy``, ``reply_after_fec``
      - A reply that arrives after B's late copy, or after a FEC rebuild, filled the range is
        a late duplicate.
-   * - ``retry_exhaust``, ``rate_limit``, ``req_backpressure``, ``dp_reset_request``
+   * - ``retry_exhaust``, ``rate_limit``, ``req_backpressure``, ``dp_reset_request``,
+       ``hw_reset_request``
      - Retries up to ``RETRY_LIMIT`` and the release after them, ``REQ_RATE`` under a loss
-       burst on eight channels, ``m_req_tready`` high one cycle in ten, and a datapath
-       reset during a request frame. tshark checks every captured request frame.
+       burst on eight channels, ``m_req_tready`` high one cycle in ten, and a datapath and
+       a hardware reset during a request frame. tshark checks every captured request
+       frame.
    * - ``request_latency``
      - Requests of four channels declared close together with ``m_req`` always ready and
        ``REQ_RATE`` shorter than a frame, measured against 32 cycles by
        ``make request-latency``.
+   * - ``hold_soak``, ``hold_soak_stall``
+     - Random shadows, bad checks, losses, requests with lost answers, heartbeats and
+       session changes with backpressure, ending with ``HOLD_FREE`` at 0x2000. The second
+       adds corrupted fields, skews of both signs, doubled answers and sink stalls.
    * - ``counters_hold``, ``stale_irq``
      - Every counter read back against the checker's bounds, and stale detection with its
        interrupt.
@@ -228,20 +280,22 @@ Not covered
 
 At the top level:
 
-* a hardware reset in the middle of a request frame, and a channel reset with a rebuild or
-  a reply in flight;
-* the exact cycle of a release, a request or a retry. The checker compares each with the
+* The exact cycle of a release, a request or a retry. The checker compares each with the
   earliest cycle at which it is allowed, and a release that comes late is seen only as a
   held packet never delivered by the end of the run.
+* Whether a channel holds packets when a heartbeat arrives is judged from the output, so
+  a channel that holds only shadows or packets freed later is taken as not holding.
+* A good copy lost because a 1- or 2-byte sequence fell half the sequence space behind E
+  is excused as the specification's serial compare, not flagged.
 
 In the unit testbenches:
 
-* Session switches with held packets. ``doc/hold.rst`` has no ports for them yet, so no
-  test drives them.
 * The suspect row ports and the fix source (source 4) of ``hfh_hold``. The store's own
   smoke test covers them.
-* A hardware reset of ``hfh_hold`` in mid-traffic, a store that runs out of pages
-  (``st_done_ok`` 0) and sequence wrap in hold.
+* A store that runs out of pages (``st_done_ok`` 0), a full session table (8 entries)
+  and sequence wrap in hold.
+* The first packet after a reset of a channel without state. The hold testbench's model
+  always starts a channel with E set.
 * Exact cycle counts. Both testbenches check documented windows only.
 * The gap unit's scan cancellation and its request bounds re-read after an update are
   seen only through the port windows.

@@ -66,7 +66,8 @@
     expect_delivered(4, 407);
   endtask
 
-  // A packet that needs a fifth range is dropped and the gap unit is told.
+  // A packet that needs a fifth range is dropped and the gap unit is told. HOLD_OVERFLOW
+  // counts only store failures, so it stays 0.
   task automatic test_five_ranges();
     int id;
     auto_release = 0;
@@ -79,7 +80,7 @@
     check_ranges(5);
     checks++;
     if (forces != 1) fail($sformatf("%0d forced releases, expected 1", forces));
-    if (overflow_events != 1) fail($sformatf("HOLD_OVERFLOW counted %0d, expected 1", overflow_events));
+    if (overflow_events != 0) fail($sformatf("HOLD_OVERFLOW counted %0d, expected 0", overflow_events));
     auto_release = 20;
     for (int k = 0; k < 4; k++) if (slot_real[5*4+k]) slot_real_at[5*4+k] = cycle;
     idle(400);
@@ -166,6 +167,171 @@
     expect_delivered(11, 5104);
   endtask
 
+  // A head offered while the winner that covers it is open is answered SHADOW and stays
+  // held. The winner fails, a late copy fills the hole below, and the head is delivered.
+  task automatic test_shadow_head();
+    auto_release = 0;
+    start_channel(12, 1200);
+    void'(copy(1, 12, 1202, 2, 0, -1, 4));
+    quiet();
+    check_ranges(12);
+    void'(copy(0, 12, 1200, 4, 1, -1, 60));
+    quiet();
+    void'(copy(2, 12, 1200, 2));
+    quiet();
+    expect_delivered(12, 1204);
+    checks++;
+    if (cancels != 1) fail($sformatf("%0d cancels, expected 1", cancels));
+    if (gaps_seen != 0) fail($sformatf("%0d gap flags, expected 0", gaps_seen));
+  endtask
+
+  // A packet that spans a whole segment merges with it, before and after the spanned packet,
+  // and one packet spans two segments. Nothing is dropped or forced.
+  task automatic test_span();
+    auto_release = 0;
+    start_channel(13, 1300);
+    void'(copy(0, 13, 1304, 2));
+    quiet();
+    void'(copy(1, 13, 1303, 4));
+    quiet();
+    check_ranges(13);
+    start_channel(14, 1400);
+    void'(copy(0, 14, 1403, 4));
+    quiet();
+    void'(copy(1, 14, 1404, 2));
+    quiet();
+    check_ranges(14);
+    start_channel(15, 1500);
+    void'(copy(0, 15, 1504, 2));
+    void'(copy(1, 15, 1508, 2));
+    quiet();
+    void'(copy(2, 15, 1503, 8));
+    quiet();
+    check_ranges(15);
+    void'(copy(2, 13, 1300, 3));
+    void'(copy(3, 14, 1400, 3));
+    void'(copy(0, 15, 1500, 3));
+    quiet();
+    expect_delivered(13, 1307);
+    expect_delivered(14, 1407);
+    expect_delivered(15, 1511);
+    checks++;
+    if (forces != 0) fail($sformatf("%0d forced releases, expected 0", forces));
+    if (overflow_events != 0) fail($sformatf("HOLD_OVERFLOW counted %0d, expected 0", overflow_events));
+  endtask
+
+  // Five good shadows of one open winner, more than the shadow table holds. The winner fails,
+  // so all five are delivered. On a second channel the winner passes and all five are freed.
+  task automatic test_shadow_full();
+    auto_release = 0;
+    for (int n = 0; n < 2; n++) begin
+      int ch;
+      longint e;
+      ch = 16 + n;
+      e = 1600 + 100 * n;
+      start_channel(ch, e);
+      void'(copy(0, ch, e, 10, n == 0, -1, 150));
+      idle(6);
+      for (int k = 0; k < 5; k++) void'(copy(1 + k % 3, ch, e + 2 * k, 2, 0, -1, 3));
+      quiet();
+      expect_delivered(ch, e + 10);
+    end
+    checks++;
+    if (cancels != 1) fail($sformatf("%0d cancels, expected 1", cancels));
+  endtask
+
+  // A channel reset with a held packet whose check is still open, a good held packet and an
+  // open range. Everything of the channel is freed, and the check that comes after the
+  // reset changes nothing.
+  task automatic test_chan_reset_open();
+    auto_release = 0;
+    start_channel(19, 1900);
+    void'(copy(0, 19, 1903, 2));
+    quiet();
+    void'(copy(1, 19, 1906, 2, 0, -1, 80));
+    idle(20);
+    chan_clear_next = 19;
+    for (int i = 0; i < pk.size(); i++) if (pk[i].channel == 19) pk[i].live = 0;
+    idle(2);
+    start_channel(19, 3000);
+    quiet();
+    for (int k = 0; k < 4; k++)
+      if (slot_used[19*4+k]) fail($sformatf("ch 19 slot %0d open after the channel reset", k));
+    check_busy();
+    void'(copy(2, 19, 3002, 1));
+    void'(copy(0, 19, 3000, 2));
+    quiet();
+    expect_delivered(19, 3003);
+  endtask
+
+  // A hardware reset with packets held, ranges open and a release on the hold lane, then
+  // new packets from the first cycle after it.
+  task automatic test_reset();
+    auto_release = 0;
+    beat_ready_pct = 20;
+    start_channel(17, 1700);
+    start_channel(18, 1800);
+    void'(copy(0, 17, 1703, 2));
+    void'(copy(1, 17, 1700, 3, 0, -1, 60));
+    void'(copy(2, 18, 1802, 1));
+    void'(copy(3, 18, 1804, 2, 0, -1, 60));
+    idle(120);
+    datapath_clear(5, 1);
+    start_channel(17, 7000);
+    start_channel(18, 7100);
+    void'(copy(0, 17, 7000, 2));
+    void'(copy(1, 18, 7102, 2));
+    void'(copy(2, 18, 7100, 2));
+    beat_ready_pct = 100;
+    quiet();
+    check_busy();
+    expect_delivered(17, 7002);
+    expect_delivered(18, 7104);
+  endtask
+
+  // A session switch with an old held packet beyond a range. The first good new-session
+  // check commits the switch: the old range is released, the old packet delivered, then the
+  // lowest new-session packet starts the session and the next follows. A late copy of the
+  // old session is dropped.
+  task automatic test_session_switch();
+    auto_release = 0;
+    start_channel(20, 2000);
+    void'(copy(0, 20, 2000, 2));
+    void'(copy(1, 20, 2004, 2));
+    quiet();
+    check_ranges(20);
+    check_busy();
+    void'(copy(2, 20, 4, 2, 0, -1, 0, 1));
+    void'(copy(0, 20, 1, 3, 0, -1, 30, 1));
+    quiet();
+    void'(copy(1, 20, 2002, 2, 0, -1, 0, 0));
+    quiet();
+    expect_delivered(20, 6);
+    checks++;
+    if (session_starts != 1) fail($sformatf("%0d session starts, expected 1", session_starts));
+    if (sess_cur[20] != 1) fail("ch 20 did not switch to session 1");
+  endtask
+
+  // A new-session packet that fails is forgotten. A packet of a third session while the next
+  // one waits is dropped, and the waiting session then switches with no old packet held.
+  task automatic test_session_fail();
+    auto_release = 0;
+    start_channel(22, 2200);
+    void'(copy(0, 22, 2200, 1));
+    quiet();
+    void'(copy(1, 22, 10, 2, 1, -1, 0, 5));
+    quiet();
+    checks++;
+    if (sess_wait[22] != -1 || sess_cur[22] != 0) fail("ch 22 kept a session whose packet failed");
+    void'(copy(1, 22, 20, 2, 0, -1, 60, 6));
+    idle(20);
+    void'(copy(2, 22, 30, 2, 0, -1, 0, 7));
+    quiet();
+    expect_delivered(22, 22);
+    checks++;
+    if (sess_cur[22] != 6) fail("ch 22 did not switch to session 6");
+  endtask
+
   // RANDOM
   // Two or three lines carry the same feed of several channels with losses and bad checks.
   task automatic random_feed(int channels, int packets, int lose_pct, int bad_pct, int lines);
@@ -215,6 +381,13 @@
       "hold_divert": test_divert();
       "hold_chan_reset": test_chan_reset();
       "hold_clear": test_clear();
+      "hold_shadow_head": test_shadow_head();
+      "hold_span": test_span();
+      "hold_shadow_full": test_shadow_full();
+      "hold_chan_reset_open": test_chan_reset_open();
+      "hold_reset": test_reset();
+      "hold_session_switch": test_session_switch();
+      "hold_session_fail": test_session_fail();
       "hold_random_1": random_feed(8, 300, 15, 5, 2);
       "hold_random_2": begin
         beat_ready_pct = 40;

@@ -120,6 +120,7 @@ module tb_hold;
   logic [5:0] gap_rel_channel;
   logic [1:0] gap_rel_slot;
   wire [HFH_FX_EV_N*HFH_EV_CNT_W-1:0] hold_event;
+  wire [CH-1:0] hold_chan_busy;
 
   hfh_hold dut (
       .clk(clk),
@@ -248,7 +249,8 @@ module tb_hold;
       .gap_rel_channel(gap_rel_channel),
       .gap_rel_slot(gap_rel_slot),
       .gap_rel_reason(2'd0),
-      .hold_event(hold_event)
+      .hold_event(hold_event),
+      .hold_chan_busy(hold_chan_busy)
   );
 
   // PACKETS
@@ -276,6 +278,9 @@ module tb_hold;
     bit in_lane;
     bit lane_end;
     bit expect_drop;  // the spec drops it when it is placed (fifth range)
+    int session;
+    bit new_session;  // held with the new-session flag, kept apart until the start
+    bit freed_shadow;  // a shadow of a winner that passed, which hold may still offer
   } pkt_t;
   pkt_t pk[$];
 
@@ -289,6 +294,15 @@ module tb_hold;
   bit wake_next[CH];
   longint exp_next;
   longint rollback_at[CH];
+
+  // Sessions: the arbiter's current and previous session, the waiting one (-1 none), and
+  // whether a committed switch still drains the old session.
+  int sess_cur[CH];
+  int sess_prev[CH];
+  int sess_wait[CH];
+  bit draining[CH];
+  int session_starts;
+  longint busy_due[CH];
 
   // SINK, per channel
   longint sink_next[CH];
@@ -389,7 +403,7 @@ module tb_hold;
     ends.delete();
     for (int i = 0; i < pk.size(); i++)
       if (pk[i].live && pk[i].channel == ch && pk[i].action != DIRECT && pk[i].action != SHADOW &&
-          pk[i].checked && !pk[i].check_bad)
+          pk[i].checked && !pk[i].check_bad && !pk[i].new_session)
         order.push_back(i);
     order.sort() with (pk[item].first);
     cur = expect_seq[ch];
@@ -425,14 +439,35 @@ module tb_hold;
   endfunction
 
   // SINK
-  function automatic void deliver(int ch, longint seq, longint last_end, bit gap);
+  function automatic void deliver(int ch, longint seq, longint last_end, bit gap, bit session = 0);
     checks++;
+    if (session) sink_next[ch] = seq;
     if (seq != sink_next[ch] && !(gap && seq > sink_next[ch]))
       fail($sformatf("ch %0d: delivery from %0d, sink expects %0d (gap flag %0d)", ch, seq, sink_next[ch], gap));
     if (seq < sink_next[ch]) fail($sformatf("ch %0d: messages from %0d delivered twice", ch, seq));
     if (gap) gaps_seen++;
     delivered[ch] += int'(last_end - seq);
     sink_next[ch] = last_end;
+  endfunction
+
+  // A kept packet of the current session: a held packet with its check open or messages
+  // beyond E, a shadow of a pending winner, or a release not yet decided on the hold lane.
+  // A held packet wholly behind E is discarded at its next offer, so it is left out.
+  function automatic bit busy_ref(int ch);
+    foreach (rel_q[r]) if (pk[rel_q[r].id].channel == ch) return 1;
+    for (int i = 0; i < pk.size(); i++)
+      if (pk[i].live && pk[i].channel == ch && !pk[i].new_session) begin
+        if (pk[i].action == HOLD && (!pk[i].checked || pk[i].s + pk[i].c > expect_seq[ch])) return 1;
+        if (pk[i].action == SHADOW && pw[ch]) return 1;
+      end
+    return 0;
+  endfunction
+
+  function automatic void check_busy();
+    checks++;
+    for (int c = 0; c < CH; c++)
+      if (hold_chan_busy[c] !== busy_ref(c))
+        fail($sformatf("ch %0d: hold_chan_busy %0d, reference %0d", c, hold_chan_busy[c], busy_ref(c)));
   endfunction
 
   function automatic void wake(int ch);
@@ -461,6 +496,16 @@ module tb_hold;
     s = pk[id].s;
     e = s + pk[id].c;
     winner = 0;
+    pk[id].new_session = 0;
+    if (pk[id].session != sess_cur[ch] || draining[ch]) begin
+      if (pk[id].session == sess_prev[ch] && !(draining[ch] && pk[id].session == sess_cur[ch]))
+        return DISCARD;
+      if (draining[ch] && pk[id].session != sess_cur[ch]) return DISCARD;
+      if (!draining[ch] && sess_wait[ch] >= 0 && sess_wait[ch] != pk[id].session) return DISCARD;
+      if (!draining[ch]) sess_wait[ch] = pk[id].session;
+      pk[id].new_session = 1;
+      return HOLD;
+    end
     if (s <= expect_seq[ch] && expect_seq[ch] < e && !pw[ch] && in_lanes[ch] == 0) return DIRECT;
     if (e <= expect_seq[ch]) begin
       if (pw[ch] && e > pw_d[ch]) begin
@@ -479,13 +524,18 @@ module tb_hold;
     arb_res_valid = '0;
     msg_admit_valid = '0;
     msg_admit_divert = '0;
+
+    // Frame checks of every line come first, because the arbiter applies a check before
+    // the decisions of its cycle.
     for (int l = 0; l < L; l++) begin
-      // frame checks
       if (res_q[l].size() > 0 && res_q[l][0].at <= cycle) begin
         int id;
         id = res_q[l].pop_front().id;
         pk[id].checked = 1;
         pk[id].checked_at = cycle;
+        if (trace)
+          $display("%0d: line %0d check ch %0d [%0d,%0d) bad %0d", cycle, l, pk[id].channel, pk[id].s,
+                   pk[id].s + pk[id].c, pk[id].bad);
         pk[id].check_bad = pk[id].bad;
         if (pk[id].action != DISCARD) begin
           arb_res_valid[l] = 1;
@@ -495,8 +545,11 @@ module tb_hold;
         if (pk[id].was_direct) check_winner(id);
         else if (pk[id].bad && pk[id].live) pk[id].live = 0;
         else if (pk[id].expect_drop) pk[id].live = 0;
+        if (pk[id].new_session && pk[id].action == HOLD) session_check(id);
       end
+    end
 
+    for (int l = 0; l < L; l++) begin
       // admission reports of direct packets
       if (admit_q[l].size() > 0 && admit_q[l][0].at <= cycle) begin
         int id;
@@ -558,6 +611,9 @@ module tb_hold;
     end
     pk[id].action = action;
     pk[id].first = pk[id].s;
+    if (trace)
+      $display("%0d: line %0d decides ch %0d [%0d,%0d) session %0d action %0d handle %0d", cycle, l,
+               ch, pk[id].s, pk[id].s + pk[id].c, pk[id].session, action, hold_hdl_handle[l*10+:10]);
     arb_dec_valid[l] = 1;
     arb_dec_action[l*2+:2] = action;
     arb_dec_handle[l*10+:10] = hold_hdl_handle[l*10+:10];
@@ -571,8 +627,9 @@ module tb_hold;
     arb_dec_lenfmt[l*4+:4] = 4'd2;
     arb_dec_seqw[l*4+:4] = 4'd8;
     arb_dec_time[l*64+:64] = pk[id].stamp;
-    arb_dec_flags[l*3+:3] = {l == 3, 2'b00};
+    arb_dec_flags[l*3+:3] = {l == 3, pk[id].new_session && action == HOLD, 1'b0};
     arb_dec_winner[l*10+:10] = 10'(winner);
+    if (action == HOLD && !pk[id].new_session) busy_due[ch] = cycle + 3;
     if (action != DISCARD) begin
       retire_handle(hold_hdl_handle[l*10+:10]);
       pk[id].handle = hold_hdl_handle[l*10+:10];
@@ -625,12 +682,37 @@ module tb_hold;
       for (int i = 0; i < pk.size(); i++)
         if (pk[i].live && pk[i].channel == ch && pk[i].action == SHADOW) begin
           if (pk[id].bad && !(pk[i].checked && pk[i].check_bad)) pk[i].action = HOLD;
-          else pk[i].live = 0;
+          else begin
+            pk[i].live = 0;
+            pk[i].freed_shadow = !pk[id].bad;
+          end
         end
       wake(ch);
     end
     if (pk[id].bad) pk[id].live = 0;
     try_leave(id);
+  endfunction
+
+  // The first good check of a waiting session commits the switch. When every packet of the
+  // waiting session has failed, the channel forgets it.
+  function automatic void session_check(int id);
+    int ch;
+    bit left;
+    ch = pk[id].channel;
+    if (draining[ch] || pk[id].session != sess_wait[ch]) return;
+    if (!pk[id].bad) begin
+      sess_prev[ch] = sess_cur[ch];
+      sess_cur[ch] = sess_wait[ch];
+      sess_wait[ch] = -1;
+      draining[ch] = 1;
+      wake(ch);
+      return;
+    end
+    left = 0;
+    for (int i = 0; i < pk.size(); i++)
+      if (pk[i].live && pk[i].channel == ch && pk[i].new_session && pk[i].session == sess_wait[ch])
+        left = 1;
+    if (!left) sess_wait[ch] = -1;
   endfunction
 
   // The rest of a diverted packet stays in hold from its first undelivered message, and the
@@ -698,6 +780,20 @@ module tb_hold;
       longint e;
       id = find_handle(hold_cand_handle);
       grant_id = id;
+
+      // A good shadow that found the shadow table full was placed as a held packet behind E.
+      // Once its winner has passed, its offer is discarded.
+      if (id < 0)
+        for (int i = pk.size() - 1; i >= 0; i--)
+          if (pk[i].handle == hold_cand_handle && pk[i].freed_shadow) begin
+            pk[i].freed_shadow = 0;
+            grant_id = i;
+            checks++;
+            if (pk[i].s + pk[i].c > expect_seq[ch])
+              fail($sformatf("ch %0d: freed shadow at %0d offered beyond E", ch, pk[i].s));
+            grant_action = DISCARD;
+            return;
+          end
       if (id < 0) begin
         fail($sformatf("ch %0d: offer of handle %0d that holds no packet", ch, hold_cand_handle));
         grant_action = DISCARD;
@@ -709,10 +805,15 @@ module tb_hold;
           hold_cand_index != s - pk[id].s ||
           (hold_cand_good && !(pk[id].checked && !pk[id].check_bad)) ||
           (!hold_cand_good && pk[id].checked && cycle - pk[id].checked_at > 8) ||
-          hold_cand_start !== 1'b0 || hold_cand_recovered !== (pk[id].line == 3))
+          hold_cand_start !== pk[id].new_session || hold_cand_recovered !== (pk[id].line == 3))
         fail($sformatf("ch %0d: offer seq %0d count %0d index %0d good %0d, packet [%0d,%0d) first %0d checked %0d",
                        ch, s, hold_cand_count, hold_cand_index, hold_cand_good, pk[id].s, e,
                        pk[id].first, pk[id].checked));
+      if (hold_cand_start === 1'b1) begin
+        start_offer(id);
+        return;
+      end
+
       // E read by hold lags the arbiter by a cycle or two, and the arbiter answers HOLD.
       if (s > expect_seq[ch] && cycle - rollback_at[ch] > 8) fail($sformatf("ch %0d: packet at %0d offered beyond E %0d", ch, s, expect_seq[ch]));
       for (int i = 0; i < pk.size(); i++)
@@ -759,6 +860,57 @@ module tb_hold;
     end
   endfunction
 
+  // A start offer must be the lowest passed packet of the new session with no open one
+  // below it, and comes only once no old packet is held. The arbiter releases it with the
+  // session flag when no winner is pending and no packet of the channel is in the lanes.
+  function automatic void start_offer(int id);
+    int ch;
+    rel_t r;
+    ch = pk[id].channel;
+    checks++;
+    if (!draining[ch]) begin
+      fail($sformatf("ch %0d: start offer with no switch draining", ch));
+      grant_action = DISCARD;
+      pk[id].live = 0;
+      return;
+    end
+    if (busy_ref(ch)) fail($sformatf("ch %0d: start offer while old packets are held", ch));
+    if (!hold_cand_good || !pk[id].checked || pk[id].check_bad)
+      fail($sformatf("ch %0d: start offer of a packet whose check has not passed", ch));
+    for (int i = 0; i < pk.size(); i++)
+      if (i != id && pk[i].live && pk[i].channel == ch && pk[i].new_session && pk[i].s < pk[id].s &&
+          !(pk[i].checked && pk[i].check_bad))
+        fail($sformatf("ch %0d: start offer at %0d above new-session packet at %0d", ch, pk[id].s,
+                       pk[i].s));
+    if (pw[ch] || in_lanes[ch] > 0) begin
+      grant_action = HOLD;
+      return;
+    end
+    grant_action = DIRECT;
+    grant_seq = hold_cand_seq;
+    grant_skip = int'(hold_cand_index);
+    grant_flags = {pk[id].line == 3, 1'b1, 1'b0};
+    deliver(ch, hold_cand_seq, pk[id].s + pk[id].c, 0, 1);
+    gap_next[ch] = 0;
+    expect_seq[ch] = pk[id].s + pk[id].c;
+    draining[ch] = 0;
+    session_starts++;
+    for (int i = 0; i < pk.size(); i++)
+      if (pk[i].live && pk[i].channel == ch && pk[i].new_session) pk[i].new_session = 0;
+    in_lanes[ch]++;
+    wake(ch);
+    pk[id].action = DIRECT;
+    pk[id].was_direct = 0;
+    pk[id].in_lane = 1;
+    pk[id].lane_end = 0;
+    r.id = id;
+    r.seq = grant_seq;
+    r.skip = grant_skip;
+    r.flags = grant_flags;
+    r.open_check = 0;
+    rel_q.push_back(r);
+  endfunction
+
   // HOLD LANE
   task automatic hold_lane();
     msg_admit_valid[5] = 0;
@@ -790,14 +942,17 @@ module tb_hold;
           fail($sformatf("hold lane decision ch %0d seq %0d skip %0d flags %0d count %0d, expected ch %0d seq %0d skip %0d flags %0d count %0d",
                          hold_dec_channel, hold_dec_seq, hold_dec_skip, hold_dec_flags, hold_dec_count,
                          pk[id].channel, r.seq, r.skip, r.flags, pk[id].c));
+        if (lane_pending_check.size() != 0)
+          fail($sformatf("ch %0d: hold lane decision before the check result of the one before",
+                         pk[id].channel));
         lane_dec_q.push_back(r);
-        if (r.open_check) lane_pending_check.push_back(id);
+        lane_pending_check.push_back(id);
       end
     end
     if (hold_chk_valid === 1'b1) begin
       int id;
       checks++;
-      if (lane_pending_check.size() == 0) fail("hold lane check result with no open check");
+      if (lane_pending_check.size() == 0) fail("hold lane check result with no decision waiting");
       else begin
         id = lane_pending_check.pop_front();
         if (hold_chk_bad !== pk[id].bad || hold_chk_channel !== 6'(pk[id].channel))
@@ -918,7 +1073,6 @@ module tb_hold;
       arb_chan_clear_valid = 1;
       arb_chan_clear_channel = 6'(chan_clear_next);
       chan_clear_next = -1;
-    in_clear = 0;
     end
     if (rst_n && !clear) begin
       drive_lines();
@@ -942,6 +1096,12 @@ module tb_hold;
       if (hold_cand_valid === 1'b1 && hold_cand_ready) take_candidate();
       observe_lane();
       observe_ranges();
+      for (int c = 0; c < CH; c++)
+        if (busy_due[c] == cycle) begin
+          checks++;
+          if (hold_chan_busy[c] !== 1'b1 && busy_ref(c))
+            fail($sformatf("ch %0d: hold_chan_busy low after a HOLD decision", c));
+        end
     end
     exp_channel_q = hold_exp_channel;
     cycle++;
@@ -966,7 +1126,7 @@ module tb_hold;
   // STIMULUS
   // Queues a copy of [s, s + c) on a line and returns its packet id.
   function automatic int copy(int line, int ch, longint s, int c, bit bad = 0, int divert_at = -1,
-                             int beats = 0);
+                             int beats = 0, int session = -1);
     pkt_t p;
     p.id = pk.size();
     p.line = line;
@@ -989,6 +1149,9 @@ module tb_hold;
     p.in_lane = 0;
     p.lane_end = 0;
     p.expect_drop = 0;
+    p.session = (session < 0) ? sess_cur[ch] : session;
+    p.new_session = 0;
+    p.freed_shadow = 0;
     pk.push_back(p);
     line_q[line].push_back(p.id);
     return p.id;
@@ -1027,6 +1190,7 @@ module tb_hold;
     quiet();
     checks++;
     for (int c = 0; c < CH; c++) check_ranges(c);
+    check_busy();
     for (int i = 0; i < CH * 4; i++)
       if (slot_used[i]) fail($sformatf("ch %0d slot %0d still open at the end", i / 4, i % 4));
     for (int i = 0; i < pk.size(); i++)
@@ -1082,9 +1246,12 @@ module tb_hold;
       fail($sformatf("ch %0d: delivered up to %0d, expected %0d", ch, sink_next[ch], last_end));
   endfunction
 
-  // Datapath clear of n cycles. Everything the reference keeps is dropped with it.
-  task automatic datapath_clear(int n);
-    clear = 1;
+  // Datapath clear of n cycles. Everything the reference keeps is dropped with it. The
+  // clear changes after the edge, like the inputs driven at negedge, so the unit and its
+  // checkers see it from the same edge.
+  task automatic datapath_clear(int n, bit hardware = 0);
+    if (hardware) rst_n <= 0;
+    else clear <= 1;
     tick();
     for (int i = 0; i < pk.size(); i++) begin
       pk[i].live = 0;
@@ -1095,6 +1262,9 @@ module tb_hold;
       in_lanes[c] = 0;
       gap_next[c] = 0;
       wake_next[c] = 0;
+      sess_wait[c] = -1;
+      draining[c] = 0;
+      busy_due[c] = -1;
     end
     for (int i = 0; i < CH * 4; i++) begin
       slot_used[i] = 0;
@@ -1116,7 +1286,8 @@ module tb_hold;
     in_clear = 1;
     idle(n - 1 + ((cycle + n - 1) % 2));
     in_clear = 0;
-    clear = 0;
+    if (hardware) rst_n <= 1;
+    else clear <= 0;
   endtask
 
   task automatic finish_test();
@@ -1161,7 +1332,13 @@ module tb_hold;
       wake_next[c] = 0;
       delivered[c] = 0;
       rollback_at[c] = -100;
+      sess_cur[c] = 0;
+      sess_prev[c] = -1;
+      sess_wait[c] = -1;
+      draining[c] = 0;
+      busy_due[c] = -1;
     end
+    session_starts = 0;
     for (int i = 0; i < CH * 4; i++) begin
       slot_used[i] = 0;
       slot_real[i] = 0;
