@@ -11,6 +11,10 @@ passes is offered to the arbiter as a header and streamed to the fix lane and th
 store at one beat per cycle. A packet that fails is reported to hfh_gap and never
 released.
 
+The 16 products of a column and their XOR tree fill one stage. The suspect byte and the
+slow-path pair value are registered beside the sum and added to it after the register,
+so ``fix_out_data`` is the XOR of two registers.
+
 The rebuild of position p in column j is:
 
 * fast path, empty position: e_j = sum over i of w_{p,i} S_{j,i}, with the weights from
@@ -69,11 +73,13 @@ stored CRC-32. A packet passes when all of these hold:
 
 Checked packets are released one at a time, in the order their rebuilds completed.
 hfh_fix reads the first 64 bytes from the buffer and extracts session, sequence and
-count with ``hfh_rx_fields`` at the channel's profile. The kind follows the receivers:
-end of session when the profile enables it and the count matches, heartbeat for a zero
-count, data otherwise, and drop when L is below the profile's first-message offset. The
-header is offered on ``fix_hdr_*`` and the ceil(L / 8) beats on ``fix_beat_*``, both at
-once. The next packet starts after the header has been taken and the last beat sent.
+count with ``hfh_rx_fields`` at the channel's profile. The profile index and then the
+profile are looked up in the first two read cycles, one table per cycle. The kind
+follows the receivers: end of session when the profile enables it and the count matches,
+heartbeat for a zero count, data otherwise, and drop when L is below the profile's
+first-message offset. The header is offered on ``fix_hdr_*`` and the ceil(L / 8) beats
+on ``fix_beat_*``, both at once. The next packet starts after the header has been taken
+and the last beat sent.
 
 Every packet that fails, whatever the reason, raises ``CRC_FAIL`` and pulses
 ``fec_fail_valid`` with its channel. ``DECODE_FAIL`` counts blocks: a slow-path block
@@ -97,6 +103,13 @@ cycles. When the first position is a suspect, it starts from the store and the f
 suspect word must come back from the hold store as well, which gives 12 cycles when the
 store answers in 3. How these cycles fit the block's 64-cycle budget is in
 ``doc/fec.rst``.
+
+To keep the syndrome read address short, the read of word 0 is claimed whenever weights
+arrive for a live slot that has issued no word and has no position in progress, before
+the start conditions are known. If the start does not happen (the position is not the
+lowest remaining one, it is a suspect, or it is marked in ``syn_fix_skip``), the read is
+dropped and the slot in progress loses that cycle. Every other read address comes from
+registers.
 
 .. list-table:: First rebuilt word after the first weights, measured by ``make test``
    :header-rows: 1

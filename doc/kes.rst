@@ -191,6 +191,16 @@ it. In the same test a block of n = 64 and n - k = 4, offered 5 cycles after a b
 n = 40, was done 11,456 cycles after its job, above the target. The test applies the
 target only to blocks that found no other slow job open.
 
+Starting the next block's reads, products and solver while the previous block finishes
+its last Chien and write steps would not close this gap. The two blocks share the lanes,
+and the overlap saves at most the four drain steps and the factor table, about 160
+cycles here, against a miss of 2,456. The first block's 4,587 cycles are lane time that
+the second block must wait for. Two blocks that close together meet the target only with
+about twice the decode rate, which means more lanes or more Chien positions per cycle,
+and even eight Chien positions per cycle leave two blocks of n - k = 16 bound by the
+solver at 34 cycles per step. We keep one block at a time and list the case as a known
+issue.
+
 Jobs and slots
 --------------
 

@@ -397,11 +397,26 @@ syndromes they expect come from the column bytes in Python, independently of the
      - ``syn_smoke`` and a burst case of ``syn_stress`` with ``HFH_ASAP7_MACROS``, on the
        macro models of ``dv/common_models``.
 
-All eleven pass, and so do the tests of the FEC unit testbench in ``dv/unit/syn``. The
-burst cases overrun the rings (4 to 26 times in a run) and pass. No synthesis with
-timing of hfh_syn has been made. Yosys elaboration of hfh_syn alone (``scripts/elab.sh``
-on a list of the common blocks and the hfh_syn files, and ``proc``, ``flatten`` and
-``check``) finds no latch, loop, undriven or multiply driven net.
+All nine pass (``make test``), and so do the tests of the FEC unit testbench in
+``dv/unit/syn``. The burst cases overrun the rings (4 to 26 times in a run) and pass.
+Yosys elaboration of hfh_syn alone (``scripts/elab.sh`` on a list of the common blocks
+and the hfh_syn files, and ``proc``, ``flatten`` and ``check``) finds no latch, loop,
+undriven or multiply driven net. Timing of hfh_syn comes from ``make synth`` and
+``make timing`` of the whole design.
+
+Timing structure
+----------------
+
+* The position states, ``syn_fix_skip`` and the suspect rows of the slot table are
+  written through one-hot enables. The slot, position and row of each source (the add,
+  three line events, a take, a row report) are decoded once, and every entry ANDs its
+  own bits, so no entry sits behind a priority chain of index compares.
+* The tracker's end sequence s + c is added in two halves. Stage 2 holds the low 32
+  bits and the carry, which the neighbour compare needs, and the high half is added on
+  the way into stage 3, so no stage holds a 64-bit add.
+* The ring compares the engine's and the copier's read addresses with the write pointer
+  before selecting between them, which keeps the compare off the path from the engine's
+  pick to the read enable.
 
 Limits
 ------

@@ -51,7 +51,7 @@ module hfh_fix_dot (
   output reg [HFH_FEC_POS_W-1:0] dot_out_pos;
   output reg [HFH_SYN_WORD_IDX_W-1:0] dot_out_word;
   output reg dot_out_buf;
-  output reg [HFH_DATA_W-1:0] dot_out_data;
+  output wire [HFH_DATA_W-1:0] dot_out_data;
 
   // PRODUCTS
   wire [COLS*COL_SYN_W-1:0] products;
@@ -70,38 +70,55 @@ module hfh_fix_dot (
     end
   endgenerate
 
-  // SUMS AND PAIRS
-  // A slow-path suspect adds the value of the column's pair for its position. Only a byte
-  // at an even distance from the last erasure value starts a pair, so a value byte that
-  // happens to equal the flagged position never matches.
-  reg     [HFH_DATA_W-1:0] bytes;
-  reg     [           7:0] sum;
-  reg     [           7:0] pair_value;
-  reg     [           7:0] flagged_pos;
-  reg     [ COL_SYN_W-1:0] column;
-  integer                  col;
-  integer                  term;
+  // SUMS
+  // The 16 products of a column are summed in a tree of their own, and the suspect byte
+  // and pair value are registered apart and added after the register, so the stage holds
+  // one multiply and a 16-term XOR tree.
+  reg [HFH_DATA_W-1:0] sums;
+  reg [7:0] sum;
+  integer col;
+  integer term;
 
   always @* begin
-    flagged_pos = HFH_FEC_PAIR_FLAG | {2'b00, dot_in_pos};
     for (col = 0; col < COLS; col = col + 1) begin
-      column = dot_in_syn[col*COL_SYN_W+:COL_SYN_W];
       sum = 8'd0;
       for (term = 0; term < TERMS; term = term + 1) begin
         sum = sum ^ products[col*COL_SYN_W+8*term+:8];
       end
+      sums[8*col+:8] = sum;
+    end
+  end
+
+  // SUSPECT BYTES AND PAIRS
+  // A slow-path suspect adds the value of the column's pair for its position. Only a byte
+  // at an even distance from the last erasure value starts a pair, so a value byte that
+  // happens to equal the flagged position never matches.
+  reg [HFH_DATA_W-1:0] sides;
+  reg [7:0] pair_value;
+  reg [7:0] flagged_pos;
+  reg [COL_SYN_W-1:0] column;
+  integer pair_col;
+  integer pair_term;
+
+  always @* begin
+    flagged_pos = HFH_FEC_PAIR_FLAG | {2'b00, dot_in_pos};
+    for (pair_col = 0; pair_col < COLS; pair_col = pair_col + 1) begin
+      column = dot_in_syn[pair_col*COL_SYN_W+:COL_SYN_W];
       pair_value = 8'd0;
-      for (term = 0; term < TERMS - 1; term = term + 1) begin
-        if (dot_in_pair_ok[term] && (column[8*term+:8] == flagged_pos)) begin
-          pair_value = pair_value | column[8*(term+1)+:8];
+      for (pair_term = 0; pair_term < TERMS - 1; pair_term = pair_term + 1) begin
+        if (dot_in_pair_ok[pair_term] && (column[8*pair_term+:8] == flagged_pos)) begin
+          pair_value = pair_value | column[8*(pair_term+1)+:8];
         end
       end
       if (!dot_in_pair_en) pair_value = 8'd0;
-      bytes[8*col+:8] = sum ^ pair_value ^ (dot_in_sus_en ? dot_in_sus_bytes[8*col+:8] : 8'd0);
+      sides[8*pair_col+:8] = pair_value ^ (dot_in_sus_en ? dot_in_sus_bytes[8*pair_col+:8] : 8'd0);
     end
   end
 
   // OUTPUT REGISTER
+  reg [HFH_DATA_W-1:0] sum_q;
+  reg [HFH_DATA_W-1:0] side_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dot_out_valid <= 1'b0;
@@ -118,8 +135,11 @@ module hfh_fix_dot (
       dot_out_pos  <= dot_in_pos;
       dot_out_word <= dot_in_word;
       dot_out_buf  <= dot_in_buf;
-      dot_out_data <= bytes;
+      sum_q        <= sums;
+      side_q       <= sides;
     end
   end
+
+  assign dot_out_data = sum_q ^ side_q;
 
 endmodule

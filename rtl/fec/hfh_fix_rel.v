@@ -201,8 +201,6 @@ module hfh_fix_rel (
       r_len <= rec_len;
       r_crc <= rec_data[HFH_REC_CRC+:CRC_W];
       r_channel <= rec_channel;
-      r_prof <= csr_prof[csr_chan_prof[rec_channel*HFH_PROF_IDX_W+:HFH_PROF_IDX_W]*
-          HFH_PROF_W+:HFH_PROF_W];
       r_len_ok <= rec_len_ok;
       r_decode_ok <= !slot_slow[rec_slot] ||
           (!fail_trailer[rec_slot] && ({5'd0, fail_low[rec_slot]} >= rec_len));
@@ -238,6 +236,20 @@ module hfh_fix_rel (
       .keep   (len_keep),
       .crc_out(crc_final)
   );
+
+  // PROFILE
+  // The profile is looked up over the first two read cycles, one table per cycle, because
+  // the fields are needed only once the window is in.
+  reg [HFH_PROF_IDX_W-1:0] r_prof_index;
+
+  always @(posedge clk) begin
+    if ((state == ST_READ) && (read_index == {READ_W{1'b0}})) begin
+      r_prof_index <= csr_chan_prof[r_channel*HFH_PROF_IDX_W+:HFH_PROF_IDX_W];
+    end
+    if ((state == ST_READ) && (read_index == {{(READ_W - 1) {1'b0}}, 1'b1})) begin
+      r_prof <= csr_prof[r_prof_index*HFH_PROF_W+:HFH_PROF_W];
+    end
+  end
 
   // BEAT READ-AHEAD
   reg [WORD_W-1:0] ahead_word;
@@ -470,11 +482,11 @@ module hfh_fix_rel (
     if (check_fail) fail_new[r_channel] = 1'b1;
     if (miss_valid) fail_new[miss_channel] = 1'b1;
     if (syn_fail_valid) fail_new[syn_fail_channel] = 1'b1;
-    fail_all = fail_pend | fail_new;
+    fail_all   = fail_pend | fail_new;
 
-    // Lowest pending channel: one-hot first, then an OR encoder
-    fail_below[0] = 1'b0;
-    for (c = 1; c < HFH_CHANNELS; c = c + 1) fail_below[c] = fail_below[c-1] | fail_all[c-1];
+    // Lowest pending channel: one-hot first by a prefix OR in log2 levels, then an OR encoder
+    fail_below = {fail_all[HFH_CHANNELS-2:0], 1'b0};
+    for (c = 1; c < HFH_CHANNELS; c = c * 2) fail_below = fail_below | (fail_below << c);
     fail_first = fail_all & ~fail_below;
     fail_any = |fail_all;
     fail_channel = {HFH_CH_W{1'b0}};

@@ -176,21 +176,21 @@ module hfh_fix_sched (
   endgenerate
 
   // LOWEST REMAINING POSITION
-  reg     [POSITIONS-1:0] lowest     [0:SLOTS-1];
-  reg     [    SLOTS-1:0] cand_skip;
-  reg     [    SLOTS-1:0] cand_miss;
-  reg     [    SLOTS-1:0] cand_ready;
-  reg     [    SLOTS-1:0] cand_new;
-  reg     [    POS_W-1:0] cand_pos   [0:SLOTS-1];
-  reg     [POSITIONS-1:0] below;
-  integer                 s;
-  integer                 t;
-  integer                 p;
+  reg [POSITIONS-1:0] lowest     [0:SLOTS-1];
+  reg [    SLOTS-1:0] cand_skip;
+  reg [    SLOTS-1:0] cand_miss;
+  reg [    SLOTS-1:0] cand_ready;
+  reg [    SLOTS-1:0] cand_new;
+  reg [    POS_W-1:0] cand_pos   [0:SLOTS-1];
+  reg [POSITIONS-1:0] below;
 
-  always @* begin
+  always @* begin : lowest_remaining
+    integer s;
+    integer p;
     for (s = 0; s < SLOTS; s = s + 1) begin
-      below = {POSITIONS{1'b0}};
-      for (p = 1; p < POSITIONS; p = p + 1) below[p] = below[p-1] | job_remain[s][p-1];
+      // Prefix OR in log2(POSITIONS) levels
+      below = {job_remain[s][POSITIONS-2:0], 1'b0};
+      for (p = 1; p < POSITIONS; p = p * 2) below = below | (below << p);
       lowest[s]   = job_remain[s] & ~below;
       cand_pos[s] = {POS_W{1'b0}};
       for (p = 0; p < POSITIONS; p = p + 1) begin
@@ -213,7 +213,8 @@ module hfh_fix_sched (
   reg                  start_valid;
   reg [HFH_SLOT_W-1:0] start_slot;
 
-  always @* begin
+  always @* begin : start_selection
+    integer s;
     start_valid = 1'b0;
     start_slot  = {HFH_SLOT_W{1'b0}};
     for (s = SLOTS - 1; s >= 0; s = s - 1) begin
@@ -254,7 +255,8 @@ module hfh_fix_sched (
   reg [SLOTS-1:0] bypass;
   reg             bypass_any;
 
-  always @* begin
+  always @* begin : weight_bypass
+    integer s;
     bypass_any = 1'b0;
     for (s = 0; s < SLOTS; s = s + 1) begin
       bypass[s] = wgt_we && (era_fix_wgt_slot == s[HFH_SLOT_W-1:0]) && !pos_valid[s] &&
@@ -273,7 +275,9 @@ module hfh_fix_sched (
   reg  [ POSITIONS-1:0] erase_below;
   wire [   COUNT_W-1:0] load_rank_full;
 
-  always @* begin
+  always @* begin : load_stage
+    integer t;
+    integer p;
     for (p = 0; p < POSITIONS; p = p + 1) begin
       erase_below[p] = job_erase[load_slot][p] && (p < load_pos);
     end
@@ -304,7 +308,9 @@ module hfh_fix_sched (
   reg [     SLOTS-1:0] runnable;
   reg                  any_older;
 
-  always @* begin
+  always @* begin : current_slot
+    integer s;
+    integer t;
     for (s = 0; s < SLOTS; s = s + 1) runnable[s] = pos_valid[s] && !slot_abandon[s];
     next_valid = 1'b0;
     next_slot  = cur_slot;
@@ -368,7 +374,11 @@ module hfh_fix_sched (
   // ISSUE
   // A new block's first weights are issued in the cycle they arrive, ahead of the slot in
   // progress, whose next word waits one cycle. This takes a cycle off the first-word
-  // budget of every block that freezes while another is being rebuilt.
+  // budget of every block that freezes while another is being rebuilt. The syndrome read
+  // for them is claimed from a few flops, before the start conditions are known, to keep
+  // the read address short. A claimed read whose start does not happen is dropped, and the
+  // slot in progress loses that cycle.
+  wire                  direct_read;
   wire                  direct;
   wire                  issue_cur;
   wire                  issue;
@@ -378,25 +388,27 @@ module hfh_fix_sched (
   wire [     WGT_W-1:0] unit_wgt;
   reg  [     TERMS-2:0] pair_ok;
 
+  assign direct_read = wgt_we && !started[era_fix_wgt_slot] && !pos_valid[era_fix_wgt_slot];
   assign direct = bypass_any && !started[era_fix_wgt_slot];
   assign cur_word = pos_word[cur_slot];
   assign cur_last = cur_word == LAST_WORD[WORD_W-1:0];
   assign issue_cur = cur_valid && pos_valid[cur_slot] && pos_loaded[cur_slot] &&
-      !slot_abandon[cur_slot] && (!pos_sus[cur_slot] || ahead_ready) && !direct;
+      !slot_abandon[cur_slot] && (!pos_sus[cur_slot] || ahead_ready) && !direct_read;
   assign issue = issue_cur || direct;
   assign issue_slot = direct ? era_fix_wgt_slot : cur_slot;
   assign queue_pop = issue_cur && pos_sus[cur_slot] && ((cur_word[1:0] == 2'd3) || cur_last);
   assign unit_wgt = {{(WGT_W - 8) {1'b0}}, 8'd1} << {pos_rank[cur_slot], 3'd0};
 
-  always @* begin
+  always @* begin : pair_starts
+    integer t;
     for (t = 0; t < TERMS - 1; t = t + 1) begin
       pair_ok[t] = (t >= job_erase_count[cur_slot]) && (t[0] == job_erase_count[cur_slot][0]);
     end
   end
 
-  assign fix_syn_rd_valid = issue;
-  assign fix_syn_rd_slot  = issue_slot;
-  assign fix_syn_rd_word  = direct ? {WORD_W{1'b0}} : cur_word;
+  assign fix_syn_rd_valid = issue_cur || direct_read;
+  assign fix_syn_rd_slot  = direct_read ? era_fix_wgt_slot : cur_slot;
+  assign fix_syn_rd_word  = direct_read ? {WORD_W{1'b0}} : cur_word;
 
   // Flight of every issued word until the syndrome data is in
   reg [LAT-1:0] pipe_valid;
@@ -409,7 +421,6 @@ module hfh_fix_sched (
   reg [HFH_DATA_W-1:0] pipe_sus_bytes[0:LAT-1];
   reg [LAT-1:0] pipe_pair_en;
   reg [TERMS-2:0] pipe_pair_ok[0:LAT-1];
-  integer k;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -421,7 +432,8 @@ module hfh_fix_sched (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : issue_pipe
+    integer k;
     pipe_slot[0] <= issue_slot;
     if (direct) begin
       pipe_pos[0] <= era_fix_wgt_pos;
@@ -480,12 +492,14 @@ module hfh_fix_sched (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : flight_slots
+    integer k;
     flight_slot[0] <= issue_slot;
     for (k = 1; k < FLIGHT; k = k + 1) flight_slot[k] <= flight_slot[k-1];
   end
 
-  always @* begin
+  always @* begin : flight_mask
+    integer k;
     in_flight = {SLOTS{1'b0}};
     for (k = 0; k < FLIGHT; k = k + 1) begin
       if (flight_valid[k]) in_flight[flight_slot[k]] = 1'b1;
@@ -500,7 +514,8 @@ module hfh_fix_sched (
   reg                  finish_any;
   reg [HFH_SLOT_W-1:0] finish_slot;
 
-  always @* begin
+  always @* begin : slot_done
+    integer s;
     finish_any  = 1'b0;
     finish_slot = {HFH_SLOT_W{1'b0}};
     for (s = 0; s < SLOTS; s = s + 1) begin
@@ -526,7 +541,8 @@ module hfh_fix_sched (
   reg  [HFH_SLOT_W-1:0] abandon_slot;
   reg  [     SLOTS-1:0] abandon_pend;  // hfh_kes still has to hear of the abandon
 
-  always @* begin
+  always @* begin : abandon_pick
+    integer s;
     abandon_any  = 1'b0;
     abandon_slot = {HFH_SLOT_W{1'b0}};
     for (s = SLOTS - 1; s >= 0; s = s - 1) begin
@@ -537,7 +553,8 @@ module hfh_fix_sched (
     end
   end
 
-  always @* begin
+  always @* begin : miss_pick
+    integer s;
     miss_any  = 1'b0;
     miss_slot = {HFH_SLOT_W{1'b0}};
     for (s = SLOTS - 1; s >= 0; s = s - 1) begin
@@ -554,7 +571,9 @@ module hfh_fix_sched (
       .count_ones(job_popcount_full)
   );
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : slot_regs
+    integer s;
+    integer t;
     if (!rst_n) begin
       slot_job_valid <= {SLOTS{1'b0}};
       slot_abandon <= {SLOTS{1'b0}};

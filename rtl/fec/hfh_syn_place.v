@@ -202,7 +202,7 @@ module hfh_syn_place (
   reg [HFH_KIND_W-1:0] p2_kind;
   reg [HFH_CH_W-1:0] p2_channel;
   reg [HFH_SEQ_W-1:0] p2_seq;
-  reg [HFH_SEQ_W-1:0] p2_end;
+  reg [TAG_W:0] p2_end;  // low half of s + c and its carry
   reg [31:0] p2_fec;
   reg p2_fec_en;
   reg p2_trk_valid;
@@ -534,7 +534,7 @@ module hfh_syn_place (
       p2_kind <= {HFH_KIND_W{1'b0}};
       p2_channel <= {HFH_CH_W{1'b0}};
       p2_seq <= {HFH_SEQ_W{1'b0}};
-      p2_end <= {HFH_SEQ_W{1'b0}};
+      p2_end <= {(TAG_W + 1) {1'b0}};
       p2_fec <= 32'd0;
       p2_fec_en <= 1'b0;
       p2_trk_valid <= 1'b0;
@@ -625,7 +625,7 @@ module hfh_syn_place (
       p2_kind <= p1_kind;
       p2_channel <= p1_channel;
       p2_seq <= p1_seq;
-      p2_end <= p1_seq + {{(HFH_SEQ_W - HFH_CNT_W) {1'b0}}, p1_count};
+      p2_end <= {1'b0, p1_seq[TAG_W-1:0]} + {{(TAG_W + 1 - HFH_CNT_W) {1'b0}}, p1_count};
       p2_fec <= p1_fec;
       p2_fec_en <= csr_chan_fec[p1_channel];
       p2_trk_valid <= trk_valid[p1_channel];
@@ -664,7 +664,11 @@ module hfh_syn_place (
       p3_trk_write <= c2_trk_write;
       p3_trk_block <= c2_trk_block;
       p3_trk_pos <= c2_trk_pos;
-      p3_trk_seq <= c2_keep_seq ? p2_trk_seq : p2_end;
+      // The high half of s + c is finished here, so neither stage holds a 64-bit add.
+      p3_trk_seq <= c2_keep_seq ? p2_trk_seq : {
+        p2_seq[HFH_SEQ_W-1:TAG_W] + {{(HFH_SEQ_W - TAG_W - 1) {1'b0}}, p2_end[TAG_W]},
+        p2_end[TAG_W-1:0]
+      };
       p3_trk_seq_valid <= c2_trk_seq_valid;
       p3_trk_kn <= c2_trk_kn;
       p3_trk_k <= p2_radio ? c2_trk_k : p2_trk_k;

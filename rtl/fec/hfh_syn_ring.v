@@ -443,12 +443,19 @@ module hfh_syn_ring (
   // READ PORT
   // The engine has priority. A read of the word being written is dropped, because the
   // regfile does not define it, and only a record that is being overrun can ask for it.
+  wire engine_hit;
+  wire copy_hit;
+
   assign engine_read = step_take & (step_kind == STEP_READ);
   assign copy_addr = ring_add(e_start[copy_entry], copy_rd_t);
   assign copy_read = copy_rd_valid & ~engine_read;
   assign copy_rd_grant = copy_read;
   assign ring_raddr = engine_read ? step_addr : copy_addr;
-  assign ring_re = (engine_read | copy_read) & ~(beat_valid & (ring_raddr == wr_ptr));
+  // Both addresses are compared before the select, which keeps the compare off the path
+  // from the engine's pick to the read enable.
+  assign engine_hit = beat_valid & (step_addr == wr_ptr);
+  assign copy_hit = beat_valid & (copy_addr == wr_ptr);
+  assign ring_re = engine_read ? ~engine_hit : (copy_read & ~copy_hit);
 
   assign copy_start = e_start[copy_entry];
   assign copy_plen = e_plen[copy_entry];

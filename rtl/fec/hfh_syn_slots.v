@@ -286,6 +286,106 @@ module hfh_syn_slots (
     end
   endgenerate
 
+  // WRITE ENABLES
+  // The slot, position and row of every source are decoded once, and every entry of the
+  // position and row tables ANDs its own bits.
+  reg [HFH_SLOTS-1:0] add_slot_hot;
+  reg [POSITIONS-1:0] add_pos_hot;
+  reg [LINES*HFH_SLOTS-1:0] evt_slot_hot;
+  reg [LINES*POSITIONS-1:0] evt_pos_hot;
+  reg [LINES-1:0] evt_state_en;
+  reg [LINES-1:0] evt_skip_en;
+  reg [LINES*HFH_SLOTS*ROWS-1:0] copy_row_hot;
+  reg [HFH_SLOTS*ROWS-1:0] done_row_hot;
+  reg [SLOT_ST_W-1:0] evt_st;
+
+  always @* begin : write_enables
+    integer l;
+    add_slot_hot = {{(HFH_SLOTS - 1) {1'b0}}, 1'b1} << add_slot;
+    add_pos_hot  = {{(POSITIONS - 1) {1'b0}}, add_valid} << add_pos;
+    for (l = 0; l < LINES; l = l + 1) begin
+      evt_slot_hot[l*HFH_SLOTS+:HFH_SLOTS] =
+          {{(HFH_SLOTS - 1) {1'b0}}, 1'b1} << evt_slot[l*SLOT_W+:SLOT_W];
+      evt_pos_hot[l*POSITIONS+:POSITIONS] =
+          {{(POSITIONS - 1) {1'b0}}, 1'b1} << evt_pos[l*POS_W+:POS_W];
+      evt_st = st[evt_slot[l*SLOT_W+:SLOT_W]];
+      evt_state_en[l] = evt_valid[l] & evt_resolve[l] &
+          ((evt_st == SLOT_ACCUM) | (evt_st == SLOT_WAIT));
+      evt_skip_en[l] = evt_valid[l] & (evt_st != SLOT_FREE) & ~evt_bad[l];
+      copy_row_hot[l*HFH_SLOTS*ROWS+:HFH_SLOTS*ROWS] =
+          {{(HFH_SLOTS * ROWS - 1) {1'b0}}, copy_push[l] & ~copy_word[l*COPY_W]} <<
+          copy_word[l*COPY_W+1+:HFH_SUS_ROW_W];
+    end
+    done_row_hot = {{(HFH_SLOTS * ROWS - 1) {1'b0}}, row_done_valid} << row_done_row;
+  end
+
+  // NEXT POSITION STATES
+  // Later sources win, as in line order: an add, the line events, then a take, which
+  // empties the slot and keeps only the add of the taking copy.
+  reg [POSITIONS*STATE_W-1:0] pstate_next[0:HFH_SLOTS-1];
+  reg [POSITIONS-1:0] skip_next[0:HFH_SLOTS-1];
+  reg [STATE_W-1:0] ps_next;
+
+  always @* begin : position_next
+    integer l;
+    integer p;
+    integer s;
+    for (s = 0; s < HFH_SLOTS; s = s + 1) begin
+      skip_next[s] = skip[s];
+      for (l = 0; l < LINES; l = l + 1) begin
+        skip_next[s] = skip_next[s] | (evt_pos_hot[l*POSITIONS+:POSITIONS] &
+            {POSITIONS{evt_skip_en[l] & evt_slot_hot[l*HFH_SLOTS+s]}});
+      end
+      if (slot_take[s]) skip_next[s] = {POSITIONS{1'b0}};
+      for (p = 0; p < POSITIONS; p = p + 1) begin
+        ps_next = pstate[s][p*STATE_W+:STATE_W];
+        if (add_slot_hot[s] & add_pos_hot[p]) ps_next = POS_ADDING;
+        for (l = 0; l < LINES; l = l + 1) begin
+          if (evt_state_en[l] & evt_slot_hot[l*HFH_SLOTS+s] & evt_pos_hot[l*POSITIONS+p]) begin
+            ps_next = evt_bad[l] ? POS_SUSPECT : POS_IN;
+          end
+        end
+        if (slot_take[s]) ps_next = add_pos_hot[p] ? POS_ADDING : POS_EMPTY;
+        pstate_next[s][p*STATE_W+:STATE_W] = ps_next;
+      end
+    end
+  end
+
+  // NEXT ROW STATES
+  reg [ROWS*POS_W-1:0] row_pos_next[0:HFH_SLOTS-1];
+  reg [ROWS-1:0] row_pending_next[0:HFH_SLOTS-1];
+  reg [ROWS-1:0] row_stored_next[0:HFH_SLOTS-1];
+  reg [ROWS-1:0] row_usable_next[0:HFH_SLOTS-1];
+
+  always @* begin : row_next
+    integer l;
+    integer r;
+    integer s;
+    for (s = 0; s < HFH_SLOTS; s = s + 1) begin
+      row_pos_next[s] = row_pos[s];
+      row_pending_next[s] = row_pending[s];
+      row_stored_next[s] = row_stored[s];
+      row_usable_next[s] = row_usable[s];
+      for (r = 0; r < ROWS; r = r + 1) begin
+        for (l = 0; l < LINES; l = l + 1) begin
+          if (copy_row_hot[l*HFH_SLOTS*ROWS+s*ROWS+r]) begin
+            row_pending_next[s][r] = 1'b1;
+            row_pos_next[s][r*POS_W+:POS_W] = evt_pos[l*POS_W+:POS_W];
+          end
+        end
+        if (done_row_hot[s*ROWS+r]) begin
+          row_pending_next[s][r] = 1'b0;
+          row_stored_next[s][r]  = row_done_stored;
+          row_usable_next[s][r]  = row_done_usable;
+        end
+      end
+      if (slot_take[s]) begin
+        row_pending_next[s] = {ROWS{1'b0}};
+        row_usable_next[s]  = {ROWS{1'b0}};
+      end
+    end
+  end
+
   // SLOT DECISIONS
   reg [HFH_SLOTS-1:0] freeze;
   reg [HFH_SLOTS-1:0] complete;
@@ -294,6 +394,7 @@ module hfh_syn_slots (
   reg [HFH_SLOTS-1:0] rows_settled;
   reg [HFH_SLOTS-1:0] clear_hit;
   reg all_data_in;
+  reg [POSITIONS-1:0] data_missing;
   reg [KN_W:0] received;
   reg [KN_W:0] in_next;
   reg [POSITIONS-1:0] new_in[0:HFH_SLOTS-1];
@@ -306,19 +407,17 @@ module hfh_syn_slots (
     integer s;
     for (s = 0; s < HFH_SLOTS; s = s + 1) begin
       new_in[s] = {POSITIONS{1'b0}};
-    end
-    for (l = 0; l < LINES; l = l + 1) begin
-      if (evt_valid[l] & evt_resolve[l] & ~evt_bad[l]) begin
-        new_in[evt_slot[l*SLOT_W+:SLOT_W]][evt_pos[l*POS_W+:POS_W]] = 1'b1;
+      for (l = 0; l < LINES; l = l + 1) begin
+        new_in[s] = new_in[s] | (evt_pos_hot[l*POSITIONS+:POSITIONS] & {POSITIONS{
+            evt_valid[l] & evt_resolve[l] & ~evt_bad[l] & evt_slot_hot[l*HFH_SLOTS+s]}});
       end
     end
     for (s = 0; s < HFH_SLOTS; s = s + 1) begin
-      all_data_in = 1'b1;
       for (p = 0; p < POSITIONS; p = p + 1) begin
-        if ((p < code_k[s]) & (pstate[s][p*STATE_W+:STATE_W] != POS_IN) & ~new_in[s][p]) begin
-          all_data_in = 1'b0;
-        end
+        data_missing[p] = (p < code_k[s]) & (pstate[s][p*STATE_W+:STATE_W] != POS_IN) &
+            ~new_in[s][p];
       end
+      all_data_in = ~|data_missing;
       received = {1'b0, in_count[s]} + {1'b0, sus_count[s]};
       in_next = {1'b0, in_count[s]} + {1'b0, in_add[s]};
       freeze[s] = (st[s] == SLOT_ACCUM) & (in_next >= {1'b0, code_k[s]});
@@ -355,9 +454,8 @@ module hfh_syn_slots (
     end
     row_mask = {POSITIONS{1'b0}};
     for (r = 0; r < ROWS; r = r + 1) begin
-      if (row_usable[job_slot][r]) begin
-        row_mask[row_pos[job_slot][r*POS_W+:POS_W]] = 1'b1;
-      end
+      row_mask = row_mask | ({{(POSITIONS - 1) {1'b0}}, row_usable[job_slot][r]} <<
+          row_pos[job_slot][r*POS_W+:POS_W]);
     end
     for (p = 0; p < POSITIONS; p = p + 1) begin
       ps = pstate[job_slot][p*STATE_W+:STATE_W];
@@ -426,7 +524,6 @@ module hfh_syn_slots (
   end
 
   always @(posedge clk or negedge rst_n) begin : slot_regs
-    integer l;
     integer s;
     if (!rst_n) begin
       for (s = 0; s < HFH_SLOTS; s = s + 1) begin
@@ -500,43 +597,19 @@ module hfh_syn_slots (
       ev_slow <= 1'b0;
     end else begin
 
-      // Position updates
-      if (add_valid) begin
-        pstate[add_slot][add_pos*STATE_W+:STATE_W] <= POS_ADDING;
-      end
-      for (l = 0; l < LINES; l = l + 1) begin
-        if (evt_valid[l] & (st[evt_slot[l*SLOT_W+:SLOT_W]] != SLOT_FREE)) begin
-          if (!evt_bad[l]) begin
-            skip[evt_slot[l*SLOT_W+:SLOT_W]][evt_pos[l*POS_W+:POS_W]] <= 1'b1;
-          end
-          if (evt_resolve[l] & ((st[evt_slot[l*SLOT_W+:SLOT_W]] == SLOT_ACCUM) |
-                                (st[evt_slot[l*SLOT_W+:SLOT_W]] == SLOT_WAIT))) begin
-            pstate[evt_slot[l*SLOT_W+:SLOT_W]][evt_pos[l*POS_W+:POS_W]*STATE_W+:STATE_W] <=
-                evt_bad[l] ? POS_SUSPECT : POS_IN;
-          end
-        end
+      // Position and row updates
+      for (s = 0; s < HFH_SLOTS; s = s + 1) begin
+        pstate[s] <= pstate_next[s];
+        skip[s] <= skip_next[s];
+        row_pos[s] <= row_pos_next[s];
+        row_pending[s] <= row_pending_next[s];
+        row_stored[s] <= row_stored_next[s];
+        row_usable[s] <= row_usable_next[s];
       end
       for (s = 0; s < HFH_SLOTS; s = s + 1) begin
         in_count[s]  <= in_count[s] + in_add[s];
         sus_count[s] <= sus_count[s] + sus_add[s];
         rows_used[s] <= next_row[s];
-      end
-
-      // Rows
-      for (l = 0; l < LINES; l = l + 1) begin
-        if (copy_push[l] & ~copy_word[l*COPY_W]) begin
-          row_pending[copy_word[l*COPY_W+1+ROW_IDX_W+:SLOT_W]][copy_word[l*COPY_W+1+:ROW_IDX_W]]
-              <= 1'b1;
-          row_pos[copy_word[l*COPY_W+1+ROW_IDX_W+:SLOT_W]][copy_word[l*COPY_W+1+:ROW_IDX_W]*POS_W+:POS_W]
-              <= evt_pos[l*POS_W+:POS_W];
-        end
-      end
-      if (row_done_valid) begin
-        row_pending[row_done_row[HFH_SUS_ROW_W-1:ROW_IDX_W]][row_done_row[ROW_IDX_W-1:0]] <= 1'b0;
-        row_stored[row_done_row[HFH_SUS_ROW_W-1:ROW_IDX_W]][row_done_row[ROW_IDX_W-1:0]] <=
-            row_done_stored;
-        row_usable[row_done_row[HFH_SUS_ROW_W-1:ROW_IDX_W]][row_done_row[ROW_IDX_W-1:0]] <=
-            row_done_usable;
       end
 
       // Timers
@@ -660,13 +733,6 @@ module hfh_syn_slots (
         in_count[take_slot] <= {KN_W{1'b0}};
         sus_count[take_slot] <= {KN_W{1'b0}};
         rows_used[take_slot] <= {(ROW_IDX_W + 1) {1'b0}};
-        pstate[take_slot] <= {(POSITIONS * STATE_W) {1'b0}};
-        if (add_valid) begin
-          pstate[take_slot][add_pos*STATE_W+:STATE_W] <= POS_ADDING;
-        end
-        skip[take_slot] <= {POSITIONS{1'b0}};
-        row_pending[take_slot] <= {ROWS{1'b0}};
-        row_usable[take_slot] <= {ROWS{1'b0}};
         timer[take_slot] <= csr_block_timeout;
         settling[take_slot] <= 1'b0;
         slow[take_slot] <= 1'b0;
