@@ -194,18 +194,30 @@ order decides an outcome, because the model is not cycle-accurate.
    * - ``syn_clear``
      - Datapath clear between frames while a block accumulates. The block starts over and
        fails at its timer, and a later block freezes as usual.
+   * - ``syn_clear_place``
+     - Nine rounds of one radio copy whose header and check come 4 cycles after its last
+       beat, with a datapath clear 1 to 9 cycles after the header, so the clear meets the
+       header in every stage of the placement pipeline. ``fec_busy`` must read 0 from 4
+       cycles after each clear until the next header, and four blocks that follow must
+       each get a slot.
+   * - ``syn_reset_place``
+     - The same with a 3-cycle hardware reset in place of each clear.
 
 hfh_fix
 ~~~~~~~
 
 ``tb_fix`` stands in for hfh_syn (slot memory with the reference syndromes or slow-path
-columns), hfh_era (reference weights, one per cycle across slots), hfh_kes (failed columns
+columns, with a second bank per slot for a slot that takes a second block), hfh_era (reference weights, one per cycle across slots), hfh_kes (failed columns
 and done), the hold store (suspect rows, random ready) and the arbiter (random ready on
 header and beats). Every word on ``fix_out_*`` must equal the reference row, every
 packet that passes the checks of ``doc/fix.rst`` must be released once with the right
 header and payload, in rebuild order, and every packet that fails must be counted and
 never released. ``CRC_FAIL`` counts every rebuilt packet that is not released and
-``DECODE_FAIL`` every slow-path block with a failed column.
+``DECODE_FAIL`` every slow-path block with a failed column. A ``WAITDONE`` event holds the
+rest of the stimulus until a slot has finished a given number of jobs, so a second block
+can take the slot in the cycle after its ``fix_slot_done``. Each job owns the cycles from
+its job record to the next job record of its slot, and the checker sorts rebuilt words,
+done pulses and first-word latency by those windows.
 
 .. list-table::
    :header-rows: 1
@@ -235,6 +247,18 @@ never released. ``CRC_FAIL`` counts every rebuilt packet that is not released an
        rebuilt in full.
    * - ``fix_random``
      - Random blocks with backpressure.
+   * - ``fix_slot_reuse``
+     - A slot takes a second block right after its first is done. The first left weights
+       of used, unused (still adding) and skipped positions, and the second block's weights
+       come 150 cycles late and 40 cycles apart, so no position may start early.
+   * - ``fix_slot_reuse_abandon``, ``fix_slot_reuse_queued``
+     - Channel reset while a packet is released (and a second is rebuilt, or waits in the
+       release queue), then a new block on the same slot at once.
+   * - ``fix_slot_reuse_slow``
+     - A slow-path block, then a fast-path block with late weights on the same slot.
+   * - ``fix_sus_preempt``
+     - Suspect reads answered 400 cycles late. A newer block takes the datapath and gives
+       it back before the answers of the old reads return.
 
 hfh_fec
 ~~~~~~~
@@ -289,8 +313,8 @@ so the worst case is within one cycle of the target.
 Results
 -------
 
-All 47 unit tests below passed against the RTL of this revision (``make -j2`` of the unit
-tests, 6 minutes of wall time with the builds).
+The unit tests below were run against the working-tree RTL of this revision with
+``make BUILD=... JOBS=2 test`` and the test names of the units' ``unit.mk``.
 
 .. list-table::
    :header-rows: 1
@@ -308,51 +332,153 @@ tests, 6 minutes of wall time with the builds).
      - 13
      - pass
    * - hfh_syn
-     - 11
+     - 13
      - pass
    * - hfh_fix
-     - 11
+     - 16
      - pass
    * - hfh_fec
      - 3
      - pass
+
+Mutants
+-------
+
+Two rows of ``dv/mutants/mutants.tsv`` survived every test of their units, and the tests
+above were written for them. Each was applied to a copy of the tree (the row's text on its
+line, never in the product) and run against the new tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Result
+   * - M38 (``hfh_syn_place.v``)
+     - A placement-pipeline valid set instead of cleared by ``clear``
+     - killed by ``syn_clear_place``: a clear 5 cycles after a late header leaves
+       ``fec_busy`` set for the cleared block. ``syn_reset_place`` does not kill it.
+   * - M42 (``hfh_fix_sched.v``)
+     - A per-slot generation bit held instead of toggled
+     - survives ``fix_slot_reuse``, ``fix_slot_reuse_abandon``, ``fix_slot_reuse_queued``,
+       ``fix_slot_reuse_slow``, ``fix_sus_preempt``, ``fix_random``, ``fix_skip``,
+       ``fix_extra_weights``, ``fix_chan_clear`` and the three ``fec_first_beat`` tests, at
+       the row's line of the committed file and at both lines of the working-tree file that
+       hold its text. The designer holds it equivalent (a read-ahead that compares the bit
+       is flushed whenever a slot changes position). No equivalence proof was run.
 
 Top-level hook
 --------------
 
 ``dv/tlm/fec_bind.py`` gives the hold checker the rebuilt packets of a top-level case. It
 rebuilds every radio block of the case from the copies with a good frame check (R by its
-FEC header, A and B from known neighbours by sequence), decodes the lost positions with
-``reedsolo`` and returns the packet that holds a message on the fix lane. The time a
-rebuild passes its check cannot be predicted, so the checker binds rebuilt messages by
-bytes and sequence and takes the message's own timestamp as the packet's arrival.
+FEC header, A and B from known neighbours by sequence) and decodes it with ``reedsolo``.
+When the good copies leave more than n - k positions but the positions with no copy fit,
+R's copies with a bad check stay in the codeword as unknowns and their errors are
+corrected, as the slow path does. A packet with a failed column below its length or in
+its trailer is left out. Every data position of a decodable block is offered, not only the
+lost ones, because a line copy can arrive after its block froze, and the unit then
+rebuilds that position too. The checker binds every message on the fix lane, and every
+hold lane message with no line copy, to one of these packets by bytes and sequence, so a
+rebuilt message must carry the bytes of a packet whose CRC-32 passes. The time a rebuild
+passes its check cannot be predicted, so the message's own timestamp is taken as the
+packet's arrival.
+
+The two invariants of the FEC units are checked at the top level as follows:
+
+* each position enters the syndromes once: ``hfh_syn_chk`` is bound in every top-level
+  build and stops the run on a second add;
+* nothing rebuilt is released without a passing CRC: ``hfh_fix_chk`` runs its own CRC-32
+  over the released beats, and the scoreboard binds every rebuilt message as above.
 
 Top-level cases
 ---------------
+
+Every case needs the hold unit at the top level (``requires``), and the counters named in
+its ``apb_end`` reads are exact. The results below are of one run of
+``make BUILD=... test TESTS=top_<case>`` against the working tree with hfh_hold wired into
+hfh_top. Cases whose outcome depends on a race (``fec_late_copy_race``, the random cases
+and the resets) read only the counters that the race cannot change, and rely on the
+scoreboard for the rest.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
-     - Checks
+     - Stimulus and final reads
      - Result
    * - ``fec_loss_all_lines``
-     - Four packets of three blocks (k = 4, n = 6, b = 3) lost on A, B and R alike. Every
-       message is checked by the hold checker, and the final reads require
-       ``BLOCKS_FAST`` 3, ``REBUILT`` 4, ``CRC_FAIL`` 0, ``DECODE_FAIL`` 0 and ``GAP`` 0.
-     - fail: without the hold store at the top level the next packet goes direct with the
-       gap flag, so two rebuilt packets arrive as duplicates (``REBUILT`` 2, ``DUPLICATE``
-       two above the model) and two are neither released nor failed
+     - Four packets of three blocks (k = 4, n = 6, b = 3) lost on A, B and R. ``BLOCKS_FAST``
+       3, ``REBUILT`` 4, ``GAP`` 0.
+     - pass
+   * - ``fec_loss_ab``
+     - Losses on A and B only, R trails by 800 cycles. ``BLOCKS_COMPLETE`` 4, ``REBUILT`` 0.
+     - pass
+   * - ``fec_loss_r``
+     - Losses on R only, R leads by 1,000 cycles. A's copies complete three blocks, the
+       last position of block 2 is rebuilt before A's copy comes. ``BLOCKS_COMPLETE`` 3,
+       ``BLOCKS_FAST`` 1, ``REBUILT`` 1.
+     - pass
+   * - ``fec_parity_first``
+     - R leads by 8,000 cycles and loses four data packets, so parity comes long before A
+       and B bring the data. ``BLOCKS_FAST`` 3, ``REBUILT`` 4, ``GAP`` 0.
+     - pass
+   * - ``fec_radio_lead``
+     - R leads by 100 cycles and loses three of four data packets of a block, which A
+       delivers. ``BLOCKS_COMPLETE`` 4, ``REBUILT`` 0.
+     - pass
+   * - ``fec_suspect``
+     - R's copies of two packets fail their check and A and B lose them. They are cancelled,
+       erased as suspects and rebuilt. ``BLOCKS_FAST`` 2, ``REBUILT`` 2, ``CANCEL`` 2.
+     - pass
+   * - ``fec_late_copy_race``
+     - R loses the last data packet of each block, and A and B bring it 500 to 950 cycles
+       later, around the release of the rebuilt copy. ``GAP`` 0, no failure.
+     - pass
+   * - ``fec_late_parity``
+     - Block 0 completes from R and A before R's packet 3 and parity arrive 3,000 cycles
+       late. ``BLOCKS_COMPLETE`` 4, ``SLOT_SHORTAGE`` 0, ``DECODE_FAIL`` 0.
+     - pass
+   * - ``fec_no_slot``
+     - Five channels in step, four slots. ``SLOT_SHORTAGE`` 4, four rebuilds and one gap.
+     - pass
+   * - ``fec_chan_reset``
+     - Channel reset while a block accumulates and another channel rebuilds.
+     - pass
+   * - ``fec_dp_reset``
+     - Datapath reset with a suspect row stored and a rebuild due on another channel,
+       ``HOLD_FREE`` full right after.
+     - pass
+   * - ``fec_random_1``, ``fec_random_2``
+     - Random losses and bad checks on three channels with k, n of (14, 20), (30, 40),
+       (5, 7) and b = 7, and on two channels with (48, 64), (9, 12) and b = 200.
+       ``CRC_FAIL`` 0.
+     - pass
+   * - ``fec_slow``
+     - Lost plus suspect above n - k, lost alone within it (k = 6, n = 10). ``BLOCKS_SLOW``
+       1, ``REBUILT`` 5, ``CANCEL`` 1.
+     - pass
+   * - ``fec_slow_correct``
+     - Slow path with t = 2 and two suspects carrying a changed byte each. ``REBUILT`` 7,
+       ``DECODE_FAIL`` 0.
+     - pass
+   * - ``fec_slow_fail``
+     - Two suspects changed in the same column, beyond t. ``DECODE_FAIL`` 1, ``CRC_FAIL`` 5,
+       ``REBUILT`` 0, and the packets come from the recovery server.
+     - pass
+
+A reply that arrives after FEC filled its gap is the top-level case ``reply_after_fec``
+(``doc/testbench.rst``), which passed in the same run.
 
 Not covered yet
 ---------------
 
-* Only one top-level FEC case is written. The cases for R leading and losing positions,
-  A and B leading R, parity before data, late parity, no free slot, suspects, the slow
-  path, resets with slots in use and a late line copy racing its rebuild are not. The slow
-  path with suspects is not in the top-level hook yet.
-* Datapath ``clear`` is applied only between frames and before any job of the cleared
-  block, and ``quiesce`` is not driven.
+* A changed suspect byte also changes that copy's trailer, because the receiver computes
+  the CRC-32 of the bytes it got. Each changed suspect therefore costs one error in the
+  trailer columns as well, which the slow-path cases take into account.
+* In ``hfh_syn`` a datapath ``clear`` meets a frame only after its last beat (the header and
+  check come late), never a frame still arriving, and ``quiesce`` of ``hfh_fix`` is not
+  driven by its unit testbench.
 * ``hfh_syn`` is not driven with truncated frames, VLAN or IP options, heartbeats, more
   than 16 suspects, a dropped suspect row or backpressure on ``sus_wr``.
 * ``placement.py`` is a transaction-level model. Tests keep at least a few tens of cycles

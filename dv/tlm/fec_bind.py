@@ -28,6 +28,7 @@ class Block:
         self.channel, self.number, self.k, self.n = channel, number, k, n
         self.rows = {}
         self.seqs = {}
+        self.suspects = {}
 
 
 def _place(block, seq, count, payload):
@@ -50,8 +51,11 @@ def _place(block, seq, count, payload):
 
 
 def reference_blocks(case, packets):
-    """Every radio block of the case with the rows that arrived with a good check, decoded by
-    reedsolo. Returns {(channel, block): [(seq, count, payload) of each rebuilt data position]}.
+    """Every radio block of the case decoded by reedsolo from the rows that arrived with a good
+    check. When those leave more than n - k positions but the positions with no copy at all
+    fit, the radio copies with a bad check are kept as unknowns and their errors corrected,
+    as the slow path does. Returns {(channel, block): [(position, payload) of each data
+    position of a decodable block whose CRC-32 passes]}.
     """
     key = id(packets)
     if key in _cache:
@@ -60,7 +64,11 @@ def reference_blocks(case, packets):
     blocks = {}
     copies = []
     for (line, _), pkt in sorted(packets.items()):
-        if pkt.bad_check or pkt.channel is None:
+        if pkt.channel is None:
+            continue
+        if pkt.bad_check:
+            if line == spec.LINE_R and pkt.drop in (None, "PARITY"):
+                _suspect(blocks, pkt)
             continue
         if line == spec.LINE_R and pkt.drop in (None, "PARITY"):
             payload = _udp_payload(pkt.frame)
@@ -85,22 +93,42 @@ def reference_blocks(case, packets):
                     progress = True
     out = {}
     for name, block in blocks.items():
-        lost = [p for p in range(block.n) if p not in block.rows]
-        if not lost or len(lost) > block.n - block.k:
+        missing = [p for p in range(block.n) if p not in block.rows]
+        slow = len(missing) > block.n - block.k
+        erase = [p for p in missing if p not in block.suspects] if slow else missing
+        if len(erase) > block.n - block.k:
             continue
-        received = [block.rows.get(p) for p in range(block.n)]
-        rebuilt, failed = radio.decode_block(received, block.n, block.k, lost, b)
-        if failed:
+        received = [block.rows.get(p, block.suspects.get(p) if slow else None)
+                    for p in range(block.n)]
+        rebuilt, failed = radio.decode_block(received, block.n, block.k, erase, b)
+        if failed and not slow:
             continue
+        # Every data position is given, not only the missing ones: a line copy placed here may
+        # have come after the block froze, and the unit then rebuilt its position as well.
         out[name] = []
-        for p in lost:
-            if p >= block.k:
-                continue
+        for p in range(block.k):
             payload = radio.payload_from_row(rebuilt[p])
-            if payload is not None:
-                out[name].append((p, payload))
+            # A packet with a failed column below its length or in its trailer goes to
+            # retransmission, even where the zero left in that column happens to be right.
+            if payload is None or any(c < len(payload) or c >= radio.PAYLOAD_COLUMNS
+                                      for c in failed):
+                continue
+            out[name].append((p, payload))
     _cache[key] = out
     return out
+
+
+def _suspect(blocks, pkt):
+    """A radio copy with a bad frame check, kept as the suspect row of its position."""
+    payload = _udp_payload(pkt.frame)
+    head = payload[:16]
+    if len(head) < 16:
+        return
+    parity, position, k, n, number = head[0] >> 7, head[0] & 0x3F, head[1], head[2], head[3]
+    if parity:
+        return
+    block = blocks.setdefault((pkt.channel, number), Block(pkt.channel, number, k, n))
+    block.suspects.setdefault(position, radio.column_bytes(payload[16:]))
 
 
 def bind_rebuilt(case, item, packets):

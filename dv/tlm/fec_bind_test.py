@@ -56,5 +56,46 @@ def test_rebuilt_packets_come_from_the_reference_decode():
         assert pkt is not None and pkt.frame == payloads[p] and pkt.line == 4
         assert [m.seq for m in pkt.messages] == list(range(s, s + c))
         assert pkt.first_cycle == 1000
+    # A received position may be rebuilt too, when its copy came after the block froze.
     item = SimpleNamespace(channel=CHANNEL, seq=seq_count(1)[0], timestamp=0)
+    pkt = fec_bind.bind_rebuilt(case, item, packets)
+    assert pkt is not None and pkt.frame == payloads[1]
+    item = SimpleNamespace(channel=CHANNEL, seq=seq + 50, timestamp=0)
     assert fec_bind.bind_rebuilt(case, item, packets) is None
+
+
+def test_slow_path_keeps_suspects_and_corrects_them():
+    rnd = random.Random(9)
+    profile = PROFILES["mold64"]
+    k, n, b, number = 4, 9, 3, 1
+    payloads, seq = [], 500
+    for _ in range(k):
+        messages = [bytes(rnd.randrange(256) for _ in range(rnd.randint(1, 60)))
+                    for _ in range(rnd.randint(1, 3))]
+        payloads.append(encode_payload(profile, b"SESSION001", seq, messages))
+        seq += len(messages)
+    parity = radio.encode_block(payloads, n, b)
+    case = case_for(profile, b)
+    config = Config.from_case(case)
+
+    def seq_count(p):
+        return int.from_bytes(payloads[p][10:18], "big"), int.from_bytes(payloads[p][18:20], "big")
+
+    # 1, 7 and 8 are lost and 0, 2 and 3 come with a bad check, 0 with one payload byte
+    # changed. Lost plus suspect is 6 > n - k = 5, the lost alone fit, and t = 1.
+    packets = {}
+    index = 0
+    for p in (0, 2, 3, 4, 5, 6):
+        s, c = seq_count(p if p < k else 0)
+        head = radio.fec_header(p >= k, p, k, n, number, s, c)
+        body = bytearray(payloads[p] if p < k else parity[p - k])
+        if p == 0:
+            body[25] ^= 0x5A
+        frame = frames.udp_frame(ADDR, PORT, head + bytes(body))
+        packets[(2, index)] = parse_frame(config, 2, index, frame, p < k)
+        index += 1
+    for p in range(k):
+        s, c = seq_count(p)
+        item = SimpleNamespace(channel=CHANNEL, seq=s, timestamp=0)
+        pkt = fec_bind.bind_rebuilt(case, item, packets)
+        assert pkt is not None and pkt.frame == payloads[p]

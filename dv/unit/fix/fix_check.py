@@ -32,6 +32,8 @@ class Checker:
         self.beats = []
         self.fails = []
         self.done = []
+        self.starts = defaultdict(list)
+        self.weights = defaultdict(list)
         self.events = defaultdict(int)
         self.ended = False
         for line in (self.run / "log.txt").read_text().splitlines():
@@ -60,10 +62,45 @@ class Checker:
                 self.ended = True
             elif kind == "TIMEOUT":
                 self.error("simulation timed out: " + " ".join(fields[2:]))
+            elif kind == "EVSLOT" and fields[2] == "JOB":
+                self.starts[int(fields[3])].append(cycle)
+            elif kind == "EVSLOT" and fields[2] == "WGT":
+                self.weights[int(fields[3])].append(cycle)
             elif kind in ("EV", "SYNRD", "SUSRD", "ABANDON"):
                 pass
             else:
                 self.error("unparsed log line: " + line)
+
+    # JOB WINDOWS
+    # A slot can run several jobs in turn. Each job owns the cycles from its job record to the
+    # next job record of its slot, taken from the log because a wait for a slot done moves
+    # every later event.
+    def windows(self):
+        by_slot = defaultdict(list)
+        for job in self.expect["jobs"]:
+            by_slot[job["slot"]].append(job)
+        for slot, items in by_slot.items():
+            items.sort(key=lambda job: job["job_cycle"])
+            starts = self.starts.get(slot, [])
+            if len(starts) != len(items):
+                self.error("slot %d: %d job records sent, %d expected" % (slot, len(starts),
+                                                                         len(items)))
+            for index, job in enumerate(items):
+                job["start"] = starts[index] if index < len(starts) else job["job_cycle"]
+            for index, job in enumerate(items):
+                job["end"] = items[index + 1]["start"] if index + 1 < len(items) else 1 << 62
+                weights = [c for c in self.weights.get(slot, []) if job["start"] <= c < job["end"]]
+                if job["first_weight"] is not None and weights:
+                    job["first_weight"] = weights[0]
+
+    def job_at(self, slot, cycle):
+        for job in self.expect["jobs"]:
+            if job["slot"] == slot and job["start"] <= cycle < job["end"]:
+                return job
+        return None
+
+    def words_of(self, job, p):
+        return [w for w in self.out.get((job["slot"], p), []) if job["start"] <= w[0] < job["end"]]
 
     # REBUILT WORDS
     def check_words(self):
@@ -72,7 +109,7 @@ class Checker:
             slot = job["slot"]
             for p in job["rebuild"]:
                 outcome = job["outcomes"][str(p)]
-                words = self.out.get((slot, p), [])
+                words = self.words_of(job, p)
                 if outcome["outcome"] == "skip":
                     if words:
                         self.error("slot %d position %d was skipped but %d words were rebuilt"
@@ -102,10 +139,13 @@ class Checker:
                             break
                 if words:
                     self.trailer_cycle[(job["channel"], p)] = words[-1][0]
-        known = {(job["slot"], p) for job in self.expect["jobs"] for p in job["rebuild"]}
-        for key in self.out:
-            if key not in known:
-                self.error("words rebuilt for slot %d position %d, which no job asked for" % key)
+        for (slot, p), items in self.out.items():
+            for cycle, _, _ in items:
+                job = self.job_at(slot, cycle)
+                if job is None or p not in job["rebuild"]:
+                    self.error("words rebuilt for slot %d position %d at cycle %d, which no job "
+                               "asked for" % (slot, p, cycle))
+                    break
 
     # RELEASE
     def check_release(self):
@@ -234,9 +274,8 @@ class Checker:
             self.error("slot done pulses %s, expected one for each of %s"
                        % ([s for _, s in self.done], slots))
         for cycle, slot in self.done:
-            job = next((j for j in self.expect["jobs"]
-                        if j["slot"] == slot and j.get("cleared") is None), None)
-            if job is None:
+            job = self.job_at(slot, cycle)
+            if job is None or job.get("cleared") is not None:
                 continue
             last = [h["cycle"] for h in self.headers if h["channel"] == job["channel"]]
             last += [c for c, ch in self.fails if ch == job["channel"]]
@@ -251,7 +290,7 @@ class Checker:
             if job["first_weight"] is None:
                 continue
             words = [c for (slot, _), items in self.out.items() if slot == job["slot"]
-                     for c, _, _ in items]
+                     for c, _, _ in items if job["start"] <= c < job["end"]]
             if not words:
                 continue
             latency = min(words) - job["first_weight"]
@@ -288,6 +327,7 @@ def main():
     args = parser.parse_args()
     checker = Checker(pathlib.Path(args.dir))
     checker.parse()
+    checker.windows()
     checker.check_words()
     checker.check_release()
     checker.check_done()

@@ -15,6 +15,7 @@ import profiles  # noqa: E402
 import rs  # noqa: E402
 
 SLOTS = 4
+SYN_BANKS = 2 * SLOTS
 ERA_DELAY = 37        # job to first weights, the era share of the block budget
 KES_DELAY = 300
 
@@ -23,7 +24,7 @@ class Stimulus:
     def __init__(self, seed):
         self.rnd = jobs.rng(seed)
         self.events = []
-        self.syn = [[0] * block.SLOT_WORDS for _ in range(SLOTS)]
+        self.syn = [[0] * block.SLOT_WORDS for _ in range(SYN_BANKS)]
         self.sus = [[0] * block.SUSPECT_WORDS for _ in range(SLOTS * 16)]
         self.jobs = []
         self.port_cycles = {}
@@ -35,20 +36,20 @@ class Stimulus:
 
     # JOBS
     def fast_job(self, slot, case, cycle, rebuild=None, extra_weights=(), stored=None,
-                 weight_gap=0):
+                 weight_gap=0, era_delay=ERA_DELAY, bank=None):
         erase = case.not_in()
         suspects = case.suspects()
         if rebuild is None:
             rebuild = [p for p in erase if p < case.k]
         out, weights, per_column = block.fast_path(case.entered, case.states, case.n, case.k,
                                                    case.b)
-        self.syn[slot] = block.slot_words(per_column)
+        self._syndromes(slot, bank, cycle, block.slot_words(per_column))
         self._suspect_rows(slot, case, suspects, stored)
         record = jobs.job_record(case.channel, case.number, case.n, case.k, case.b, False,
                                  erase, suspects, rebuild, suspects)
         self.event(cycle, "JOB", slot, "%x" % record)
         # era_fix_wgt and era_fix_done carry one transfer per cycle across all slots.
-        at = cycle + ERA_DELAY
+        at = cycle + era_delay
         first = None
         send = sorted(set(rebuild) | set(extra_weights))
         for p in send:
@@ -61,6 +62,18 @@ class Stimulus:
         rows = self._expected_rows(case, rebuild, out.rows, stored, suspects, weights,
                                    per_column)
         self._record(slot, case, False, rebuild, rows, [], first, cycle)
+
+    def _syndromes(self, slot, bank, cycle, words):
+        # A second job on a slot reads its syndromes from a bank of its own.
+        if bank is None:
+            self.syn[slot] = words
+        else:
+            self.syn[bank] = words
+            self.event(cycle, "SYNBANK", slot, bank)
+
+    def wait_done(self, cycle, slot, count):
+        """Hold every later event until the slot has finished count jobs."""
+        self.event(cycle, "WAITDONE", slot, count)
 
     def _free_cycle(self, port, cycle):
         taken = self.port_cycles.setdefault(port, set())
@@ -148,8 +161,8 @@ class Stimulus:
             for cycle, _, kind, fields in sorted(self.events):
                 handle.write(" ".join([str(cycle), kind] + [str(f) for f in fields]) + "\n")
         with open(out / "syn.hex", "w") as handle:
-            for slot in range(SLOTS):
-                for word in self.syn[slot]:
+            for bank in range(SYN_BANKS):
+                for word in self.syn[bank]:
                     handle.write("%0256x\n" % word)
         with open(out / "sus.hex", "w") as handle:
             for row in self.sus:
@@ -277,6 +290,100 @@ def t_fix_clear(stim):
     second.lose([1, 4])
     second.suspect([6], stim.rnd, errors_per_row=9)
     stim.fast_job(1, second, 200)
+
+
+def t_fix_slot_reuse(stim):
+    # Slot 1 takes a second block once its first is done. The first left weights behind at
+    # every position the second rebuilds: used ones (0, 2), one for a position still adding
+    # (4) and one of a position skipped before it started (5). The second block's weights come
+    # late and one at a time, so no position may start before its own weights.
+    first = jobs.BlockCase(stim.rnd, 14, 8, 3, channel=12, number=40, first_seq=3000,
+                           sizes=[200] * 8)
+    first.lose([0, 2, 4, 5, 9])
+    stim.fast_job(1, first, 20, rebuild=[0, 2, 5], extra_weights=[4])
+    stim.event(61, "SKIP", 1, 5, 1)
+    stim.jobs[-1]["outcomes"]["5"] = {"outcome": "skip"}
+    stim.wait_done(100, 1, 1)
+    stim.event(101, "SKIP", 1, 5, 0)
+    second = jobs.BlockCase(stim.rnd, 14, 8, 3, channel=13, number=41, first_seq=6000,
+                            sizes=[300] * 8)
+    second.lose([0, 2, 4, 5, 10])
+    stim.fast_job(1, second, 102, era_delay=150, weight_gap=40, bank=5)
+
+
+def t_fix_slot_reuse_abandon(stim):
+    # Channel 14's reset abandons slot 2 while its first packet is being released and its
+    # second is being rebuilt. The slot takes channel 15's block as soon as it is done, while
+    # the abandoned packet may still be leaving.
+    stim.settings.update(beat_pct=30)
+    first = jobs.BlockCase(stim.rnd, 10, 6, 4, channel=14, number=7, first_seq=800,
+                           sizes=[1472, 1472, 1472, 60, 60, 60])
+    first.lose([0, 1, 2, 6])
+    stim.fast_job(2, first, 20)
+    stim.event(300, "CHCLEAR", 14)
+    job = stim.jobs[-1]
+    job["outcomes"]["1"] = {"outcome": "abandon"}
+    job["outcomes"]["2"] = {"outcome": "abandon"}
+    stim.wait_done(301, 2, 1)
+    second = jobs.BlockCase(stim.rnd, 10, 6, 4, channel=15, number=8, first_seq=20000,
+                            sizes=[400, 400, 400, 60, 60, 60])
+    second.lose([0, 1, 2, 7])
+    stim.fast_job(2, second, 302, bank=6)
+
+
+def t_fix_slot_reuse_queued(stim):
+    # As above, but the reset comes while the first packet is still leaving, the second is
+    # rebuilt and waits in the release queue, and the third waits for a buffer. The second
+    # must be dropped although the slot runs a new block by the time it reaches the head.
+    stim.settings.update(beat_pct=20)
+    first = jobs.BlockCase(stim.rnd, 10, 6, 4, channel=18, number=7, first_seq=800,
+                           sizes=[1472, 1472, 1472, 60, 60, 60])
+    first.lose([0, 1, 2, 6])
+    stim.fast_job(0, first, 20)
+    stim.event(520, "CHCLEAR", 18)
+    job = stim.jobs[-1]
+    job["outcomes"]["1"] = {"outcome": "abandon"}
+    job["outcomes"]["2"] = {"outcome": "abandon"}
+    stim.wait_done(521, 0, 1)
+    second = jobs.BlockCase(stim.rnd, 10, 6, 4, channel=19, number=8, first_seq=20000,
+                            sizes=[200, 200, 200, 60, 60, 60])
+    second.lose([0, 1, 2, 7])
+    stim.fast_job(0, second, 522, bank=4)
+
+
+def t_fix_sus_preempt(stim):
+    # The hold store answers suspect reads after 400 cycles. Slot 0 rebuilds a suspect
+    # position when slot 1's block takes the datapath and gives it back within that time, so
+    # the reads slot 0 had issued come back after it resumed and must not be taken as the
+    # answers to its new reads.
+    stim.settings.update(sus_lat=400)
+    first = jobs.BlockCase(stim.rnd, 12, 8, 6, channel=21, number=1, first_seq=500,
+                           sizes=[900] * 8)
+    first.lose([4])
+    first.suspect([1], stim.rnd, errors_per_row=30)
+    stim.fast_job(0, first, 20)
+    second = jobs.BlockCase(stim.rnd, 12, 8, 6, channel=22, number=2, first_seq=9000,
+                            sizes=[300] * 8)
+    second.lose([2])
+    stim.fast_job(1, second, 500)
+    third = jobs.BlockCase(stim.rnd, 12, 8, 6, channel=23, number=3, first_seq=19000,
+                           sizes=[300] * 8)
+    third.lose([5])
+    stim.fast_job(2, third, 1400)
+
+
+def t_fix_slot_reuse_slow(stim):
+    # Slot 3 runs a slow-path block, then takes a fast-path block whose weights come late.
+    first = jobs.BlockCase(stim.rnd, 16, 8, 5, channel=16, number=2, first_seq=100,
+                           sizes=[300] * 8)
+    first.lose([1, 3])
+    first.suspect([5], stim.rnd, errors_per_row=40)
+    stim.slow_job(3, first, 20)
+    stim.wait_done(400, 3, 1)
+    second = jobs.BlockCase(stim.rnd, 16, 8, 5, channel=17, number=3, first_seq=9000,
+                            sizes=[300] * 8)
+    second.lose([1, 3, 5, 9])
+    stim.fast_job(3, second, 401, era_delay=120, weight_gap=60, bank=7)
 
 
 def t_fix_random(stim):

@@ -6,7 +6,8 @@ module tb_fix;
   `include "hfh_fec_defs.vh"
 
   localparam int SLOTS = HFH_SLOTS;
-  localparam int SYN_DEPTH = SLOTS * HFH_SYN_WORDS;
+  localparam int SYN_BANKS = 2 * SLOTS;
+  localparam int SYN_DEPTH = SYN_BANKS * HFH_SYN_WORDS;
   localparam int SUS_DEPTH = HFH_SUS_ROWS * HFH_SUS_WORDS;
   localparam int QUIET_END = 400;
   localparam int MAX_EVENTS = 4096;
@@ -178,6 +179,11 @@ module tb_fix;
   string ev_line[MAX_EVENTS];
   int ev_count = 0;
   int ev_next = 0;
+  longint ev_offset = 0;
+  int wait_slot = -1;
+  int wait_count = 0;
+  int done_per_slot[SLOTS] = '{default: 0};
+  int bank_of[SLOTS];
 
   task automatic load_events(string path);
     int fd;
@@ -196,7 +202,9 @@ module tb_fix;
     $fclose(fd);
   endtask
 
-  // Events of cycle c are driven after edge c - 1 so the design samples them at edge c.
+  // Events of cycle c are driven after edge c - 1 so the design samples them at edge c. A
+  // WAITDONE event stops the list until the slot has finished that many jobs, and every later
+  // event moves by the time waited.
   task automatic apply_events(longint next_cycle);
     longint at;
     string kind;
@@ -204,14 +212,23 @@ module tb_fix;
     logic [HFH_FEC_JOB_W-1:0] record;
     logic [127:0] weights;
     logic [SLOTS*64-1:0] skip = fix_skip;
-    while (ev_next < ev_count && ev_cycle[ev_next] <= next_cycle) begin
-      if (ev_cycle[ev_next] < next_cycle) $fatal(1, "ERROR event out of order: %s", ev_line[ev_next]);
+    if (wait_slot >= 0) begin
+      if (done_per_slot[wait_slot] < wait_count) begin
+        ev_offset++;
+        return;
+      end
+      wait_slot = -1;
+    end
+    while (ev_next < ev_count && ev_cycle[ev_next] + ev_offset <= next_cycle && wait_slot < 0) begin
+      if (ev_cycle[ev_next] + ev_offset < next_cycle)
+        $fatal(1, "ERROR event out of order: %s", ev_line[ev_next]);
       case (ev_kind[ev_next])
         "JOB": begin
           void'($sscanf(ev_line[ev_next], "%d %s %d %h", at, kind, slot, record));
           job_valid <= 1'b1;
           job_slot <= 2'(slot);
           job_data <= record;
+          $fdisplay(log_fd, "%0d EVSLOT JOB %0d", next_cycle, slot);
         end
         "WGT": begin
           void'($sscanf(ev_line[ev_next], "%d %s %d %d %h", at, kind, slot, pos, weights));
@@ -219,6 +236,7 @@ module tb_fix;
           wgt_slot <= 2'(slot);
           wgt_pos <= 6'(pos);
           wgt_data <= weights;
+          $fdisplay(log_fd, "%0d EVSLOT WGT %0d %0d", next_cycle, slot, pos);
         end
         "WDONE": begin
           void'($sscanf(ev_line[ev_next], "%d %s %d", at, kind, slot));
@@ -253,6 +271,15 @@ module tb_fix;
         "CLEAR": begin
           clear <= 1'b1;
         end
+        "SYNBANK": begin
+          void'($sscanf(ev_line[ev_next], "%d %s %d %d", at, kind, slot, value));
+          bank_of[slot] = value;
+        end
+        "WAITDONE": begin
+          void'($sscanf(ev_line[ev_next], "%d %s %d %d", at, kind, slot, value));
+          wait_slot = slot;
+          wait_count = value;
+        end
         "QUIESCE": begin
           void'($sscanf(ev_line[ev_next], "%d %s %d", at, kind, value));
           quiesce <= value[0];
@@ -270,7 +297,7 @@ module tb_fix;
   int syn_addr_q;
   always_ff @(posedge clk) begin
     syn_rd_q <= syn_rd_valid && rst_n;
-    syn_addr_q <= int'(syn_rd_slot) * HFH_SYN_WORDS + int'(syn_rd_word);
+    syn_addr_q <= bank_of[int'(syn_rd_slot)] * HFH_SYN_WORDS + int'(syn_rd_word);
     if (syn_rd_q) syn_rd_data <= syn_mem[syn_addr_q];
     else syn_rd_data <= {HFH_SYN_WORD_W / 32{$urandom}};
   end
@@ -326,6 +353,7 @@ module tb_fix;
       if (done_valid) begin
         $fdisplay(log_fd, "%0d DONE %0d", cycle, done_slot);
         slot_done_count <= slot_done_count + 1;
+        done_per_slot[int'(done_slot)]++;
         last_activity <= cycle;
       end
       if (fix_event != '0) $fdisplay(log_fd, "%0d EVENT %h", cycle, fix_event);
@@ -344,6 +372,7 @@ module tb_fix;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     if (sus_lat < 1) sus_lat = 1;
+    for (int s = 0; s < SLOTS; s++) bank_of[s] = s;
 
     $readmemh({dir, "/syn.hex"}, syn_mem);
     $readmemh({dir, "/sus.hex"}, sus_mem);
@@ -366,7 +395,7 @@ module tb_fix;
       syn_fail_valid <= 1'b0;
       clear <= 1'b0;
       apply_events(cycle + 1);
-      if (ev_next >= ev_count && slot_done_count >= jobs_expected && fix_idle &&
+      if (ev_next >= ev_count && wait_slot < 0 && slot_done_count >= jobs_expected && fix_idle &&
           cycle - last_activity > QUIET_END) begin
         $fdisplay(log_fd, "%0d END", cycle);
         $fclose(log_fd);

@@ -82,6 +82,7 @@ def main():
     rows = defaultdict(list)
     fails = []
     events = Counter()
+    busy = []
     ended = False
     for line in (run / "log.txt").read_text().splitlines():
         fields = line.split()
@@ -102,7 +103,9 @@ def main():
             ended = True
         elif kind == "TIMEOUT":
             error("simulation timed out: " + " ".join(fields[2:]))
-        elif kind in ("SKIP", "BUSY", "SUSFREE", "DONE"):
+        elif kind == "BUSY":
+            busy.append((cycle, int(fields[2], 16)))
+        elif kind in ("SKIP", "SUSFREE", "DONE"):
             pass
         else:
             error("unparsed log line: " + line)
@@ -193,6 +196,19 @@ def main():
     for key in expected:
         if key not in seen:
             error("no job for channel %d block %d" % key)
+
+    # fec_busy must read 0 through every quiet window, such as the cycles after a clear.
+    for first, last in expect.get("quiet", []):
+        value = 0
+        for cycle, mask in busy:
+            if cycle <= first:
+                value = mask
+            elif cycle <= last and mask:
+                value = mask
+                break
+        if value:
+            error("fec_busy %x in cycles %d to %d, expected 0 (no block placed)"
+                  % (value, first, last))
 
     for name in EVENTS:
         if events[name] != expect["events"][name]:

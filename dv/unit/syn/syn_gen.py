@@ -37,6 +37,7 @@ class Stimulus:
         self.tags = {A: 0, B: 0, R: 0}
         self.clears = []
         self.datapath_clears = []
+        self.quiet = []            # [first, last] cycles in which fec_busy must read 0
 
     # BLOCKS
     def new_block(self, channel, number, n, k, first_seq, sizes=None):
@@ -50,8 +51,9 @@ class Stimulus:
         return case
 
     # COPIES
-    def send(self, line, case, position, at=None, bad=False, corrupt=0):
-        """Queue one copy of a position on a line, no earlier than cycle at."""
+    def send(self, line, case, position, at=None, bad=False, corrupt=0, late=None):
+        """Queue one copy of a position on a line, no earlier than cycle at. With late, the
+        header and the frame check both come late cycles after the last beat."""
         if position < case.k:
             payload = bytearray(case.payloads[position])
             seq, count = case.seqs[position]
@@ -66,11 +68,11 @@ class Stimulus:
         if line == R:
             fec = (position >= case.k, position, case.k, case.n, case.number)
         copy = placement.Copy(line, case.channel, kind, seq, count, bytes(payload), fec, bad)
-        self._frame(copy, at)
+        self._frame(copy, at, late)
         self.copies.append(copy)
         return copy
 
-    def _frame(self, copy, at):
+    def _frame(self, copy, at, late=None):
         line = copy.line
         prefix = PREFIX[line]
         frame_bytes = max(60, prefix + len(copy.payload))
@@ -93,6 +95,8 @@ class Stimulus:
                 line, word, j == first_beat, j == beats - 1, keep)))
         copy.header_cycle = cycles[decision] + HDR_LAT
         copy.check_cycle = max(cycles[-1] + HDR_LAT, copy.header_cycle)
+        if late is not None:
+            copy.header_cycle = copy.check_cycle = cycles[-1] + late
         kind = {"data": jobs.KIND_DATA, "parity": jobs.KIND_PARITY}[copy.kind]
         fec = 0
         if copy.fec:
@@ -118,6 +122,11 @@ class Stimulus:
         self.datapath_clears.append(cycle)
         self.extra.append((cycle, 3, "CLEAR"))
 
+    def reset(self, cycle, length=3):
+        """Hardware reset of length cycles in a cycle with no frame in progress."""
+        self.datapath_clears.append(cycle)
+        self.extra.append((cycle, 3, "RESET %d" % length))
+
     def gap(self, line, cycles):
         self.units[line] += cycles * UNITS_PER_CYCLE
 
@@ -131,7 +140,9 @@ class Stimulus:
         events = []
         for copy in self.copies:
             events.append((copy.header_cycle, 1, copy.line, "header", copy))
-            events.append((copy.check_cycle, 0, copy.line, "check", copy))
+            # A check in the cycle of its own header pairs with it.
+            same = copy.check_cycle == copy.header_cycle
+            events.append((copy.check_cycle, 2 if same else 0, copy.line, "check", copy))
         for cycle, channel in self.clears:
             events.append((cycle, 0, -1, "chan_clear", channel))
         for cycle in self.datapath_clears:
@@ -196,7 +207,7 @@ class Stimulus:
         plus += " +chan_fec=%x +jobs=%d +min_cycles=%d" % (chan_fec, len(model.jobs), last + 2000)
         (out / "plusargs.txt").write_text(plus + "\n")
         (out / "expect.json").write_text(json.dumps({
-            "jobs": expected_jobs, "events": model.events,
+            "jobs": expected_jobs, "events": model.events, "quiet": self.quiet,
             "fails": [channel for _, channel in model.fails],
             "last_event": max(c for c, _, _ in self.lines)}))
         return model
@@ -390,6 +401,40 @@ def t_syn_four_freeze(stim):
         stim.send(A, x, p, at=start + frame // 7)
     for p in range(1, 6):
         stim.send(B, y, p, at=start + frame // 7 + frame // 7)
+
+
+def _late_header_rounds(stim, cut, first_channel, offsets):
+    """Rounds of one radio copy whose header and check come after its last beat, then a
+    cut (clear or reset) a set number of cycles after the header, while the header is in the
+    placement pipeline or just placed. fec_busy must stay 0 after every cut, and four blocks
+    that follow must each find a slot."""
+    channel = first_channel
+    for offset in offsets:
+        case = stim.new_block(channel, 9, 8, 6, 4000 * channel, sizes=[60] * 6)
+        parity = offset % 2 == 1
+        copy = stim.send(R, case, 6 if parity else 0, at=stim.now(R) + 50, late=4)
+        cut(copy.header_cycle + offset)
+        stim.gap(R, 100)
+        for line in (A, B):
+            stim.units[line] = max(stim.units[line], stim.units[R])
+        stim.quiet.append([copy.header_cycle + offset + 4, stim.now(R) + 40])
+        channel += 1
+    blocks = [stim.new_block(channel + index, 4, 8, 6, 100000 * (index + 1), sizes=[60] * 6)
+              for index in range(4)]
+    start = stim.now(R) + 50
+    for p in (0, 1, 3, 4, 5, 6):
+        for case in blocks:
+            stim.send(R, case, p, at=start)
+
+
+def t_syn_clear_place(stim):
+    # A datapath clear 1 to 9 cycles after a late header, for a data and a parity header.
+    _late_header_rounds(stim, stim.clear, 20, range(1, 10))
+
+
+def t_syn_reset_place(stim):
+    # The same with a 3-cycle hardware reset in place of the clear.
+    _late_header_rounds(stim, stim.reset, 40, range(1, 10))
 
 
 TESTS = {name[2:]: fn for name, fn in globals().items() if name.startswith("t_syn_")}

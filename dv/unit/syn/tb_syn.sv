@@ -14,6 +14,8 @@ module tb_syn;
   logic rst_n = 1'b0;
   logic clear = 1'b0;
   longint cycle = 0;
+  bit started = 1'b0;
+  int reset_left = 0;
 
   always #5 clk = ~clk;
 
@@ -210,6 +212,10 @@ module tb_syn;
           n_fc_bad[line] = bad[0];
         end
         "CLEAR": clear <= 1'b1;
+        "RESET": begin
+          void'($sscanf(ev_line[ev_next], "%d %s %d", at, kind, reset_left));
+          rst_n <= 1'b0;
+        end
         "CHCLEAR": begin
           void'($sscanf(ev_line[ev_next], "%d %s %d", at, kind, channel));
           chan_clear_valid <= 1'b1;
@@ -370,10 +376,15 @@ module tb_syn;
 
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
+    started <= 1'b1;
     forever begin
       @(posedge clk);
       chan_clear_valid <= 1'b0;
       clear <= 1'b0;
+      if (reset_left > 0) begin
+        reset_left--;
+        if (reset_left == 0) rst_n <= 1'b1;
+      end
       apply_events(cycle + 1);
       fix_model();
       if (ev_next >= ev_count && jobs_seen >= jobs_expected && read_word < 0 && cycle >= min_cycles &&
@@ -394,7 +405,8 @@ module tb_syn;
     end
   end
 
-  always_ff @(posedge clk) if (rst_n) cycle <= cycle + 1;
+  // The cycle count runs on through a reset in mid-test, so event times stay absolute.
+  always_ff @(posedge clk) if (rst_n || started) cycle <= cycle + 1;
 
   // A failing bound assertion stops the run, so the log is flushed every cycle.
   always_ff @(posedge clk) if (log_fd != 0) $fflush(log_fd);
