@@ -290,10 +290,7 @@ Capture files
    target fails. ``TOP_GAP_DECIDE=0`` leaves out the ``D`` lines for a gap unit without
    the decide signal. The checker then counts from the request output, and reports apart,
    as a lower bound, a request that shows there within 3 cycles of the previous transfer,
-   because it may have waited inside the gap unit. The interface
-   specification counts the 32-cycle request target from this internal cycle, so this is
-   the one place where the testbench probes inside the design. With an empty path the
-   probe is not compiled and a case that measures the target fails.
+   because it may have waited inside the gap unit.
 
 ``apb_log.txt``
    One completed APB transfer per line: ``<cycle> <R|W> <addr_hex> <data_hex>

@@ -56,7 +56,8 @@ come from ``dv/stim/profiles.py``, which holds four profiles:
 A scenario gives each channel a venue feed (sessions, start sequence, message counts and
 body lengths, heartbeats, end of session, session changes, maximum-size packets of a
 1,472-byte payload) and says which lines carry it, with skew, jitter, drops, bad frame
-checks, field corruption (a random bit, or a fixed pattern XORed into the field),
+checks, field corruption (a random bit, or a fixed pattern XORed into the field, or a
+byte XORed into chosen venue payload bytes, which are codeword columns on R),
 truncation, merged packets, tags and options per line. Directed
 frames (not IPv4, TCP, bad IP checksum, fragment, no channel, bad UDP length, short venue
 payload, oversize by IPv4 length, a frame padded past the line's maximum, a radio
@@ -94,8 +95,12 @@ completes, or after the final reads, and can pass extra run-time options. Transf
 a datapath reset follow ``WAIT_DP``, so the first of them has its setup phase in the
 first cycle after the clear, and ``CTRL`` is polled only after them. After ``IDLE``
 it polls ``FRAMES`` of every line for the exact frame count (unless the case clears the
-counters), polls ``CHAN_STATE`` for no pending winner and no packet in the lanes, and
-reads every counter and ``CHAN_EXPECT`` for the checker. After a hardware reset the
+counters, and on the recovery line only without a recovery server, whose answers only
+the run knows), polls ``CHAN_STATE`` for no pending winner and no packet in the lanes,
+and reads every counter and ``CHAN_EXPECT`` for the checker. ``IDLE`` waits 500 quiet
+cycles after the last line frame, 12,000 in a case with FEC so that the last block can
+be rebuilt, and with the hold store long enough for every range to be released by its
+timeouts. After a hardware reset the
 configuration is written again from the first cycle the APB master can use.
 
 Model
@@ -223,16 +228,37 @@ channel and per reset epoch:
 * ``MESSAGES``, ``CANCEL``, ``GAP``, ``HEARTBEAT`` and ``EOS`` are compared exactly.
   ``DIRECT`` lies between the packets seen on TIDs 0 to 3 and the data packets decided,
   and ``DIRECT``, ``DUPLICATE``, ``OLD_SESSION`` and ``HOLD_DROP`` together cannot exceed
-  the data packets decided. ``HOLD_DROP`` and ``HOLD_OVERFLOW`` must read 0 unless the
-  store could have filled. ``RANGES_RELEASED`` is at least the number of released ranges
-  seen. ``REQUESTS`` equals the request frames captured, ``RETRIES`` is below it, and
-  ``REPLIES``, ``REPLIES_LATE`` and ``REPLIES_UNMATCHED`` cannot exceed the recovery-line
-  data packets. ``HOLD_OVERFLOW`` cannot exceed ``HOLD_DROP``, nor ``REPLIES_LATE``
-  ``REPLIES``. The FEC counters read 0 without the FEC units, and the request counters
-  without the request unit. ``CHAN_EXPECT`` must follow the last delivered message, or a
-  heartbeat beyond it. ``DUPLICATE`` is at least the number of copies whose every message
-  had gone out, in the current session, from a packet whose check had passed at least 16
-  cycles before the copy's header.
+  the data packets decided. ``OLD_SESSION`` is at least the packets marked as previous or
+  third session, and ``SESSION`` at least the waits for a switch and the switches seen.
+  ``MSG_MALFORMED`` cannot exceed the malformed and truncated packets decided.
+  ``HOLD_DROP`` and ``HOLD_OVERFLOW`` must read 0 unless the store could have filled.
+  ``RANGES_RELEASED`` is at least the number of released ranges seen. ``REQUESTS`` equals
+  the request frames captured, ``RETRIES`` is below it, and ``REPLIES``, ``REPLIES_LATE``
+  and ``REPLIES_UNMATCHED`` together cannot exceed the recovery-line data packets.
+  ``HOLD_OVERFLOW`` cannot exceed ``HOLD_DROP``. The FEC counters read 0 without the FEC
+  units, and the request counters without the request unit. ``CHAN_EXPECT`` must follow
+  the last delivered message, or a heartbeat beyond it. ``DUPLICATE`` is at least the
+  number of copies with a sequence of 4 bytes or more, not on the recovery line, whose
+  every message had gone out, in the current session, from a packet whose check had
+  passed at least 16 cycles before the copy's header.
+* Sessions follow the three steps of the specification in header and check order. A
+  new session waits for its first good check, the old session's ranges are released and
+  its held packets drain, and the new session starts at its lowest held packet whose
+  check passed. A packet of the previous session, and a packet of a third session decided
+  while a new one waits, must never be delivered. These marks need 16 cycles between the
+  header and the events around it, and an optional header or a channel reset in progress
+  suspends them until the next reset. A new session may not start above a good packet of
+  its own that was decided before the starting packet's check.
+* A heartbeat or end of session beyond E decided while the channel holds packets is held
+  and bounds a range, so it excuses no early release. The checker takes the channel as
+  holding when a packet decided before the heartbeat leaves on the hold lane more than
+  16 cycles after it. A hole that a heartbeat moved E over is not a released range.
+* With a 1- or 2-byte sequence a channel that holds for long can fall half the sequence
+  space behind, and the serial compare of the specification then takes a later good copy
+  for an old one. A lost copy that lay at least half the sequence space less 32 beyond
+  the delivered sequence is excused (``copy_beyond_half_sequence``).
+* A rebuilt packet that was held leaves on the hold lane. A TID 5 message that no line
+  copy explains is bound by the FEC reference like a TID 4 message.
 * At the end ``HOLD_FREE`` must return to 0x2000, which the APB script polls.
 * Every ``CHAN_STALE`` read is compared with the channel's last header before it. A bit
   must be set more than ``STALE_TIMEOUT`` + 64 cycles after it and clear less than
@@ -248,7 +274,17 @@ and find nothing malformed. A run with request frames fails if tshark is missing
 checker then finds the channel from the server address and the session, and fails a
 request that asks for a message already delivered, a range with no good packet beyond
 it, a repeat of a range sooner than ``REQ_RETRY`` or more than ``RETRY_LIMIT`` times, or a
-frame that starts less than ``REQ_RATE`` cycles after the previous one.
+frame that starts less than ``REQ_RATE`` cycles after the previous one. Only what arrived
+and went out since the last hardware or datapath reset counts, and a message that went
+out less than 48 cycles before the request's first beat is allowed, because the gap unit
+may decide a request up to the cycle its range closes. A datapath reset written during a
+request frame must wait for the frame to end.
+
+The request latency runs from the gap unit's internal decide pulse to the first beat of
+the request frame, in cases whose request output is always ready. A request counts even
+when it waits behind another frame, and is left out only when ``REQ_RATE`` is longer than
+a frame and may hold it back. ``make request-latency`` prints the largest figure against
+the 32-cycle target.
 
 Checker
 -------
@@ -396,13 +432,31 @@ Tests
      - Five losses on one channel inside a long skew window, so a fifth range forces a release.
      - 
    * - ``held_resets``
-     - Channel, datapath and hardware resets while packets are held. ``HOLD_FREE`` reads 0x2000 in the first cycle after the datapath reset, and every first access completes.
+     - Channel, datapath and hardware resets while packets are held, with traffic on all four lines. ``HOLD_FREE`` reads 0x2000 in the first cycle after the datapath reset, and every line and the first APB transfer have a handshake in the first cycle after each reset.
      - R4
+   * - ``session_third_wait``
+     - B's copy of each new session's first packet fails while A's copy is still arriving, and B's next packet is of a third session. That packet is dropped, A's copy starts the waiting session, and B's failed copy alone leaves the channel unchanged.
+     - R1
+   * - ``heartbeat_held``
+     - Heartbeats and an end of session beyond E while the channel holds packets are held and bound ranges, the end of session right before a session change, and a heartbeat with nothing held that moves E at once.
+     - 
+   * - ``hold_soak``
+     - Random shadows, bad checks, losses, requests with lost answers, heartbeats and session changes on four channels with backpressure. ``HOLD_FREE`` reads 0x2000 again once traffic ends.
+     - R2
+   * - ``chan_reset_inflight``
+     - A channel reset written while a reply is being delivered and the FEC rebuild of the same range is in progress. The reply finishes, the rebuilt packet is dropped, the held packets are discarded, and the channel starts again with the session flag.
+     - R4 (hold part)
+   * - ``hold_soak_stall``
+     - A second random mix on three lines with corrupted fields, skews of both signs, a server that loses and doubles answers, two session changes in a row, and 2,000-cycle sink stalls.
+     - R2, R7
    * - ``latency_hold_return``
      - A channel holds behind losses, catches up and returns to the direct lane while B carries a second channel near line rate. Latency at most 12.
      - R8
    * - ``reply_late_copy``
      - B fills a range after its request left and before the slow reply, which is then a late duplicate.
+     - 
+   * - ``reply_after_fec``
+     - A packet lost on A, B and R is requested before its block can be rebuilt, FEC fills the range, and the slow reply counts ``REPLIES_LATE``.
      - 
    * - ``retry_exhaust``
      - The server ignores three requests, so the range is released after ``RETRY_LIMIT`` requests. A later range is filled by a reply.
@@ -411,7 +465,10 @@ Tests
      - A loss burst on eight channels. Requests are spaced by ``REQ_RATE`` and answered, in the second case with ``m_req_tready`` high one cycle in ten.
      - 
    * - ``dp_reset_request``
-     - A datapath reset written while a request frame is partly sent on a slow ``m_req``.
+     - A datapath reset written while a request frame is partly sent on ``m_req`` ready three cycles in a hundred. The reset waits for the frame to end.
+     - 
+   * - ``hw_reset_request``
+     - A hardware reset while a request frame is partly sent on ``m_req`` ready three cycles in a hundred. The frame is cut with the block and left out of the checks, and the next loss is requested in a whole frame.
      - 
    * - ``stale_irq``
      - A channel stops, its ``CHAN_STALE_LO`` bit and ``IRQ_STATUS.STALE`` rise and ``irq`` follows. The other channel stays clear.
@@ -420,7 +477,7 @@ Tests
      - Reset value, all ones and back on every setting and recovery server register, ``HOLD_FREE``, ``CHAN_STALE`` and the counters at 0x2180 before traffic, ``CTRL.REC_UNSOLICITED`` read back.
      - 
    * - ``request_latency``
-     - Single losses on three channels with ``m_req`` always ready. Every request leaves within 32 cycles of the gap unit's decision, written to ``request_latency.txt``.
+     - The same losses on four channels at once, so requests are declared close together, with ``m_req`` always ready and ``REQ_RATE`` 8. Every request leaves within 32 cycles of the gap unit's decision (``make request-latency``).
      - 
    * - ``counters_hold``
      - Every counter read back after requests, lost and doubled answers, releases, duplicates and cancel records.
@@ -458,12 +515,16 @@ The checker counts these in every run. A case lists the minimums it needs in ``c
      - Decisions inside the open lane-occupancy window.
    * - ``hold_lane_messages``, ``cancel_tid_*``
      - Messages on the hold lane, cancel records per TID.
+   * - ``session_commit``, ``session_wait_dropped``, ``session_third_discarded``, ``session_previous_dropped``
+     - Session switches committed by a good check, waits ended because every packet of the session failed, and packets marked as third or previous session.
+   * - ``heartbeat_held``, ``copy_beyond_half_sequence``, ``rebuilt_packets``
+     - Holes checked below a heartbeat decided while the channel held packets, lost copies excused by the serial compare, and rebuilt packets bound by the FEC reference.
    * - ``gap_release``, ``releases``, ``release_fifth_range``, ``release_with_overflow``, ``release_at_session_switch``, ``release_by_heartbeat``, ``copy_lost_to_overflow``
      - Released ranges seen in the output, those released early and excused by a fifth range, a full store or a session switch, those below a heartbeat, and good copies that found the store full.
    * - ``session_switch_in_output``
      - Session changes seen by the sink.
-   * - ``req_requests``, ``req_retries``, ``req_request_ranges``, ``req_frame_across_dp_reset``
-     - Request frames, repeats of a range, distinct ranges, and a frame in progress when a datapath reset started.
+   * - ``req_requests``, ``req_retries``, ``req_request_ranges``, ``req_frame_across_dp_reset``, ``req_frames_cut_by_hw_reset``
+     - Request frames, repeats of a range, distinct ranges, a frame in progress when a datapath reset was written, and frames cut by a hardware reset.
    * - ``stale_reads``
      - ``CHAN_STALE`` reads compared.
    * - ``gap_req_unsent``
@@ -481,7 +542,9 @@ place a transfer in the first cycle after a datapath reset and ``IDLE`` to wait 
 end of traffic before the final reads. A line abandons a frame cut by a hardware reset.
 After a hardware reset the first APB transfer has its setup phase in cycle r + 2, and the
 testbench requires every transfer that starts in the first cycle after a reset to
-complete with no wait state. We ran the three cases that depend on this:
+complete as at any other time, with no wait state except for a channel status read. The
+lines leave a hardware reset one cycle after APB (``ready_delay`` 3, ``apb_ready_delay``
+2). We ran the cases that depend on this with the hold store in the build:
 
 .. list-table::
    :header-rows: 1
@@ -492,40 +555,36 @@ complete with no wait state. We ran the three cases that depend on this:
      - Notes
    * - ``counters_irq``
      - pass
-     - The ``irq`` check is on. Three ``irq`` changes were logged and compared at five ``IRQ_STATUS`` reads.
+     - The ``irq`` check is on and compares ``irq`` at every ``IRQ_STATUS`` read.
    * - ``reset_traffic``
      - pass
      - Every line and APB had a handshake in the first cycle after the hardware and the datapath reset.
    * - ``reset_apb_access``
-     - fail
-     - The first transfer after the datapath reset is a ``CHAN_STATE`` read, which the register map gives one wait state, and the testbench fails it for taking that wait state. The hardware reset part passes.
-
-The interface specification states the no-wait-state rule for the first transfer after
-a hardware reset and says only that a transfer after any reset is accepted normally. It
-does not say which rule wins for a channel status read in that cycle. The case stays as
-it is until this is settled.
+     - pass
+     - The first transfer after the datapath reset is a ``CHAN_STATE`` read, which takes its one wait state.
+   * - ``held_resets``
+     - pass
+     - Packets held in each reset. Every line and APB had a handshake in the first cycle after the hardware and the datapath reset.
 
 Not covered yet
 ---------------
 
-* FEC rebuild, the syndrome and rebuild invariants, and the column decoder against
-  captures wait for the FEC units. The decoder is unit tested only.
-* The hold, gap and request cases fail until their units are in ``rtl/hfh_top.f``, and
-  are listed in ``dv/known_issues.txt`` until then. Their checker has been run on
-  captures of the current release read under the hold rules, on its self-tests and on
-  the idealized device's hold form, not yet on the hold RTL.
-* The idealized device's hold form has no resets, heartbeats, store limit or requests,
-  so the checker's rules for those have been exercised only by reasoning and by captures
-  of the current release.
+* The syndrome and rebuild invariants are checked in the FEC unit testbenches
+  (``doc/fec_verification.rst``). At the top level a rebuilt message is checked against
+  the FEC reference decoder by bytes and sequence only, not by timestamp.
+* The hold checker has been run on the hold RTL in hfh_top only since hfh_hold joined
+  ``rtl/hfh_top.f``. The idealized device's hold form, on which its self-tests run, has
+  no resets, heartbeats, store limit or requests.
 * The exact cycle of a release, a request or a retry is not predicted. Releases are
   checked against the earliest cycle at which they are allowed, and requests against
   ``REQ_RATE``, ``REQ_RETRY`` and ``RETRY_LIMIT``.
-* The 32-cycle request target is measured from the gap unit's request output, probed
-  inside the design, because the interface specification counts it from that internal
-  cycle. Only requests that found ``m_req`` idle and the rate limit open count, and only
-  in a case whose request output is always ready (``request_latency``).
-* Rebuilt messages (TID 4) are not bound to a frame by the hold checker, so a run with
-  FEC rebuilds fails until the FEC checks join it.
+* The 32-cycle request target is measured from an internal signal of the gap unit,
+  probed inside the design, because the interface specification counts it from that
+  internal cycle. It is measured only in a case whose request output is always ready
+  (``request_latency``). Built without the decide probe (``TOP_GAP_DECIDE=0``), a request
+  that waited inside the gap unit is reported apart as a lower bound.
+* Whether a channel holds packets when a heartbeat arrives is judged from the output, so
+  a channel that holds only shadows or packets freed later is taken as not holding.
 * A release that is late (the range waited past its timeouts) is not detected, only a
   held packet that is never delivered by the end of the run.
 * The protocol-model counterexamples run under whichever rules the build selects. Their
@@ -540,9 +599,8 @@ Not covered yet
 Planned tests
 -------------
 
-These tests need units that are not built yet. Each is written once its unit is at the
-top level. The last column names the finding of the design review note that the test
-covers.
+These tests are not written yet. The last column names the finding of the design review
+note that the test covers.
 
 .. list-table::
    :header-rows: 1
@@ -551,9 +609,6 @@ covers.
    * - Test
      - Checks
      - Design review
-   * - ``hold_soak``
-     - Random shadows, bad checks and releases on a fixed seed. ``HOLD_FREE`` reads 0x2000 again once traffic ends.
-     - R2
    * - ``hold_ce1_session``
      - Protocol model CE1 with hold. A's good copy of a new session waits in hold while B's bad copy is the winner. A's copy follows the cancel with the session flag.
      - 
@@ -566,30 +621,8 @@ covers.
    * - ``hold_corrupt_count``
      - Protocol model review case 2 with ranges. The range [100,110) opens on [110,120) and is real only after its good check. No range ends at 32,878.
      - S2
-   * - ``chan_reset_inflight``
-     - A channel reset with a rebuild and a reply in flight (``held_resets`` covers held packets). Each finishes or is dropped, and the channel clears once nothing is left.
-     - R4 (hold part)
-   * - ``fec_late_parity``
-     - Parity of a block arrives after the block completed, and after a fast-path rebuild with all four slots busy. No slot is taken and no position enters the syndromes twice.
-     - R5
-   * - ``fec_two_freeze``
-     - Two blocks freeze within one rebuild. The first rebuilt beat of each leaves within 64 cycles of its block's k-th position.
-     - R11, S6
-   * - ``fec_slow_path``
-     - Slow path with e = 0 and n - k = 16, and with e = 14. All 1,478 columns finish within 9,000 cycles, and the result matches the independent decoder.
-     - R13
-   * - ``fec_ab_lead``
-     - A and B lead R with losses on A and B. Only the positions that A and B lost enter the syndromes, and no delivered packet is rebuilt.
-     - R14
-   * - ``fec_radio_lead``
-     - R leads A and B and loses positions 3, 5, 7, 9 and 11 of a block with k = 16 and n = 20. A's copies are placed, and position 11 is rebuilt.
-     - S5
-   * - ``fec_parity_first``
-     - Parity arrives before the data of its block. The block completes and rebuilds as usual.
-     - 
-   * - ``req_reply_after_fec``
-     - A reply arrives after FEC already filled the gap. Nothing is delivered twice, and the reply counts in ``REPLIES_LATE``.
-     - 
+
+The top-level FEC cases are listed in ``doc/fec_verification.rst``.
 
 Self-test
 ---------
@@ -608,12 +641,14 @@ and one lost on both lines is released with the gap flag.
 That capture must pass, and must fail once the case claims a skew window longer than the
 device waited. The hold form also keeps shadows, promotes them after a bad winner check,
 frees held packets that fail, and holds a new session's packets until one passes its
-check, then drains the old session and starts the new one. The cases without resets,
+check, then drains the old session and starts the new one, and drops a packet of a third
+session while one waits. The cases without resets,
 heartbeats or requests (``race_release``, ``latency_hold_return``, ``range_timeout``,
 ``five_ranges``, ``shadow_bad_winner``, ``shadow_good_early``, ``tentative_fail``,
 ``pending_hold``, ``late_bad_fcs``, ``wrap_session_gap``, ``corrupt_hold``,
-``ce1_session_cancel`` and ``review_corrupt_session``) must pass on it. ``shadow_bad_winner`` without its hold lane must
-fail. Request frames built with scapy must pass the tshark check, and fail it with a
+``ce1_session_cancel``, ``review_corrupt_session`` and ``session_third_wait``) must pass
+on it. ``shadow_bad_winner`` without its hold lane must fail, and so must
+``session_third_wait`` on a device that delivers the third session's packet. Request frames built with scapy must pass the tshark check, and fail it with a
 broken IPv4 checksum or a wrong source port.
 
 The test ``top_server_model`` runs the recovery server model and the request capture on

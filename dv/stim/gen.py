@@ -280,10 +280,12 @@ class Generator:
                 "kind": packet["kind"]}
         corrupt = None
         pattern = None
+        columns = []
         for entry in options.get("corrupt", []):
             if entry["at"] == i:
                 corrupt = entry["field"]
                 pattern = entry.get("xor")
+                columns = entry.get("columns", [])
 
         # Fixed corruption pattern
         if pattern is not None and corrupt in ("seq", "count", "session"):
@@ -301,6 +303,14 @@ class Generator:
         elif corrupt == "session" and profile.session_width:
             payload = flip_field(self.rng, payload, profile.session_offset,
                                  profile.session_width)
+        elif corrupt == "body" and columns:
+            # Byte i of the venue payload is column i of the packet's codeword.
+            data = bytearray(payload)
+            for column in columns:
+                if column < len(data):
+                    data[column] ^= (0xA5 if pattern is None else pattern) & 0xFF or 0xA5
+            payload = bytes(data)
+            meta["columns"] = list(columns)
         if corrupt:
             fcs_bad = True
             meta["corrupt"] = corrupt
@@ -487,6 +497,9 @@ class Generator:
                                                             spec.HOLD_WORDS))
         if counts_exact:
             for line, name in enumerate(spec.LINES):
+                if name == "rec" and self.server:
+                    # The server's answers are frames of this line that only the run knows.
+                    continue
                 total = len(self.frames[name])
                 ops.append("%d POLL %04x %08x ffffffff 1000" % (
                     cycle, spec.rx_counter(line, "FRAMES"), total))
@@ -600,7 +613,8 @@ class Generator:
         for entry in case.get("apb_end", []):
             ops.extend(self.case_op(dict(entry, at=final - self.go_cycle), estimate))
         ops.sort(key=lambda text: int(text.split()[0]))
-        max_cycles = case.get("max_cycles", end + 60000)
+        max_cycles = case.get("max_cycles", end + 60000 + (
+            self.idle_cycles() if "hold" in self.features else 0))
         return ops, max_cycles, estimate
 
     def mid_frame(self, where, estimate):

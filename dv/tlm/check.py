@@ -453,7 +453,8 @@ def check(directory):
         config = model.Config.from_case(case)
         more, more_report, _, request_list = req.check(
             directory, case, case.get("settings", {}), items, packets,
-            request_sessions(case, config))
+            request_sessions(case, config), epochs,
+            [r["end"] for r in resets if r["kind"] == "hw"])
         problems.extend(more)
         report.extend(more_report)
         final = [d for c, rw, a, d, e in apb_log
@@ -585,7 +586,8 @@ def check_hold(directory, case, beats_in, items, resets, enables, table_writes, 
     request_list = []
     if "req" in features:
         more, more_report, request_cover, request_list = req.check(
-            directory, case, settings, items, packets, request_sessions(case, config))
+            directory, case, settings, items, packets, request_sessions(case, config), epochs,
+            [r["end"] for r in resets if r["kind"] == "hw"])
         problems.extend(more)
         report.extend(more_report)
         checker.cover.update({"req_" + k: v for k, v in request_cover.items()})
@@ -599,11 +601,17 @@ def check_hold(directory, case, beats_in, items, resets, enables, table_writes, 
     more, stale_reads = check_stale(apb_log, packets, settings, resets)
     problems.extend(more)
     checker.hit("stale_reads", stale_reads)
-    for cycle, kind, _, _ in events:
-        if kind == "ready_fall":
-            for request in request_list:
-                if request.first_cycle < cycle <= request.last_cycle:
-                    checker.hit("req_frame_across_dp_reset")
+    # A datapath reset written during a request frame waits for the frame to end.
+    for reset in resets:
+        if reset["kind"] != "dp":
+            continue
+        for request in request_list:
+            if request.first_cycle <= reset["start"] <= request.last_cycle:
+                checker.hit("req_frame_across_dp_reset")
+            if request.first_cycle < reset["clear"] <= request.last_cycle:
+                problems.append("request %d (cycles %d to %d) was cut by the datapath reset "
+                                "at %d" % (request.index, request.first_cycle,
+                                           request.last_cycle, reset["clear"]))
 
     # Cover points
     cover = cover_points({"packets": packets, "channels": {}}, {}, items)
@@ -652,16 +660,18 @@ def request_latency(directory, case, requests, settings, limit, features, report
                 transfer = int(fields[0])
             elif len(fields) == 5 and fields[1] == "D":
                 decides.append((int(fields[0]), int(fields[2]), int(fields[3])))
-            elif len(fields) == 6:
+            elif len(fields) in (5, 6):
                 offers.append((int(fields[0]), int(fields[1]), int(fields[2], 16),
-                               int(fields[3]), int(fields[5])))
+                               int(fields[3]), int(fields[5]) if len(fields) == 6 else None))
                 if transfer is not None and offers[-1][0] <= transfer + GAP_QUEUE_CYCLES:
                     queued.add(len(offers) - 1)
             else:
                 raise ValueError
         except (ValueError, IndexError):
             raise CheckError("gap_req.txt line %d not parsed: %r" % (number, line))
-    ready_full = not any(arg.startswith("+req_ready_pct") for arg in case.get("plusargs", []))
+    plusargs = read_lines(os.path.join(directory, "plusargs.txt"))
+    ready_full = not any(arg.startswith("+req_ready_pct=") and arg != "+req_ready_pct=100"
+                         for line in plusargs for arg in line.split())
     rate = settings.get("REQ_RATE", 0)
     worst = None
     worst_queued = None
@@ -670,18 +680,19 @@ def request_latency(directory, case, requests, settings, limit, features, report
     used = set()
     used_decides = set()
     for index, request in enumerate(requests):
-        match = None
-        for number, (cycle, channel, first, count, slot) in enumerate(offers):
-            if number in used or cycle > request.first_cycle:
-                continue
-            if first == request.first and count == request.count:
-                match = number
-                break
-        if match is None:
+        # A request whose valid fell before its transfer shows on the port again, so the
+        # latest showing before the frame is its own and the earlier ones are spent.
+        owner = getattr(request, "channel", None)
+        found = [number for number, (cycle, channel, first, count, slot) in enumerate(offers)
+                 if number not in used and cycle <= request.first_cycle
+                 and first == request.first and count == request.count
+                 and owner in (None, channel)]
+        if not found:
             problems.append("request %d (cycle %d) follows no request decision of the gap "
                             "unit" % (index, request.first_cycle))
             continue
-        used.add(match)
+        used.update(found)
+        match = found[-1]
         offered, channel, _, _, slot = offers[match]
         decided = offered
         exact = False
@@ -716,7 +727,8 @@ def request_latency(directory, case, requests, settings, limit, features, report
         samples += 1
         if worst is None or value > worst[0]:
             worst = (value, index)
-    unsent = len(offers) - len(used)
+    unsent = len({(channel, first, count) for number, (_, channel, first, count, _)
+                  in enumerate(offers) if number not in used})
     if unsent:
         checker.hit("gap_req_unsent", unsent)
     with open(os.path.join(directory, "request_latency.txt"), "w") as handle:
@@ -870,7 +882,10 @@ def check_registers_hold(apb_log, rx, checker, packets, events, items, clear, fe
     def number(kind, group):
         return sum(1 for p in group if p.kind == kind)
 
-    data_high = number("data", maybe)
+    # Rebuilt packets are decided like line packets, so every count of outcomes also
+    # allows the rebuilt packets that REBUILT reports.
+    rebuilt = [d for c, rw, a, d, e in apb_log if rw == "R" and a == spec.fx_counter("REBUILT")]
+    data_high = number("data", maybe) + (rebuilt[-1] if rebuilt else 0)
     exact = {}
     for name, keep in (("GAP", lambda i: not i.cancel and i.gap),
                        ("MESSAGES", lambda i: not i.cancel), ("CANCEL", lambda i: i.cancel)):
@@ -883,8 +898,9 @@ def check_registers_hold(apb_log, rx, checker, packets, events, items, clear, fe
         exact["DIRECT"] = (direct, data_high)
         exact["HEARTBEAT"] = (number("heartbeat", sure), number("heartbeat", maybe))
         exact["EOS"] = (number("eos", sure), number("eos", maybe))
-        exact["SESSION"] = (checker.session_switches, data_high)
-        malformed = sum(1 for p in maybe if p.malformed)
+        # A wait for a switch counts even when every packet of its session fails later.
+        exact["SESSION"] = (max(checker.session_switches, checker.session_waits), data_high)
+        malformed = sum(1 for p in maybe if p.malformed or p.truncated)
         exact["MSG_MALFORMED"] = (0, malformed)
         overflow = any(checker.overflow_possible(p.beat_cycles[-1]) for p in maybe)
         exact["HOLD_DROP"] = (0, data_high if overflow else 0)
@@ -951,9 +967,18 @@ def check_registers_hold(apb_log, rx, checker, packets, events, items, clear, fe
                       for n in ("DIRECT", "DUPLICATE", "OLD_SESSION", "HOLD_DROP"))
         if outcome > data_high:
             problems.append("DIRECT, DUPLICATE, OLD_SESSION and HOLD_DROP add up to %d, more "
-                            "than the %d data packets decided" % (outcome, data_high))
-        pairs = (("HOLD_OVERFLOW", "HOLD_DROP", spec.fx_counter, spec.block_counter),
-                 ("REPLIES_LATE", "REPLIES", spec.fx_counter, spec.fx_counter))
+                            "than the %d data packets decided, rebuilt ones included" % (
+                                outcome, data_high))
+        pairs = (("HOLD_OVERFLOW", "HOLD_DROP", spec.fx_counter, spec.block_counter),)
+        # An accepted reply counts REPLIES and a duplicate one REPLIES_LATE, never both.
+        if "req" in features:
+            names = ("REPLIES", "REPLIES_LATE", "REPLIES_UNMATCHED")
+            replies = sum(1 for p in maybe if p.line == spec.LINE_REC and p.kind == "data")
+            total = sum(final.get(spec.fx_counter(n), (0, 0))[1] for n in names)
+            if total > replies:
+                problems.append("REPLIES, REPLIES_LATE and REPLIES_UNMATCHED add up to %d, "
+                                "more than the %d recovery-line data packets decided" % (
+                                    total, replies))
         for small, large, small_addr, large_addr in pairs:
             if small_addr(small) in final and large_addr(large) in final and \
                     final[small_addr(small)][1] > final[large_addr(large)][1]:
@@ -974,6 +999,10 @@ def cover_points(result, chosen, items):
         if pkt.state == "parsed" and pkt.drop is None:
             headers.setdefault(pkt.beat_cycles[pkt.decision_beat], []).append(pkt)
         if pkt.state != "parsed":
+            continue
+        if pkt.line >= len(spec.LINES):
+            # Rebuilt packets carry a venue payload, not a frame.
+            hit("rebuilt_packets")
             continue
         hit("frames_line_%s" % spec.LINES[pkt.line])
         if pkt.frame[12:14] == b"\x81\x00":

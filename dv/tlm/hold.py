@@ -20,6 +20,9 @@ OVERFLOW_SHARE = 0.75
 
 RANGES_PER_CHANNEL = 4
 
+# Messages of a channel that may be inside the lanes, ahead of what the output has shown.
+ALIAS_SLACK = 32
+
 
 def span(first, end, modulus):
     return (end - first) % modulus
@@ -58,6 +61,7 @@ class HoldCheck:
         self.left = None
         self.zeros = {}
         self.verdicts = {}
+        self.session_waits = 0
 
     def hit(self, name, amount=1):
         self.cover[name] = self.cover.get(name, 0) + amount
@@ -151,40 +155,47 @@ class HoldCheck:
                 chosen.cancel = item
                 bound.append((item, chosen))
                 continue
-            if item.tid == 4:
+            # A rebuilt packet leaves on TID 4, or on the hold lane when it was held.
+            if item.tid == 4 or item.tid == 5 and not [
+                    (p, i) for p, i in self.candidates(item, channel_packets)
+                    if p.line < len(spec.LINES) and self.timestamp_ok(item, p, dict(zeros))]:
                 rebuilt = bind_rebuilt(self.case, item, self.packets)
-                if rebuilt is None:
+                if rebuilt is None and item.tid == 4:
                     self.fail("ch %d seq %d at cycle %d: rebuilt message (TID 4) matches no "
                               "rebuilt packet of the reference decoder" % (
                                   ch, item.seq, item.first_cycle))
                     continue
-                rebuilt.state, rebuilt.cut = "parsed", False
-                self.packets.setdefault(rebuilt.key, rebuilt)
-                channel_packets.append(self.packets[rebuilt.key])
+                if rebuilt is not None:
+                    rebuilt.state, rebuilt.cut = "parsed", False
+                    if rebuilt.key not in self.packets:
+                        self.packets[rebuilt.key] = rebuilt
+                        channel_packets.append(rebuilt)
             options = self.candidates(item, channel_packets)
-            if item.tid != 4:
-                # A rebuilt packet carries the time its rebuild finished, which the
-                # reference cannot predict, so only line copies are bound by timestamp.
-                options = [(p, i) for p, i in options
-                           if self.timestamp_ok(item, p, dict(zeros))]
+            # A rebuilt packet carries the time its rebuild finished, which the reference
+            # cannot predict, so only line copies are bound by timestamp.
+            options = [(p, i) for p, i in options
+                       if p.line >= len(spec.LINES) or self.timestamp_ok(item, p, dict(zeros))]
             if not options:
                 self.fail("ch %d seq %d TID %d at cycle %d: no received frame holds this "
                           "message with this timestamp" % (ch, item.seq, item.tid,
                                                            item.first_cycle))
                 continue
+            # Copies with equal bytes and timestamps cannot be told apart, so a copy whose
+            # check passed is taken first.
+            options.sort(key=lambda option: option[0].bad_check)
             pkt, index = options[0]
             for other, other_index in options:
                 open_delivery = self.deliveries.get((other.key, item.tid))
                 if open_delivery is not None and open_delivery.cancel is None:
                     pkt, index = other, other_index
                     break
-            if item.tid != 4:
+            if pkt.line < len(spec.LINES):
                 self.timestamp_ok(item, pkt, zeros)
             delivery = self.deliveries.setdefault((pkt.key, item.tid), Delivery(pkt, item.tid))
             if delivery.cancel is not None:
                 self.fail("ch %d seq %d: message of frame %s after its cancel record" % (
                     ch, item.seq, pkt.key))
-            recovered = 1 if pkt.line == spec.LINE_REC or item.tid == 4 else 0
+            recovered = 1 if pkt.line == spec.LINE_REC or pkt.line >= len(spec.LINES) else 0
             if item.recovered != recovered:
                 self.fail("ch %d seq %d: recovered flag %d, frame came on line %s" % (
                     ch, item.seq, item.recovered, spec.LINES[pkt.line]))
@@ -384,6 +395,12 @@ class HoldCheck:
         lost = [c for c in early if not self.overflow_possible(c)]
         if early and not lost:
             self.hit("copy_lost_to_overflow")
+        aliased = [c for c in lost if self.aliased(ch, session, position, c, state["modulus"])]
+        if aliased:
+            # The copy lay half the sequence space beyond E, so the serial compare took it
+            # for an old copy, as the specification's compare does.
+            self.hit("copy_beyond_half_sequence")
+            lost = [c for c in lost if c not in aliased]
         premature = released_by < earliest
         if not premature and not lost:
             return None
@@ -403,6 +420,17 @@ class HoldCheck:
         return ("ch %d: message %d was released with the gap flag by cycle %d, before its "
                 "range, opened at %d, could be declared at %d" % (
                     ch, seq, released_by, opened, earliest))
+
+    def aliased(self, ch, session, position, cycle, modulus):
+        """The message lay so far beyond the delivered sequence at this cycle that it may
+        have compared as behind E. Messages still in the lanes are allowed for."""
+        delivered = [self.position(d.pkt, item.seq)
+                     for d in self.deliveries.values() if d.items and d.cancel is None
+                     and d.pkt.channel == ch and self.session_of(d.pkt) == session
+                     for item in d.items if item.last_cycle < cycle]
+        if not delivered:
+            return False
+        return position - max(delivered) - 1 >= modulus // 2 - ALIAS_SLACK
 
     def holes_at(self, ch, session, last, cycle):
         """Ranges of a channel at a cycle, counted from what had arrived and been sent."""
@@ -465,6 +493,7 @@ class HoldCheck:
                     pass
                 elif state["waiting"] is None:
                     state.update(waiting=session, open={pkt.key}, since=cycle, third=[])
+                    self.session_waits += 1
                 elif session == state["waiting"]:
                     state["open"].add(pkt.key)
                 elif cycle - state["since"] >= DECIDE_MARGIN:
@@ -625,7 +654,9 @@ class HoldCheck:
                     ch, item.seq, item.first_cycle))
             return
         self.hit("gap_release")
-        self.releases.append((ch, last + 1, position, item.first_cycle))
+        # A heartbeat that moved E over the hole released no range.
+        if not self.heartbeat_jump(ch, state["session"], last + 1, item.first_cycle):
+            self.releases.append((ch, last + 1, position, item.first_cycle))
         if hole > 4096:
             self.hit("gap_release_long")
         holes = self.holes_at(ch, state["session"], last, item.first_cycle)
@@ -716,7 +747,12 @@ def output_cover(checker, items):
         # A copy whose every message went out from a packet whose check had passed, in the
         # session still current, can only be a duplicate.
         session = checker.session_of(pkt)
-        if pkt.messages and seen and seen[-1] == session and all(
+        # With a 1- or 2-byte sequence a held channel can fall half the sequence space
+        # behind, and then a copy may compare ahead of E, so only wide sequences count.
+        # A recovery-line copy may be discarded by the reply filter before any sequence
+        # rule, so it is not counted either.
+        if pkt.messages and seen and seen[-1] == session and pkt.profile.modulus >= 2**32 \
+                and pkt.line != spec.LINE_REC and all(
                 settled.get((pkt.channel, session, m.seq), 2**62) + DECIDE_MARGIN < header
                 for m in pkt.messages):
             checker.duplicates_sure += 1

@@ -5,6 +5,7 @@ import subprocess
 import spec
 
 REQUEST_PAYLOAD = 20
+CLOSE_MARGIN = 48
 TSHARK_FIELDS = ("frame.number", "eth.src", "eth.dst", "eth.type", "ip.src", "ip.dst",
                  "ip.checksum.status", "ip.len", "ip.proto", "udp.srcport", "udp.dstport",
                  "udp.length", "udp.checksum", "_ws.malformed")
@@ -24,10 +25,13 @@ class Request:
                  "first", "count", "channel")
 
 
-def read_frames(path, problems):
+def read_frames(path, problems, cuts=(), cut_frames=None):
+    """Request frames from req_beats.txt. A frame cut by a hardware reset is left out,
+    as the testbench leaves it out of req.pcap, and its first cycle goes to cut_frames."""
     frames = []
     data = bytearray()
     first = None
+    previous = None
     if not os.path.exists(path):
         problems.append("missing file req_beats.txt")
         return frames
@@ -42,6 +46,12 @@ def read_frames(path, problems):
             except (ValueError, IndexError):
                 problems.append("req_beats.txt line %d not parsed: %r" % (number, line))
                 return frames
+            if first is not None and any(previous < end <= cycle for end in cuts):
+                if cut_frames is not None:
+                    cut_frames.append(first)
+                data = bytearray()
+                first = None
+            previous = cycle
             if first is None:
                 first = cycle
             data += word.to_bytes(8, "little")[:bin(keep).count("1")]
@@ -120,12 +130,19 @@ def tshark_check(directory, requests, settings, problems):
             problems.append("%s: IPv4 total length %s" % (where, fields.get("ip.len")))
 
 
-def check(directory, case, settings, items, packets, truth_sessions):
-    """Request frames: format, channel, range, and spacing."""
+def check(directory, case, settings, items, packets, truth_sessions, epochs=(), cuts=()):
+    """Request frames: format, channel, range, and spacing.
+
+    A hardware or datapath reset clears every channel, so a request is compared only with
+    what arrived and went out since the last reset before it.
+    """
     problems = []
     report = []
     cover = {}
-    requests = read_frames(os.path.join(directory, "req_beats.txt"), problems)
+    cut_frames = []
+    requests = read_frames(os.path.join(directory, "req_beats.txt"), problems, cuts, cut_frames)
+    if cut_frames:
+        cover["frames_cut_by_hw_reset"] = len(cut_frames)
     for request in requests:
         if not decode(request, problems):
             return problems, report, cover, requests
@@ -133,7 +150,7 @@ def check(directory, case, settings, items, packets, truth_sessions):
         tshark_check(directory, requests, settings, problems)
     report.append("requests: %d frames" % len(requests))
 
-    slots = {int(k): v for k, v in case.get("server_slots", {}).items()}
+    slots = {int(k): tuple(v) for k, v in case.get("server_slots", {}).items()}
     rate = settings.get("REQ_RATE", 0)
     retry = settings.get("REQ_RETRY", 0)
     limit = settings.get("RETRY_LIMIT", 0)
@@ -164,10 +181,15 @@ def check(directory, case, settings, items, packets, truth_sessions):
         if request.first >= modulus:
             problems.append("%s: first sequence %d is wider than the profile" % (
                 where, request.first))
+        since = max([end for end in epochs if end <= request.first_cycle] or [0])
         cancels = [c for c in items if c.channel == ch and c.cancel
-                   and c.first_cycle < request.first_cycle]
+                   and since <= c.first_cycle < request.first_cycle]
+        # The gap unit may decide a request up to the cycle its range closes, and the
+        # frame leaves up to 32 cycles later, so messages that went out in that time are
+        # allowed.
         delivered = [i for i in items if i.channel == ch and not i.cancel
-                     and i.last_cycle < request.first_cycle
+                     and since <= i.first_cycle
+                     and i.last_cycle < request.first_cycle - CLOSE_MARGIN
                      and (i.seq - first) % modulus < request.count
                      and not any(c.first_cycle > i.first_cycle and (i.seq - c.seq) % modulus
                                  < (c.end - c.seq) % modulus for c in cancels)]
@@ -176,7 +198,7 @@ def check(directory, case, settings, items, packets, truth_sessions):
                 where, ch, first, request.count, delivered[0].seq, delivered[0].first_cycle))
         beyond = [p for p in packets.values() if p.channel == ch and p.kind == "data"
                   and not p.bad_check and p.state == "parsed" and p.drop is None
-                  and p.beat_cycles[-1] < request.first_cycle
+                  and since <= p.beat_cycles[0] and p.beat_cycles[-1] < request.first_cycle
                   and (p.seq - first) % modulus >= request.count
                   and (p.seq - first) % modulus < modulus // 2]
         if not beyond:

@@ -208,6 +208,8 @@ class HoldDevice(Device):
             if self.third_session_drop and waiting and session not in waiting:
                 self.counters["OLD_SESSION"] += 1
                 return
+            if not waiting:
+                self.counters["SESSION"] += 1
             self.arriving.setdefault(pkt.channel, []).append((cycle, pkt))
             return
         end = (pkt.seq + pkt.count) % modulus
@@ -264,7 +266,6 @@ class HoldDevice(Device):
         self.arriving[ch] = [entry for entry in self.arriving[ch] if entry[1].session != session]
         lowest = min((entry[1] for entry in new if entry[1].key in self.checked),
                      key=lambda pkt: pkt.seq)
-        self.counters["SESSION"] += 1
         st["prev"], st["cur"] = st["cur"], session
         st["E"] = lowest.seq
         st["session_flag"] = True
