@@ -235,7 +235,8 @@ as below. The interface specification lists the cases software can see (Meeting 
      - The header wins and the bit stays 0.
    * - Stale bit
      - ``STALE_TIMEOUT`` write of 0 and an expiry
-     - Every bit reads 0.
+     - Every bit reads 0, from the first read after the write on. The bits are masked
+       while the timeout is 0 and cleared one cycle after the write.
    * - ``CHAN_RESET``
      - Write while a channel reset is busy and the busy flag falling
      - The write sees the state decoded at its setup phase, so it is rejected with
@@ -316,8 +317,13 @@ in every test.
      - Unwatched channels, one channel's bit within its window with the interrupt,
        clear by the next packet, four lines in one cycle, traffic inside the timeout,
        timeout 0, random headers on every line, headers in every phase of the scan.
+   * - ``csr_meet``
+     - The meeting points of the unit: a ``CHAN_RESET`` write at six offsets around the
+       cycle the channel reset busy flag falls (refused exactly when busy is high at its
+       setup phase), and ``STALE_TIMEOUT`` written to 0 at ten offsets around a channel's
+       expiry.
 
-All ten tests pass (``make test`` with the csr tests, seed 1). The top-level cases
+All eleven tests pass (``make test`` with the csr tests, seed 1). The top-level cases
 ``top_settings_regs`` and ``top_stale_irq``, which are checked against the transaction-level
 model, also pass. The counter wrap test loads the counters through the hierarchy,
 because 2^32 events cannot be simulated.

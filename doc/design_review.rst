@@ -21,11 +21,11 @@ First review
    * - R1. A lagging line's copy of the old session flips the session back, so E falls back and messages repeat.
      - Data corruption
      - Keep current and previous session, drop previous-session packets, switch only on a session not seen before.
-     - ``arb_session_lag`` (unit), ``top_session_lagging``. The hold part (old ranges drained first) needs the arbiter's hold ports, which are not built, so ``top_wrap_session_gap`` is a known failing case.
+     - ``arb_session_lag`` (unit), ``top_session_lagging``. The hold part (old ranges drained first): ``arb_session_hold`` (unit), ``hold_session_switch`` (unit), ``top_wrap_session_gap``, ``top_session_third_wait``.
    * - R2. A winner fails while its shadow is still arriving, so the range opens needlessly and the shadow leaks hold space.
      - Wrong output, then hold exhaustion
      - Promote the oldest shadow whose check is open or good, the next if it fails, free the rest.
-     - ``hold_shadow_promote`` (hfh_hold unit test) and the designer test ``hold_smoke``. At the top, ``top_shadow_still_arriving`` and ``top_shadow_bad_winner`` wait for the arbiter's hold ports (known failing). ``top_late_bad_fcs`` covers the bad winner without hold.
+     - ``hold_shadow_promote`` (hfh_hold unit test) and the designer test ``hold_smoke``. At the top, ``top_shadow_still_arriving``, ``top_shadow_bad_winner`` and ``top_shadow_good_early``. ``top_late_bad_fcs`` covers a bad winner without a shadow.
    * - R3. A cancel of a partly skipped winner retracts good messages.
      - Wrong output, duplicates
      - The pending winner keeps d = E at admission. Cancel [d, s+c) and roll back to d.
@@ -33,19 +33,19 @@ First review
    * - R4. A channel reset stalls every line and loses a cancel.
      - Data corruption
      - A channel reset leaves TREADY alone, lets in-flight packets finish and resolve, drops new traffic, then clears.
-     - ``arb_chan_reset`` (unit), ``top_reset_traffic``, ``top_reset_apb_access``, ``syn_chan_clear`` and ``fix_chan_clear`` (units). A reply in flight needs ranges, which wait for the arbiter's hold ports.
+     - ``arb_chan_reset`` (unit), ``top_reset_traffic``, ``top_reset_apb_access``, ``syn_chan_clear`` and ``fix_chan_clear`` (units). With packets held and a reply in flight: ``top_held_resets``, ``top_chan_reset_inflight``, ``top_dp_reset_request``.
    * - R5. A finished block takes a slot again for its late parity.
      - Target missed
      - Keep the last finished block per channel and discard its positions and older ones.
-     - ``syn_late_parity`` (unit), ``syn_stress_1`` to ``syn_stress_6`` (designer tests with four slots in use).
+     - ``syn_late_parity`` (unit), ``syn_stress_1`` to ``syn_stress_6`` (designer tests with four slots in use), ``top_fec_late_parity``.
    * - R6. A direct packet overtakes its channel's hold release.
      - Wrong output (order)
      - Count each channel's packets inside the message unit and send nothing of that channel direct on another lane while it is non-zero.
-     - The count and lane rule are built (``arb_decide``, ``top_pending_hold``). The hold release cases ``top_race_release`` and ``top_race_release_backpressure`` wait for the arbiter's hold ports (known failing).
+     - The count and lane rule are built (``arb_decide``, ``top_pending_hold``). The hold release cases: ``top_race_release``, ``top_race_release_backpressure``, ``top_latency_hold_return``.
    * - R7. A corrupted copy changes state before its frame check and silences the channel.
      - Hang
      - State opened by a packet is undone by its bad check, rollback uses the saved d, and the radio FEC header has a CRC and the venue fields.
-     - ``arb_corrupt`` (unit), ``rx_radio`` (unit), ``top_corrupt_fields``.
+     - ``arb_corrupt`` (unit), ``rx_radio`` (unit), ``top_corrupt_fields``, ``top_fec_suspect`` (bad R copies kept as suspects).
    * - R8. The 12-cycle target is missed when two lines carry different first copies through one direct path.
      - Target missed
      - One direct lane per source, interleaved beat by beat, whole-message admission per lane.
@@ -73,7 +73,7 @@ First review
    * - R14. R headers pull the position tracker back behind A and B.
      - Target missed
      - An R header sets the tracker only when it is invalid or behind.
-     - ``syn_ab_lead``, ``syn_ab_lead_blocks`` (units). See S5 below.
+     - ``syn_ab_lead``, ``syn_ab_lead_blocks`` (units), ``top_fec_radio_lead``. See S5 below.
 
 Second review
 -------------
@@ -89,15 +89,15 @@ Second review
    * - S1. A bad frame whose session field is corrupted switches the session, and the restore of E alone leaves the good session as the previous one, so the channel falls silent.
      - Hang
      - A session switch is undone when the switching packet's check fails (sessions and E). With the hold store, the first packet of an unseen session is held until its check is good.
-     - ``arb_corrupt`` (unit), ``top_corrupt_fields``, ``top_review_corrupt_session``, ``top_ce1_session_cancel``. The held form needs the arbiter's hold ports (``top_corrupt_hold`` is known failing).
+     - ``arb_corrupt`` (unit), ``top_corrupt_fields``, ``top_review_corrupt_session``, ``top_ce1_session_cancel``. The held form: ``top_corrupt_hold``.
    * - S2. A failed frame's count opens a false range whose end lies far ahead, and releasing it drops good packets.
      - Data loss
      - A failed frame's s + c is never used. A range end comes from a later packet with a good check.
-     - ``arb_corrupt`` (unit), ``top_corrupt_fields``, ``top_review_corrupt_count``. hfh_hold forms ranges only from packets whose check passed (``hold_bad_held`` unit test). At the top, ranges wait for the arbiter's hold ports.
+     - ``arb_corrupt`` (unit), ``top_corrupt_fields``, ``top_review_corrupt_count``. hfh_hold forms ranges only from packets whose check passed (``hold_bad_held`` unit test). At the top with ranges: ``top_corrupt_hold``.
    * - S3. Withdrawing a tentative range when its opener fails leaves a real gap with no owner.
      - Hang
      - A range is tied to every held packet beyond it, any good check makes it real, and it is withdrawn only when none remains.
-     - Protocol model ``ordering.m``. hfh_hold reports a range only once a held packet beyond it passed its check, so no range is withdrawn (``hold_open_check``, ``hold_bad_held`` unit tests). ``top_tentative_fail`` waits for the arbiter's hold ports.
+     - Protocol model ``ordering.m``. hfh_hold reports a range only once a held packet beyond it passed its check, so no range is withdrawn (``hold_open_check``, ``hold_bad_held`` unit tests). At the top: ``top_tentative_fail``.
    * - S4. A datapath reset cuts a message or request frame in the middle.
      - Data corruption
      - The block stops admitting packets, finishes every open message and frame, and only then clears and lowers TREADY.

@@ -209,9 +209,11 @@ A request that waits behind others rises 3 cycles after the previous transfer at
 earliest. The decision itself is the internal signal ``gap_req_decide_valid``, with
 ``gap_req_decide_channel``, ``gap_req_decide_slot`` and ``gap_req_decide_retry``, high
 for one cycle when the scan sets a slot's request pending. Testbenches probe it to
-measure the request latency of every request, queued ones included. ``gap_rel_valid`` rises 2 cycles after the scan or the force chooses a
-release. Pending requests are served in round-robin order over the 256 slots, and so
-are pending releases. A force releases its range at the end of the third cycle after
+measure the request latency of every request, queued ones included.
+
+``gap_rel_valid`` rises 2 cycles after the scan or the force chooses a release. Pending
+requests are served in round-robin order over the 256 slots, and so are pending
+releases. A force releases its range at the end of the third cycle after
 ``rng_force_valid``, so ``gap_rel_valid`` can rise in the fifth.
 
 The deadline compare is made modulo 2^26 and the longest timer is 2^24 cycles, so a

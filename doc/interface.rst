@@ -8,9 +8,6 @@ channel's messages in order on one AXI4-Stream output. Everything runs on one cl
 specifies what is seen at the ports and registers. It is written so that a testbench can
 be built from it alone.
 
-Features marked *later* in this document are specified but not built in the current
-release. The README lists what the current release does in their place.
-
 Ports
 -----
 
@@ -76,7 +73,7 @@ Ports
    * - ``m_req_tdata`` ``m_req_tkeep`` ``m_req_tlast`` ``m_req_tvalid`` / ``m_req_tready``
      - out / in
      - 64, 8, 1, 1, 1
-     - Request frames to a MAC transmitter, same byte conventions as the inputs. Idle in the current release, which has no ranges (see `Current release`_).
+     - Request frames to a MAC transmitter, same byte conventions as the inputs (see `Requests and replies`_).
    * - ``psel`` ``penable`` ``pwrite``
      - in
      - 1
@@ -333,17 +330,18 @@ fields are complete:
    * - s <= E < s + c, no pending winner, and no packet of the channel in a lane other than this line's
      - Delivered direct on its own line's lane. The first E - s messages are skipped. The pending winner records d = E, the end s + c, and the line. E becomes s + c.
    * - s > E, or a pending winner, or a packet of the channel in another line's lane
-     - Held (*later*, see `Current release`_).
+     - Held (see `Ordering with the hold store`_).
 
 Every outcome that delivers a packet direct, including the first packet after a reset
 and a session switch, needs no pending winner and no packet of the channel in another
-line's lane. Otherwise the packet is held (dropped in the current release).
+line's lane. Otherwise the packet is held.
 
 A heartbeat or end-of-session packet delivers nothing. It never gives a channel state
 and never switches its session. In the current session, with no pending winner, one
 whose s is beyond E moves E to s and is the channel's pending winner until its frame
 check, whose failure returns E to its earlier value. The channel's next delivered message
-then carries the gap flag. Otherwise it changes nothing. Heartbeat and end-of-session
+then carries the gap flag. While the channel holds packets it is held instead (see
+`Ordering with the hold store`_). Otherwise it changes nothing. Heartbeat and end-of-session
 packets are counted only by ``HEARTBEAT`` and ``EOS``, never by the outcome counters
 (``DIRECT``, ``DUPLICATE``, ``OLD_SESSION``, ``HOLD_DROP``).
 
@@ -384,36 +382,16 @@ Sessions
 ~~~~~~~~
 
 A session is switched only by a packet whose frame check is good. The first packet of a
-session not seen before is delivered with the session flag on its first message, and
-E becomes s + c. The channel's previous session becomes the old current session. If
-that packet's frame check fails, a cancel record for its messages is sent and the
-channel's sessions and E return to what they were before it, so a corrupted session
-field costs only that packet. Packets of the old session that arrive after the switch
-are dropped as previous-session packets. With the hold store (*later*), the first
-packet of a new session is held until its check is good and the old session's ranges are
-released first.
+session not seen before is held until its check is good, the old session's ranges are
+released and its held packets drained, and then it is delivered with the session flag on
+its first message (see `Ordering with the hold store`_, Sessions). A corrupted session
+field in a bad frame therefore costs only that packet. Packets of the old session that
+arrive after the switch are dropped as previous-session packets.
 
-Current release
-~~~~~~~~~~~~~~~
+Ordering with the hold store
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The hold store does not yet keep packets in the current release, because the arbiter's
-hold ports are not built. Its memory keeps the suspect rows of the FEC units. A packet
-that would be held, a line copy or a rebuilt one, is handled as follows:
-
-* s > E with no pending winner and no packet of the channel in another line's lane: it is
-  delivered direct with the gap flag on its first message, and E becomes s + c.
-* Otherwise it is dropped (``HOLD_DROP``), and the channel's next delivered message
-  carries the gap flag if messages were lost.
-
-Without held packets there are no ranges, so the gap unit declares nothing, no request
-frame is sent, and ``RANGES_RELEASED``, ``HOLD_OVERFLOW``, ``REQUESTS``, ``RETRIES`` and
-``REPLIES`` stay 0. A lane whose buffer is full cuts the rest of the packet as described
-in `Output lanes`_.
-
-Ordering with the hold store (*later*)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-These rules take effect with the hold store and the gap unit. They were settled in the
+These rules refine the table above wherever a packet is held. They were settled in the
 Murphi models (``doc/protocol_models.rst``), which found two faults in earlier wording.
 
 Decisions:
@@ -484,15 +462,16 @@ Output lanes
 ~~~~~~~~~~~~
 
 Each source has its own lane: A (TID 0), B (1), R (2), recovery (3), rebuilt packets
-(4) and hold releases (5, *later*). Within a lane a message is contiguous and ends
+(4) and hold releases (5). Within a lane a message is contiguous and ends
 with TLAST, and messages leave in the lane's order. Beats of different lanes interleave
 beat by beat. A channel's messages are in sequence order across lanes, because a
 channel has packets in at most one lane at a time.
 
-A lane buffer takes a message only if the whole message fits. A message that does not fit
-is not delivered. The rest of its packet is dropped (``MSG_OVERFLOW``), and the channel's
-next delivered message carries the gap flag. With the hold store (*later*) the rest of the
-packet goes to hold instead.
+A lane buffer takes a message only if the whole message fits. On lanes 0 to 3, a message
+that does not fit, or that starts while 12 input beats wait behind it, is not delivered,
+and the rest of its packet goes to hold, which delivers it from that message. The lane
+counts it as ``MSG_OVERFLOW`` and sets no gap flag for it. Lanes 4 and 5 hold back their
+input until the message fits, so they never pass a packet to hold.
 
 Message output
 --------------
@@ -567,8 +546,8 @@ handshake of the beat that carries the byte minus the cycle of the input handsha
 the beat that brought it, and report the maximum over all bytes. Header bytes that are
 not part of a message are not counted.
 
-Requests and replies (*later*)
-------------------------------
+Requests and replies
+--------------------
 
 A request is an Ethernet II, IPv4, UDP frame built from registers. The payload is a
 MoldUDP64 request: the channel's current session (10 bytes, zero-padded at the end when
@@ -592,7 +571,9 @@ The request names the range's first missing sequence and its length, at most 65,
 messages. Request frames leave at least ``REQ_RATE`` cycles apart, counted from first beat
 to first beat. With ``m_req_tready`` high and the rate limit not holding it back, the first
 beat of a request leaves within 32 cycles of the cycle the gap unit decides to request it.
-That cycle is internal, so the testbench measures it at the gap unit's request output.
+That cycle is internal to the gap unit, which names it ``gap_req_decide_valid`` for
+testbench probes. With the output ready, requests that wait behind others leave back to
+back, 8 cycles per frame.
 
 The IPv4 header has identification 0, the DF flag set and TTL 64, and the frame is 62
 bytes. A register write during a request frame does not change it, because the frame
@@ -620,7 +601,7 @@ Resets
      - Effect
    * - Hardware
      - ``rst_n`` low
-     - Every register and every unit returns to reset. All ``s_*_tready`` are low and ``pready`` is low until two cycles after ``rst_n`` rises. Outputs are idle.
+     - Every register and every unit returns to reset. All ``s_*_tready`` are low until three cycles after ``rst_n`` rises, and ``pready`` is low until two cycles after. Outputs are idle.
    * - Datapath
      - ``CTRL.SW_RESET`` written 1
      - The block stops admitting packets. Every lane finishes the message it is sending and sends no other. When the output and the request output are between frames, every unit but the register file is cleared, and ``s_*_tready`` is low for the 16 clear cycles. Then ``CTRL.SW_RESET`` reads 0 again and ``IRQ_STATUS.DP_RESET_DONE`` is set. Registers, tables and counters keep their values.
@@ -715,7 +696,7 @@ wait state. Channel status reads take one wait state.
      - hold, gap, FEC and request settings
      - RW
      - n/a
-     - Listed in `Registers of later units`_. 0x00C0 to 0x00FC are unmapped.
+     - Listed in `Registers of the hold, gap, FEC and request units`_. 0x00C0 to 0x00FC are unmapped.
    * - 0x0100 + 4 ch
      - ``CHAN_CFG``
      - RW
@@ -782,7 +763,7 @@ wait state. Channel status reads take one wait state.
      - 0
      - 0 state valid, 1 resetting, 2 pending winner, 5:3 packets of the channel in the lanes.
 
-.. list-table:: Registers of later units
+.. list-table:: Registers of the hold, gap, FEC and request units
    :header-rows: 1
 
    * - Address

@@ -377,9 +377,9 @@ direct packet each lane (0 to 5) reports once, in packet order, how far it got.
 
 On a diversion the arbiter moves E and the pending winner's end back to ``s + index``,
 and the packet stays in the store as a held packet whose first undelivered message is
-``index``. A diversion on the hold lane leaves the packet at the head of its channel in
-hold. The lane sends no gap flag for a diverted packet, and its ``msg_done`` follows as
-for any direct packet.
+``index``. Lanes 4 and 5 wait for buffer space instead, so they never divert, and their reports
+always have ``msg_admit_divert`` 0. The lane sends no gap flag for a diverted packet, and
+its ``msg_done`` follows as for any direct packet.
 
 Hold store (hfh_hold_store)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -197,10 +197,15 @@ Resets and enable
 
 ``s_tready`` is low during ``rst_n``, for one cycle after it, and while ``clear`` is
 high. It comes from a flop that is reset low and set at the first clock edge after
-``rst_n`` rises, so the reset net never reaches the handshake or the beat enables. ``clear`` returns all control state to reset in one cycle but keeps the frame
-tracker, which follows the MAC's framing. After a clear that cut a frame, the rest of
-that frame is discarded up to its ``tlast`` and raises no event. Outputs already in the
-pipeline when ``clear`` rises are cancelled. ``rst_n`` clears the frame tracker as
+``rst_n`` rises, so the reset net never reaches the handshake or the beat enables. A
+reset that is already low at power-up has no falling edge, so that flop, like every
+other, is cleared only by the first clock edge. ``hfh_top`` gates the line ready with
+the reset for that first cycle, and ``hfh_rx_chk`` checks the ready from that edge on.
+
+``clear`` returns all control state to reset in one cycle but keeps the frame tracker,
+which follows the MAC's framing. After a clear that cut a frame, the rest of that frame
+is discarded up to its ``tlast`` and raises no event. Outputs already in the pipeline
+when ``clear`` rises are cancelled. ``rst_n`` clears the frame tracker as
 well, so the receiver takes the first beat after a hardware reset as a frame start.
 This is correct only when the MAC is reset with the block.
 

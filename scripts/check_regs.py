@@ -113,7 +113,7 @@ def field_prefix(name):
 def check(problems):
     tables = read_tables(DOC)
     values, macros, sections = read_header(HEADER)
-    maps = [rows for title, rows in tables if title in ("Register map", "Registers of later units")]
+    maps = [rows for title, rows in tables if title in ("Register map", "Registers of the hold, gap, FEC and request units")]
     if len(maps) != 2:
         fail(problems, "%s: expected the tables 'Register map' and 'Registers of later "
              "units', found %d" % (DOC, len(maps)))
