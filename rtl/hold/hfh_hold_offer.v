@@ -269,7 +269,7 @@ module hfh_hold_offer (
   output reg force_valid;
   output reg [HFH_CH_W-1:0] force_channel;
 
-  function [HFH_SEQ_W-1:0] mask_of;
+  function automatic [HFH_SEQ_W-1:0] mask_of;
     input [3:0] seqw;
     reg [2:0] top;
     begin
