@@ -332,6 +332,82 @@
     if (sess_cur[22] != 6) fail("ch 22 did not switch to session 6");
   endtask
 
+  // Four single-message packets of one channel, each placed in a segment of its own and in
+  // several arrival orders. Every range event is checked as it comes, then the head range is
+  // released one at a time and the packets must leave on the hold lane in sequence order.
+  task automatic test_rank_order();
+    int orders[4][4] = '{'{20, 16, 12, 8}, '{12, 20, 8, 16}, '{16, 8, 20, 12}, '{20, 12, 16, 8}};
+    int ch;
+    ch = 30;
+    auto_release = 0;
+    rng_watch = ch;
+    foreach (orders[r]) begin
+      longint base;
+      int ids[4];
+      base = 100 * r;
+      start_channel(ch, base + 4);
+      wake(ch);
+
+      // placement
+      foreach (orders[r][n]) begin
+        void'(copy(0, ch, base + orders[r][n], 1));
+        quiet();
+        check_ranges(ch);
+        check_slots(ch);
+      end
+      for (int n = 0; n < 4; n++) ids[n] = pk.size() - 4 + n;
+
+      // releases, lowest segment first
+      for (int k = 0; k < 4; k++) begin
+        int lane_count;
+        longint seq;
+        lane_count = released_packets;
+        seq = base + 8 + 4 * k;
+        release_head(ch);
+        quiet();
+        check_ranges(ch);
+        check_slots(ch);
+        expect_delivered(ch, seq + 1);
+        checks++;
+        if (released_packets != lane_count + 1)
+          fail($sformatf("ch %0d: %0d packets on the hold lane for range %0d, expected 1", ch,
+                         released_packets - lane_count, k));
+        foreach (ids[n])
+          if (pk[ids[n]].live == (pk[ids[n]].s <= seq))
+            fail($sformatf("ch %0d: packet at %0d %s after the release up to %0d", ch, pk[ids[n]].s,
+                           pk[ids[n]].live ? "still held" : "already gone", seq));
+      end
+    end
+    rng_watch = -1;
+  endtask
+
+  // Every open slot of the channel must hold a real range of the reference, each its own.
+  function automatic void check_slots(int ch);
+    longint firsts[$];
+    longint ends[$];
+    int used;
+    ranges_of(ch, firsts, ends);
+    used = 0;
+    checks++;
+    for (int k = 0; k < 4; k++) if (slot_used[ch*4+k]) used++;
+    if (used != firsts.size())
+      fail($sformatf("ch %0d: %0d slots open, reference has %0d ranges", ch, used, firsts.size()));
+  endfunction
+
+  // The gap unit's release of the range that starts at E.
+  task automatic release_head(int ch);
+    int slot;
+    slot = -1;
+    for (int k = 0; k < 4; k++)
+      if (slot_real[ch*4+k] && slot_first[ch*4+k] == expect_seq[ch]) slot = k;
+    if (slot < 0) begin
+      fail($sformatf("ch %0d: no real range starts at E %0d", ch, expect_seq[ch]));
+      return;
+    end
+    gap_rel_req = ch * 4 + slot;
+    while (gap_rel_req >= 0) tick();
+  endtask
+
   // RANDOM
   // Two or three lines carry the same feed of several channels with losses and bad checks.
   task automatic random_feed(int channels, int packets, int lose_pct, int bad_pct, int lines);
@@ -388,6 +464,7 @@
       "hold_reset": test_reset();
       "hold_session_switch": test_session_switch();
       "hold_session_fail": test_session_fail();
+      "hold_rank_order": test_rank_order();
       "hold_random_1": random_feed(8, 300, 15, 5, 2);
       "hold_random_2": begin
         beat_ready_pct = 40;

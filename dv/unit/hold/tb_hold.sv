@@ -318,6 +318,8 @@ module tb_hold;
   longint slot_real_at[CH*4];
   bit slot_rel_sent[CH*4];
   int auto_release;  // cycles after REAL when the gap model releases, 0 never
+  int gap_rel_req;  // {channel, slot} the test releases next, -1 none
+  int rng_watch;  // channel whose range events are checked one by one, -1 none
   int forces;
   int overflow_events;
   int released_events;
@@ -1040,8 +1042,44 @@ module tb_hold;
     released_events += hold_event[HFH_FX_EV_RANGES_RELEASED*3+:3];
   endfunction
 
+  // A range event of the watched channel must carry a range of the reference. A slot stays
+  // with its segment, so its end never moves while no packet touches a segment.
+  function automatic void check_range_event(int i);
+    longint firsts[$];
+    longint ends[$];
+    int ch;
+    bit found;
+    ch = i / 4;
+    checks++;
+    if (rng_kind == HFH_RNG_CLOSE) begin
+      if (!slot_used[i]) fail($sformatf("ch %0d: close of free slot %0d", ch, i % 4));
+      return;
+    end
+    ranges_of(ch, firsts, ends);
+    found = 0;
+    foreach (firsts[r]) if (firsts[r] == rng_first && ends[r] == rng_end) found = 1;
+    if (!found)
+      fail($sformatf("ch %0d slot %0d: range event %0d [%0d,%0d) is not a range of the reference", ch,
+                     i % 4, rng_kind, rng_first, rng_end));
+    if (rng_kind == HFH_RNG_OPEN) begin
+      for (int k = 0; k < 4; k++)
+        if (ch * 4 + k != i && slot_used[ch*4+k] && slot_end[ch*4+k] == rng_end)
+          fail($sformatf("ch %0d: range to %0d opened in slot %0d, already in slot %0d", ch, rng_end,
+                         i % 4, k));
+    end else if (slot_used[i] && slot_end[i] != rng_end) begin
+      fail($sformatf("ch %0d slot %0d: range end moved from %0d to %0d", ch, i % 4, slot_end[i], rng_end));
+    end
+  endfunction
+
   task automatic gap_model();
     gap_rel_valid = 0;
+    if (gap_rel_req >= 0) begin
+      gap_rel_valid = 1;
+      gap_rel_channel = 6'(gap_rel_req / 4);
+      gap_rel_slot = 2'(gap_rel_req % 4);
+      slot_rel_sent[gap_rel_req] = 1;
+      return;
+    end
     if (auto_release == 0) return;
     for (int i = 0; i < CH * 4; i++) begin
       if (slot_real[i] && !slot_rel_sent[i] && cycle >= slot_real_at[i] + auto_release) begin
@@ -1093,9 +1131,12 @@ module tb_hold;
     end
     #0.2;
     if (rst_n && !clear) begin
+      // A range event of this edge is checked before a candidate of the same edge moves E.
+      if (rng_valid === 1'b1 && int'(rng_channel) == rng_watch) check_range_event({rng_channel, rng_slot});
       if (hold_cand_valid === 1'b1 && hold_cand_ready) take_candidate();
       observe_lane();
       observe_ranges();
+      if (gap_rel_valid && gap_rel_ready === 1'b1) gap_rel_req = -1;
       for (int c = 0; c < CH; c++)
         if (busy_due[c] == cycle) begin
           checks++;
@@ -1348,6 +1389,8 @@ module tb_hold;
       line_wait[l] = 0;
     end
     auto_release = 300;
+    gap_rel_req = -1;
+    rng_watch = -1;
     cand_ready_pct = 100;
     beat_ready_pct = 100;
     cand_taken = 0;

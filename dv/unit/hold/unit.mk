@@ -1,7 +1,8 @@
 HOLD_TESTS := hold_gap_release hold_fill hold_bad_held hold_open_check hold_five_ranges \
               hold_shadow_promote hold_shadow_good_early hold_divert hold_chan_reset hold_clear \
               hold_random_1 hold_random_2 hold_shadow_head hold_span hold_shadow_full \
-              hold_chan_reset_open hold_reset hold_session_switch hold_session_fail
+              hold_chan_reset_open hold_reset hold_session_switch hold_session_fail \
+              hold_rank_order
 TESTS += $(HOLD_TESTS)
 
 HOLD_BUILD := $(BUILD)/hold
