@@ -19,7 +19,7 @@ VRUN_ARGS    := +verilator+rand+reset+2
 
 TESTS        :=
 
-.PHONY: all lint test elab model mutants clean help latency synth timing formal
+.PHONY: all lint test elab model mutants clean help latency synth timing unit-timing formal
 
 all: lint test elab
 
@@ -54,6 +54,13 @@ synth:
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(BUILD))/syn \
 	  NUM_CORES=$(JOBS) synth-report
 
+# UNIT TIMING
+# One unit synthesized alone, with slow-corner setup timing before placement. The report
+# goes to $(BUILD)/unit_timing/$(UNIT)/report.txt.
+unit-timing:
+	@test -n "$(UNIT)" || { echo "unit-timing: set UNIT to a module of rtl/hfh_top.f"; exit 1; }
+	FLOW_HOME=$(FLOW_HOME) bash syn/unit_timing.sh $(UNIT) $(BUILD)/unit_timing/$(UNIT)
+
 # TIMING
 # Slow-corner setup timing of the make synth netlist on data pins, before placement. The
 # report goes to $(BUILD)/syn/timing.rpt.
@@ -77,10 +84,9 @@ model:
 	bash scripts/model.sh $(BUILD)/model
 
 # MUTANTS
-# Units whose own tests pass; their rows of dv/mutants/mutants.tsv run in CI. The rows of
-# syn (M38) and fix (M42) survive every test of their units, so those two units stay out
-# until tests kill them.
-MUTANT_UNITS ?= common,rx,msg,arb,csr,era,kes,req
+# Units whose own tests pass; their rows of dv/mutants/mutants.tsv run in CI. M42 of fix
+# survives every test and its proof has not finished, so fix stays out.
+MUTANT_UNITS ?= common,rx,msg,arb,csr,era,kes,req,gap,syn,hold
 mutants:
 	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --build $(abspath $(BUILD))/mutants
 
