@@ -2,24 +2,25 @@
 
 Hecho-FH is a market-data feed handler block in Verilog-2005. It takes venue multicast
 on lines A and B, the radio line R and a recovery line, as 64-bit AXI4-Stream from
-cut-through 10GbE MAC receivers, keeps sequence state for 64 channels, rebuilds lost
-packets from the packet-level Reed-Solomon code of the radio line, and delivers each
-channel's messages in order on one 64-bit AXI4-Stream output. It runs on one clock, with
-a 360 MHz target on ASAP7, and is configured over APB.
+cut-through 10GbE MAC receivers, keeps sequence state for 64 channels, holds packets
+that arrive ahead of a gap, rebuilds lost packets from the packet-level Reed-Solomon
+code of the radio line, asks the venue to retransmit what FEC cannot rebuild, and
+delivers each channel's messages in order on one 64-bit AXI4-Stream output. It runs on
+one clock, with a 360 MHz target on ASAP7, and is configured over APB.
 
 ```
- s_a   ─► hfh_rx ─┐ beats ─────────────────────────────► hfh_msg lane 0 ─┐
- s_b   ─► hfh_rx ─┤ beats ─────────────────────────────► hfh_msg lane 1 ─┤
- s_r   ─► hfh_rx ─┤ beats ─────────────────────────────► hfh_msg lane 2 ─┤
- s_rec ─► hfh_rx ─┤ beats ─────────────────────────────► hfh_msg lane 3 ─┼─► m_msg
-                  │ headers, frame checks                      ▲         │  (TID = lane)
-                  ├──────────────► hfh_arb ── decisions ───────┤         │
-                  │                  ▲  ▲ └──── packet done ◄──┼─────────┘
-                  │    rebuilt hdrs ─┘  └ req_chan_open        │ lane 4
-                  └─► hfh_fec (syn, era, kes, fix) ── rebuilt ─┘
-                           │ suspect rows ▲
-                           └─► hfh_hold_store (256 KiB)
-                  hfh_gap ──► hfh_req ──────────────────────────────────────► m_req
+ s_a   ─► hfh_rx ─┐ beats ─────────────────────────────┬─► hfh_msg lane 0 ─┐
+ s_b   ─► hfh_rx ─┤ beats ─────────────────────────────┼─► hfh_msg lane 1 ─┤
+ s_r   ─► hfh_rx ─┤ beats ─────────────────────────────┼─► hfh_msg lane 2 ─┤
+ s_rec ─► hfh_rx ─┤ beats ─────────────────────────────┼─► hfh_msg lane 3 ─┼─► m_msg
+                  │ headers, frame checks              │   ▲               │  (TID = lane)
+                  ├──────────────► hfh_arb ── decisions┼───┤               │
+                  │            ▲ ▲ ▲  │ handles, grants│   │ lane 4        │
+                  │  rebuilt ──┘ │ │  ▼                ▼   │               │
+                  └─► hfh_fec ───┼─┼─► hfh_hold (256 KiB store) ─► lane 5 ─┘
+                   (syn, era,    │ └ offers, releases  │ ranges
+                    kes, fix)    │                     ▼
+                                 └── req_chan_open ── hfh_gap ─► hfh_req ─────► m_req
  APB ◄──────────► hfh_csr (tables, profiles, settings, time, counters, resets) ─► irq
 ```
 
@@ -33,11 +34,21 @@ a 360 MHz target on ASAP7, and is configured over APB.
 - Radio FEC header decode with its CRC checked before any field is used. Parity packets
   are recognised and counted.
 - Per-channel arbitration: first copy wins, duplicates and previous-session packets are
-  dropped, partial overlaps skip their leading messages, and session changes are flagged.
+  dropped, partial overlaps skip their leading messages.
 - Late frame checks: a delivered packet whose frame check fails is retracted with a
-  cancel record, and its channel returns to the state it had before it.
-- Message splitting onto byte lane 0, one lane per source, interleaved beat by beat on
-  the output with channel, sequence, arrival timestamp and flags in TUSER.
+  cancel record, its channel returns to the state it had before it, and a copy kept as
+  its shadow takes its place.
+- Hold store (`hfh_hold`): 256 KiB of single-port SRAM in pages, a handle per kept packet,
+  up to four segments and four ranges per channel, release in sequence order on lane 5
+  while a packet is still being written, shadows of pending winners, session switches
+  with held packets, overflow handling, and the rest of a packet whose message did not
+  fit a lane buffer.
+- Gap handling (`hfh_gap`): a skew window before a range is declared, waiting for FEC on
+  FEC-enabled channels, retransmission requests with retries, and release with the gap
+  flag on retry exhaustion, timeout, overflow or a fifth range.
+- Retransmission (`hfh_req`): Ethernet, IPv4 and UDP request frames with a pipelined
+  header checksum, a rate limit, a table of outstanding requests, and replies on the
+  recovery line matched by channel.
 - FEC over GF(2^8) with n up to 64 and n - k up to 16 (`hfh_fec`): per-line staging
   rings, a per-channel position tracker with neighbour placement, four slots of 16
   syndromes per column accumulated at one beat per cycle, suspect copies kept in the
@@ -46,21 +57,13 @@ a 360 MHz target on ASAP7, and is configured over APB.
   key-equation lanes with Chien search and Forney). Every rebuilt packet has its length
   and CRC-32 checked before the arbiter takes it as a fifth source on lane 4 with the
   recovered flag.
+- Message splitting onto byte lane 0, one lane per source, interleaved beat by beat on
+  the output with channel, sequence, arrival timestamp and flags in TUSER.
 - APB registers with channel tables, profiles, the settings of the hold, gap, FEC and
   request units, a 64-bit time counter, every counter of the register map, stale-channel
   detection, interrupts, a software datapath reset that never cuts an output message or
   request frame, and per-channel reset. `sw/hfh_regs.h` is compared with the register
   map by `make lint`.
-
-The hold unit is built and tested at unit level (`rtl/hold/`), but its ordering part is
-not in the top level, because the arbiter's hold ports are not built. Its page store is
-in the top level and keeps the FEC units' suspect rows. Until the ordering part is
-wired, a packet that arrives beyond the expected sequence on an idle channel is
-delivered at once with the gap flag, and a packet that would have to wait is dropped and
-counted (`HOLD_DROP`). Rebuilt packets therefore usually arrive after the gap was
-flagged and are dropped as duplicates. The gap unit (`hfh_gap`) and the request unit
-(`hfh_req`) are in the top level, but without held packets there are no ranges, so no
-request frame is sent. The interface specification lists this under Current release.
 
 ## Layout
 
@@ -71,18 +74,22 @@ request frame is sent. The interface specification lists this under Current rele
 | `dv/` | Unit testbenches, bound checkers, top-level testbench, Python model and stimulus, FEC reference (`dv/fec`), scenario cases, mutant table |
 | `doc/` | Interface specification, microarchitecture, unit notes, design review, verification plans |
 | `model/` | Murphi models of the ordering protocol |
-| `syn/` | OpenROAD flow configuration, constraints and timing script for ASAP7 |
+| `formal/` | Bounded proof of the arbiter's checker properties |
+| `syn/` | OpenROAD flow configuration, constraints and timing scripts for ASAP7 |
 
 ## Use
 
 ```
-make lint elab test   # what CI runs, with make mutants
-make latency          # 12-cycle in-order latency measurement
-make fec-figures      # fast-path and slow-path FEC figures
-make model            # rumur models of the ordering protocol (outside CI)
-make mutants          # mutant table rows of units whose tests pass
-make synth timing     # OpenROAD synthesis for ASAP7 and slow-corner data-pin timing
-make formal           # bounded proof of the arbiter's checker properties (outside CI)
+make lint elab test       # what CI runs, with make mutants
+make latency              # 12-cycle in-order latency measurement
+make request-latency      # request frame after the gap unit's decision, top level
+make req-latency          # the same on the gap and request units
+make fec-figures          # fast-path and slow-path FEC figures
+make model                # rumur models of the ordering protocol (outside CI)
+make mutants              # mutant table rows of units whose tests pass
+make unit-timing UNIT=m   # one unit synthesized alone, slow-corner timing before placement
+make synth timing         # OpenROAD synthesis of the whole design and its timing
+make formal               # bounded proof of the arbiter's checker properties (outside CI)
 ```
 
 `.ci/run` installs the Python packages (scapy, reedsolo, PyYAML, pytest) and tshark,
@@ -97,94 +104,147 @@ Verilator 5.052, slang, Yosys with `read_slang`, eqy, OpenROAD and rumur.
 | Same, R and A carrying unique first copies (`unique_first_copies`) | 12 cycles | 9 cycles | `make latency` |
 | Same, with and without VLAN, every message offset mod 8 (`vlan_offsets`) | 12 cycles | 8 cycles | `make latency` |
 | Same, A, B and R headers completing in one cycle (`same_cycle_headers`) | 12 cycles | 12 cycles | `make latency` |
+| Same, a channel that leaves hold and returns to its direct lane (`latency_hold_return`) | 12 cycles | 9 cycles | `make latency` |
 | First rebuilt word after the k-th position, one block (`fec_first_beat`) | 64 cycles | 26 cycles | `make fec-figures` |
 | Same, three blocks completing within 3 cycles while a fourth is rebuilt (`fec_first_beat_four`) | 64 cycles | 54 cycles | `make fec-figures` |
 | Same, with 14 to 15 erased data positions per block (`fec_first_beat_worst`) | 64 cycles | 63 cycles | `make fec-figures` |
 | Slow path, 1,478 columns at n = 64, k = 48 (`kes_era_slow_path`) | 9,000 cycles | 6,885 cycles | `make fec-figures` |
-| Request frame after the gap unit's decision (`req_retries`, request unit with the gap unit) | 32 cycles | 10 cycles | `make test TESTS=req_retries` |
+| First request beat after the gap unit's decision, four channels declared together (`request_latency`) | 32 cycles | 16 cycles | `make request-latency` |
+| Same on the gap and request units, 56 requests in bursts with `REQ_RATE` 0 (`req_latency`) | 32 cycles | 25 cycles | `make req-latency` |
 | Ordering protocol model, two lines, 3-bit sequences | no error, under 5 minutes | no error, 6,818,297 states | `make model` |
 | Arbiter pipeline model | no error, under 5 minutes | no error, 2,040,154 states | `make model` |
 
 Latency is measured per byte, from the input handshake of the beat that brought it to the
 output handshake of the beat that carries it, with the output ready. The three-lane burst
-case meets the target with no cycle to spare. `make latency` also lists
-`latency_hold_return` and `request_latency`, which need the hold unit at the top level
-and have no figure yet, so the target reports a missing figure.
+case meets the target with no cycle to spare.
 
 The FEC figures are measured on `hfh_fec` with the receiver's 3 cycles added, from the
 input handshake of the last beat of the position that completes the block's k-th to the
 first rebuilt word leaving the dot-product datapath of `hfh_fix`. The worst case has one
 cycle of margin. It was constructed by hand and not found by a search. The slow-path
 figure runs from the job record into `hfh_era` to the last column written back, and
-leaves out the time `hfh_syn` takes from the close to the job. The request figure comes
-from the request unit's own test with the gap unit driving it. At the top level no
-request is sent yet.
+leaves out the time `hfh_syn` takes from the close to the job. The request figures run
+from the gap unit's decision, an internal pulse that the testbench probes, to the first
+beat of the request frame on `m_req`.
 
-Synthesis (`make synth`) of the design before the hold, gap, FEC and request units took
-110 minutes with ABC's speed script and 74 with its area script. ABC on the arbiter's
-channel state alone took 54 and 24 minutes of that (`hfh_arb_state`, 372,708 of 1,025,888
-cells, 142,474 um^2 in all with the area script). `make timing` on that netlist gave a worst slack
-of -851 ps at the slow corner, on a 64-deep priority chain in the arbiter's table reads.
-The table reads and next-state logic were rewritten as indexed selects with one-hot
-write enables since then. No synthesis of the current design has finished.
+### Synthesis and timing
+
+`make unit-timing UNIT=<module>` synthesizes one unit alone with the flow's slow-corner
+RVT libraries (ABC at 2.78 ns), buffers high-fanout nets before placement, and times it at
+2.78 ns with 50 ps of uncertainty and the port delays of `syn/constraint.sdc`. No wire
+load or placement is included, so every figure below is optimistic by the wiring.
+
+| Unit | Cells | Area (um^2) | Worst slack | Measured by |
+| --- | --- | --- | --- | --- |
+| `hfh_rx` | 24,454 | 2,953 | +697.9 ps | `make unit-timing UNIT=hfh_rx` |
+| `hfh_msg` | 201,157 | 31,039 | +170.2 ps | `make unit-timing UNIT=hfh_msg` |
+| `hfh_csr` | 93,489 | 13,803 | +1,341.8 ps | `make unit-timing UNIT=hfh_csr` |
+| `hfh_gap` | 24,297 | 3,288 | +513.6 ps | `make unit-timing UNIT=hfh_gap` |
+| `hfh_req` | 8,893 | 1,277 | +1,070.5 ps | `make unit-timing UNIT=hfh_req` |
+| `hfh_hold_store` | 66,784 | 9,445 | +987.1 ps | `make unit-timing UNIT=hfh_hold_store` |
+| `hfh_era` | 30,794 | 4,060 | +1,437.6 ps | `make unit-timing UNIT=hfh_era` |
+| `hfh_kes` | 131,271 | 18,320 | +1,404.0 ps | `make unit-timing UNIT=hfh_kes` |
+| `hfh_fix` | 61,316 | 8,415 | +519.8 ps | `make unit-timing UNIT=hfh_fix` |
+| `hfh_syn` | 255,974 | 37,497 | +232.2 ps | `make unit-timing UNIT=hfh_syn` |
+
+`make unit-timing` of `hfh_hold` and `hfh_arb` was started and stopped unfinished after
+35 minutes to free the machine, so those two units have no figure (see Known issues).
+
+`make synth` of the whole design does not finish on this machine. With ABC's area script
+it ran for 1 h 46 min and was then stopped by the kernel's out-of-memory killer in ABC on
+`hfh_arb_state` (6.2 GB), while other jobs were running. An earlier run, of the design
+before the hold, gap, FEC and request units, finished in 74 minutes with 1,025,888 cells
+and 142,474 um^2, and `make timing` gave -851 ps on a 64-deep priority chain in the
+arbiter's table reads, which have since been rewritten. No timing of the whole design
+exists.
 
 ## Verification
 
 - Unit testbenches (`dv/unit/`) and bound SystemVerilog checkers on every unit
-  (`dv/checkers/`), on in every test. Independent references: the FEC units against the
-  Python reference of `dv/fec` and reedsolo, `hfh_gap` and `hfh_hold` against references
-  written from the specification, the arbiter's fifth source against its own model. The
-  tests of `hfh_req`, `hfh_hold_store`, `hfh_csr` and the arbiter's line decisions are
-  their designers' own.
-- Top-level scenarios (`dv/tests/cases/`) run through the line, APB, sink, recovery
-  server and request bus-functional models and are checked against the Python
-  transaction-level model (`dv/tlm/`), including the invariants on sequence order and
-  duplicates, and tshark checks of every request frame.
+  (`dv/checkers/`), on in every test. Independent references, written from the
+  specification by someone other than the unit's designer: the FEC units against the
+  Python reference of `dv/fec` and reedsolo, `hfh_hold` (with its store) and `hfh_gap`
+  against a model of the arbiter and the gap rules, the arbiter (line decisions, hold
+  ports and rebuilt packets) against `arb_ref_pkg` with the testbench playing the hold
+  unit, and `hfh_csr` against every register of the map. The tests of `hfh_req`,
+  `hfh_rx` and `hfh_msg`, and the smoke tests in `dv/unit/*_smoke`, are their designers'
+  own.
+- Top-level scenarios (`dv/tests/cases/`, 71 cases) run through the line, APB, sink,
+  recovery server and request bus-functional models and are checked against the Python
+  transaction-level model (`dv/tlm/`) under the ordering rules with the hold store:
+  sequence order, duplicates, gap flags, session switches, shadows, ranges, releases,
+  requests and replies, every counter read back, and tshark checks of every request
+  frame. The FEC cases bind every rebuilt message to a packet decoded by the reference.
 - `make formal` runs a bounded proof of the arbiter's checker properties with two lines,
-  two channels and one-byte sequences. It passed at depth 22 (about 25 minutes) before
-  the arbiter was split. After the split it found no counterexample up to step 17 and
-  was stopped at step 18. It is not in CI.
+  two channels and one-byte sequences. It passed at depth 22 before the arbiter was split
+  and gained its hold ports. Its harness now ties the hold ports off (every source has a
+  handle, nothing is offered), and it elaborates, but the proof has not been rerun. It
+  is not in CI.
 - `make mutants` runs the mutant table (`dv/mutants/mutants.tsv`, deliberate test bugs
-  applied to copies) for the units listed in the Makefile. The table has 43 rows. Two
-  rows of the arbiter left it because the arbiter's table reads were rewritten and their
-  lines are gone. The rows of hfh_era, hfh_kes and hfh_req are in CI. The rows of hfh_syn
-  and hfh_fix are not, because M38 and M42 survive every test of their units. Rows proven
+  applied to copies) for the units listed in the Makefile. Rows are never removed unless
+  their line is gone, and a row whose line moved keeps its id and text. Rows proven
   equivalent by eqy are listed in `dv/mutants/equivalent.tsv` and are not simulated, and
-  `make mutants-prove` reruns their proofs. The rows of hfh_gap and hfh_hold are not drawn
-  yet, because some of their unit tests fail.
+  `make mutants-prove` reruns their proofs. Two rows are waived with reasons in
+  `dv/mutants/waivers.tsv`.
 
 ## Known issues
 
 Tests that fail are kept in the suite and listed in `dv/known_issues.txt` with their
-reason. Open items:
+reason. The list is empty at present. Open items:
 
-- The arbiter's hold ports are not built, so the ordering part of `hfh_hold` is not in the
-  top level. The 20 top-level cases of held packets, ranges and requests fail until it is
-  (listed in `dv/known_issues.txt`), FEC rebuilds arrive too late to fill a gap, and
-  `hfh_msg` keeps its `DIVERT_EN` parameter at 0 so that a full lane buffer cuts a packet.
-- `top_fec_loss_all_lines`: two of four rebuilt packets are neither offered nor reported
-  as failed. The cause is not found.
+- Timing of the arbiter is expected to fail. A synthesis of `hfh_arb` alone with the
+  stock flow, outside any make target of this repository, failed on the stage 1 path
+  from the channel-state read through the in-order decisions of the four line headers to
+  the write of E, and on stage 0 forwarding registers through the same dependency. The
+  earlier worst path (-851 ps in `make timing`, a 64-deep priority chain in the table
+  reads) was removed. No RTL change has been made for the stage 1 path, and
+  `make unit-timing UNIT=hfh_arb` has not finished.
+- `make synth` of the whole design does not finish here: ABC ran out of memory on
+  `hfh_arb_state` after 1 h 46 min. No whole-design cell count, area or slack exists.
+  The unit figures above leave out wiring. `hfh_msg` has the thinnest margin of the
+  units that pass (+170.2 ps, the cut-through path from a lane's input queue through the
+  splitter and the output pick), and may fail once placed.
+- A lane diversion takes effect in the arbiter two or more cycles after the lane reports
+  it. A later packet of the same channel that was already decided direct on the same
+  lane is then delivered ahead of the diverted messages.
+- During a session switch, the session read port (and so a request built then) already
+  returns the new session while the old one drains.
+- A first packet after a reset and a heartbeat that moved E take no shadows while their
+  check is open, so copies behind them are dropped as duplicates. A shadow offered with
+  its check open counts `DUPLICATE` even if its own check fails later.
+- The hold unit keeps new-session packets in an 8-entry table. A new-session packet that
+  finds it full is freed, so the new session starts with a gap. A third session that
+  arrives while a channel is marked started is placed with the current session. No test
+  reaches a head packet dropped because the store could not keep it.
+- With a 1-byte sequence, a channel that holds behind a range for about 8,000 cycles can
+  fall more than 128 messages behind, and the serial compare then drops later good
+  copies as duplicates (seen in `top_heartbeat_eos_wrap`, accepted by the checker as the
+  specified compare). A forced release as the held span nears half the sequence space
+  would avoid it.
+- The request target holds for up to five requests decided in consecutive cycles, or
+  eight channels on one slot. A larger burst misses 32 cycles, because each 62-byte
+  frame takes 8 cycles on the port. This is worked out, not simulated beyond four.
 - The slow path decodes one block at a time. A second block that closes during a decode
-  waits and misses the 9,000-cycle target (11,456 cycles in `kes_smoke`).
-- No synthesis or timing figure of the current design. Designers flagged these paths:
-  the arbiter's fix-source multiplexer in stage 0, the 18-term XOR of `hfh_fix`'s dot
-  product, its combinational syndrome read address, and the store's suspect-row page
-  lookup.
+  waits and misses the 9,000-cycle target (11,456 cycles in `kes_smoke`). Starting the
+  next block while the previous one drains saves about 160 cycles, so meeting it needs
+  about twice the decode rate.
+- `fec_first_beat_worst` meets the 64-cycle target with one cycle of margin.
 - `hfh_syn` places neighbour copies by 32 sequence bits without the session, does not
   watch the recovery line, and gets at most 16 suspect rows per slot and 8 ring records
   per line. Its single engine falls behind when three lines add at line rate.
-- `hfh_gap` lets a FEC failure affect a channel's ranges for 256 to 512 cycles, and a
-  force in the same cycle as a close of the same range is lost. Request frames start at
-  least 15 cycles apart whatever `REQ_RATE` is.
-- `hfh_msg_lane.v` (672 lines without blanks and comments) and `hfh_fix_sched.v` are past
-  the 600-line guideline, mostly port connections and reset blocks.
-- Mutants M38 (hfh_syn, a reset value of the placement pipeline) and M42 (hfh_fix, the
-  generation bit of a position's syndrome reads) survive every test of their units.
-- `hfh_gap` misses a force that comes two cycles after an event of its channel
-  (`gap_force`). `hfh_hold` reports a wrong range when four packets are placed within a
-  few cycles (`hold_five_ranges`), keeps 8 to 16 words after traffic stops
-  (`hold_random_1`, `hold_random_2`), and the store's checker fires in the first cycle
-  after a datapath clear (`hold_clear`).
-- Mutant M22 (arbiter) is listed as equivalent from a proof on the arbiter before its
-  split. Its rerun on the split arbiter (`make mutants-prove`) has not finished yet.
+- `hfh_gap` lets a FEC failure affect a channel's ranges for 256 to 512 cycles.
+- `hfh_arb.v` (1,085 lines without blanks, mostly ports and connections),
+  `hfh_arb_decide.v`, `hfh_arb_state.v`, `hfh_msg_lane.v` and `hfh_fix_sched.v` are
+  past the 600-line guideline.
+- Mutant M42 (hfh_fix) survives every test, so hfh_fix is not in the CI mutant run. Its
+  eqy harness (`dv/mutants/eqy/fix_sched.eqy`) proves 8,176 of 8,177 partitions. The
+  read-ahead flush partition is not proven: k-induction at depth 6 reports a difference,
+  which was not examined. Mutant M22 (arbiter) is listed
+  as equivalent from a proof on the arbiter before its split and its hold ports. The rerun
+  on the current arbiter, with the harness updated for the new ports, had not finished.
+- `arb_random_skew` with seed 99 (not a make seed) shows one `arb_wake` difference
+  between the design and the reference model. It is not explained.
+- Four top cases (`counters_hold`, `dp_reset_request`, `chan_reset_inflight`,
+  `hw_reset_request`) are tuned to the present request timing, and their cover points
+  fail if it moves.
 - Coverage is not measured, and formal is not in CI.
