@@ -153,6 +153,11 @@ def run_one(row, build):
                           capture_output=True, text=True, timeout=1800)
     res = work / result
     verdict = res.read_text().strip().splitlines()[0] if res.exists() and res.read_text().strip() else ""
+
+    # Each copy holds a full simulation build of a few hundred MB, so only its result is kept.
+    (work.parent / f"{row['id']}.res").write_text((res.read_text() if res.exists() else "")
+                                                   + proc.stdout[-4000:] + proc.stderr[-4000:])
+    shutil.rmtree(work)
     if not verdict:
         return row["id"], "ERROR", "no result: " + proc.stderr[-200:]
     if verdict.startswith("PASS"):
