@@ -1,5 +1,3 @@
-current_design hfh_top
-
 # CLOCK
 set clk_period 2778
 create_clock -name core_clock -period $clk_period [get_ports clk]

@@ -8,7 +8,7 @@ unit=${1:?usage: unit_timing.sh UNIT OUTDIR}
 outdir=${2:?usage: unit_timing.sh UNIT OUTDIR}
 flow=${FLOW_HOME:-/opt/orfs/flow}
 nldm=$flow/platforms/asap7/lib/NLDM
-period=2778
+sdc=$(pwd)/syn/constraint.sdc
 synth_limit=${SYNTH_LIMIT:-1200}
 sta_limit=${STA_LIMIT:-900}
 report=$outdir/report.txt
@@ -21,6 +21,17 @@ fail() {
 
 mkdir -p "$outdir/lib"
 rm -f "$report"
+
+# CONSTRAINTS
+# The clock period comes from the flow's SDC, read the way the flow reads it, and so does
+# the list of cells the platform keeps out of the mapping.
+[ -f "$sdc" ] || fail "no $sdc"
+period=$(sed -nE 's/^set\s+clk_period\s+(\S+).*/\1/p' "$sdc" | head -1)
+[ -n "$period" ] || fail "no clk_period in $sdc"
+dont_use=$(sed -nE 's/^export DONT_USE_CELLS *\+?= *//p' "$flow/platforms/asap7/config.mk" | tr '\n' ' ')
+[ -n "$dont_use" ] || fail "no DONT_USE_CELLS in $flow/platforms/asap7/config.mk"
+dont_use_args=""
+for cell in $dont_use; do dont_use_args="$dont_use_args -dont_use $cell"; done
 
 # LIBRARIES
 # The flow's SS RVT standard cells, unpacked once, and the macros of syn/config.mk.
@@ -57,7 +68,7 @@ for lib in $cells; do liberty_args="$liberty_args -liberty $lib"; done
   echo "synth -top $unit -flatten"
   echo "rename -wire"
   echo "dfflibmap -liberty $seq"
-  echo "abc -D $period $liberty_args -dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*"
+  echo "abc -D $period $liberty_args $dont_use_args"
   echo "opt_clean"
   echo "hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L"
   echo "tee -o $outdir/stat.txt stat $liberty_args -liberty $seq"
@@ -72,7 +83,7 @@ synth_time=$(($(date +%s) - start))
 [ -s "$outdir/netlist.v" ] || fail "no netlist"
 
 # STATIC TIMING
-# Port delays follow syn/constraint.sdc. Plain repair_design inserts no buffer before
+# The clock, port delays and reset exception are those of syn/constraint.sdc. Plain repair_design inserts no buffer before
 # placement here, so high-fanout nets get gain-based buffering instead.
 lef=$flow/platforms/asap7/lef
 macro_lefs=""
@@ -84,14 +95,7 @@ foreach m [list $macro_lefs] { read_lef \$m }
 foreach lib [list $cells $seq $macro_libs] { read_liberty \$lib }
 read_verilog $outdir/netlist.v
 link_design $unit
-create_clock -name core_clock -period $period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks core_clock]
-set data_inputs [all_inputs -no_clocks]
-set_input_delay -max [expr $period * 0.2] -clock core_clock \$data_inputs
-set_input_delay -min 0 -clock core_clock \$data_inputs
-set_output_delay -max [expr $period * 0.2] -clock core_clock [all_outputs]
-set_output_delay -min 0 -clock core_clock [all_outputs]
-set_false_path -from [get_ports rst_n]
+read_sdc $sdc
 set_max_fanout 16 [current_design]
 repair_design -pre_placement -buffer_gain 4.0 -max_utilization 100
 report_worst_slack -max -digits 1
