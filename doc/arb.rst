@@ -8,7 +8,7 @@ lanes and to hfh_hold, answers the offers and range releases of hfh_hold, and ru
 channel resets. The decision latency is 2 cycles for every line, and up to four headers
 and four frame checks are taken in every cycle.
 
-The unit is split into nine modules:
+The unit is split into these modules:
 
 .. list-table::
    :header-rows: 1
@@ -16,28 +16,40 @@ The unit is split into nine modules:
    * - Module
      - Contents
    * - ``hfh_arb``
-     - Slot 0 sharing, stage 1 registers, frame-check match, the rebuilt-packet outputs,
-       and the instances below.
+     - The instances below and their connections, no logic of its own.
+   * - ``hfh_arb_stage1``
+     - Slot 0 sharing, stage 1 registers, frame-check match, record handles, the
+       heartbeat hold check, and the admission queue pushes with the write slot's hold-off.
    * - ``hfh_arb_fields``
      - Stage 0 profile lookup, sequence mask, s + c, own-check detection, session compares
        between the cycle's headers, and the recovery-line filter bit.
    * - ``hfh_arb_forward``
-     - Stage 0 serial compares and the pick of each header's E after stage 1.
+     - Stage 0 serial compares and channel compares, registered, and the pick of each
+       header's E from them at the start of stage 1.
    * - ``hfh_arb_cmp``
      - One serial-number compare of a candidate E against a header's s and s + c.
    * - ``hfh_arb_decide``
-     - Stage 1 decisions of the cycle's four headers, in line order.
+     - Stage 1 base state of each header's channel, and the four headers in line order.
+   * - ``hfh_arb_decide_hdr``
+     - The decision of one header on the state left by the earlier headers of its channel.
    * - ``hfh_arb_state``
-     - Channel state, pending-winner records, channel reset, status, session and E reads,
-       wake-ups.
+     - Channel state, channel reset, status, session and E reads, wake-ups.
+   * - ``hfh_arb_wb``
+     - Header write stage: the stage 1 writes to the channel state, applied one cycle
+       later, and the session compares that depend on them.
+   * - ``hfh_arb_rec``
+     - Pending-winner records, one per line.
    * - ``hfh_arb_out``
-     - Stage 2 decision, grant, check result and counter event registers.
+     - Stage 2 decision, grant, check result and counter event registers, and the
+       rebuilt-packet outputs.
    * - ``hfh_arb_res``
      - Ready handles, the kept packets whose check is open, ``arb_res``, new-session
        checks and shadow counts.
    * - ``hfh_arb_admit``
-     - Admission reports: the first sequence of every direct packet per lane and the E
-       of a diversion.
+     - Admission queues of the lanes, diversions and follows, and the write slot that
+       applies them.
+   * - ``hfh_arb_epoch``
+     - Diversion epoch per channel, read for the stage 1 headers.
 
 State
 -----
@@ -109,8 +121,8 @@ Pipeline
        compares between the cycle's headers, 64-bit serial compares, forwarding select.
    * - 1
      - t + 1
-     - Frame checks, then headers in line order A, B, R, recovery. State and records are
-       written at the end of the cycle.
+     - Frame checks, then headers in line order A, B, R, recovery. Records are written at
+       the end of the cycle, the channel state one cycle later.
    * - 2
      - t + 2
      - Decisions, grants, check results and counter events leave registered.
@@ -118,19 +130,35 @@ Pipeline
 Stage 0 compares each header's s and s + c with every value its E can have by the time
 it is decided: the stored E, the restore value of the channel's pending winner, the ends of
 the four headers in stage 1, and the ends of the earlier headers of its own cycle. Each
-compare subtracts once (the multi-operand sums are one carry-save adder and one
-carry-propagate adder) and takes the sign at bit 8w - 1 of the difference. This is the
+compare reduces its operands with carry-save adders to one sum, whose carries are formed
+by a Kogge-Stone network, and takes the sign at bit 8w - 1 of the difference. This is the
 same as shifting both operands so the width's top bit sits at bit 63.
 
-At the end of stage 0 the E of each header's channel is picked after the writes that stage
-1 makes in the same cycle. The picked value and its compare results are registered, so
-stage 1 only selects among precomputed results: the forwarded E, the restore value (a bad
-check of this cycle), or the end of an earlier header of the same cycle. Stage 1 reads the
-other channel fields directly, because they are written one cycle before the read and need
-no arithmetic. Session equality is computed in stage 1 against the stored slots, with the
-cycle's header-to-header session compares from stage 0. The overlap of a copy with the
-pending winner needs no compare of its own, because the winner's d is the E its header
-was decided on, so the compare that picked that E is reused.
+Every stage 0 compare result is registered, together with the channel compares between
+the stage 0 headers and the headers then in stage 1. At the start of stage 1 the E of
+each header's channel is picked from them with the registered decisions of the cycle
+before, so the late stage 1 decisions only reach flops. Stage 1 then selects among
+precomputed results: the forwarded E, the restore value (a bad check of this cycle), or
+the end of an earlier header of the same cycle. The overlap of a copy with the pending
+winner needs no compare of its own, because the winner's d is the E its header was
+decided on, so the compare that picked that E is reused.
+
+Stage 1 decides the headers in line order. A header starts from the state left by the
+last earlier header of its channel, or from the stored state with the frame checks and
+new-session checks of the cycle applied. The channel compares between the headers of a
+cycle are made in stage 0, so this select is early and a link of the chain is one
+decision and one select.
+
+The header writes of stage 1 (E, gap pending, valid, session slots, pointers and phase,
+lane and lane count) are registered with their channels and applied to the 64 channels
+one cycle later from registered one-hot enables, in line order. Every read of the channel
+state (the stage 0 E read, the stage 1 reads, ``arb_exp_value``, status, the session read
+and the channel reset's drain check) sees the state with these writes applied, and the
+frame checks, new-session checks and diversions of a cycle are applied after them, so
+nothing seen at the ports changes. A header's session is compared with its channel's
+three slots in stage 0, and with the sessions of the headers then in stage 1, whose slot
+writes the stage 0 read cannot see yet. Stage 1 takes the compare of the last writer of
+each slot.
 
 Latency and timing seen at the ports
 ------------------------------------
@@ -216,8 +244,9 @@ We decided the following cases that the interface specification leaves open.
   not kept as its shadow, because a held packet of a channel without state is discarded.
   A heartbeat that moved E is not a winner with a handle, so it has no shadows either.
 * A heartbeat or end-of-session packet beyond E is held with count 0 when
-  ``hold_chan_busy`` of its channel is set, or a ``HOLD`` without the new-session flag of
-  the channel leaves stage 2 in its stage 1 cycle or is decided earlier in the same cycle.
+  ``hold_chan_busy`` of its channel is set, a diversion of the channel is in flight (see
+  `Diversions`_), or a ``HOLD`` without the new-session flag of the channel leaves stage 2
+  in its stage 1 cycle or is decided earlier in the same cycle.
   Otherwise it only moves E forward, and only in the current session with no pending
   winner. Its move is tentative like a direct packet: it takes its line's record without
   a lane, and a bad frame check restores E and gap pending. It sends no check result. On a
@@ -225,8 +254,8 @@ We decided the following cases that the interface specification leaves open.
 * A header whose line still has an open record or kept packet (the receiver broke its
   order) is discarded and counted as ``HOLD_DROP``.
 * The first packet after a reset records d = s and is direct when nothing is in the way.
-  A bad check returns the channel to no state, so the next packet is again a first packet
-  with the session flag. If it cannot go direct, it is discarded as ``HOLD_DROP``.
+  A bad check returns the channel to no state, its session phase included, so the next
+  packet is again a first packet with the session flag. If it cannot go direct, it is discarded as ``HOLD_DROP``.
 * Every direct decision needs no pending winner, no packet of the channel in another
   lane, fewer than 255 packets of the channel in the lanes and a free record on its line.
   The lane count is read in stage 1 and never wraps.
@@ -234,9 +263,10 @@ We decided the following cases that the interface specification leaves open.
   including one whose own check fails with it and waits that are dropped later. The first
   packet after a reset is not a switch. Headers of a resetting channel count ``CHAN_RESET_DROP`` only for data,
   heartbeat and end-of-session kinds, and headers during ``quiesce`` count nothing.
-* ``DUPLICATE`` also counts, in the cycle a winner's good check is applied, its shadows
-  whose own check has not failed, and a ``DISCARD`` grant of an offer with messages. The
-  per-cycle field saturates at 7.
+* ``DUPLICATE`` also counts every shadow once, in the cycle the later of its winner's good
+  check and its own good check is applied. A shadow whose winner or own check fails is
+  never counted. A ``DISCARD`` grant of an offer with messages counts too. The per-cycle
+  field saturates at 7.
 * A sequence width outside 1 to 8 bytes is taken as 8 bytes.
 
 Sessions
@@ -261,7 +291,9 @@ channels"). We keep the step in the channel's phase.
   ``hold_cand_start`` is granted ``DIRECT`` when no winner is pending and no packet of the
   channel is in any lane, with sequence ``hold_cand_seq``, skip ``hold_cand_index`` and
   the session flag, and E becomes ``hold_cand_seq + hold_cand_count``. The phase returns
-  to normal. Otherwise it is answered ``HOLD``, and ``DISCARD`` when no switch drains.
+  to normal. Otherwise it is answered ``HOLD``, and ``DISCARD`` when no switch drains. While the phase is draining, ``sess_rd_session``
+  returns the previous (old) session, so a request for an old-session range carries the
+  session of that range.
 
 Request unit ports
 ------------------
@@ -383,15 +415,20 @@ These ports join the arbiter to hfh_hold. Sources are numbered A 0, B 1, R 2, re
      - out
      - 64
      - E, the pending winner or the lane count of the channel was written at the end of
-       the cycle before.
+       the cycle before, or its last diversion in flight left (see `Diversions`_).
    * - ``hold_chan_busy``
      - in
      - 64
      - Hold keeps a current-session packet of the channel.
    * - ``msg_admit_valid`` ``msg_admit_divert`` ``msg_admit_index`` ``msg_admit_channel``
+       ``msg_admit_follow``
      - in
-     - 6, 6, 6 x 16, 6 x 6
+     - 6, 6, 6 x 16, 6 x 6, 6
      - Admission reports of lanes 0 to 5.
+   * - ``arb_dec_epoch``
+     - out
+     - 4
+     - Diversion epoch of the decision's channel, with ``arb_dec_valid``.
 
 Candidates share slot 0 with rebuilt headers. When both wait in a free cycle, the rebuilt
 header goes first, and the candidate goes first in the next free cycle in which both
@@ -418,7 +455,8 @@ would see it:
      - ``DISCARD``.
    * - Offer with ``hold_cand_start``
      - See `Sessions`_.
-   * - Offer behind E, overlapping the pending winner
+   * - Offer behind E, overlapping the pending winner, ``hold_cand_good`` 1 or its check
+       still open
      - ``SHADOW`` with ``arb_grant_winner``.
    * - Offer behind E otherwise
      - ``DISCARD``, ``DUPLICATE``.
@@ -439,6 +477,12 @@ then resolves the winner like any other: a good check clears it, a bad one resto
 the gap-pending bit. Its result goes out on ``arb_res`` only, and hold sends the hold
 lane's check result.
 
+The same holds for a shadow. An offer with ``hold_cand_good`` 0 that overlaps the pending
+winner is answered ``SHADOW`` only while its check is open in a line's kept record and not
+applied in the decision's stage 1 cycle, and that kept record then remembers the winner.
+Otherwise it is answered ``HOLD``, because the arbiter no longer knows its check result,
+and the ``DUPLICATE`` count needs it.
+
 Grants count nothing except ``DUPLICATE`` for an offer with messages answered
 ``DISCARD``. A direct grant of an offer puts a packet of the channel in lane 5, and
 ``msg_done`` of lane 5 takes it out.
@@ -451,34 +495,95 @@ logic.
 Diversions
 ----------
 
-Every direct packet is queued on its lane with its s (16 per lane, lanes 0 to 5) until
-its admission report. For a hold lane packet s is ``hold_cand_seq - hold_cand_index``. A
-report with ``msg_admit_divert`` 1 in cycle t takes the queue head and works out
-E' = s + ``msg_admit_index`` at the profile's width in that cycle. E' is written at the end
-of cycle t + 2, unless in that cycle a header or candidate of the channel is in stage 0
+Every direct packet is queued on its lane (16 entries per lane, lanes 0 to 5) with its s,
+its channel, and its line and tag when it is its line's pending winner. For a hold lane
+packet s is ``hold_cand_seq - hold_cand_index``. A report takes the oldest unreported
+entry of its lane. Entries retire in report order, and an entry retires in the cycle of
+its own report when nothing older of the lane is waiting. A report with
+``msg_admit_divert`` 0 only retires its entry.
+
+A report with ``msg_admit_divert`` 1 and ``msg_admit_follow`` 0 is a leading diversion.
+When it retires, E' = s + ``msg_admit_index`` is worked out at the profile's width, and the
+diversion waits for the write slot. The slot applies one diversion per cycle, taken from
+the lowest lane that has one waiting, and a lane keeps one waiting diversion, so its later
+entries retire behind it. A report in cycle t is applied at the end of cycle t + 2 at the
+earliest. The slot is held back while a header or candidate of the channel is in stage 0
 or stage 1, or a frame check (of any tag) is in stage 1 on a line whose pending-winner
 record names the channel. The check of a held packet has no record and does not delay it.
-Then the write waits for the next cycle without any of these, so it never meets another
-writer of E and no stage 0 compare needs E'. Reports of several lanes
-are applied one per cycle, lowest lane first. When the diverted packet is the channel's
-pending winner, its record's end moves to E' too, so a later bad check cancels only what
-the lane delivered. A report is ignored when the packet's own check failed with its
-header, or when its record's bad check is applied before E' is written. A report with
-``msg_admit_divert`` 0 only takes the queue head.
+An applied diversion therefore never meets another writer of E, no stage 0 compare needs
+E', and every header of the channel is decided either before the write or after it.
+
+An applied diversion writes E' into E. When the diverted packet is the channel's pending
+winner, its record's end moves to E' too, so a later bad check cancels only what the lane
+delivered. A diversion is ignored, and writes nothing, when the packet's own check failed
+with its header or when its record's bad check is applied before the write.
+
+The lane may send ``msg_done`` of the diverted packet before E' is written. To keep other
+lanes from delivering the channel's next messages with the old E, a header or candidate
+in stage 1 in cycle t treats its channel as having a packet in the lane of its last
+direct packet while a diversion or follow of the channel is in flight: reported in t, or
+reported earlier and not yet retired or applied before t. It can then go ``DIRECT`` only
+on that lane, where it follows the diversion, and a ``hold_cand_start`` offer is not
+granted. A heartbeat or end-of-session packet beyond E is held with count 0 instead of
+moving E. When the last diversion or follow of a channel in flight retires or leaves the
+write slot at the end of cycle t, ``arb_wake`` of the channel rises in t + 1, so hold offers
+again a packet that was answered ``HOLD`` meanwhile.
+
+Epochs
+~~~~~~
+
+Each channel has a diversion epoch bit (``hfh_arb_epoch``). A lane marks a channel with
+the epoch of a packet it diverts and diverts whole every later direct packet of the
+channel with the same epoch (microarchitecture, "Diversions"). The rules on our side are:
+
+* ``arb_dec_epoch[l]`` is sent with every lane 0 to 3 decision, whatever its action. It is
+  the epoch of the decision's channel in the decision's stage 1 cycle, and 0 when
+  ``arb_chan_clear_valid`` names the channel in that cycle.
+* The epoch toggles at the end of the cycle in which a leading diversion of the channel
+  writes E. Toggles therefore happen at most once per cycle and never in a cycle with a
+  header of the channel in stage 1, so a decision made before a diversion's write carries
+  the old epoch and every later one the new epoch.
+* An ignored diversion does not toggle. The lane has marked the channel anyway, so the
+  next direct packet of the channel on that lane with the same epoch is diverted whole,
+  and we apply it as a leading diversion (see `Follows`_), whose write then toggles. Had
+  the ignored diversion toggled, a packet decided before that toggle would follow and
+  move E back at its own write, while a packet decided between the two would carry the
+  new epoch, run normally and overtake it.
+* ``clear`` clears every epoch. A channel reset clears its channel's epoch in the cycle of
+  ``arb_chan_clear_valid``.
+
+Follows
+~~~~~~~
+
+A report with ``msg_admit_follow`` 1 carries the packet's skip as index. It is a follow
+when the packet was decided before the write of an earlier leading diversion of its
+channel that was reported on the same lane and not ignored. A follow writes no E and does
+not toggle. When its packet is still the channel's pending winner, it passes the write
+slot and moves the record's end to s + index.
+
+Any other follow report is applied as a leading diversion with its skip as index, so E
+goes back to where the packet started. This covers a lane mark that outlives its epoch
+(the channel diverts on lane 1, then on lane 0, and the epoch is back at lane 1's mark)
+and a follow of an ignored diversion. Without the E write such a packet's messages would
+be lost, because the lane delivered none of them and hold offers them behind E.
+
+When a leading diversion of a channel from lane l writes E and line l's record holds
+another pending winner of the channel, that packet was decided before the write and
+follows the diversion. Its record is marked, and a bad check of a marked record restores
+neither E nor the gap-pending bit. E must stay at E' because hold still keeps the rest of
+the diverted packet. The lane and hold still get the bad result.
+
+A diversion or follow of a channel whose ``arb_chan_clear_valid`` comes before its write
+slot is dropped, with no E write and no toggle.
 
 Status
 ------
 
-The hold ports above are built. These limits are known:
+The hold ports and the diversion rules above are built. These limits are known:
 
-* A diversion only takes effect two cycles after its report, and a later packet of the
-  same channel that was decided direct on the same lane before the report is still
-  delivered by its lane, ahead of the diverted messages. The message unit does not
-  divert the rest of a channel's packets after a diversion.
-* While a switch drains, ``sess_rd_session`` returns the new session, so a request for an
-  old-session range carries the new session.
-* A shadow offered by hold with its check still open is counted as a duplicate at its
-  winner's good check even if its own check fails later.
+* A range release granted while a diversion of its channel waits for the write slot
+  moves E forward, and the diversion then moves it back. We expect the released span to
+  open again as a range once the held rest is delivered, but this case is not simulated.
 
 Verification
 ------------
@@ -490,10 +595,14 @@ the packets it keeps, offers candidates and range releases in directed tests, an
 random tests offers every channel's lowest kept packet or the release of the range before
 it, round robin, and starts a drained switch. A model of the message unit reports the
 admission of every direct packet (a diversion where a test asks for one) and sends
-``msg_done`` after a random delay once the packet's check result has arrived. Every
-decision with its handle and winner, check result, ``arb_res``, grant, counter event,
-channel clear and ``arb_wake`` is compared in its cycle, and ``arb_exp_value`` one cycle
-after a random channel is given. The directed tests also compare hand-written values.
+``msg_done`` after a random delay once the packet's check result has arrived. Lanes 0 to
+3 mark a channel when they divert one of its packets and divert whole, with
+``msg_admit_follow``, every later direct packet of the channel with the same epoch.
+Lanes 4 and 5 never divert. Reports are planned a cycle ahead, because stage 1 sees a
+report in its own cycle. Every decision with its handle, winner and epoch, check result,
+``arb_res``, grant, counter event, channel clear and ``arb_wake`` is compared in its
+cycle, and ``arb_exp_value`` and ``sess_rd_session`` one cycle after a random channel is
+given. The directed tests also compare hand-written values.
 The tests of ``dv/unit/arb_fix`` run on the same testbench and model
 (``doc/arb_fix_verification.rst``). The assertions in ``dv/checkers/hfh_arb_chk.sv`` are
 bound in every run. Among them, ``arb_event`` must be zero in the cycle after a cycle with
@@ -506,6 +615,15 @@ fields until it is taken, that every transfer gets one grant two cycles later wi
 handle, that a hold lane packet finds its channel in no other lane, that a lane's
 admission queue never overflows and is never read empty, and that a channel's lane count
 never wraps from 255 to 0.
+
+For diversions it asserts that a report names the channel of its queue entry, that a
+follow is a diversion and that lanes 4 and 5 never divert, that an E write or toggle never
+meets a header or check of its channel in flight, that every E write toggles, and that a
+packet decided before the E write of a diversion of its channel from its own lane is
+reported as a follow (``a_follow_order``), which is the ordering the epochs exist for.
+
+The ``DUPLICATE`` rule for shadows is covered by the random tests only. No unit test has a
+shadow whose own check fails after its winner's good check.
 
 .. list-table::
    :header-rows: 1
@@ -560,6 +678,26 @@ never wraps from 255 to 0.
      - Diversions by ``msg_admit``: E back to s + index, the winner's end moved so a bad
        check cancels only what was admitted, a diverted in-order copy with a skip, the rest
        offered and released with its skip.
+   * - ``arb_divert_follow``
+     - A diversion followed on its lane by one and by three direct packets of its channel
+       (one with a skip): E back to the diversion, the followers held from their skip and
+       offered in order, the next packet with the other epoch.
+   * - ``arb_follow_cancel``
+     - A follower that is the pending winner fails after the diversion wrote E: cancel
+       [105, 105), E stays at the diversion.
+   * - ``arb_divert_ignored``
+     - Leading diversions ignored because the winner fails while the diversion waits and
+       because its own check failed with its header, the next packet with the other epoch,
+       and a packet decided between the failure and the toggle that the lane follows and
+       the arbiter takes as leading.
+   * - ``arb_divert_reset``
+     - A channel reset after a diversion (epoch and lane marks cleared), and one that
+       completes while a diversion waits for its slot.
+   * - ``arb_divert_busy``
+     - While a diversion waits for its slot after its lane is done, a packet of the channel
+       on another line is held and one on the same line follows.
+   * - ``arb_session_read``
+     - ``sess_rd_session`` returns the old session from the commit until the start grant.
    * - ``arb_fix_alternate``
      - A rebuilt header and a candidate waiting in the same free cycles take turns.
    * - ``arb_session_hold``
@@ -604,5 +742,14 @@ headers, quiesce, clear, or diversions of hold lane packets.
 The module parameter ``CHANNELS`` (64) sets how many channels keep state. It is meant
 for formal runs at a small size, where channel numbers must stay below it. With
 ``FORMAL`` defined the checker leaves out its X checks, and every other property is one
-boolean expression per clock. The checker elaborates with Yosys and the slang frontend at
-``CHANNELS`` = 2, but no proof has been run.
+boolean expression per clock.
+
+``make formal`` runs a bounded model check (SymbiYosys, smtbmc with yices, depth 22) of
+``formal/arb/fv_top.sv``: two lines, ``CHANNELS`` = 2 and one-byte sequences. The hold side
+is tied off (every source has a handle, nothing is offered). Lanes 0 and 1 report their
+direct packets in order, divert any of them at a message it was to deliver, and mark and
+follow as the message unit does. One run was made. It failed ``a_follow_order`` at step 9,
+where a leading diversion of a channel that was reset still counted as waiting and made a
+packet of the fresh channel look like a follow. That is fixed, but the run has not been
+repeated, and no run has reached depth 22 (step 9 alone took about ten minutes), so the
+check is not passed.

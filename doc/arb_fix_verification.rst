@@ -37,10 +37,14 @@ source the points below matter.
   releases, so held rebuilt packets reach the hold lane.
 * A datapath clear or a hardware reset withdraws the offered header, as hfh_fix is
   cleared with the arbiter.
+* The message unit model never diverts on the fix lane, because lane 4 waits for buffer
+  space. A rebuilt packet still meets the diversions of the line lanes, which hold its
+  channel's later packets while a diversion waits for its write.
 
 Every cycle the scoreboard compares the decisions, handles, winners and check results of
-the five sources, ``arb_res``, the grants, ``arb_wake``, the E read port, ``arb_event``,
-``arb_fx_event`` and ``arb_chan_clear_*`` against the model. The directed tests also give
+the five sources, the epoch of the line decisions, ``arb_res``, the grants, ``arb_wake``,
+the E and session read ports, ``arb_event``, ``arb_fx_event`` and ``arb_chan_clear_*``
+against the model. The directed tests also give
 hand-written action, sequence, skip and flags for every rebuilt decision and for the line
 decisions that matter, and read ``stat_expect`` and ``stat_state`` against the model and
 hand values.
@@ -90,17 +94,17 @@ Tests
      - 6,000 cycles on eight channels at 8, 1 and 2-byte widths. Each line and the fix
        source send new or recent packets, so copies race, overlap, skip and repeat. Line
        checks come up to two cycles late and 8 % are bad, sessions change, and the hold
-       side releases what is held. 3 % of the admission reports divert the rest of their
-       packet. The second and third runs add channel resets, and the third adds slow and
-       stalled lanes.
+       side releases what is held. 3 % of the admission reports of the line lanes divert
+       the rest of their packet, and those lanes then divert whole the channel's later
+       packets of the same epoch. The second and third runs add channel resets, and the
+       third adds slow and stalled lanes.
 
 Results
 -------
 
-The directed tests below ran in ``make test`` with ``TESTS`` set to the eleven names together
-with the arbiter and register unit tests and ``JOBS=2``, and the random tests again after
-the drain check was added, all on the arbiter with its hold ports. Every test passed. The
-checks column counts the values the scoreboard compared.
+The tests below ran through their ``make test`` result rules, two at a time, on the
+arbiter with its hold ports, the diversion epoch and the follow reports. Every test
+passed. The checks column counts the values the scoreboard compared.
 
 .. list-table::
    :header-rows: 1
@@ -111,27 +115,27 @@ checks column counts the values the scoreboard compared.
      - Cycles
    * - ``arb_fix_in_order``
      - pass
-     - 76
+     - 85
      - 159
    * - ``arb_fix_duplicate``
      - pass
-     - 56
+     - 62
      - 128
    * - ``arb_fix_beyond``
      - pass
-     - 88
+     - 98
      - 241
    * - ``arb_fix_ready``
      - pass
-     - 366
+     - 384
      - 172
    * - ``arb_fix_race``
      - pass
-     - 69
+     - 72
      - 136
    * - ``arb_fix_chan_reset``
      - pass
-     - 41
+     - 45
      - 112
    * - ``arb_fix_quiesce``
      - pass
@@ -139,20 +143,20 @@ checks column counts the values the scoreboard compared.
      - 96
    * - ``arb_fix_reset``
      - pass
-     - 13
+     - 14
      - 39
    * - ``arb_fix_random_1``
      - pass
-     - 11,215
+     - 12,194
      - 6,030
    * - ``arb_fix_random_2``
      - pass
-     - 13,126
-     - 7,064
+     - 12,266
+     - 6,039
    * - ``arb_fix_random_3``
      - pass
-     - 13,397
-     - 7,267
+     - 13,937
+     - 7,025
 
 After the traffic the hold side goes on offering until it keeps no packet, and a random
 test fails if a packet is still kept 5,000 cycles later. The three runs above ended with

@@ -23,6 +23,7 @@ module hfh_arb_chk #(
     input logic [4*4-1:0] arb_dec_seqw,
     input logic [4*64-1:0] arb_dec_time,
     input logic [4*3-1:0] arb_dec_flags,
+    input logic [3:0] arb_dec_epoch,
     input logic [3:0] arb_chk_valid,
     input logic [3:0] arb_chk_bad,
     input logic [4*6-1:0] arb_chk_channel,
@@ -64,9 +65,17 @@ module hfh_arb_chk #(
     input logic [1:0] arb_grant_action,
     input logic [9:0] arb_grant_handle,
     input logic [5:0] msg_admit_valid,
+    input logic [5:0] msg_admit_divert,
+    input logic [5:0] msg_admit_follow,
+    input logic [6*6-1:0] msg_admit_channel,
     input logic [5:0] admit_push,
     input logic [5:0] admit_empty,
-    input logic [5:0] admit_full
+    input logic [5:0] admit_full,
+    input logic [6*6-1:0] admit_report_channel,
+    input logic [5:0] admit_order_error,
+    input logic divert_apply,
+    input logic divert_toggle,
+    input logic divert_block
 );
 
   localparam int LINES = 4;
@@ -240,7 +249,7 @@ module hfh_arb_chk #(
               arb_dec_seq[l*64+:64], arb_dec_skip[l*16+:16], arb_dec_count[l*16+:16],
               arb_dec_plen[l*11+:11], arb_dec_poff[l*3+:3], arb_dec_moff[l*8+:8],
               arb_dec_lenfmt[l*4+:4], arb_dec_seqw[l*4+:4], arb_dec_time[l*64+:64],
-              arb_dec_flags[l*3+:3]}
+              arb_dec_flags[l*3+:3], arb_dec_epoch[l]}
       ));
 
       a_chk_fields_known :
@@ -264,8 +273,38 @@ module hfh_arb_chk #(
 
       a_admit_room :
       assert property (@(posedge clk) disable iff (!rst_n || clear)
-          !admit_push[m] || !admit_full[m] || msg_admit_valid[m]);
+          !admit_push[m] || !admit_full[m]);
+
+      a_admit_channel :
+      assert property (@(posedge clk) disable iff (!rst_n || clear)
+          !msg_admit_valid[m] || admit_empty[m] ||
+          msg_admit_channel[m*6+:6] == admit_report_channel[m*6+:6]);
+
+      // A follow is a diversion, and only lanes 0 to 3 divert.
+      a_follow_divert :
+      assert property (@(posedge clk) disable iff (!rst_n || clear)
+          !msg_admit_valid[m] || !msg_admit_follow[m] || msg_admit_divert[m]);
+
+      if (m >= LINES) begin : g_no_divert
+        a_lane_no_divert :
+        assert property (@(posedge clk) disable iff (!rst_n || clear)
+            !msg_admit_valid[m] || !msg_admit_divert[m]);
+      end
+
+      // A packet decided before the E write of a diversion of its channel from its own lane
+      // must be diverted whole as a follow, or it would overtake the diverted messages.
+      a_follow_order :
+      assert property (@(posedge clk) disable iff (!rst_n || clear) !admit_order_error[m]);
     end
+
+    // An E write or epoch toggle never meets a header or check of its channel in flight, so
+    // every decision's E and epoch agree.
+    a_divert_alone :
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+        !((divert_apply || divert_toggle) && divert_block));
+
+    a_divert_toggles :
+    assert property (@(posedge clk) disable iff (!rst_n || clear) divert_apply == divert_toggle);
 
     // A hold lane packet also needs its channel out of every other lane.
     for (genvar m = 0; m < LANES; m++) begin : g_hold_lane
@@ -467,6 +506,7 @@ bind hfh_arb hfh_arb_chk #(
     .arb_dec_seqw          (arb_dec_seqw),
     .arb_dec_time          (arb_dec_time),
     .arb_dec_flags         (arb_dec_flags),
+    .arb_dec_epoch         (arb_dec_epoch),
     .arb_chk_valid         (arb_chk_valid),
     .arb_chk_bad           (arb_chk_bad),
     .arb_chk_channel       (arb_chk_channel),
@@ -508,7 +548,15 @@ bind hfh_arb hfh_arb_chk #(
     .arb_grant_action      (arb_grant_action),
     .arb_grant_handle      (arb_grant_handle),
     .msg_admit_valid       (msg_admit_valid),
+    .msg_admit_divert      (msg_admit_divert),
+    .msg_admit_follow      (msg_admit_follow),
+    .msg_admit_channel     (msg_admit_channel),
     .admit_push            (push_valid),
     .admit_empty           (admit_empty),
-    .admit_full            (admit_full)
+    .admit_full            (admit_full),
+    .admit_report_channel  (admit_report_channel),
+    .admit_order_error     (admit_order_error),
+    .divert_apply          (divert_apply),
+    .divert_toggle         (divert_toggle),
+    .divert_block          (divert_block)
 );

@@ -17,7 +17,10 @@ module fv_top (
     input logic [1:0] done_valid,
     input logic [1:0] done_channel,
     input logic rst_valid,
-    input logic rst_channel
+    input logic rst_channel,
+    input logic [1:0] admit_valid,
+    input logic [1:0] admit_divert,
+    input logic [2*2-1:0] admit_index
 );
   `include "hfh_defs.vh"
 
@@ -43,7 +46,32 @@ module fv_top (
   wire [3:0] arb_dec_valid;
   wire [4*2-1:0] arb_dec_action;
   wire [4*6-1:0] arb_dec_channel;
+  wire [4*16-1:0] arb_dec_skip;
+  wire [4*16-1:0] arb_dec_count;
+  wire [3:0] arb_dec_epoch;
+  wire arb_chan_clear_valid;
+  wire [5:0] arb_chan_clear_channel;
   wire chan_rst_busy;
+  logic [5:0] msg_admit_valid;
+  logic [5:0] msg_admit_divert;
+  logic [6*16-1:0] msg_admit_index;
+  logic [6*6-1:0] msg_admit_channel;
+  logic [5:0] msg_admit_follow;
+
+  // LANE MODEL
+  // Lanes 0 and 1 report their direct packets in order (at most four outstanding), divert
+  // any of them at a free message index, and divert whole a packet whose channel they
+  // marked with the same epoch, as the message unit does.
+  localparam int QUEUE = 4;
+  logic [2:0] queue_count[2];
+  logic [QUEUE-1:0] queue_channel[2];
+  logic [QUEUE-1:0] queue_epoch[2];
+  logic [1:0] queue_skip[2][QUEUE];
+  logic [1:0] queue_count_field[2][QUEUE];
+  logic [1:0] mark[2];
+  logic [1:0] mark_epoch[2];
+  logic [1:0] lane_push;
+  logic [1:0] head_follow;
 
   always_comb begin
     prof0 = '0;
@@ -100,8 +128,8 @@ module fv_top (
       .arb_dec_action(arb_dec_action),
       .arb_dec_channel(arb_dec_channel),
       .arb_dec_seq(),
-      .arb_dec_skip(),
-      .arb_dec_count(),
+      .arb_dec_skip(arb_dec_skip),
+      .arb_dec_count(arb_dec_count),
       .arb_dec_plen(),
       .arb_dec_poff(),
       .arb_dec_moff(),
@@ -109,6 +137,7 @@ module fv_top (
       .arb_dec_seqw(),
       .arb_dec_time(),
       .arb_dec_flags(),
+      .arb_dec_epoch(arb_dec_epoch),
       .arb_chk_valid(),
       .arb_chk_bad(),
       .arb_chk_channel(),
@@ -120,8 +149,8 @@ module fv_top (
       .chan_rst_valid(rst_valid),
       .chan_rst_channel({5'd0, rst_channel}),
       .chan_rst_busy(chan_rst_busy),
-      .arb_chan_clear_valid(),
-      .arb_chan_clear_channel(),
+      .arb_chan_clear_valid(arb_chan_clear_valid),
+      .arb_chan_clear_channel(arb_chan_clear_channel),
       .stat_channel('0),
       .stat_expect(),
       .stat_state(),
@@ -177,10 +206,11 @@ module fv_top (
       .hold_exp_channel('0),
       .arb_exp_value(),
       .hold_chan_busy('0),
-      .msg_admit_valid('0),
-      .msg_admit_divert('0),
-      .msg_admit_index('0),
-      .msg_admit_channel('0),
+      .msg_admit_valid(msg_admit_valid),
+      .msg_admit_divert(msg_admit_divert),
+      .msg_admit_index(msg_admit_index),
+      .msg_admit_channel(msg_admit_channel),
+      .msg_admit_follow(msg_admit_follow),
       .arb_dec_handle(),
       .arb_dec_winner(),
       .fix_dec_winner(),
@@ -196,6 +226,64 @@ module fv_top (
       .arb_grant_winner(),
       .arb_wake()
   );
+
+  always_comb begin
+    msg_admit_valid = '0;
+    msg_admit_divert = '0;
+    msg_admit_index = '0;
+    msg_admit_channel = '0;
+    msg_admit_follow = '0;
+    for (int l = 0; l < 2; l++) begin
+      lane_push[l] = arb_dec_valid[l] && arb_dec_action[l*2+:2] == 2'd1;
+      head_follow[l] = mark[l][queue_channel[l][0]] &&
+          mark_epoch[l][queue_channel[l][0]] == queue_epoch[l][0];
+      msg_admit_valid[l] = admit_valid[l];
+      msg_admit_divert[l] = admit_divert[l] || head_follow[l];
+      msg_admit_follow[l] = head_follow[l];
+      msg_admit_index[l*16+:16] = {14'd0, head_follow[l] ? queue_skip[l][0] : admit_index[l*2+:2]};
+      msg_admit_channel[l*6+:6] = {5'd0, queue_channel[l][0]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      for (int l = 0; l < 2; l++) begin
+        queue_count[l] <= '0;
+        mark[l] <= '0;
+        mark_epoch[l] <= '0;
+      end
+    end else begin
+      for (int l = 0; l < 2; l++) begin
+        logic [2:0] count;
+        count = queue_count[l];
+        if (admit_valid[l]) begin
+          if (msg_admit_divert[l] && !head_follow[l]) begin
+            mark[l][queue_channel[l][0]] <= 1'b1;
+            mark_epoch[l][queue_channel[l][0]] <= queue_epoch[l][0];
+          end else if (!msg_admit_divert[l] &&
+                       mark_epoch[l][queue_channel[l][0]] != queue_epoch[l][0]) begin
+            mark[l][queue_channel[l][0]] <= 1'b0;
+          end
+          for (int k = 0; k < QUEUE - 1; k++) begin
+            queue_channel[l][k] <= queue_channel[l][k+1];
+            queue_epoch[l][k] <= queue_epoch[l][k+1];
+            queue_skip[l][k] <= queue_skip[l][k+1];
+            queue_count_field[l][k] <= queue_count_field[l][k+1];
+          end
+          count = count - 3'd1;
+        end
+        if (lane_push[l]) begin
+          queue_channel[l][count[1:0]] <= arb_dec_channel[l*6];
+          queue_epoch[l][count[1:0]] <= arb_dec_epoch[l];
+          queue_skip[l][count[1:0]] <= arb_dec_skip[l*16+:2];
+          queue_count_field[l][count[1:0]] <= arb_dec_count[l*16+:2];
+          count = count + 3'd1;
+        end
+        queue_count[l] <= count;
+        if (arb_chan_clear_valid) mark[l][arb_chan_clear_channel[0]] <= 1'b0;
+      end
+    end
+  end
 
   logic seen_a_direct;
   always_ff @(posedge clk) begin
@@ -244,6 +332,14 @@ module fv_top (
       assume (lane_count[l][0] != 2'd3 && lane_count[l][1] != 2'd3);
     end
     assume (!rst_valid || !chan_rst_busy);
+    for (int l = 0; l < 2; l++) begin
+      // a report only for a queued packet, a diverted one at a message it was to deliver
+      assume (!admit_valid[l] || queue_count[l] != 3'd0);
+      assume (!admit_valid[l] || !admit_divert[l] ||
+              (admit_index[l*2+:2] >= queue_skip[l][0] &&
+               admit_index[l*2+:2] < queue_count_field[l][0]));
+      assume (queue_count[l] < 3'(QUEUE) || !lane_push[l] || admit_valid[l]);
+    end
 `ifdef VACUITY
     // B gets a direct packet of a channel after A had one: must be reachable
     assert (!(arb_dec_valid[1] && arb_dec_action[3:2] == 2'd1 && seen_a_direct));

@@ -34,6 +34,7 @@ module hfh_arb (
     arb_dec_seqw,
     arb_dec_time,
     arb_dec_flags,
+    arb_dec_epoch,
     arb_chk_valid,
     arb_chk_bad,
     arb_chk_channel,
@@ -118,6 +119,7 @@ module hfh_arb (
     msg_admit_divert,
     msg_admit_index,
     msg_admit_channel,
+    msg_admit_follow,
     hold_chan_busy
 );
 
@@ -181,6 +183,7 @@ module hfh_arb (
   output wire [L*4-1:0] arb_dec_seqw;
   output wire [L*HFH_TS_W-1:0] arb_dec_time;
   output wire [L*3-1:0] arb_dec_flags;
+  output wire [L-1:0] arb_dec_epoch;
 
   // CHECK RESULTS
   output wire [L-1:0] arb_chk_valid;
@@ -234,12 +237,12 @@ module hfh_arb (
   output wire [3:0] fix_dec_seqw;
   output wire [HFH_TS_W-1:0] fix_dec_time;
   output wire [2:0] fix_dec_flags;
-  output reg fix_chk_valid;
+  output wire fix_chk_valid;
   output wire fix_chk_bad;
-  output reg [HFH_CH_W-1:0] fix_chk_channel;
-  output reg [HFH_SEQ_W-1:0] fix_chk_first;
-  output reg [HFH_SEQ_W-1:0] fix_chk_end;
-  output reg [HFH_TS_W-1:0] fix_chk_time;
+  output wire [HFH_CH_W-1:0] fix_chk_channel;
+  output wire [HFH_SEQ_W-1:0] fix_chk_first;
+  output wire [HFH_SEQ_W-1:0] fix_chk_end;
+  output wire [HFH_TS_W-1:0] fix_chk_time;
 
   // HOLD UNIT
   output wire [L*H_W-1:0] arb_dec_handle;
@@ -274,79 +277,21 @@ module hfh_arb (
   input wire [HFH_LANES-1:0] msg_admit_valid;
   input wire [HFH_LANES-1:0] msg_admit_divert;
   input wire [HFH_LANES*HFH_CNT_W-1:0] msg_admit_index;
+  // The channel of a report is checked against the queue by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [HFH_LANES*HFH_CH_W-1:0] msg_admit_channel;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [HFH_LANES-1:0] msg_admit_follow;
   input wire [HFH_CHANNELS-1:0] hold_chan_busy;
 
-  // SLOT 0 SHARING
-  // A rebuilt packet's header and a hold candidate take slot 0 in a cycle with no line
-  // header, so they go through the same compares and forwarding as a line header. When both
-  // wait, the rebuilt header goes first and the candidate goes first in the next free cycle.
-  // Both are refused while the synchronized reset is low, because a header taken then is
-  // never decided. A rebuilt header also waits for its source's ready handle, and for the
-  // decision before it to be taken, so it is never dropped for want of a handle.
-  reg cand_turn_q;
-  reg h1_fix;  // slot 0 holds a rebuilt packet
-  wire fix_kept_out = fix_dec_valid && fix_dec_action != HFH_ACT_DISCARD;
-  wire fix_want = fix_hdr_valid && hold_hdl_valid[HFH_SRC_FIX] && !h1_fix && !fix_kept_out;
-  wire slot_free = rst_n && !(|rx_hdr_valid) && !quiesce && !clear;
-  wire cand_pref = hold_cand_valid && (cand_turn_q || !fix_want);
-  wire cand_take = slot_free && cand_pref;
-  wire fix_take = slot_free && fix_want && !cand_pref;
-  wire [L-1:0] alt_slot = {{(L - 1) {1'b0}}, fix_take || cand_take};
-  wire [L-1:0] in_valid = rx_hdr_valid | alt_slot;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cand_turn_q <= 1'b0;
-    end else if (clear) begin
-      cand_turn_q <= 1'b0;
-    end else if (cand_take) begin
-      cand_turn_q <= 1'b0;
-    end else if (fix_take && hold_cand_valid) begin
-      cand_turn_q <= 1'b1;
-    end
-  end
-
-  reg [HFH_KIND_W-1:0] alt_kind;
-  reg [  HFH_CH_W-1:0] alt_channel;
-  reg [ HFH_SEQ_W-1:0] alt_seq;
-  reg [ HFH_CNT_W-1:0] alt_count;
-
-  always @* begin
-    if (cand_pref) begin
-      alt_kind = HFH_KIND_DATA;
-      alt_channel = hold_cand_channel;
-      alt_seq = hold_cand_seq;
-      alt_count = hold_cand_count;
-    end else begin
-      alt_kind = fix_hdr_kind;
-      alt_channel = fix_hdr_channel;
-      alt_seq = fix_hdr_seq;
-      alt_count = fix_hdr_count;
-    end
-  end
-
-  wire alt_take = fix_take || cand_take;
-  wire [L*HFH_KIND_W-1:0] in_kind = alt_take ?
-      {rx_hdr_kind[L*HFH_KIND_W-1:HFH_KIND_W], alt_kind} : rx_hdr_kind;
-  wire [L*HFH_CH_W-1:0] in_channel = alt_take ?
-      {rx_hdr_channel[L*HFH_CH_W-1:HFH_CH_W], alt_channel} : rx_hdr_channel;
-  wire [L*HFH_SESS_W-1:0] in_session = fix_take ?
-      {rx_hdr_session[L*HFH_SESS_W-1:HFH_SESS_W], fix_hdr_session} : rx_hdr_session;
-  wire [L*HFH_SEQ_W-1:0] in_seq = alt_take ?
-      {rx_hdr_seq[L*HFH_SEQ_W-1:HFH_SEQ_W], alt_seq} : rx_hdr_seq;
-  wire [L*HFH_CNT_W-1:0] in_count = alt_take ?
-      {rx_hdr_count[L*HFH_CNT_W-1:HFH_CNT_W], alt_count} : rx_hdr_count;
-  wire [L*HFH_PLEN_W-1:0] in_plen = fix_take ?
-      {rx_hdr_plen[L*HFH_PLEN_W-1:HFH_PLEN_W], fix_hdr_plen} : rx_hdr_plen;
-  wire [L*HFH_POFF_W-1:0] in_poff = fix_take ?
-      {rx_hdr_poff[L*HFH_POFF_W-1:HFH_POFF_W], {HFH_POFF_W{1'b0}}} : rx_hdr_poff;
-  wire [L*HFH_TS_W-1:0] in_time = fix_take ?
-      {rx_hdr_time[L*HFH_TS_W-1:HFH_TS_W], fix_hdr_time} : rx_hdr_time;
-  wire [L-1:0] in_fc_valid = rx_fc_valid & ~alt_slot;  // slot 0 has no own check then
-
-  assign fix_hdr_ready   = fix_take;
-  assign hold_cand_ready = cand_take;
+  // SLOT 0 AND STAGE 0 INPUTS
+  wire [L-1:0] in_valid;
+  wire [L*HFH_KIND_W-1:0] in_kind;
+  wire [L*HFH_CH_W-1:0] in_channel;
+  wire [L*HFH_SESS_W-1:0] in_session;
+  wire [L*HFH_SEQ_W-1:0] in_seq;
+  wire [L*HFH_CNT_W-1:0] in_count;
+  wire [L-1:0] in_fc_valid;
 
   // STAGE 0: FIELDS AND PROFILE
   wire [L*3-1:0] h0_top;
@@ -386,47 +331,41 @@ module hfh_arb (
 
 
   // STAGE 1 REGISTERS
-  reg [L-1:0] h1_valid;
-  reg [L-1:0] h1_live;
-  reg h1_cand;  // slot 0 holds a hold candidate
-  reg h1_cand_release;
-  reg h1_cand_good;
-  reg h1_cand_empty;  // offered packet without messages, a held heartbeat
-  reg h1_cand_start;
-  reg h1_cand_recovered;
-  reg [H_W-1:0] h1_cand_handle;
-  reg [HFH_CNT_W-1:0] h1_cand_index;
-  reg [L*HFH_KIND_W-1:0] h1_kind;
-  reg [L*HFH_CH_W-1:0] h1_channel;
-  reg [L*HFH_SESS_W-1:0] h1_session;
-  reg [L*HFH_SEQ_W-1:0] h1_seq;
-  reg [L*HFH_CNT_W-1:0] h1_count;
-  reg [L*HFH_SEQ_W-1:0] h1_end;
-  reg [L*HFH_PLEN_W-1:0] h1_plen;
-  reg [L*HFH_POFF_W-1:0] h1_poff;
-  reg [L*HFH_TS_W-1:0] h1_time;
-  reg [L*HFH_TAG_W-1:0] h1_tag;
-  reg [L-1:0] h1_own;
-  reg [L-1:0] h1_own_bad;
-  reg [L*3-1:0] h1_top;
-  reg [L*HFH_MOFF_W-1:0] h1_moff;
-  reg [L*4-1:0] h1_lenfmt;
-  reg [L*PAIRS-1:0] h1_same_session;
-  reg [L-1:0] h1_unmatched;
-  reg [L*PAIRS-1:0] h1_pair_ge_seq;
-  reg [L*PAIRS-1:0] h1_pair_ge_end;
-  reg [L*PAIRS*HFH_SKIP_W-1:0] h1_pair_offset;
-  reg [L-1:0] h1_fwd_ge_seq;
-  reg [L-1:0] h1_fwd_ge_end;
-  reg [L*HFH_SKIP_W-1:0] h1_fwd_offset;
-  reg [L*HFH_SEQ_W-1:0] h1_fwd_expect;
-  reg [L-1:0] h1_restore_ge_seq;
-  reg [L-1:0] h1_restore_ge_end;
-  reg [L*HFH_SKIP_W-1:0] h1_restore_offset;
-  reg [L*HFH_SEQ_W-1:0] h1_restore_expect;
-  reg [L-1:0] f1_valid;  // frame checks other than a header's own
-  reg [L-1:0] f1_bad;
-  reg [L*HFH_TAG_W-1:0] f1_tag;
+  wire [L-1:0] h1_valid;
+  wire [L-1:0] h1_live;
+  wire h1_fix;  // slot 0 holds a rebuilt packet
+  wire h1_cand;  // slot 0 holds a hold candidate
+  wire h1_cand_release;
+  wire h1_cand_good;
+  wire h1_cand_empty;  // offered packet without messages, a held heartbeat
+  wire h1_cand_start;
+  wire h1_cand_recovered;
+  wire [H_W-1:0] h1_cand_handle;
+  wire [HFH_CNT_W-1:0] h1_cand_index;
+  wire [L*HFH_KIND_W-1:0] h1_kind;
+  wire [L*HFH_CH_W-1:0] h1_channel;
+  wire [L*HFH_SESS_W-1:0] h1_session;
+  wire [L*HFH_SEQ_W-1:0] h1_seq;
+  wire [L*HFH_CNT_W-1:0] h1_count;
+  wire [L*HFH_SEQ_W-1:0] h1_end;
+  wire [L*HFH_PLEN_W-1:0] h1_plen;
+  wire [L*HFH_POFF_W-1:0] h1_poff;
+  wire [L*HFH_TS_W-1:0] h1_time;
+  wire [L*HFH_TAG_W-1:0] h1_tag;
+  wire [L-1:0] h1_own;
+  wire [L-1:0] h1_own_bad;
+  wire [L*3-1:0] h1_top;
+  wire [L*HFH_MOFF_W-1:0] h1_moff;
+  wire [L*4-1:0] h1_lenfmt;
+  wire [L*PAIRS-1:0] h1_same_session;
+  wire [L-1:0] h1_unmatched;
+  wire [L*PAIRS-1:0] h1_pair_ge_seq;
+  wire [L*PAIRS-1:0] h1_pair_ge_end;
+  wire [L*PAIRS*HFH_SKIP_W-1:0] h1_pair_offset;
+  wire [L-1:0] f1_valid;  // frame checks other than a header's own
+  wire [L-1:0] f1_bad;
+  wire [L*HFH_TAG_W-1:0] f1_tag;
+  wire [L*PAIRS-1:0] h1_same_channel;
 
   // STATE READS AND RECORDS
   wire [L*HFH_SEQ_W-1:0] read0_expect;
@@ -463,6 +402,8 @@ module hfh_arb (
   wire [L-1:0] dec_in_order;
   wire [HFH_LANES-1:0] admit_empty;
   wire [HFH_LANES-1:0] admit_full;
+  wire [HFH_LANES*HFH_CH_W-1:0] admit_report_channel;
+  wire [HFH_LANES-1:0] admit_order_error;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // STAGE 1 DECISIONS
@@ -501,13 +442,13 @@ module hfh_arb (
   wire [L*3-1:0] dec_out_flags;
   wire [L-1:0] dec_save_gap;
   wire [L*HFH_SEQ_W-1:0] dec_cancel_first;
-  reg [L-1:0] fc_hit;
+  wire [L-1:0] fc_hit;
 
   // HOLD UNIT SIGNALS
   wire [L-1:0] dec_keep;
   wire [L-1:0] cand_slot;
-  reg [L-1:0] cand_record_line;
-  reg [L*H_W-1:0] record_handle;
+  wire [L-1:0] cand_record_line;
+  wire [L*H_W-1:0] record_handle;
   wire [L-1:0] keep_ok;
   wire cand_open;
   wire [HFH_LINE_W-1:0] cand_line;
@@ -518,11 +459,33 @@ module hfh_arb (
   wire [L*HFH_CH_W-1:0] kept_channel;
   wire [L-1:0] kept_open;
   wire [HFH_EV_CNT_W-1:0] shadow_dup;
-  reg [L-1:0] hold_near;
+  wire [L-1:0] hold_near;
   wire divert_apply;
   wire [HFH_CH_W-1:0] divert_channel;
   wire [HFH_SEQ_W-1:0] divert_value;
   wire [L-1:0] divert_record;
+  wire divert_toggle;
+  wire [L-1:0] record_keep;
+  wire [L-1:0] restore_bad;
+  wire [L-1:0] h1_epoch;
+  wire [L-1:0] divert_busy;  // a diversion of the header's channel waits for its write
+  wire [CHANNELS-1:0] divert_wake;
+  wire [HFH_LANES-1:0] push_valid;
+  wire [HFH_LANES*HFH_SEQ_W-1:0] push_seq;
+  wire [HFH_LANES*3-1:0] push_top;
+  wire [HFH_LANES-1:0] push_record;
+  wire [HFH_LANES*HFH_LINE_W-1:0] push_line;
+  wire [HFH_LANES*HFH_TAG_W-1:0] push_tag;
+  wire [HFH_LANES-1:0] push_cancel;
+  wire [HFH_LANES-1:0] push_epoch;
+  wire [HFH_LANES*HFH_CH_W-1:0] push_channel;
+  wire divert_block;
+  wire [L-1:0] fc_bad_hit;
+  wire cand_defer;
+
+  // A bad check of a record marked by a diversion restores nothing, so the stage 0 and 1
+  // logic and the channel state see it as good. The lanes and hold get the real result.
+  assign restore_bad = f1_bad & ~record_keep;
 
   // STAGE 0: COMPARES AND FORWARDING
   wire [L-1:0] fwd_ge_seq;
@@ -538,6 +501,10 @@ module hfh_arb (
   wire [L*PAIRS*HFH_SKIP_W-1:0] pair_offset;
 
   hfh_arb_forward u_forward (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .same_channel  (h1_same_channel),
       .read0_expect  (read0_expect),
       .read0_restore (read0_restore),
       .hdr_channel   (in_channel),
@@ -547,7 +514,7 @@ module hfh_arb (
       .h1_channel    (h1_channel),
       .h1_end        (h1_end),
       .fc_hit        (fc_hit),
-      .f1_bad        (f1_bad),
+      .f1_bad        (restore_bad),
       .rec_first     (rec_first),
       .rec_channel   (rec_channel),
       .dec_commit    (dec_commit),
@@ -566,131 +533,141 @@ module hfh_arb (
       .pair_offset   (pair_offset)
   );
 
-  // STAGE 1 REGISTERS
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      h1_valid <= {L{1'b0}};
-      h1_live  <= {L{1'b0}};
-      h1_fix   <= 1'b0;
-      h1_cand  <= 1'b0;
-      h1_own   <= {L{1'b0}};
-      f1_valid <= {L{1'b0}};
-    end else if (clear) begin
-      h1_valid <= {L{1'b0}};
-      h1_live  <= {L{1'b0}};
-      h1_fix   <= 1'b0;
-      h1_cand  <= 1'b0;
-      h1_own   <= {L{1'b0}};
-      f1_valid <= {L{1'b0}};
-    end else begin
-      h1_valid <= rx_hdr_valid;
-      h1_live  <= in_valid & {L{~quiesce}};
-      h1_fix   <= fix_take;
-      h1_cand  <= cand_take;
-      h1_own   <= h0_own;
-      f1_valid <= rx_fc_valid & ~h0_own;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      h1_cand_release <= 1'b0;
-      h1_cand_good <= 1'b0;
-      h1_cand_empty <= 1'b0;
-      h1_cand_start <= 1'b0;
-      h1_cand_recovered <= 1'b0;
-      h1_cand_handle <= {H_W{1'b0}};
-      h1_cand_index <= {HFH_CNT_W{1'b0}};
-    end else begin
-      h1_cand_release <= hold_cand_release;
-      h1_cand_good <= hold_cand_good;
-      h1_cand_empty <= hold_cand_count == {HFH_CNT_W{1'b0}};
-      h1_cand_start <= hold_cand_start;
-      h1_cand_recovered <= hold_cand_recovered;
-      h1_cand_handle <= hold_cand_handle;
-      h1_cand_index <= hold_cand_index;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      h1_kind <= {(L * HFH_KIND_W) {1'b0}};
-      h1_channel <= {(L * HFH_CH_W) {1'b0}};
-      h1_session <= {(L * HFH_SESS_W) {1'b0}};
-      h1_seq <= {(L * HFH_SEQ_W) {1'b0}};
-      h1_count <= {(L * HFH_CNT_W) {1'b0}};
-      h1_end <= {(L * HFH_SEQ_W) {1'b0}};
-      h1_plen <= {(L * HFH_PLEN_W) {1'b0}};
-      h1_poff <= {(L * HFH_POFF_W) {1'b0}};
-      h1_time <= {(L * HFH_TS_W) {1'b0}};
-      h1_tag <= {(L * HFH_TAG_W) {1'b0}};
-      h1_own_bad <= {L{1'b0}};
-      h1_top <= {(L * 3) {1'b0}};
-      h1_moff <= {(L * HFH_MOFF_W) {1'b0}};
-      h1_lenfmt <= {(L * 4) {1'b0}};
-      h1_same_session <= {(L * PAIRS) {1'b0}};
-      h1_unmatched <= {L{1'b0}};
-      h1_pair_ge_seq <= {(L * PAIRS) {1'b0}};
-      h1_pair_ge_end <= {(L * PAIRS) {1'b0}};
-      h1_pair_offset <= {(L * PAIRS * HFH_SKIP_W) {1'b0}};
-      h1_fwd_ge_seq <= {L{1'b0}};
-      h1_fwd_ge_end <= {L{1'b0}};
-      h1_fwd_offset <= {(L * HFH_SKIP_W) {1'b0}};
-      h1_fwd_expect <= {(L * HFH_SEQ_W) {1'b0}};
-      h1_restore_ge_seq <= {L{1'b0}};
-      h1_restore_ge_end <= {L{1'b0}};
-      h1_restore_offset <= {(L * HFH_SKIP_W) {1'b0}};
-      h1_restore_expect <= {(L * HFH_SEQ_W) {1'b0}};
-      f1_bad <= {L{1'b0}};
-      f1_tag <= {(L * HFH_TAG_W) {1'b0}};
-    end else begin
-      h1_kind <= in_kind;
-      h1_channel <= in_channel;
-      h1_session <= in_session;
-      h1_seq <= h0_seq;
-      h1_count <= in_count;
-      h1_end <= h0_end;
-      h1_plen <= in_plen;
-      h1_poff <= in_poff;
-      h1_time <= in_time;
-      h1_tag <= rx_hdr_tag;
-      h1_own_bad <= rx_fc_bad;
-      h1_top <= h0_top;
-      h1_moff <= h0_moff;
-      h1_lenfmt <= h0_lenfmt;
-      h1_same_session <= h0_same_session;
-      h1_unmatched <= h0_unmatched;
-      h1_pair_ge_seq <= pair_ge_seq;
-      h1_pair_ge_end <= pair_ge_end;
-      h1_pair_offset <= pair_offset;
-      h1_fwd_ge_seq <= fwd_ge_seq;
-      h1_fwd_ge_end <= fwd_ge_end;
-      h1_fwd_offset <= fwd_offset;
-      h1_fwd_expect <= fwd_expect;
-      h1_restore_ge_seq <= restore_ge_seq;
-      h1_restore_ge_end <= restore_ge_end;
-      h1_restore_offset <= restore_offset;
-      h1_restore_expect <= restore_expect;
-      f1_bad <= rx_fc_bad;
-      f1_tag <= rx_fc_tag;
-    end
-  end
-
-  // STAGE 1: FRAME CHECKS
-  always @* begin : b_fc_match
-    integer l;
-
-    for (l = 0; l < L; l = l + 1) begin
-      fc_hit[l] = f1_valid[l] && rec_valid[l] &&
-          (rec_tag[l*HFH_TAG_W+:HFH_TAG_W] == f1_tag[l*HFH_TAG_W+:HFH_TAG_W]);
-    end
-  end
+  // STAGE 1 REGISTERS, SLOT 0 SHARING AND RECORD HANDLES
+  hfh_arb_stage1 u_stage1 (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .clear              (clear),
+      .quiesce            (quiesce),
+      .rx_hdr_valid       (rx_hdr_valid),
+      .rx_hdr_kind        (rx_hdr_kind),
+      .rx_hdr_channel     (rx_hdr_channel),
+      .rx_hdr_session     (rx_hdr_session),
+      .rx_hdr_seq         (rx_hdr_seq),
+      .rx_hdr_count       (rx_hdr_count),
+      .rx_hdr_plen        (rx_hdr_plen),
+      .rx_hdr_poff        (rx_hdr_poff),
+      .rx_hdr_time        (rx_hdr_time),
+      .rx_hdr_tag         (rx_hdr_tag),
+      .rx_fc_valid        (rx_fc_valid),
+      .rx_fc_bad          (rx_fc_bad),
+      .rx_fc_tag          (rx_fc_tag),
+      .fix_hdr_valid      (fix_hdr_valid),
+      .fix_hdr_ready      (fix_hdr_ready),
+      .fix_hdr_kind       (fix_hdr_kind),
+      .fix_hdr_channel    (fix_hdr_channel),
+      .fix_hdr_session    (fix_hdr_session),
+      .fix_hdr_seq        (fix_hdr_seq),
+      .fix_hdr_count      (fix_hdr_count),
+      .fix_hdr_plen       (fix_hdr_plen),
+      .fix_hdr_time       (fix_hdr_time),
+      .hold_cand_valid    (hold_cand_valid),
+      .hold_cand_ready    (hold_cand_ready),
+      .hold_cand_release  (hold_cand_release),
+      .hold_cand_channel  (hold_cand_channel),
+      .hold_cand_handle   (hold_cand_handle),
+      .hold_cand_seq      (hold_cand_seq),
+      .hold_cand_count    (hold_cand_count),
+      .hold_cand_index    (hold_cand_index),
+      .hold_cand_good     (hold_cand_good),
+      .hold_cand_start    (hold_cand_start),
+      .hold_cand_recovered(hold_cand_recovered),
+      .hold_hdl_valid     (hold_hdl_valid),
+      .hold_hdl_handle    (hold_hdl_handle[L*H_W-1:0]),
+      .hold_chan_busy     (hold_chan_busy),
+      .arb_dec_valid      (arb_dec_valid),
+      .arb_dec_action     (arb_dec_action),
+      .arb_dec_channel    (arb_dec_channel),
+      .arb_dec_flags      (arb_dec_flags),
+      .fix_dec_valid      (fix_dec_valid),
+      .fix_dec_action     (fix_dec_action),
+      .fix_dec_channel    (fix_dec_channel),
+      .fix_dec_session    (fix_dec_flags[1]),
+      .in_valid           (in_valid),
+      .in_kind            (in_kind),
+      .in_channel         (in_channel),
+      .in_session         (in_session),
+      .in_seq             (in_seq),
+      .in_count           (in_count),
+      .in_fc_valid        (in_fc_valid),
+      .h0_top             (h0_top),
+      .h0_moff            (h0_moff),
+      .h0_lenfmt          (h0_lenfmt),
+      .h0_seq             (h0_seq),
+      .h0_end             (h0_end),
+      .h0_own             (h0_own),
+      .h0_same_session    (h0_same_session),
+      .h0_unmatched       (h0_unmatched),
+      .pair_ge_seq        (pair_ge_seq),
+      .pair_ge_end        (pair_ge_end),
+      .pair_offset        (pair_offset),
+      .h1_valid           (h1_valid),
+      .h1_live            (h1_live),
+      .h1_fix             (h1_fix),
+      .h1_cand            (h1_cand),
+      .h1_cand_release    (h1_cand_release),
+      .h1_cand_good       (h1_cand_good),
+      .h1_cand_empty      (h1_cand_empty),
+      .h1_cand_start      (h1_cand_start),
+      .h1_cand_recovered  (h1_cand_recovered),
+      .h1_cand_handle     (h1_cand_handle),
+      .h1_cand_index      (h1_cand_index),
+      .h1_kind            (h1_kind),
+      .h1_channel         (h1_channel),
+      .h1_session         (h1_session),
+      .h1_seq             (h1_seq),
+      .h1_count           (h1_count),
+      .h1_end             (h1_end),
+      .h1_plen            (h1_plen),
+      .h1_poff            (h1_poff),
+      .h1_time            (h1_time),
+      .h1_tag             (h1_tag),
+      .h1_own             (h1_own),
+      .h1_own_bad         (h1_own_bad),
+      .h1_top             (h1_top),
+      .h1_moff            (h1_moff),
+      .h1_lenfmt          (h1_lenfmt),
+      .h1_same_session    (h1_same_session),
+      .h1_unmatched       (h1_unmatched),
+      .h1_pair_ge_seq     (h1_pair_ge_seq),
+      .h1_pair_ge_end     (h1_pair_ge_end),
+      .h1_pair_offset     (h1_pair_offset),
+      .f1_valid           (f1_valid),
+      .f1_bad             (f1_bad),
+      .f1_tag             (f1_tag),
+      .rec_valid          (rec_valid),
+      .rec_channel        (rec_channel),
+      .rec_tag            (rec_tag),
+      .fc_hit             (fc_hit),
+      .dec_direct         (dec_direct),
+      .dec_set_record     (dec_set_record),
+      .dec_cand_record    (dec_cand_record),
+      .cand_line          (cand_line),
+      .cand_tag           (cand_tag),
+      .h1_epoch           (h1_epoch),
+      .cand_record_line   (cand_record_line),
+      .record_handle      (record_handle),
+      .hold_near          (hold_near),
+      .push_valid         (push_valid),
+      .push_seq           (push_seq),
+      .push_top           (push_top),
+      .push_record        (push_record),
+      .push_line          (push_line),
+      .push_tag           (push_tag),
+      .push_cancel        (push_cancel),
+      .push_epoch         (push_epoch),
+      .push_channel       (push_channel),
+      .divert_block       (divert_block),
+      .fc_bad_hit         (fc_bad_hit),
+      .divert_channel     (divert_channel)
+  );
 
   // STAGE 1: HEADERS
   hfh_arb_decide u_decide (
       .hdr_live        (h1_live),
       .hdr_kind        (h1_kind),
       .hdr_channel     (h1_channel),
+      .hdr_same_channel(h1_same_channel),
       .hdr_seq         (h1_seq),
       .hdr_end         (h1_end),
       .hdr_own         (h1_own),
@@ -701,7 +678,7 @@ module hfh_arb (
       .hdr_cand        (h1_cand),
       .hdr_keep_ok     (keep_ok),
       .hdr_handle      (record_handle),
-      .hdr_hold_near   (hold_near),
+      .hdr_hold_near   (hold_near | divert_busy),
       .cand_release    (h1_cand_release),
       .cand_good       (h1_cand_good),
       .cand_empty      (h1_cand_empty),
@@ -709,14 +686,14 @@ module hfh_arb (
       .cand_open       (cand_open),
       .cand_index      (h1_cand_index),
       .cand_recovered  (h1_cand_recovered),
-      .fwd_ge_seq      (h1_fwd_ge_seq),
-      .fwd_ge_end      (h1_fwd_ge_end),
-      .fwd_offset      (h1_fwd_offset),
-      .fwd_expect      (h1_fwd_expect),
-      .restore_ge_seq  (h1_restore_ge_seq),
-      .restore_ge_end  (h1_restore_ge_end),
-      .restore_offset  (h1_restore_offset),
-      .restore_expect  (h1_restore_expect),
+      .fwd_ge_seq      (fwd_ge_seq),
+      .fwd_ge_end      (fwd_ge_end),
+      .fwd_offset      (fwd_offset),
+      .fwd_expect      (fwd_expect),
+      .restore_ge_seq  (restore_ge_seq),
+      .restore_ge_end  (restore_ge_end),
+      .restore_offset  (restore_offset),
+      .restore_expect  (restore_expect),
       .pair_ge_seq     (h1_pair_ge_seq),
       .pair_ge_end     (h1_pair_ge_end),
       .pair_offset     (h1_pair_offset),
@@ -727,7 +704,7 @@ module hfh_arb (
       .st_prev_ok      (st_prev_ok),
       .st_phase        (st_phase),
       .st_wait         (st_wait),
-      .st_busy         (st_busy),
+      .st_busy         (st_busy | divert_busy),
       .st_lane         (st_lane),
       .st_resetting    (st_resetting),
       .st_full         (st_full),
@@ -740,7 +717,7 @@ module hfh_arb (
       .rec_first       (rec_first),
       .rec_gap         (rec_gap),
       .fc_hit          (fc_hit),
-      .fc_bad          (f1_bad),
+      .fc_bad          (restore_bad),
       .new_commit      (new_commit),
       .new_drop        (new_drop),
       .new_open        (new_open),
@@ -791,6 +768,7 @@ module hfh_arb (
       .rst_n             (rst_n),
       .clear             (clear),
       .read0_channel     (in_channel),
+      .read0_session     (in_session),
       .read0_expect      (read0_expect),
       .read0_restore     (read0_restore),
       .read1_channel     (h1_channel),
@@ -820,7 +798,7 @@ module hfh_arb (
       .rec_time          (rec_time),
       .rec_gap           (rec_gap),
       .fc_hit            (fc_hit),
-      .fc_bad            (f1_bad),
+      .fc_bad            (restore_bad),
       .wr_channel        (h1_channel),
       .wr_direct         (dec_direct),
       .wr_fix            (h1_fix),
@@ -874,9 +852,9 @@ module hfh_arb (
 
   generate
     if (CHANNELS < HFH_CHANNELS) begin : g_wake_pad
-      assign arb_wake = {{(HFH_CHANNELS - CHANNELS) {1'b0}}, chan_wake};
+      assign arb_wake = {{(HFH_CHANNELS - CHANNELS) {1'b0}}, chan_wake | divert_wake};
     end else begin : g_wake
-      assign arb_wake = chan_wake;
+      assign arb_wake = chan_wake | divert_wake;
     end
   endgenerate
 
@@ -884,40 +862,6 @@ module hfh_arb (
   // A slot keeps its packet for the hold store unless it is discarded.
   assign dec_keep  = dec_direct | dec_held | dec_shadow;
   assign cand_slot = {{(L - 1) {1'b0}}, h1_cand};
-
-  always @* begin : b_cand_record
-    integer l;
-
-    for (l = 0; l < L; l = l + 1) begin
-      cand_record_line[l] = dec_cand_record && cand_line == l[HFH_LINE_W-1:0];
-    end
-    record_handle = hold_hdl_handle[L*H_W-1:0];
-    if (h1_cand) begin
-      record_handle[H_W-1:0] = h1_cand_handle;
-    end
-  end
-
-  // A heartbeat beyond E is held while hold keeps a current-session packet of its channel,
-  // including one whose HOLD leaves stage 2 now and is not yet seen in hold_chan_busy.
-  always @* begin : b_hold_near
-    integer i;
-    integer m;
-
-    for (i = 0; i < L; i = i + 1) begin
-      hold_near[i] = hold_chan_busy[h1_channel[i*HFH_CH_W+:HFH_CH_W]];
-      for (m = 0; m < L; m = m + 1) begin
-        if (arb_dec_valid[m] && arb_dec_action[m*HFH_ACT_W+:HFH_ACT_W] == HFH_ACT_HOLD &&
-            !arb_dec_flags[m*3+1] &&
-            arb_dec_channel[m*HFH_CH_W+:HFH_CH_W] == h1_channel[i*HFH_CH_W+:HFH_CH_W]) begin
-          hold_near[i] = 1'b1;
-        end
-      end
-      if (fix_dec_valid && fix_dec_action == HFH_ACT_HOLD && !fix_dec_flags[1] &&
-          fix_dec_channel == h1_channel[i*HFH_CH_W+:HFH_CH_W]) begin
-        hold_near[i] = 1'b1;
-      end
-    end
-  end
 
   hfh_arb_res u_res (
       .clk            (clk),
@@ -936,6 +880,8 @@ module hfh_arb (
       .h1_tag         (h1_tag),
       .h1_channel     (h1_channel),
       .h1_cand_handle (h1_cand_handle),
+      .h1_cand        (h1_cand),
+      .h1_cand_good   (h1_cand_good),
       .f1_valid       (f1_valid),
       .f1_bad         (f1_bad),
       .f1_tag         (f1_tag),
@@ -952,6 +898,7 @@ module hfh_arb (
       .cand_open      (cand_open),
       .cand_line      (cand_line),
       .cand_tag       (cand_tag),
+      .cand_defer     (cand_defer),
       .new_commit     (new_commit),
       .new_drop       (new_drop),
       .new_open       (new_open),
@@ -966,92 +913,63 @@ module hfh_arb (
   );
 
   // ADMISSION REPORTS
-  // Every direct packet is queued on its lane with its s, so a diversion can move E back to
-  // s + index.
-  reg [HFH_LANES-1:0] push_valid;
-  reg [HFH_LANES*HFH_SEQ_W-1:0] push_seq;
-  reg [HFH_LANES*3-1:0] push_top;
-  reg [HFH_LANES-1:0] push_record;
-  reg [HFH_LANES*HFH_LINE_W-1:0] push_line;
-  reg [HFH_LANES*HFH_TAG_W-1:0] push_tag;
-  reg [HFH_LANES-1:0] push_cancel;
-  reg divert_block;
-  reg [L-1:0] fc_bad_hit;
+  hfh_arb_admit #(
+      .CHANNELS(CHANNELS)
+  ) u_admit (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .clear             (clear),
+      .push_valid        (push_valid),
+      .push_seq          (push_seq),
+      .push_top          (push_top),
+      .push_record       (push_record),
+      .push_line         (push_line),
+      .push_tag          (push_tag),
+      .push_cancel       (push_cancel),
+      .push_epoch        (push_epoch),
+      .push_channel      (push_channel),
+      .rec_valid         (rec_valid),
+      .rec_channel       (rec_channel),
+      .rec_tag           (rec_tag),
+      .rec_deliver       (rec_deliver),
+      .rec_hold          (rec_hold),
+      .fc_hit            (fc_hit),
+      .fc_bad_hit        (fc_bad_hit),
+      .msg_admit_valid   (msg_admit_valid),
+      .msg_admit_divert  (msg_admit_divert),
+      .msg_admit_index   (msg_admit_index),
+      .msg_admit_follow  (msg_admit_follow),
+      .chan_clear_valid  (arb_chan_clear_valid),
+      .chan_clear_channel(arb_chan_clear_channel),
+      .block_channel     (divert_block),
+      .read_channel      (h1_channel),
+      .divert_busy       (divert_busy),
+      .divert_wake       (divert_wake),
+      .divert_apply      (divert_apply),
+      .divert_channel    (divert_channel),
+      .divert_value      (divert_value),
+      .divert_record     (divert_record),
+      .toggle_valid      (divert_toggle),
+      .keep              (record_keep),
+      .report_channel    (admit_report_channel),
+      .retire_order_error(admit_order_error),
+      .queue_empty       (admit_empty),
+      .queue_full        (admit_full)
+  );
 
-  always @* begin : b_push
-    integer l;
-    integer m;
-
-    push_valid = {HFH_LANES{1'b0}};
-    push_seq = {(HFH_LANES * HFH_SEQ_W) {1'b0}};
-    push_top = {(HFH_LANES * 3) {1'b0}};
-    push_record = {HFH_LANES{1'b0}};
-    push_line = {(HFH_LANES * HFH_LINE_W) {1'b0}};
-    push_tag = {(HFH_LANES * HFH_TAG_W) {1'b0}};
-    push_cancel = {HFH_LANES{1'b0}};
-    for (l = 0; l < L; l = l + 1) begin
-      push_valid[l] = dec_direct[l] && !(l == 0 && (h1_fix || h1_cand));
-      push_seq[l*HFH_SEQ_W+:HFH_SEQ_W] = h1_seq[l*HFH_SEQ_W+:HFH_SEQ_W];
-      push_top[l*3+:3] = h1_top[l*3+:3];
-      push_record[l] = dec_set_record[l];
-      push_line[l*HFH_LINE_W+:HFH_LINE_W] = l[HFH_LINE_W-1:0];
-      push_tag[l*HFH_TAG_W+:HFH_TAG_W] = h1_tag[l*HFH_TAG_W+:HFH_TAG_W];
-      push_cancel[l] = h1_own[l] && h1_own_bad[l];
-    end
-    for (m = L; m < HFH_LANES; m = m + 1) begin
-      push_seq[m*HFH_SEQ_W+:HFH_SEQ_W] = h1_seq[0+:HFH_SEQ_W];
-      push_top[m*3+:3] = h1_top[0+:3];
-    end
-    push_valid[HFH_LANE_FIX] = dec_direct[0] && h1_fix;
-    push_valid[HFH_LANE_HOLD] = dec_direct[0] && h1_cand;
-    // A hold lane packet is offered from message index, so its s is worked out here.
-    push_seq[HFH_LANE_HOLD*HFH_SEQ_W+:HFH_SEQ_W] = h1_seq[0+:HFH_SEQ_W] -
-        {{(HFH_SEQ_W - HFH_CNT_W) {1'b0}}, h1_cand_index};
-    push_record[HFH_LANE_HOLD] = dec_cand_record;
-    push_line[HFH_LANE_HOLD*HFH_LINE_W+:HFH_LINE_W] = cand_line;
-    push_tag[HFH_LANE_HOLD*HFH_TAG_W+:HFH_TAG_W] = cand_tag;
-
-    // A diversion waits while a header or a frame check of its channel is in stage 0 or
-    // stage 1, so it never meets another writer of E and no stage 0 compare needs its E.
-    // The test uses registered fields only, because the stage 1 decisions come too late.
-    divert_block = 1'b0;
-    for (l = 0; l < L; l = l + 1) begin
-      fc_bad_hit[l] = fc_hit[l] && f1_bad[l];
-      if ((f1_valid[l] && rec_valid[l] && rec_channel[l*HFH_CH_W+:HFH_CH_W] == divert_channel) ||
-          (h1_live[l] && h1_channel[l*HFH_CH_W+:HFH_CH_W] == divert_channel) ||
-          (in_valid[l] && in_channel[l*HFH_CH_W+:HFH_CH_W] == divert_channel)) begin
-        divert_block = 1'b1;
-      end
-    end
-  end
-
-  hfh_arb_admit u_admit (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .clear            (clear),
-      .push_valid       (push_valid),
-      .push_seq         (push_seq),
-      .push_top         (push_top),
-      .push_record      (push_record),
-      .push_line        (push_line),
-      .push_tag         (push_tag),
-      .push_cancel      (push_cancel),
-      .rec_valid        (rec_valid),
-      .rec_tag          (rec_tag),
-      .rec_deliver      (rec_deliver),
-      .rec_hold         (rec_hold),
-      .fc_bad_hit       (fc_bad_hit),
-      .msg_admit_valid  (msg_admit_valid),
-      .msg_admit_divert (msg_admit_divert),
-      .msg_admit_index  (msg_admit_index),
-      .msg_admit_channel(msg_admit_channel),
-      .block_channel    (divert_block),
-      .divert_apply     (divert_apply),
-      .divert_channel   (divert_channel),
-      .divert_value     (divert_value),
-      .divert_record    (divert_record),
-      .queue_empty      (admit_empty),
-      .queue_full       (admit_full)
+  // DIVERSION EPOCHS
+  hfh_arb_epoch #(
+      .CHANNELS(CHANNELS)
+  ) u_epoch (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .clear             (clear),
+      .read_channel      (h1_channel),
+      .read_epoch        (h1_epoch),
+      .toggle_valid      (divert_toggle),
+      .toggle_channel    (divert_channel),
+      .chan_clear_valid  (arb_chan_clear_valid),
+      .chan_clear_channel(arb_chan_clear_channel)
   );
 
   // STAGE 2: OUTPUTS
@@ -1087,6 +1005,8 @@ module hfh_arb (
       .dec_winner(dec_winner),
       .shadow_dup(shadow_dup),
       .dec_cand_grant(dec_cand_grant),
+      .cand_defer(cand_defer),
+      .h1_epoch(h1_epoch),
       .dec_out_seq(dec_out_seq),
       .dec_out_skip(dec_out_skip),
       .dec_out_flags(dec_out_flags),
@@ -1112,6 +1032,7 @@ module hfh_arb (
       .arb_dec_seqw(arb_dec_seqw),
       .arb_dec_time(arb_dec_time),
       .arb_dec_flags(arb_dec_flags),
+      .arb_dec_epoch(arb_dec_epoch),
       .arb_chk_valid(arb_chk_valid),
       .arb_chk_bad(arb_chk_bad),
       .arb_chk_channel(arb_chk_channel),
@@ -1127,58 +1048,28 @@ module hfh_arb (
       .arb_grant_winner(arb_grant_winner),
       .arb_dec_winner(arb_dec_winner),
       .arb_event(arb_event),
-      .arb_fx_event(arb_fx_event)
+      .arb_fx_event(arb_fx_event),
+      .h1_fix(h1_fix),
+      .fix_dec_valid(fix_dec_valid),
+      .fix_dec_action(fix_dec_action),
+      .fix_dec_channel(fix_dec_channel),
+      .fix_dec_seq(fix_dec_seq),
+      .fix_dec_skip(fix_dec_skip),
+      .fix_dec_count(fix_dec_count),
+      .fix_dec_plen(fix_dec_plen),
+      .fix_dec_poff(fix_dec_poff),
+      .fix_dec_moff(fix_dec_moff),
+      .fix_dec_lenfmt(fix_dec_lenfmt),
+      .fix_dec_seqw(fix_dec_seqw),
+      .fix_dec_time(fix_dec_time),
+      .fix_dec_flags(fix_dec_flags),
+      .fix_dec_winner(fix_dec_winner),
+      .fix_chk_valid(fix_chk_valid),
+      .fix_chk_bad(fix_chk_bad),
+      .fix_chk_channel(fix_chk_channel),
+      .fix_chk_first(fix_chk_first),
+      .fix_chk_end(fix_chk_end),
+      .fix_chk_time(fix_chk_time)
   );
-
-  // STAGE 2: REBUILT PACKETS
-  // The fix lane's decision is slot 0's registered decision, and its check result, good
-  // because the packet passed its CRC, follows one cycle later.
-  reg fix_dec_valid_q;
-  reg [HFH_SEQ_W-1:0] fix_end_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fix_dec_valid_q <= 1'b0;
-      fix_chk_valid   <= 1'b0;
-    end else if (clear) begin
-      fix_dec_valid_q <= 1'b0;
-      fix_chk_valid   <= 1'b0;
-    end else begin
-      fix_dec_valid_q <= h1_fix;
-      fix_chk_valid   <= fix_dec_valid_q && fix_dec_action == HFH_ACT_DIRECT;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fix_end_q <= {HFH_SEQ_W{1'b0}};
-      fix_chk_channel <= {HFH_CH_W{1'b0}};
-      fix_chk_first <= {HFH_SEQ_W{1'b0}};
-      fix_chk_end <= {HFH_SEQ_W{1'b0}};
-      fix_chk_time <= {HFH_TS_W{1'b0}};
-    end else begin
-      fix_end_q <= h1_end[HFH_SEQ_W-1:0];
-      fix_chk_channel <= fix_dec_channel;
-      fix_chk_first <= fix_dec_seq;
-      fix_chk_end <= fix_end_q;
-      fix_chk_time <= fix_dec_time;
-    end
-  end
-
-  assign fix_dec_valid = fix_dec_valid_q;
-  assign fix_dec_action = arb_dec_action[HFH_ACT_W-1:0];
-  assign fix_dec_channel = arb_dec_channel[HFH_CH_W-1:0];
-  assign fix_dec_seq = arb_dec_seq[HFH_SEQ_W-1:0];
-  assign fix_dec_skip = arb_dec_skip[HFH_SKIP_W-1:0];
-  assign fix_dec_count = arb_dec_count[HFH_CNT_W-1:0];
-  assign fix_dec_plen = arb_dec_plen[HFH_PLEN_W-1:0];
-  assign fix_dec_poff = arb_dec_poff[HFH_POFF_W-1:0];
-  assign fix_dec_moff = arb_dec_moff[HFH_MOFF_W-1:0];
-  assign fix_dec_lenfmt = arb_dec_lenfmt[3:0];
-  assign fix_dec_seqw = arb_dec_seqw[3:0];
-  assign fix_dec_time = arb_dec_time[HFH_TS_W-1:0];
-  assign fix_dec_flags = arb_dec_flags[2:0];
-  assign fix_chk_bad = 1'b0;
-  assign fix_dec_winner = arb_dec_winner[H_W-1:0];
 
 endmodule

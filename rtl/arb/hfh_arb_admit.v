@@ -1,4 +1,4 @@
-// Lane admission reports: the first sequence of every direct packet and the E of a diversion.
+// Lane admission reports: queued direct packets, diversions, follows and their write slot.
 
 module hfh_arb_admit (
     clk,
@@ -11,20 +11,33 @@ module hfh_arb_admit (
     push_line,
     push_tag,
     push_cancel,
+    push_epoch,
+    push_channel,
     rec_valid,
+    rec_channel,
     rec_tag,
     rec_deliver,
     rec_hold,
+    fc_hit,
     fc_bad_hit,
     msg_admit_valid,
     msg_admit_divert,
     msg_admit_index,
-    msg_admit_channel,
+    msg_admit_follow,
+    chan_clear_valid,
+    chan_clear_channel,
     block_channel,
+    read_channel,
+    divert_busy,
+    divert_wake,
     divert_apply,
     divert_channel,
     divert_value,
     divert_record,
+    toggle_valid,
+    keep,
+    report_channel,
+    retire_order_error,
     queue_empty,
     queue_full
 );
@@ -33,10 +46,14 @@ module hfh_arb_admit (
   `include "hfh_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Channels kept in state; smaller only for formal runs
+  parameter integer CHANNELS = HFH_CHANNELS;
+
   localparam L = HFH_LINES;
   localparam M = HFH_LANES;
-  localparam DEPTH = 16;  // direct packets of one lane not yet reported
+  localparam DEPTH = 16;  // direct packets of one lane not yet retired
   localparam PTR_W = 4;
+  localparam OPEN_W = 7;  // diversions of one channel between report and write slot
 
   // QUEUE ENTRY FIELDS
   localparam E_SEQ = 0;
@@ -45,7 +62,8 @@ module hfh_arb_admit (
   localparam E_LINE = E_RECORD + 1;
   localparam E_TAG = E_LINE + HFH_LINE_W;
   localparam E_CANCEL = E_TAG + HFH_TAG_W;
-  localparam E_W = E_CANCEL + 1;
+  localparam E_CHANNEL = E_CANCEL + 1;
+  localparam E_W = E_CHANNEL + HFH_CH_W;
 
   input wire clk;
   input wire rst_n;
@@ -59,128 +77,95 @@ module hfh_arb_admit (
   input wire [M*HFH_LINE_W-1:0] push_line;
   input wire [M*HFH_TAG_W-1:0] push_tag;
   input wire [M-1:0] push_cancel;  // its own check failed with its header
+  // The epoch goes to the lanes with the decision. Only the lane uses it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [M-1:0] push_epoch;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [M*HFH_CH_W-1:0] push_channel;
 
   // PENDING WINNERS
   input wire [L-1:0] rec_valid;
+  input wire [L*HFH_CH_W-1:0] rec_channel;
   input wire [L*HFH_TAG_W-1:0] rec_tag;
   input wire [L-1:0] rec_deliver;
   input wire [L-1:0] rec_hold;
+  input wire [L-1:0] fc_hit;  // the record of line l resolves this cycle
   input wire [L-1:0] fc_bad_hit;  // the record of line l fails its check this cycle
 
   // ADMISSION REPORTS
   input wire [M-1:0] msg_admit_valid;
   input wire [M-1:0] msg_admit_divert;
   input wire [M*HFH_CNT_W-1:0] msg_admit_index;
-  input wire [M*HFH_CH_W-1:0] msg_admit_channel;
+  input wire [M-1:0] msg_admit_follow;
 
-  // DIVERSION APPLIED TO THE CHANNEL STATE
-  input wire block_channel;  // a frame check or header writes the diversion's channel now
-  output wire divert_apply;
-  output reg [HFH_CH_W-1:0] divert_channel;
-  output reg [HFH_SEQ_W-1:0] divert_value;
-  output reg [L-1:0] divert_record;
-  output wire [M-1:0] queue_empty;  // read by the bound checker
-  output wire [M-1:0] queue_full;
+  // CHANNEL RESET
+  input wire chan_clear_valid;
+  input wire [HFH_CH_W-1:0] chan_clear_channel;
 
-  // DIRECT PACKETS PER LANE
-  reg [M*E_W-1:0] head;
-  reg [  M*L-1:0] mark;  // newest entry of lane m is the failed record of line l
+  // DIVERSIONS IN FLIGHT, READ FOR THE STAGE 1 HEADERS
+  input wire [L*HFH_CH_W-1:0] read_channel;
+  output reg [L-1:0] divert_busy;
+  output reg [CHANNELS-1:0] divert_wake;  // the last diversion of the channel left last cycle
 
-  genvar gm;
-  generate
-    for (gm = 0; gm < M; gm = gm + 1) begin : g_lane
-      reg [E_W-1:0] entry_q[0:DEPTH-1];
-      reg [PTR_W-1:0] wr_q;
-      reg [PTR_W-1:0] rd_q;
-      reg [PTR_W:0] count_q;
-      wire [PTR_W-1:0] newest = wr_q - 1'b1;
-      wire push = push_valid[gm];
-      wire pop = msg_admit_valid[gm] && count_q != {(PTR_W + 1) {1'b0}};
-      wire cancel_newest = |mark[gm*L+:L] && count_q != {(PTR_W + 1) {1'b0}};
-      wire [E_W-1:0] push_entry = {
-        push_cancel[gm],
-        push_tag[gm*HFH_TAG_W+:HFH_TAG_W],
-        push_line[gm*HFH_LINE_W+:HFH_LINE_W],
-        push_record[gm],
-        push_top[gm*3+:3],
-        push_seq[gm*HFH_SEQ_W+:HFH_SEQ_W]
-      };
+  // WRITE SLOT
+  input wire block_channel;  // a frame check or header of the slot's channel is in flight
+  output wire divert_apply;  // E of divert_channel becomes divert_value
+  output wire [HFH_CH_W-1:0] divert_channel;
+  output wire [HFH_SEQ_W-1:0] divert_value;
+  output reg [L-1:0] divert_record;  // record end of line l becomes divert_value
+  output wire toggle_valid;  // the epoch of divert_channel toggles
+  output reg [L-1:0] keep;  // a bad check of the record of line l restores nothing
 
-      always @* begin : b_mark
-        integer l;
-        reg [E_W-1:0] top_entry;
+  // READ BY THE BOUND CHECKER
+  output wire [M*HFH_CH_W-1:0] report_channel;
+  output wire [M-1:0] retire_order_error;
+  output wire [M-1:0] queue_empty;
+  output wire [M-1:0] queue_full;  // a push now would overflow
 
-        // A pending winner is the newest direct packet of its lane, so only that entry can
-        // belong to a failed record.
-        top_entry = entry_q[newest];
-        for (l = 0; l < L; l = l + 1) begin
-          mark[gm*L+l] = fc_bad_hit[l] && rec_valid[l] && top_entry[E_RECORD] &&
-              top_entry[E_LINE+:HFH_LINE_W] == l[HFH_LINE_W-1:0] &&
-              top_entry[E_TAG+:HFH_TAG_W] == rec_tag[l*HFH_TAG_W+:HFH_TAG_W] &&
-              ((gm < L && rec_deliver[l] && gm == l) || (gm == HFH_LANES - 1 && rec_hold[l]));
-        end
-        head[gm*E_W+:E_W] = entry_q[rd_q];
-      end
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          wr_q <= {PTR_W{1'b0}};
-          rd_q <= {PTR_W{1'b0}};
-          count_q <= {(PTR_W + 1) {1'b0}};
-        end else if (clear) begin
-          wr_q <= {PTR_W{1'b0}};
-          rd_q <= {PTR_W{1'b0}};
-          count_q <= {(PTR_W + 1) {1'b0}};
-        end else begin
-          if (push) begin
-            wr_q <= wr_q + 1'b1;
-          end
-          if (pop) begin
-            rd_q <= rd_q + 1'b1;
-          end
-          count_q <= count_q + {{PTR_W{1'b0}}, push} - {{PTR_W{1'b0}}, pop};
-        end
-      end
-
-      always @(posedge clk) begin
-        if (cancel_newest) begin
-          entry_q[newest][E_CANCEL] <= 1'b1;
-        end
-        if (push) begin
-          entry_q[wr_q] <= push_entry;
-        end
-      end
-
-      assign queue_empty[gm] = count_q == {(PTR_W + 1) {1'b0}};
-      assign queue_full[gm]  = count_q == DEPTH[PTR_W:0];
-    end
-  endgenerate
-
-  // DIVERSIONS PER LANE
-  // The E of a diversion is s + index at the width of the profile, worked out from the
-  // queue head in the cycle of the report.
+  // WRITE SLOT REGISTERS
+  // Every leading diversion and every follow that moves a record end passes one write slot
+  // per cycle. A lane keeps one waiting entry, and the slot takes the lowest waiting lane.
   reg [M-1:0] wait_q;
+  reg [M-1:0] wait_lead_q;  // a leading diversion, not a follow
+  reg [M-1:0] wait_ignore_q;
+  reg [M-1:0] wait_void_q;
   reg [M*HFH_SEQ_W-1:0] wait_value_q;
   reg [M*HFH_CH_W-1:0] wait_channel_q;
   reg [M-1:0] wait_record_q;
   reg [M*HFH_LINE_W-1:0] wait_line_q;
   reg [M*HFH_TAG_W-1:0] wait_tag_q;
-  reg [M-1:0] arrive;
-  reg [M-1:0] wait_live;
 
-  // The applied diversion is taken from the waiting lanes, lowest first, one per cycle.
   reg apply_q;
+  reg apply_lead_q;
+  reg apply_ignore_q;
+  reg apply_void_q;
+  reg [HFH_SEQ_W-1:0] apply_value_q;
+  reg [HFH_CH_W-1:0] apply_channel_q;
+  reg apply_record_q;
   reg [HFH_LINE_W-1:0] apply_line_q;
   reg [HFH_TAG_W-1:0] apply_tag_q;
-  reg apply_record_q;
-  reg apply_live;
-  reg [M-1:0] pick;
-  reg [2:0] pick_index;
-  wire apply_free;
+  reg [HFH_LANE_W-1:0] apply_lane_q;
 
-  // A diversion of a pending winner whose bad check is applied is dropped wherever it
-  // waits, because the restore of E must stand.
-  function failed;
+  // RETIRED ENTRIES PER LANE
+  reg [M-1:0] retire;
+  reg [M-1:0] retire_need;  // the retired entry takes the write slot
+  reg [M-1:0] retire_lead;
+  reg [M-1:0] retire_ignore;
+  reg [M*HFH_SEQ_W-1:0] retire_value;
+  reg [M*E_W-1:0] retire_entry;
+
+  reg [M-1:0] report_divert;  // a diversion or follow is reported now
+  reg [M-1:0] retire_open;  // a reported diversion retires without the write slot
+
+  reg [M-1:0] pick;
+  reg [HFH_LANE_W-1:0] pick_index;
+  wire apply_done;
+  wire apply_free;
+  wire covering;  // the slot writes E now, so queued packets of its lane and channel follow it
+
+  // A diversion of a pending winner whose bad check is applied must not write E, because
+  // the restore of E must stand.
+  function automatic failed;
     input record;
     input [HFH_LINE_W-1:0] line;
     input [HFH_TAG_W-1:0] tag;
@@ -199,22 +184,300 @@ module hfh_arb_admit (
     end
   endfunction
 
-  always @* begin : b_arrive
+  function automatic winner;
+    input record;
+    input [HFH_LINE_W-1:0] line;
+    input [HFH_TAG_W-1:0] tag;
+    input [L-1:0] valid;
+    input [L*HFH_TAG_W-1:0] tags;
+    integer l;
+    begin
+      winner = 1'b0;
+      for (l = 0; l < L; l = l + 1) begin
+        if (record && valid[l] && line == l[HFH_LINE_W-1:0] &&
+            tag == tags[l*HFH_TAG_W+:HFH_TAG_W]) begin
+          winner = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // DIRECT PACKETS PER LANE
+  genvar gm;
+  generate
+    for (gm = 0; gm < M; gm = gm + 1) begin : g_lane
+      reg [E_W-1:0] entry_q[0:DEPTH-1];
+      reg [HFH_CNT_W-1:0] index_q[0:DEPTH-1];
+      reg [DEPTH-1:0] live_q;  // pushed and not yet retired
+      reg [DEPTH-1:0] reported_q;
+      reg [DEPTH-1:0] divert_q;
+      reg [DEPTH-1:0] follow_q;
+      reg [DEPTH-1:0] cover_q;  // behind a leading diversion of its channel that wrote E
+      reg [DEPTH-1:0] void_q;  // its channel was reset
+      reg [PTR_W-1:0] wr_q;
+      reg [PTR_W-1:0] rd_q;  // next entry to be reported
+      reg [PTR_W-1:0] rt_q;  // next entry to be retired
+      reg [PTR_W:0] unreported_q;
+      reg [PTR_W:0] occupied_q;
+
+      wire [PTR_W-1:0] newest = wr_q - 1'b1;
+      wire push = push_valid[gm];
+      wire report = msg_admit_valid[gm] && unreported_q != {(PTR_W + 1) {1'b0}};
+      wire [E_W-1:0] push_entry = {
+        push_channel[gm*HFH_CH_W+:HFH_CH_W],
+        push_cancel[gm],
+        push_tag[gm*HFH_TAG_W+:HFH_TAG_W],
+        push_line[gm*HFH_LINE_W+:HFH_LINE_W],
+        push_record[gm],
+        push_top[gm*3+:3],
+        push_seq[gm*HFH_SEQ_W+:HFH_SEQ_W]
+      };
+      reg cancel_newest;
+      reg [DEPTH-1:0] cover_set;
+      reg [DEPTH-1:0] void_set;
+
+      // HEAD OF THE RETIRE POINTER
+      // The report of the oldest entry is used in its own cycle, so a diversion reaches the
+      // write slot as early as it did before follows were kept in the queue.
+      reg [E_W-1:0] head;
+      reg head_ready;
+      reg head_divert;
+      reg head_follow;
+      reg [HFH_CNT_W-1:0] head_index;
+      reg head_void;
+      reg head_pending;  // a leading diversion of the channel from this lane waits for its slot
+      reg head_legal;
+      reg head_winner;
+      reg [HFH_SEQ_W-1:0] head_mask;
+      reg slot_ready;
+
+      always @* begin : b_head
+        integer l;
+        reg [HFH_CH_W-1:0] channel;
+
+        head = entry_q[rt_q];
+        channel = head[E_CHANNEL+:HFH_CH_W];
+        if (reported_q[rt_q]) begin
+          head_ready  = live_q[rt_q];
+          head_divert = divert_q[rt_q];
+          head_follow = follow_q[rt_q];
+          head_index  = index_q[rt_q];
+        end else begin
+          head_ready  = live_q[rt_q] && report && rd_q == rt_q;
+          head_divert = msg_admit_divert[gm];
+          head_follow = msg_admit_follow[gm];
+          head_index  = msg_admit_index[gm*HFH_CNT_W+:HFH_CNT_W];
+        end
+        head_void = void_q[rt_q] || (chan_clear_valid && chan_clear_channel == channel);
+        head_pending = (wait_q[gm] && wait_lead_q[gm] && !wait_ignore_q[gm] &&
+            !wait_void_q[gm] && wait_channel_q[gm*HFH_CH_W+:HFH_CH_W] == channel) ||
+            (apply_q && apply_lead_q && !apply_ignore_q && !apply_void_q && apply_lane_q == gm &&
+            apply_channel_q == channel);
+        head_legal = head_follow && (cover_q[rt_q] || head_pending);
+        head_winner = winner(
+          head[E_RECORD],
+          head[E_LINE+:HFH_LINE_W],
+          head[E_TAG+:HFH_TAG_W],
+          rec_valid & ~fc_bad_hit,
+          rec_tag
+        );
+        head_mask = {HFH_SEQ_W{1'b1}} >> {3'd7 - head[E_TOP+:3], 3'b000};
+        slot_ready = !wait_q[gm] || (apply_free && pick[gm]);
+
+        retire_need[gm] = head_divert && !head_void && (!head_legal || head_winner);
+        retire[gm] = head_ready && (!retire_need[gm] || slot_ready);
+        retire_open[gm] = retire[gm] && head_divert && !retire_need[gm];
+        report_divert[gm] = report && msg_admit_divert[gm];
+        retire_lead[gm] = !head_legal;
+        retire_ignore[gm] = head[E_CANCEL] || failed(
+          head[E_RECORD],
+          head[E_LINE+:HFH_LINE_W],
+          head[E_TAG+:HFH_TAG_W],
+          fc_bad_hit,
+          rec_valid,
+          rec_tag
+        );
+        retire_value[gm*HFH_SEQ_W+:HFH_SEQ_W] = (head[E_SEQ+:HFH_SEQ_W] +
+            {{(HFH_SEQ_W - HFH_CNT_W) {1'b0}}, head_index}) & head_mask;
+        retire_entry[gm*E_W+:E_W] = head;
+
+        // A pending winner is the newest direct packet of its lane, so only that entry can
+        // belong to a failed record.
+        cancel_newest = 1'b0;
+        for (l = 0; l < L; l = l + 1) begin
+          if (fc_bad_hit[l] && rec_valid[l] && entry_q[newest][E_RECORD] &&
+              entry_q[newest][E_LINE+:HFH_LINE_W] == l[HFH_LINE_W-1:0] &&
+              entry_q[newest][E_TAG+:HFH_TAG_W] == rec_tag[l*HFH_TAG_W+:HFH_TAG_W] &&
+              ((gm < L && rec_deliver[l] && gm == l) || (gm == M - 1 && rec_hold[l]))) begin
+            cancel_newest = live_q[newest];
+          end
+        end
+      end
+
+      // A covered entry or one behind a waiting leading diversion of its channel was decided
+      // before that diversion wrote E, so its lane must have diverted it whole.
+      assign retire_order_error[gm] = retire[gm] && !head_void &&
+          (cover_q[rt_q] || head_pending) && !(head_divert && head_follow);
+      assign report_channel[gm*HFH_CH_W+:HFH_CH_W] = entry_q[rd_q][E_CHANNEL+:HFH_CH_W];
+
+      always @* begin : b_sets
+        integer j;
+
+        for (j = 0; j < DEPTH; j = j + 1) begin
+          cover_set[j] = covering && apply_lane_q == gm && live_q[j] &&
+              entry_q[j][E_CHANNEL+:HFH_CH_W] == apply_channel_q;
+          void_set[j] = chan_clear_valid && live_q[j] &&
+              entry_q[j][E_CHANNEL+:HFH_CH_W] == chan_clear_channel;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wr_q <= {PTR_W{1'b0}};
+          rd_q <= {PTR_W{1'b0}};
+          rt_q <= {PTR_W{1'b0}};
+          unreported_q <= {(PTR_W + 1) {1'b0}};
+          occupied_q <= {(PTR_W + 1) {1'b0}};
+          live_q <= {DEPTH{1'b0}};
+          reported_q <= {DEPTH{1'b0}};
+          cover_q <= {DEPTH{1'b0}};
+          void_q <= {DEPTH{1'b0}};
+        end else if (clear) begin
+          wr_q <= {PTR_W{1'b0}};
+          rd_q <= {PTR_W{1'b0}};
+          rt_q <= {PTR_W{1'b0}};
+          unreported_q <= {(PTR_W + 1) {1'b0}};
+          occupied_q <= {(PTR_W + 1) {1'b0}};
+          live_q <= {DEPTH{1'b0}};
+          reported_q <= {DEPTH{1'b0}};
+          cover_q <= {DEPTH{1'b0}};
+          void_q <= {DEPTH{1'b0}};
+        end else begin
+          cover_q <= cover_q | cover_set;
+          void_q  <= void_q | void_set;
+          if (report) begin
+            rd_q <= rd_q + 1'b1;
+            reported_q[rd_q] <= 1'b1;
+          end
+          if (retire[gm]) begin
+            rt_q <= rt_q + 1'b1;
+            live_q[rt_q] <= 1'b0;
+          end
+          if (push) begin
+            wr_q <= wr_q + 1'b1;
+            live_q[wr_q] <= 1'b1;
+            reported_q[wr_q] <= 1'b0;
+            cover_q[wr_q] <= 1'b0;
+            void_q[wr_q] <= 1'b0;
+          end
+          unreported_q <= unreported_q + {{PTR_W{1'b0}}, push} - {{PTR_W{1'b0}}, report};
+          occupied_q   <= occupied_q + {{PTR_W{1'b0}}, push} - {{PTR_W{1'b0}}, retire[gm]};
+        end
+      end
+
+      always @(posedge clk) begin
+        if (report) begin
+          divert_q[rd_q] <= msg_admit_divert[gm];
+          follow_q[rd_q] <= msg_admit_follow[gm];
+          index_q[rd_q]  <= msg_admit_index[gm*HFH_CNT_W+:HFH_CNT_W];
+        end
+        if (cancel_newest) begin
+          entry_q[newest][E_CANCEL] <= 1'b1;
+        end
+        if (push) begin
+          entry_q[wr_q] <= push_entry;
+        end
+      end
+
+      assign queue_empty[gm] = unreported_q == {(PTR_W + 1) {1'b0}};
+      assign queue_full[gm]  = occupied_q == DEPTH[PTR_W:0] && !retire[gm];
+    end
+  endgenerate
+
+  // DIVERSIONS IN FLIGHT PER CHANNEL
+  // A channel counts its diversions from the report until they retire or leave the write
+  // slot. Its headers meanwhile see a packet in the lanes, so none goes direct on another
+  // lane or the hold lane with the E that the diversion is about to move back. The lane
+  // may already have sent msg_done for the diverted packet. The channel is woken when the
+  // count returns to zero, because an offer answered HOLD meanwhile may see no other write.
+  reg [CHANNELS*OPEN_W-1:0] open_q;
+  reg [CHANNELS-1:0] open_busy;
+
+  always @* begin : b_busy
+    integer c;
+    integer i;
     integer m;
-    reg [E_W-1:0] entry;
+    reg [HFH_CH_W-1:0] channel;
+
+    for (c = 0; c < CHANNELS; c = c + 1) begin
+      open_busy[c] = open_q[c*OPEN_W+:OPEN_W] != {OPEN_W{1'b0}};
+    end
+    for (i = 0; i < L; i = i + 1) begin
+      channel = read_channel[i*HFH_CH_W+:HFH_CH_W];
+      divert_busy[i] = open_busy[channel];
+      for (m = 0; m < M; m = m + 1) begin
+        if (report_divert[m] && report_channel[m*HFH_CH_W+:HFH_CH_W] == channel) begin
+          divert_busy[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // One decoder per writer gives a one-hot enable over the channels, computed once.
+  reg [M*CHANNELS-1:0] open_up;
+  reg [M*CHANNELS-1:0] open_down;
+  reg [  CHANNELS-1:0] open_slot;
+
+  always @* begin : b_open_enables
+    integer c;
+    integer m;
+
+    for (c = 0; c < CHANNELS; c = c + 1) begin
+      for (m = 0; m < M; m = m + 1) begin
+        open_up[m*CHANNELS+c] = report_divert[m] &&
+            report_channel[m*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0];
+        open_down[m*CHANNELS+c] = retire_open[m] &&
+            retire_entry[m*E_W+E_CHANNEL+:HFH_CH_W] == c[HFH_CH_W-1:0];
+      end
+      open_slot[c] = apply_done && apply_channel_q == c[HFH_CH_W-1:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin : b_open
+    integer c;
+    integer m;
+    reg [OPEN_W-1:0] count;
+
+    if (!rst_n) begin
+      open_q <= {(CHANNELS * OPEN_W) {1'b0}};
+      divert_wake <= {CHANNELS{1'b0}};
+    end else if (clear) begin
+      open_q <= {(CHANNELS * OPEN_W) {1'b0}};
+      divert_wake <= {CHANNELS{1'b0}};
+    end else begin
+      for (c = 0; c < CHANNELS; c = c + 1) begin
+        count = open_q[c*OPEN_W+:OPEN_W] - {{(OPEN_W - 1) {1'b0}}, open_slot[c]};
+        for (m = 0; m < M; m = m + 1) begin
+          count = count + {{(OPEN_W - 1) {1'b0}}, open_up[m*CHANNELS+c]} -
+              {{(OPEN_W - 1) {1'b0}}, open_down[m*CHANNELS+c]};
+        end
+        open_q[c*OPEN_W+:OPEN_W] <= count;
+        divert_wake[c] <= open_busy[c] && count == {OPEN_W{1'b0}};
+      end
+    end
+  end
+
+  // WAITING ENTRIES
+  reg [M-1:0] wait_fail;
+  reg [M-1:0] wait_clear;
+  reg apply_fail;
+  reg apply_clear;
+
+  always @* begin : b_wait_checks
+    integer m;
 
     for (m = 0; m < M; m = m + 1) begin
-      entry = head[m*E_W+:E_W];
-      arrive[m] = msg_admit_valid[m] && msg_admit_divert[m] && !queue_empty[m] &&
-          !entry[E_CANCEL] && !failed(
-        entry[E_RECORD],
-        entry[E_LINE+:HFH_LINE_W],
-        entry[E_TAG+:HFH_TAG_W],
-        fc_bad_hit,
-        rec_valid,
-        rec_tag
-      );
-      wait_live[m] = wait_q[m] && !failed(
+      wait_fail[m] = failed(
         wait_record_q[m],
         wait_line_q[m*HFH_LINE_W+:HFH_LINE_W],
         wait_tag_q[m*HFH_TAG_W+:HFH_TAG_W],
@@ -222,34 +485,78 @@ module hfh_arb_admit (
         rec_valid,
         rec_tag
       );
+      wait_clear[m] = chan_clear_valid &&
+          wait_channel_q[m*HFH_CH_W+:HFH_CH_W] == chan_clear_channel;
     end
-    apply_live = apply_q &&
-        !failed(apply_record_q, apply_line_q, apply_tag_q, fc_bad_hit, rec_valid, rec_tag);
+    apply_fail  = failed(apply_record_q, apply_line_q, apply_tag_q, fc_bad_hit, rec_valid, rec_tag);
+    apply_clear = chan_clear_valid && apply_channel_q == chan_clear_channel;
   end
-
-  assign divert_apply = apply_live && !block_channel;
-  assign apply_free   = !apply_live || divert_apply;
 
   always @* begin : b_pick
     integer m;
 
     pick = {M{1'b0}};
-    pick_index = 3'd0;
+    pick_index = {HFH_LANE_W{1'b0}};
     for (m = M - 1; m >= 0; m = m - 1) begin
-      if (wait_live[m]) begin
+      if (wait_q[m]) begin
         pick = {M{1'b0}};
         pick[m] = 1'b1;
-        pick_index = m[2:0];
+        pick_index = m[HFH_LANE_W-1:0];
       end
     end
   end
+
+  // WRITE SLOT
+  // The slot waits while a header or frame check of its channel is in flight, so an E write
+  // or a toggle never meets a header of the channel in stage 0 or 1. An entry of a reset
+  // channel does neither and leaves at once.
+  wire apply_ignore = apply_ignore_q || apply_fail;
+  wire apply_void = apply_void_q || apply_clear;
+
+  assign apply_done = apply_q && (!block_channel || apply_void);
+  assign apply_free = !apply_q || apply_done;
+  assign divert_apply = apply_done && apply_lead_q && !apply_ignore && !apply_void;
+  // Only an E write toggles. If an ignored diversion toggled too, a packet decided before
+  // that toggle could follow it on the lane and be applied as a leading diversion later,
+  // while a packet decided between the two writes would carry the new epoch and overtake it.
+  assign toggle_valid = divert_apply;
+  assign covering = divert_apply;
+  assign divert_channel = apply_channel_q;
+  assign divert_value = apply_value_q;
 
   always @* begin : b_record
     integer l;
 
     for (l = 0; l < L; l = l + 1) begin
-      divert_record[l] = divert_apply && apply_record_q && rec_valid[l] &&
-          apply_line_q == l[HFH_LINE_W-1:0] && rec_tag[l*HFH_TAG_W+:HFH_TAG_W] == apply_tag_q;
+      divert_record[l] = apply_done && !apply_ignore && !apply_void && apply_record_q &&
+          rec_valid[l] && apply_line_q == l[HFH_LINE_W-1:0] &&
+          rec_tag[l*HFH_TAG_W+:HFH_TAG_W] == apply_tag_q;
+    end
+  end
+
+  // MARKED RECORDS
+  // The pending winner of the channel on the diverting lane's line, other than the diverted
+  // packet, was decided before this E write and follows it. Its bad check must leave E at
+  // the diversion's value.
+  reg [L-1:0] keep_set;
+
+  always @* begin : b_keep
+    integer l;
+
+    for (l = 0; l < L; l = l + 1) begin
+      keep_set[l] = covering && apply_lane_q == l[HFH_LANE_W-1:0] && rec_valid[l] &&
+          rec_deliver[l] && rec_channel[l*HFH_CH_W+:HFH_CH_W] == apply_channel_q &&
+          !divert_record[l];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      keep <= {L{1'b0}};
+    end else if (clear) begin
+      keep <= {L{1'b0}};
+    end else begin
+      keep <= (keep & ~fc_hit) | keep_set;
     end
   end
 
@@ -263,15 +570,12 @@ module hfh_arb_admit (
       wait_q  <= {M{1'b0}};
       apply_q <= 1'b0;
     end else begin
-      wait_q <= wait_live;
       if (apply_free) begin
-        apply_q <= |wait_live;
-        wait_q  <= wait_live & ~pick;
-      end else begin
-        apply_q <= apply_live;
+        apply_q <= |wait_q;
+        wait_q  <= wait_q & ~pick;
       end
       for (m = 0; m < M; m = m + 1) begin
-        if (arrive[m]) begin
+        if (retire[m] && retire_need[m]) begin
           wait_q[m] <= 1'b1;
         end
       end
@@ -281,26 +585,35 @@ module hfh_arb_admit (
   always @(posedge clk) begin : b_wait_fields
     integer m;
     reg [E_W-1:0] entry;
-    reg [HFH_SEQ_W-1:0] mask;
 
+    wait_ignore_q <= wait_ignore_q | wait_fail;
+    wait_void_q   <= wait_void_q | wait_clear;
     for (m = 0; m < M; m = m + 1) begin
-      entry = head[m*E_W+:E_W];
-      mask  = {HFH_SEQ_W{1'b1}} >> {3'd7 - entry[E_TOP+:3], 3'b000};
-      if (arrive[m]) begin
-        wait_value_q[m*HFH_SEQ_W+:HFH_SEQ_W] <= (entry[E_SEQ+:HFH_SEQ_W] +
-            {{(HFH_SEQ_W - HFH_CNT_W) {1'b0}}, msg_admit_index[m*HFH_CNT_W+:HFH_CNT_W]}) & mask;
-        wait_channel_q[m*HFH_CH_W+:HFH_CH_W] <= msg_admit_channel[m*HFH_CH_W+:HFH_CH_W];
+      entry = retire_entry[m*E_W+:E_W];
+      if (retire[m] && retire_need[m]) begin
+        wait_lead_q[m] <= retire_lead[m];
+        wait_ignore_q[m] <= retire_lead[m] && retire_ignore[m];
+        wait_void_q[m] <= 1'b0;
+        wait_value_q[m*HFH_SEQ_W+:HFH_SEQ_W] <= retire_value[m*HFH_SEQ_W+:HFH_SEQ_W];
+        wait_channel_q[m*HFH_CH_W+:HFH_CH_W] <= entry[E_CHANNEL+:HFH_CH_W];
         wait_record_q[m] <= entry[E_RECORD];
         wait_line_q[m*HFH_LINE_W+:HFH_LINE_W] <= entry[E_LINE+:HFH_LINE_W];
         wait_tag_q[m*HFH_TAG_W+:HFH_TAG_W] <= entry[E_TAG+:HFH_TAG_W];
       end
     end
-    if (apply_free && |wait_live) begin
-      divert_value <= wait_value_q[pick_index*HFH_SEQ_W+:HFH_SEQ_W];
-      divert_channel <= wait_channel_q[pick_index*HFH_CH_W+:HFH_CH_W];
+    apply_ignore_q <= apply_ignore;
+    apply_void_q   <= apply_void;
+    if (apply_free && |wait_q) begin
+      apply_lead_q <= wait_lead_q[pick_index];
+      apply_ignore_q <= (wait_ignore_q[pick_index] || wait_fail[pick_index]) &&
+          wait_lead_q[pick_index];
+      apply_void_q <= wait_void_q[pick_index] || wait_clear[pick_index];
+      apply_value_q <= wait_value_q[pick_index*HFH_SEQ_W+:HFH_SEQ_W];
+      apply_channel_q <= wait_channel_q[pick_index*HFH_CH_W+:HFH_CH_W];
       apply_record_q <= wait_record_q[pick_index];
       apply_line_q <= wait_line_q[pick_index*HFH_LINE_W+:HFH_LINE_W];
       apply_tag_q <= wait_tag_q[pick_index*HFH_TAG_W+:HFH_TAG_W];
+      apply_lane_q <= pick_index;
     end
   end
 

@@ -1,6 +1,9 @@
-// Stage 0 of the arbiter: serial compares and the pick of each header's E after stage 1.
+// Stage 0 of the arbiter: serial compares, and the pick of each header's E at the start of stage 1.
 
 module hfh_arb_forward (
+    clk,
+    rst_n,
+    clear,
     read0_expect,
     read0_restore,
     hdr_channel,
@@ -16,6 +19,7 @@ module hfh_arb_forward (
     dec_commit,
     dec_set_record,
     dec_source,
+    same_channel,
     fwd_ge_seq,
     fwd_ge_end,
     fwd_offset,
@@ -38,6 +42,9 @@ module hfh_arb_forward (
   localparam CANDS = 6 + PAIRS;  // stored E, restore, four stage 1 ends, earlier headers
   localparam SRC_W = 3;
 
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
   input wire [L*HFH_SEQ_W-1:0] read0_expect;
   input wire [L*HFH_SEQ_W-1:0] read0_restore;
   input wire [L*HFH_CH_W-1:0] hdr_channel;
@@ -53,7 +60,8 @@ module hfh_arb_forward (
   input wire [L-1:0] dec_commit;
   input wire [L-1:0] dec_set_record;
   input wire [L*SRC_W-1:0] dec_source;
-  output reg [L-1:0] fwd_ge_seq;
+  output wire [L*PAIRS-1:0] same_channel;  // stage 1, [i*3+k] header i and header k, k < i
+  output reg [L-1:0] fwd_ge_seq;  // stage 1 from here
   output reg [L-1:0] fwd_ge_end;
   output reg [L*HFH_SKIP_W-1:0] fwd_offset;
   output reg [L*HFH_SEQ_W-1:0] fwd_expect;
@@ -61,7 +69,7 @@ module hfh_arb_forward (
   output reg [L-1:0] restore_ge_end;
   output reg [L*HFH_SKIP_W-1:0] restore_offset;
   output reg [L*HFH_SEQ_W-1:0] restore_expect;
-  output reg [L*PAIRS-1:0] pair_ge_seq;  // [i*3+k] end of header k against header i
+  output reg [L*PAIRS-1:0] pair_ge_seq;  // stage 0, [i*3+k] end of header k against header i
   output reg [L*PAIRS-1:0] pair_ge_end;
   output reg [L*PAIRS*HFH_SKIP_W-1:0] pair_offset;
 
@@ -113,10 +121,106 @@ module hfh_arb_forward (
     end
   endgenerate
 
+  // STAGE 1 CANDIDATES
+  // Every candidate's compare results are registered, and the candidate is picked at the
+  // start of stage 1 from the registered decisions of the headers that were in stage 1
+  // one cycle before. The late stage 1 decisions then only reach flops, never the compare
+  // select.
+  localparam NEAR = 6;  // stored E, restore, four stage 1 ends
+
+  reg [L*NEAR-1:0] cand_ge_seq_q;
+  reg [L*NEAR-1:0] cand_ge_end_q;
+  reg [L*NEAR*HFH_SKIP_W-1:0] cand_offset_q;
+  reg [L*HFH_SEQ_W-1:0] expect_q;
+  reg [L*HFH_SEQ_W-1:0] restore_q;
+  reg [L*HFH_SEQ_W-1:0] end_q;
+  reg [L-1:0] bad_q;  // a bad check of this cycle restores the header's channel
+  reg [L*L-1:0] match_q;  // [i*4+k] header i and stage 1 header k share a channel
+  reg [L*PAIRS-1:0] same_q;
+  reg [L-1:0] commit_q;
+  reg [L-1:0] set_record_q;
+  reg [L*SRC_W-1:0] source_q;
+
+  reg [L-1:0] bad_d;
+  reg [L*L-1:0] match_d;
+  reg [L*PAIRS-1:0] same_d;
+
+  always @* begin : b_match
+    integer i;
+    integer k;
+    integer l;
+
+    same_d = {(L * PAIRS) {1'b0}};
+    for (i = 0; i < L; i = i + 1) begin
+      bad_d[i] = 1'b0;
+      for (l = 0; l < L; l = l + 1) begin
+        if (fc_hit[l] && f1_bad[l] && !rec_first[l] &&
+            rec_channel[l*HFH_CH_W+:HFH_CH_W] == hdr_channel[i*HFH_CH_W+:HFH_CH_W]) begin
+          bad_d[i] = 1'b1;
+        end
+      end
+      for (k = 0; k < L; k = k + 1) begin
+        match_d[i*L+k] = h1_channel[k*HFH_CH_W+:HFH_CH_W] == hdr_channel[i*HFH_CH_W+:HFH_CH_W];
+      end
+      for (k = 0; k < i; k = k + 1) begin
+        same_d[i*PAIRS+k] = hdr_channel[k*HFH_CH_W+:HFH_CH_W] == hdr_channel[i*HFH_CH_W+:HFH_CH_W];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin : b_select_regs
+    if (!rst_n) begin
+      commit_q <= {L{1'b0}};
+      set_record_q <= {L{1'b0}};
+      bad_q <= {L{1'b0}};
+    end else if (clear) begin
+      commit_q <= {L{1'b0}};
+      set_record_q <= {L{1'b0}};
+      bad_q <= {L{1'b0}};
+    end else begin
+      commit_q <= dec_commit;
+      set_record_q <= dec_set_record;
+      bad_q <= bad_d;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin : b_cand_regs
+    integer i;
+    integer c;
+
+    if (!rst_n) begin
+      cand_ge_seq_q <= {(L * NEAR) {1'b0}};
+      cand_ge_end_q <= {(L * NEAR) {1'b0}};
+      cand_offset_q <= {(L * NEAR * HFH_SKIP_W) {1'b0}};
+      expect_q <= {(L * HFH_SEQ_W) {1'b0}};
+      restore_q <= {(L * HFH_SEQ_W) {1'b0}};
+      end_q <= {(L * HFH_SEQ_W) {1'b0}};
+      match_q <= {(L * L) {1'b0}};
+      same_q <= {(L * PAIRS) {1'b0}};
+      source_q <= {(L * SRC_W) {1'b0}};
+    end else begin
+      for (i = 0; i < L; i = i + 1) begin
+        for (c = 0; c < NEAR; c = c + 1) begin
+          cand_ge_seq_q[i*NEAR+c] <= cmp_ge_seq[i*CANDS+c];
+          cand_ge_end_q[i*NEAR+c] <= cmp_ge_end[i*CANDS+c];
+          cand_offset_q[(i*NEAR+c)*HFH_SKIP_W+:HFH_SKIP_W] <=
+              cmp_offset[(i*CANDS+c)*HFH_SKIP_W+:HFH_SKIP_W];
+        end
+      end
+      expect_q <= read0_expect;
+      restore_q <= read0_restore;
+      end_q <= h1_end;
+      match_q <= match_d;
+      same_q <= same_d;
+      source_q <= dec_source;
+    end
+  end
+
+  assign same_channel = same_q;
+
   // FORWARDING INTO STAGE 1
-  // E and the restore value of each stage 0 header's channel are picked after this
-  // cycle's stage 1 writes, so stage 1 never reads a stale E. Decide source codes equal
-  // the candidate numbers 0 to 5.
+  // E and the restore value of each header's channel as they stand after the writes of the
+  // cycle before. Decide source codes equal the candidate numbers 0 to 5.
   reg [L*SRC_W-1:0] sel_expect;
   reg [L*SRC_W-1:0] sel_restore;
   reg [  SRC_W-1:0] sel;
@@ -124,7 +228,6 @@ module hfh_arb_forward (
   always @* begin : b_forward
     integer i;
     integer k;
-    integer l;
     integer c;
 
     sel_expect = {(L * SRC_W) {1'b0}};
@@ -139,16 +242,9 @@ module hfh_arb_forward (
     restore_offset = {(L * HFH_SKIP_W) {1'b0}};
     restore_expect = {(L * HFH_SEQ_W) {1'b0}};
     for (i = 0; i < L; i = i + 1) begin
-      sel = 3'd0;
-      for (l = 0; l < L; l = l + 1) begin
-        if (fc_hit[l] && f1_bad[l] && !rec_first[l] &&
-            rec_channel[l*HFH_CH_W+:HFH_CH_W] == hdr_channel[i*HFH_CH_W+:HFH_CH_W]) begin
-          sel = 3'd1;
-        end
-      end
+      sel = bad_q[i] ? 3'd1 : 3'd0;
       for (k = 0; k < L; k = k + 1) begin
-        if (dec_commit[k] &&
-            h1_channel[k*HFH_CH_W+:HFH_CH_W] == hdr_channel[i*HFH_CH_W+:HFH_CH_W]) begin
+        if (commit_q[k] && match_q[i*L+k]) begin
           sel = 3'd2 + k[SRC_W-1:0];
         end
       end
@@ -156,40 +252,39 @@ module hfh_arb_forward (
 
       sel = 3'd1;
       for (k = 0; k < L; k = k + 1) begin
-        if (dec_set_record[k] &&
-            h1_channel[k*HFH_CH_W+:HFH_CH_W] == hdr_channel[i*HFH_CH_W+:HFH_CH_W]) begin
-          sel = dec_source[k*SRC_W+:SRC_W];
+        if (set_record_q[k] && match_q[i*L+k]) begin
+          sel = source_q[k*SRC_W+:SRC_W];
         end
       end
       sel_restore[i*SRC_W+:SRC_W] = sel;
 
-      for (c = 0; c < 6; c = c + 1) begin
+      for (c = 0; c < NEAR; c = c + 1) begin
         if (sel_expect[i*SRC_W+:SRC_W] == c[SRC_W-1:0]) begin
-          fwd_ge_seq[i] = cmp_ge_seq[i*CANDS+c];
-          fwd_ge_end[i] = cmp_ge_end[i*CANDS+c];
-          fwd_offset[i*HFH_SKIP_W+:HFH_SKIP_W] = cmp_offset[(i*CANDS+c)*HFH_SKIP_W+:HFH_SKIP_W];
+          fwd_ge_seq[i] = cand_ge_seq_q[i*NEAR+c];
+          fwd_ge_end[i] = cand_ge_end_q[i*NEAR+c];
+          fwd_offset[i*HFH_SKIP_W+:HFH_SKIP_W] = cand_offset_q[(i*NEAR+c)*HFH_SKIP_W+:HFH_SKIP_W];
         end
         if (sel_restore[i*SRC_W+:SRC_W] == c[SRC_W-1:0]) begin
-          restore_ge_seq[i] = cmp_ge_seq[i*CANDS+c];
-          restore_ge_end[i] = cmp_ge_end[i*CANDS+c];
-          restore_offset[i*HFH_SKIP_W+:HFH_SKIP_W] = cmp_offset[(i*CANDS+c)*HFH_SKIP_W+:HFH_SKIP_W];
+          restore_ge_seq[i] = cand_ge_seq_q[i*NEAR+c];
+          restore_ge_end[i] = cand_ge_end_q[i*NEAR+c];
+          restore_offset[i*HFH_SKIP_W+:HFH_SKIP_W] = cand_offset_q[(i*NEAR+c)*HFH_SKIP_W+:HFH_SKIP_W];
         end
       end
       case (sel_expect[i*SRC_W+:SRC_W])
-        3'd0: fwd_expect[i*HFH_SEQ_W+:HFH_SEQ_W] = read0_expect[i*HFH_SEQ_W+:HFH_SEQ_W];
-        3'd1: fwd_expect[i*HFH_SEQ_W+:HFH_SEQ_W] = read0_restore[i*HFH_SEQ_W+:HFH_SEQ_W];
-        3'd2: fwd_expect[i*HFH_SEQ_W+:HFH_SEQ_W] = h1_end[0*HFH_SEQ_W+:HFH_SEQ_W];
-        3'd3: fwd_expect[i*HFH_SEQ_W+:HFH_SEQ_W] = h1_end[1*HFH_SEQ_W+:HFH_SEQ_W];
-        3'd4: fwd_expect[i*HFH_SEQ_W+:HFH_SEQ_W] = h1_end[2*HFH_SEQ_W+:HFH_SEQ_W];
-        default: fwd_expect[i*HFH_SEQ_W+:HFH_SEQ_W] = h1_end[3*HFH_SEQ_W+:HFH_SEQ_W];
+        3'd0: fwd_expect[i*HFH_SEQ_W+:HFH_SEQ_W] = expect_q[i*HFH_SEQ_W+:HFH_SEQ_W];
+        3'd1: fwd_expect[i*HFH_SEQ_W+:HFH_SEQ_W] = restore_q[i*HFH_SEQ_W+:HFH_SEQ_W];
+        3'd2: fwd_expect[i*HFH_SEQ_W+:HFH_SEQ_W] = end_q[0*HFH_SEQ_W+:HFH_SEQ_W];
+        3'd3: fwd_expect[i*HFH_SEQ_W+:HFH_SEQ_W] = end_q[1*HFH_SEQ_W+:HFH_SEQ_W];
+        3'd4: fwd_expect[i*HFH_SEQ_W+:HFH_SEQ_W] = end_q[2*HFH_SEQ_W+:HFH_SEQ_W];
+        default: fwd_expect[i*HFH_SEQ_W+:HFH_SEQ_W] = end_q[3*HFH_SEQ_W+:HFH_SEQ_W];
       endcase
       case (sel_restore[i*SRC_W+:SRC_W])
-        3'd0: restore_expect[i*HFH_SEQ_W+:HFH_SEQ_W] = read0_expect[i*HFH_SEQ_W+:HFH_SEQ_W];
-        3'd1: restore_expect[i*HFH_SEQ_W+:HFH_SEQ_W] = read0_restore[i*HFH_SEQ_W+:HFH_SEQ_W];
-        3'd2: restore_expect[i*HFH_SEQ_W+:HFH_SEQ_W] = h1_end[0*HFH_SEQ_W+:HFH_SEQ_W];
-        3'd3: restore_expect[i*HFH_SEQ_W+:HFH_SEQ_W] = h1_end[1*HFH_SEQ_W+:HFH_SEQ_W];
-        3'd4: restore_expect[i*HFH_SEQ_W+:HFH_SEQ_W] = h1_end[2*HFH_SEQ_W+:HFH_SEQ_W];
-        default: restore_expect[i*HFH_SEQ_W+:HFH_SEQ_W] = h1_end[3*HFH_SEQ_W+:HFH_SEQ_W];
+        3'd0: restore_expect[i*HFH_SEQ_W+:HFH_SEQ_W] = expect_q[i*HFH_SEQ_W+:HFH_SEQ_W];
+        3'd1: restore_expect[i*HFH_SEQ_W+:HFH_SEQ_W] = restore_q[i*HFH_SEQ_W+:HFH_SEQ_W];
+        3'd2: restore_expect[i*HFH_SEQ_W+:HFH_SEQ_W] = end_q[0*HFH_SEQ_W+:HFH_SEQ_W];
+        3'd3: restore_expect[i*HFH_SEQ_W+:HFH_SEQ_W] = end_q[1*HFH_SEQ_W+:HFH_SEQ_W];
+        3'd4: restore_expect[i*HFH_SEQ_W+:HFH_SEQ_W] = end_q[2*HFH_SEQ_W+:HFH_SEQ_W];
+        default: restore_expect[i*HFH_SEQ_W+:HFH_SEQ_W] = end_q[3*HFH_SEQ_W+:HFH_SEQ_W];
       endcase
     end
   end

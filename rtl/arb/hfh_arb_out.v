@@ -32,6 +32,8 @@ module hfh_arb_out (
     dec_winner,
     shadow_dup,
     dec_cand_grant,
+    cand_defer,
+    h1_epoch,
     dec_out_seq,
     dec_out_skip,
     dec_out_flags,
@@ -57,6 +59,7 @@ module hfh_arb_out (
     arb_dec_seqw,
     arb_dec_time,
     arb_dec_flags,
+    arb_dec_epoch,
     arb_chk_valid,
     arb_chk_bad,
     arb_chk_channel,
@@ -72,7 +75,28 @@ module hfh_arb_out (
     arb_grant_winner,
     arb_dec_winner,
     arb_event,
-    arb_fx_event
+    arb_fx_event,
+    h1_fix,
+    fix_dec_valid,
+    fix_dec_action,
+    fix_dec_channel,
+    fix_dec_seq,
+    fix_dec_skip,
+    fix_dec_count,
+    fix_dec_plen,
+    fix_dec_poff,
+    fix_dec_moff,
+    fix_dec_lenfmt,
+    fix_dec_seqw,
+    fix_dec_time,
+    fix_dec_flags,
+    fix_dec_winner,
+    fix_chk_valid,
+    fix_chk_bad,
+    fix_chk_channel,
+    fix_chk_first,
+    fix_chk_end,
+    fix_chk_time
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -116,6 +140,8 @@ module hfh_arb_out (
   input wire [L*HFH_HANDLE_W-1:0] dec_winner;
   input wire [HFH_EV_CNT_W-1:0] shadow_dup;
   input wire dec_cand_grant;  // the candidate is granted direct
+  input wire cand_defer;  // an offer whose check is neither known good nor open
+  input wire [L-1:0] h1_epoch;
   input wire [L*HFH_SEQ_W-1:0] dec_out_seq;
   input wire [L*HFH_SKIP_W-1:0] dec_out_skip;
   input wire [L*3-1:0] dec_out_flags;
@@ -143,6 +169,7 @@ module hfh_arb_out (
   output reg [L*4-1:0] arb_dec_seqw;
   output reg [L*HFH_TS_W-1:0] arb_dec_time;
   output reg [L*3-1:0] arb_dec_flags;
+  output reg [L-1:0] arb_dec_epoch;
   output reg [L-1:0] arb_chk_valid;
   output reg [L-1:0] arb_chk_bad;
   output reg [L*HFH_CH_W-1:0] arb_chk_channel;
@@ -160,6 +187,29 @@ module hfh_arb_out (
   output reg [HFH_AM_EV_N*HFH_EV_CNT_W-1:0] arb_event;
   output reg [HFH_FX_EV_N*HFH_EV_CNT_W-1:0] arb_fx_event;
 
+  // REBUILT PACKETS
+  input wire h1_fix;  // slot 0 holds a rebuilt packet
+  output wire fix_dec_valid;
+  output wire [HFH_ACT_W-1:0] fix_dec_action;
+  output wire [HFH_CH_W-1:0] fix_dec_channel;
+  output wire [HFH_SEQ_W-1:0] fix_dec_seq;
+  output wire [HFH_SKIP_W-1:0] fix_dec_skip;
+  output wire [HFH_CNT_W-1:0] fix_dec_count;
+  output wire [HFH_PLEN_W-1:0] fix_dec_plen;
+  output wire [HFH_POFF_W-1:0] fix_dec_poff;
+  output wire [HFH_MOFF_W-1:0] fix_dec_moff;
+  output wire [3:0] fix_dec_lenfmt;
+  output wire [3:0] fix_dec_seqw;
+  output wire [HFH_TS_W-1:0] fix_dec_time;
+  output wire [2:0] fix_dec_flags;
+  output wire [HFH_HANDLE_W-1:0] fix_dec_winner;
+  output reg fix_chk_valid;
+  output wire fix_chk_bad;
+  output reg [HFH_CH_W-1:0] fix_chk_channel;
+  output reg [HFH_SEQ_W-1:0] fix_chk_first;
+  output reg [HFH_SEQ_W-1:0] fix_chk_end;
+  output reg [HFH_TS_W-1:0] fix_chk_time;
+
   // STAGE 2: DECISIONS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -175,15 +225,19 @@ module hfh_arb_out (
   reg [L*4-1:0] dec_seqw;
   reg [L*HFH_CNT_W-1:0] dec_count;
   reg [L-1:0] granted;  // direct decision or range release
+  reg [L-1:0] deferred;
 
+  // An offered shadow whose check result is unknown here is answered HOLD, so hold offers
+  // it again once the check is in and the duplicate count stays exact.
   always @* begin : b_dec_fields
     integer i;
 
-    granted = dec_direct | {{(L - 1) {1'b0}}, dec_cand_grant};
+    granted  = dec_direct | {{(L - 1) {1'b0}}, dec_cand_grant};
+    deferred = dec_shadow & {{(L - 1) {1'b0}}, h1_cand && cand_defer};
     for (i = 0; i < L; i = i + 1) begin
       if (granted[i]) begin
         dec_action[i*HFH_ACT_W+:HFH_ACT_W] = HFH_ACT_DIRECT;
-      end else if (dec_held[i]) begin
+      end else if (dec_held[i] || deferred[i]) begin
         dec_action[i*HFH_ACT_W+:HFH_ACT_W] = HFH_ACT_HOLD;
       end else if (dec_shadow[i]) begin
         dec_action[i*HFH_ACT_W+:HFH_ACT_W] = HFH_ACT_SHADOW;
@@ -211,6 +265,7 @@ module hfh_arb_out (
       arb_dec_seqw <= {(L * 4) {1'b0}};
       arb_dec_time <= {(L * HFH_TS_W) {1'b0}};
       arb_dec_flags <= {(L * 3) {1'b0}};
+      arb_dec_epoch <= {L{1'b0}};
       arb_dec_winner <= {(L * HFH_HANDLE_W) {1'b0}};
     end else begin
       arb_dec_winner <= dec_winner;
@@ -226,6 +281,7 @@ module hfh_arb_out (
       arb_dec_seqw <= dec_seqw;
       arb_dec_time <= h1_time;
       arb_dec_flags <= dec_out_flags;
+      arb_dec_epoch <= h1_epoch;
     end
   end
 
@@ -379,5 +435,56 @@ module hfh_arb_out (
       arb_fx_event <= fx_event_d;
     end
   end
+
+  // STAGE 2: REBUILT PACKETS
+  // The fix lane's decision is slot 0's registered decision, and its check result, good
+  // because the packet passed its CRC, follows one cycle later.
+  reg fix_dec_valid_q;
+  reg [HFH_SEQ_W-1:0] fix_end_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fix_dec_valid_q <= 1'b0;
+      fix_chk_valid   <= 1'b0;
+    end else if (clear) begin
+      fix_dec_valid_q <= 1'b0;
+      fix_chk_valid   <= 1'b0;
+    end else begin
+      fix_dec_valid_q <= h1_fix;
+      fix_chk_valid   <= fix_dec_valid_q && fix_dec_action == HFH_ACT_DIRECT;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fix_end_q <= {HFH_SEQ_W{1'b0}};
+      fix_chk_channel <= {HFH_CH_W{1'b0}};
+      fix_chk_first <= {HFH_SEQ_W{1'b0}};
+      fix_chk_end <= {HFH_SEQ_W{1'b0}};
+      fix_chk_time <= {HFH_TS_W{1'b0}};
+    end else begin
+      fix_end_q <= h1_end[HFH_SEQ_W-1:0];
+      fix_chk_channel <= fix_dec_channel;
+      fix_chk_first <= fix_dec_seq;
+      fix_chk_end <= fix_end_q;
+      fix_chk_time <= fix_dec_time;
+    end
+  end
+
+  assign fix_dec_valid = fix_dec_valid_q;
+  assign fix_dec_action = arb_dec_action[HFH_ACT_W-1:0];
+  assign fix_dec_channel = arb_dec_channel[HFH_CH_W-1:0];
+  assign fix_dec_seq = arb_dec_seq[HFH_SEQ_W-1:0];
+  assign fix_dec_skip = arb_dec_skip[HFH_SKIP_W-1:0];
+  assign fix_dec_count = arb_dec_count[HFH_CNT_W-1:0];
+  assign fix_dec_plen = arb_dec_plen[HFH_PLEN_W-1:0];
+  assign fix_dec_poff = arb_dec_poff[HFH_POFF_W-1:0];
+  assign fix_dec_moff = arb_dec_moff[HFH_MOFF_W-1:0];
+  assign fix_dec_lenfmt = arb_dec_lenfmt[3:0];
+  assign fix_dec_seqw = arb_dec_seqw[3:0];
+  assign fix_dec_time = arb_dec_time[HFH_TS_W-1:0];
+  assign fix_dec_flags = arb_dec_flags[2:0];
+  assign fix_chk_bad = 1'b0;
+  assign fix_dec_winner = arb_dec_winner[HFH_HANDLE_W-1:0];
 
 endmodule

@@ -17,6 +17,8 @@ module hfh_arb_res (
     h1_tag,
     h1_channel,
     h1_cand_handle,
+    h1_cand,
+    h1_cand_good,
     f1_valid,
     f1_bad,
     f1_tag,
@@ -33,6 +35,7 @@ module hfh_arb_res (
     cand_open,
     cand_line,
     cand_tag,
+    cand_defer,
     new_commit,
     new_drop,
     new_open,
@@ -74,6 +77,8 @@ module hfh_arb_res (
   input wire [L*HFH_TAG_W-1:0] h1_tag;
   input wire [L*HFH_CH_W-1:0] h1_channel;
   input wire [H_W-1:0] h1_cand_handle;
+  input wire h1_cand;  // slot 0 holds a hold candidate
+  input wire h1_cand_good;
   input wire [L-1:0] f1_valid;
   input wire [L-1:0] f1_bad;
   input wire [L*HFH_TAG_W-1:0] f1_tag;
@@ -90,6 +95,7 @@ module hfh_arb_res (
   output reg cand_open;
   output reg [HFH_LINE_W-1:0] cand_line;
   output reg [HFH_TAG_W-1:0] cand_tag;
+  output wire cand_defer;  // the candidate's check is neither known good nor open
 
   // NEW-SESSION PACKETS AND SHADOWS
   output reg [L-1:0] new_commit;  // good check of line l's new-session packet
@@ -120,7 +126,8 @@ module hfh_arb_res (
   reg [L-1:0] shadow_q;
   reg [L*HFH_LINE_W-1:0] winner_line_q;
   reg [L*H_W-1:0] winner_q;
-  reg [L*3-1:0] shadows_q;  // live shadows of the winner in record l, saturating
+  reg [L*3-1:0] shadows_q;  // shadows of the winner in record l with a good check, saturating
+  reg [L-1:0] freed_q;  // the kept packet is a shadow whose winner passed
 
   // HANDLES
   // Hold takes a handle in the cycle it sees the decision, and clears its valid bit one
@@ -192,50 +199,79 @@ module hfh_arb_res (
 
   assign kept_channel = channel_q;
   assign kept_open = open_q;
+  assign cand_defer = h1_cand && !h1_cand_good && !cand_open;
 
   // SHADOW COUNTS
-  // Every record counts the shadows of its winner whose own check has not failed. The
-  // winner's good check frees them, and they are counted as duplicates then.
+  // A shadow is a duplicate once both its winner's check and its own check have passed, and
+  // it is counted in the cycle the later of the two is applied. A record counts the shadows
+  // of its winner that passed first. A kept packet whose check is open remembers its winner,
+  // and whether that winner has passed.
   reg [L*3-1:0] shadows_d;
   reg [HFH_EV_CNT_W+1:0] dup_sum;
+  reg [L-1:0] good_now;  // slot i is decided with a check that has already passed
+  reg [L-1:0] freed_set;
+  reg [L-1:0] shadow_clear;
+  reg cand_mark;
 
   always @* begin : b_shadows
     integer r;
     integer i;
     integer m;
     reg [2:0] gain;
-    reg [2:0] loss;
+    reg [2:0] late;
     reg [3:0] sum;
+    reg shadow_of;  // open shadow m of the winner in record r
+
+    for (i = 0; i < L; i = i + 1) begin
+      good_now[i] = h1_own[i] && !h1_own_bad[i];
+    end
+    if (h1_fix || h1_cand) begin
+      good_now[0] = h1_fix || h1_cand_good;
+    end
+    cand_mark = h1_cand && dec_shadow[0] && !h1_cand_good && cand_open;
 
     dup_sum = {(HFH_EV_CNT_W + 2) {1'b0}};
+    freed_set = {L{1'b0}};
+    shadow_clear = {L{1'b0}};
+    for (m = 0; m < L; m = m + 1) begin
+      if (hit[m] && !f1_bad[m] && shadow_q[m] && freed_q[m]) begin
+        dup_sum = dup_sum + {{(HFH_EV_CNT_W + 1) {1'b0}}, 1'b1};
+      end
+    end
     for (r = 0; r < L; r = r + 1) begin
       gain = 3'd0;
-      loss = 3'd0;
+      late = 3'd0;
+      for (m = 0; m < L; m = m + 1) begin
+        shadow_of = open_q[m] && shadow_q[m] && !freed_q[m] && rec_valid[r] &&
+            winner_line_q[m*HFH_LINE_W+:HFH_LINE_W] == r[HFH_LINE_W-1:0] &&
+            winner_q[m*H_W+:H_W] == rec_handle[r*H_W+:H_W];
+        if (shadow_of && hit[m] && !f1_bad[m]) begin
+          if (fc_hit[r]) begin
+            late = late + 3'd1;
+          end else begin
+            gain = gain + 3'd1;
+          end
+        end
+        if (shadow_of && !hit[m] && fc_hit[r]) begin
+          freed_set[m] = !f1_bad[r];
+          shadow_clear[m] = f1_bad[r];
+        end
+      end
       for (i = 0; i < L; i = i + 1) begin
-        if (dec_shadow[i] && !(h1_own[i] && h1_own_bad[i]) &&
+        if (dec_shadow[i] && good_now[i] && !(i == 0 && h1_cand && cand_defer) &&
             dec_winner_line[i*HFH_LINE_W+:HFH_LINE_W] == r[HFH_LINE_W-1:0]) begin
           gain = gain + 3'd1;
         end
       end
-      for (m = 0; m < L; m = m + 1) begin
-        if (hit[m] && f1_bad[m] && shadow_q[m] && rec_valid[r] &&
-            winner_line_q[m*HFH_LINE_W+:HFH_LINE_W] == r[HFH_LINE_W-1:0] &&
-            winner_q[m*H_W+:H_W] == rec_handle[r*H_W+:H_W]) begin
-          loss = loss + 3'd1;
-        end
-      end
-      if (shadows_q[r*3+:3] > loss) begin
-        sum = {1'b0, shadows_q[r*3+:3] - loss};
-      end else begin
-        sum = 4'd0;
-      end
       if (fc_hit[r] && !f1_bad[r]) begin
-        dup_sum = dup_sum + {{(HFH_EV_CNT_W - 2) {1'b0}}, sum};
+        dup_sum = dup_sum + {{(HFH_EV_CNT_W - 2) {1'b0}}, 1'b0, shadows_q[r*3+:3]} +
+            {{(HFH_EV_CNT_W - 2) {1'b0}}, 1'b0, late};
       end
-      if (rec_set[r]) begin
-        sum = 4'd0;
+      if (fc_hit[r] || rec_set[r]) begin
+        sum = {1'b0, gain};
+      end else begin
+        sum = {1'b0, shadows_q[r*3+:3]} + {1'b0, gain};
       end
-      sum = sum + {1'b0, gain};
       shadows_d[r*3+:3] = (sum > 4'd7) ? 3'd7 : sum[2:0];
     end
     shadow_dup = (dup_sum > 5'd7) ? {HFH_EV_CNT_W{1'b1}} : dup_sum[HFH_EV_CNT_W-1:0];
@@ -250,12 +286,20 @@ module hfh_arb_res (
       own_q <= {L{1'b0}};
       fix_q <= 1'b0;
       shadows_q <= {(L * 3) {1'b0}};
+      freed_q <= {L{1'b0}};
     end else if (clear) begin
       open_q <= {L{1'b0}};
       own_q <= {L{1'b0}};
       fix_q <= 1'b0;
       shadows_q <= {(L * 3) {1'b0}};
+      freed_q <= {L{1'b0}};
     end else begin
+      freed_q <= freed_q | freed_set;
+      for (l = 0; l < L; l = l + 1) begin
+        if (line_keep[l] || (cand_mark && cand_line == l[HFH_LINE_W-1:0])) begin
+          freed_q[l] <= 1'b0;
+        end
+      end
       shadows_q <= shadows_d;
       for (l = 0; l < L; l = l + 1) begin
         if (hit[l]) begin
@@ -294,6 +338,16 @@ module hfh_arb_res (
           shadow_q[l] <= dec_shadow[l];
           winner_line_q[l*HFH_LINE_W+:HFH_LINE_W] <= dec_winner_line[l*HFH_LINE_W+:HFH_LINE_W];
           winner_q[l*H_W+:H_W] <= dec_winner[l*H_W+:H_W];
+        end
+        if (shadow_clear[l]) begin
+          shadow_q[l] <= 1'b0;
+        end
+        // An offered shadow with its check open becomes the winner's shadow in its line's
+        // kept record.
+        if (cand_mark && cand_line == l[HFH_LINE_W-1:0]) begin
+          shadow_q[l] <= 1'b1;
+          winner_line_q[l*HFH_LINE_W+:HFH_LINE_W] <= dec_winner_line[0+:HFH_LINE_W];
+          winner_q[l*H_W+:H_W] <= dec_winner[0+:H_W];
         end
       end
       own_bad_q <= h1_own_bad;

@@ -1,10 +1,11 @@
-// Per-channel sequence state, pending-winner records per line and the channel reset.
+// Per-channel sequence state, the channel reset and the state read ports of the arbiter.
 
 module hfh_arb_state (
     clk,
     rst_n,
     clear,
     read0_channel,
+    read0_session,
     read0_expect,
     read0_restore,
     read1_channel,
@@ -108,6 +109,7 @@ module hfh_arb_state (
 
   // READ PORTS
   input wire [HFH_LINES*HFH_CH_W-1:0] read0_channel;
+  input wire [HFH_LINES*HFH_SESS_W-1:0] read0_session;
   output reg [HFH_LINES*HFH_SEQ_W-1:0] read0_expect;
   output reg [HFH_LINES*HFH_SEQ_W-1:0] read0_restore;
   input wire [HFH_LINES*HFH_CH_W-1:0] read1_channel;
@@ -123,21 +125,21 @@ module hfh_arb_state (
   output reg [HFH_LINES*HFH_LANE_W-1:0] read1_lane;
   output reg [HFH_LINES-1:0] read1_resetting;
   output reg [HFH_LINES-1:0] read1_full;  // packets in the lanes at the count's limit
-  output reg [HFH_LINES*3-1:0] read1_slot_eq;
+  output wire [HFH_LINES*3-1:0] read1_slot_eq;
 
   // PENDING-WINNER RECORDS
-  output reg [HFH_LINES-1:0] rec_valid;
-  output reg [HFH_LINES*HFH_CH_W-1:0] rec_channel;
-  output reg [HFH_LINES*HFH_TAG_W-1:0] rec_tag;
-  output reg [HFH_LINES*HFH_HANDLE_W-1:0] rec_handle;
-  output reg [HFH_LINES-1:0] rec_deliver;  // direct packet, its check goes to the lane
-  output reg [HFH_LINES-1:0] rec_hold;  // released from hold, its check goes to hold
-  output reg [HFH_LINES-1:0] rec_first;  // first packet after a reset
-  output reg [HFH_LINES*HFH_SEQ_W-1:0] rec_cancel_first;
-  output reg [HFH_LINES*HFH_SEQ_W-1:0] rec_end;
-  output reg [HFH_LINES*HFH_SEQ_W-1:0] rec_restore;
-  output reg [HFH_LINES*HFH_TS_W-1:0] rec_time;
-  output reg [HFH_LINES-1:0] rec_gap;
+  output wire [HFH_LINES-1:0] rec_valid;
+  output wire [HFH_LINES*HFH_CH_W-1:0] rec_channel;
+  output wire [HFH_LINES*HFH_TAG_W-1:0] rec_tag;
+  output wire [HFH_LINES*HFH_HANDLE_W-1:0] rec_handle;
+  output wire [HFH_LINES-1:0] rec_deliver;  // direct packet, its check goes to the lane
+  output wire [HFH_LINES-1:0] rec_hold;  // released from hold, its check goes to hold
+  output wire [HFH_LINES-1:0] rec_first;  // first packet after a reset
+  output wire [HFH_LINES*HFH_SEQ_W-1:0] rec_cancel_first;
+  output wire [HFH_LINES*HFH_SEQ_W-1:0] rec_end;
+  output wire [HFH_LINES*HFH_SEQ_W-1:0] rec_restore;
+  output wire [HFH_LINES*HFH_TS_W-1:0] rec_time;
+  output wire [HFH_LINES-1:0] rec_gap;
 
   // UPDATES
   input wire [HFH_LINES-1:0] fc_hit;
@@ -209,32 +211,29 @@ module hfh_arb_state (
   reg [CHANNELS*PKT_W-1:0] count_q;
   reg [CHANNELS*HFH_LANE_W-1:0] lane_q;
 
+  // State with the header writes of the cycle before applied
+  wire [CHANNELS-1:0] valid_w;
+  wire [CHANNELS*HFH_SEQ_W-1:0] expect_w;
+  wire [CHANNELS*HFH_SESS_W-1:0] slot0_w;
+  wire [CHANNELS*HFH_SESS_W-1:0] slot1_w;
+  wire [CHANNELS*HFH_SESS_W-1:0] slot2_w;
+  wire [CHANNELS*SLOT_W-1:0] cur_w;
+  wire [CHANNELS*SLOT_W-1:0] prev_w;
+  wire [CHANNELS-1:0] prev_ok_w;
+  wire [CHANNELS*PH_W-1:0] phase_w;
+  wire [CHANNELS*SLOT_W-1:0] wait_w;
+  wire [CHANNELS-1:0] gap_w;
+  wire [CHANNELS*PKT_W-1:0] count_w;
+  wire [CHANNELS*HFH_LANE_W-1:0] lane_w;
+
   reg [CHANNELS-1:0] valid_d;
   reg [CHANNELS*HFH_SEQ_W-1:0] expect_d;
-  reg [CHANNELS*HFH_SESS_W-1:0] slot0_d;
-  reg [CHANNELS*HFH_SESS_W-1:0] slot1_d;
-  reg [CHANNELS*HFH_SESS_W-1:0] slot2_d;
   reg [CHANNELS*SLOT_W-1:0] cur_d;
   reg [CHANNELS*SLOT_W-1:0] prev_d;
   reg [CHANNELS-1:0] prev_ok_d;
   reg [CHANNELS*PH_W-1:0] phase_d;
-  reg [CHANNELS*SLOT_W-1:0] wait_d;
   reg [CHANNELS-1:0] gap_d;
   reg [CHANNELS*PKT_W-1:0] count_d;
-  reg [CHANNELS*HFH_LANE_W-1:0] lane_d;
-
-  reg [HFH_LINES-1:0] rec_valid_d;
-  reg [HFH_LINES*HFH_CH_W-1:0] rec_channel_d;
-  reg [HFH_LINES*HFH_TAG_W-1:0] rec_tag_d;
-  reg [HFH_LINES*HFH_HANDLE_W-1:0] rec_handle_d;
-  reg [HFH_LINES-1:0] rec_deliver_d;
-  reg [HFH_LINES-1:0] rec_hold_d;
-  reg [HFH_LINES-1:0] rec_first_d;
-  reg [HFH_LINES*HFH_SEQ_W-1:0] rec_cancel_first_d;
-  reg [HFH_LINES*HFH_SEQ_W-1:0] rec_end_d;
-  reg [HFH_LINES*HFH_SEQ_W-1:0] rec_restore_d;
-  reg [HFH_LINES*HFH_TS_W-1:0] rec_time_d;
-  reg [HFH_LINES-1:0] rec_gap_d;
 
   reg reset_active_q;
   reg [HFH_CH_W-1:0] reset_channel_q;
@@ -248,12 +247,98 @@ module hfh_arb_state (
   reg reset_done;
   reg reset_pending;
 
-  reg [2:0] count_up;
   reg [2:0] count_down;
   reg stat_pending;
   reg [PKT_W-1:0] stat_count;
   reg [HFH_SEQ_W-1:0] stat_value;
   reg stat_valid;
+
+  // HEADER WRITES OF THE CYCLE BEFORE
+  // Header writes are registered and applied one cycle later, so the late stage 1
+  // decisions reach only the registers of hfh_arb_wb and never the 64 entries. Every read
+  // below sees the state with them applied.
+  hfh_arb_wb #(
+      .CHANNELS(CHANNELS)
+  ) u_wb (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (clear),
+      .wr_channel     (wr_channel),
+      .wr_direct      (wr_direct),
+      .wr_fix         (wr_fix),
+      .wr_cand        (wr_cand),
+      .wr_commit      (wr_commit),
+      .wr_first       (wr_first),
+      .wr_advance     (wr_advance),
+      .wr_wait_start  (wr_wait_start),
+      .wr_sess_set    (wr_sess_set),
+      .wr_sess_cur    (wr_sess_cur),
+      .wr_sess_prev   (wr_sess_prev),
+      .wr_sess_prev_ok(wr_sess_prev_ok),
+      .wr_sess_phase  (wr_sess_phase),
+      .wr_sess_wait   (wr_sess_wait),
+      .wr_end         (wr_end),
+      .wr_session     (wr_session),
+      .valid_q        (valid_q),
+      .expect_q       (expect_q),
+      .slot0_q        (slot0_q),
+      .slot1_q        (slot1_q),
+      .slot2_q        (slot2_q),
+      .cur_q          (cur_q),
+      .prev_q         (prev_q),
+      .prev_ok_q      (prev_ok_q),
+      .phase_q        (phase_q),
+      .wait_q         (wait_q),
+      .gap_q          (gap_q),
+      .count_q        (count_q),
+      .lane_q         (lane_q),
+      .valid_w        (valid_w),
+      .expect_w       (expect_w),
+      .slot0_w        (slot0_w),
+      .slot1_w        (slot1_w),
+      .slot2_w        (slot2_w),
+      .cur_w          (cur_w),
+      .prev_w         (prev_w),
+      .prev_ok_w      (prev_ok_w),
+      .phase_w        (phase_w),
+      .wait_w         (wait_w),
+      .gap_w          (gap_w),
+      .count_w        (count_w),
+      .lane_w         (lane_w),
+      .read0_channel  (read0_channel),
+      .read0_session  (read0_session),
+      .read1_channel  (read1_channel),
+      .read1_session  (read1_session),
+      .read1_slot_eq  (read1_slot_eq)
+  );
+
+  // WRITE ENABLES
+  // One decoder per writer gives a one-hot enable over the channels, computed once.
+  reg [HFH_LINES*CHANNELS-1:0] fc_we;  // bad frame check of line l restores channel c
+  reg [HFH_LANES*CHANNELS-1:0] down_we;  // lane m finished a packet of channel c
+  reg [CHANNELS-1:0] divert_we;
+  reg [HFH_LINES*CHANNELS-1:0] new_we;  // line l's new-session check concerns channel c
+  reg [CHANNELS-1:0] clear_we;
+
+  always @* begin : b_enables
+    integer l;
+    integer m;
+    integer c;
+
+    for (c = 0; c < CHANNELS; c = c + 1) begin
+      for (l = 0; l < HFH_LINES; l = l + 1) begin
+        fc_we[l*CHANNELS+c] = fc_hit[l] && fc_bad[l] &&
+            rec_channel[l*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0];
+        new_we[l*CHANNELS+c] = kept_channel[l*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0];
+      end
+      for (m = 0; m < HFH_LANES; m = m + 1) begin
+        down_we[m*CHANNELS+c] = msg_done_valid[m] &&
+            msg_done_channel[m*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0];
+      end
+      divert_we[c] = divert_apply && divert_channel == c[HFH_CH_W-1:0];
+      clear_we[c]  = reset_done && reset_channel_q == c[HFH_CH_W-1:0];
+    end
+  end
 
   // READ PORTS
   // Each port selects its channel's fields with an indexed part-select and compares after
@@ -270,24 +355,18 @@ module hfh_arb_state (
     for (i = 0; i < HFH_LINES; i = i + 1) begin
       rd0 = read0_channel[i*HFH_CH_W+:HFH_CH_W];
       rd1 = read1_channel[i*HFH_CH_W+:HFH_CH_W];
-      read0_expect[i*HFH_SEQ_W+:HFH_SEQ_W] = expect_q[rd0*HFH_SEQ_W+:HFH_SEQ_W];
-      read1_valid[i] = valid_q[rd1];
-      read1_gap[i] = gap_q[rd1];
-      read1_cur[i*SLOT_W+:SLOT_W] = cur_q[rd1*SLOT_W+:SLOT_W];
-      read1_prev[i*SLOT_W+:SLOT_W] = prev_q[rd1*SLOT_W+:SLOT_W];
-      read1_prev_ok[i] = prev_ok_q[rd1];
-      read1_phase[i*PH_W+:PH_W] = phase_q[rd1*PH_W+:PH_W];
-      read1_wait[i*SLOT_W+:SLOT_W] = wait_q[rd1*SLOT_W+:SLOT_W];
-      read1_busy[i] = |count_q[rd1*PKT_W+:PKT_W];
-      read1_lane[i*HFH_LANE_W+:HFH_LANE_W] = lane_q[rd1*HFH_LANE_W+:HFH_LANE_W];
-      read1_slot_eq[i*3+0] = slot0_q[rd1*HFH_SESS_W+:HFH_SESS_W] ==
-          read1_session[i*HFH_SESS_W+:HFH_SESS_W];
-      read1_slot_eq[i*3+1] = slot1_q[rd1*HFH_SESS_W+:HFH_SESS_W] ==
-          read1_session[i*HFH_SESS_W+:HFH_SESS_W];
-      read1_slot_eq[i*3+2] = slot2_q[rd1*HFH_SESS_W+:HFH_SESS_W] ==
-          read1_session[i*HFH_SESS_W+:HFH_SESS_W];
+      read0_expect[i*HFH_SEQ_W+:HFH_SEQ_W] = expect_w[rd0*HFH_SEQ_W+:HFH_SEQ_W];
+      read1_valid[i] = valid_w[rd1];
+      read1_gap[i] = gap_w[rd1];
+      read1_cur[i*SLOT_W+:SLOT_W] = cur_w[rd1*SLOT_W+:SLOT_W];
+      read1_prev[i*SLOT_W+:SLOT_W] = prev_w[rd1*SLOT_W+:SLOT_W];
+      read1_prev_ok[i] = prev_ok_w[rd1];
+      read1_phase[i*PH_W+:PH_W] = phase_w[rd1*PH_W+:PH_W];
+      read1_wait[i*SLOT_W+:SLOT_W] = wait_w[rd1*SLOT_W+:SLOT_W];
+      read1_busy[i] = |count_w[rd1*PKT_W+:PKT_W];
+      read1_lane[i*HFH_LANE_W+:HFH_LANE_W] = lane_w[rd1*HFH_LANE_W+:HFH_LANE_W];
       read1_resetting[i] = reset_active_q && (rd1 == reset_channel_q);
-      read1_full[i] = count_q[rd1*PKT_W+:PKT_W] == PKT_FULL;
+      read1_full[i] = count_w[rd1*PKT_W+:PKT_W] == PKT_FULL;
       for (l = 0; l < HFH_LINES; l = l + 1) begin
         if (rec_valid[l] && rec_channel[l*HFH_CH_W+:HFH_CH_W] == rd0) begin
           read0_restore[i*HFH_SEQ_W+:HFH_SEQ_W] = rec_restore[l*HFH_SEQ_W+:HFH_SEQ_W];
@@ -300,7 +379,7 @@ module hfh_arb_state (
   always @* begin : b_reset_progress
     integer l;
 
-    reset_pending = count_q[reset_channel_q*PKT_W+:PKT_W] != {PKT_W{1'b0}};
+    reset_pending = count_w[reset_channel_q*PKT_W+:PKT_W] != {PKT_W{1'b0}};
     for (l = 0; l < HFH_LINES; l = l + 1) begin
       if (rec_valid[l] && rec_channel[l*HFH_CH_W+:HFH_CH_W] == reset_channel_q) begin
         reset_pending = 1'b1;
@@ -312,122 +391,33 @@ module hfh_arb_state (
     reset_done = reset_active_q && !reset_pending;
   end
 
-  // WRITE ENABLES
-  // One decoder per writer gives a one-hot enable over the channels, computed once.
-  reg [HFH_LINES*CHANNELS-1:0] fc_we;  // bad frame check of line l restores channel c
-  reg [HFH_LINES*CHANNELS-1:0] hdr_we;  // header i writes channel c
-  reg [HFH_LINES*CHANNELS-1:0] up_we;  // header i put a packet of channel c in the lanes
-  reg [HFH_LANES*CHANNELS-1:0] down_we;  // lane m finished a packet of channel c
-  reg [CHANNELS-1:0] divert_we;
-  reg [HFH_LINES*CHANNELS-1:0] new_we;  // line l's new-session check concerns channel c
-  reg [CHANNELS-1:0] clear_we;
-
-  always @* begin : b_enables
-    integer l;
-    integer m;
-    integer c;
-
-    for (c = 0; c < CHANNELS; c = c + 1) begin
-      for (l = 0; l < HFH_LINES; l = l + 1) begin
-        fc_we[l*CHANNELS+c] = fc_hit[l] && fc_bad[l] &&
-            rec_channel[l*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0];
-        hdr_we[l*CHANNELS+c] = wr_channel[l*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0];
-        up_we[l*CHANNELS+c] = wr_direct[l] && hdr_we[l*CHANNELS+c];
-        new_we[l*CHANNELS+c] = kept_channel[l*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0];
-      end
-      for (m = 0; m < HFH_LANES; m = m + 1) begin
-        down_we[m*CHANNELS+c] = msg_done_valid[m] &&
-            msg_done_channel[m*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0];
-      end
-      divert_we[c] = divert_apply && divert_channel == c[HFH_CH_W-1:0];
-      clear_we[c]  = reset_done && reset_channel_q == c[HFH_CH_W-1:0];
-    end
-  end
-
   // NEXT STATE
-  // Frame checks are applied before the headers, and headers in line order, so for one
-  // channel the last writer of a field wins.
+  // Diversions, frame checks and new-session checks of this cycle come after the header
+  // writes of the cycle before, as they would if those were written at once.
+  reg [PH_W-1:0] phase_now;
+
   always @* begin : b_next
     integer i;
     integer l;
     integer c;
 
-    valid_d = valid_q;
-    expect_d = expect_q;
-    slot0_d = slot0_q;
-    slot1_d = slot1_q;
-    slot2_d = slot2_q;
-    cur_d = cur_q;
-    prev_d = prev_q;
-    prev_ok_d = prev_ok_q;
-    phase_d = phase_q;
-    wait_d = wait_q;
-    gap_d = gap_q;
-    count_d = count_q;
-    lane_d = lane_q;
-    rec_valid_d = rec_valid;
-    rec_channel_d = rec_channel;
-    rec_tag_d = rec_tag;
-    rec_handle_d = rec_handle;
-    rec_deliver_d = rec_deliver;
-    rec_hold_d = rec_hold;
-    rec_first_d = rec_first;
-    rec_cancel_first_d = rec_cancel_first;
-    rec_end_d = rec_end;
-    rec_restore_d = rec_restore;
-    rec_time_d = rec_time;
-    rec_gap_d = rec_gap;
+    valid_d = valid_w;
+    expect_d = expect_w;
+    cur_d = cur_w;
+    prev_d = prev_w;
+    prev_ok_d = prev_ok_w;
+    phase_d = phase_w;
+    gap_d = gap_w;
+    count_d = count_w;
     reset_active_d = reset_active_q;
     reset_channel_d = reset_channel_q;
-    count_up = 3'd0;
     count_down = 3'd0;
-
-    // PENDING-WINNER RECORDS
-    for (l = 0; l < HFH_LINES; l = l + 1) begin
-      if (fc_hit[l]) begin
-        rec_valid_d[l] = 1'b0;
-      end
-      if (wr_set_record[l]) begin
-        rec_valid_d[l] = 1'b1;
-        rec_channel_d[l*HFH_CH_W+:HFH_CH_W] = wr_channel[l*HFH_CH_W+:HFH_CH_W];
-        rec_tag_d[l*HFH_TAG_W+:HFH_TAG_W] = wr_tag[l*HFH_TAG_W+:HFH_TAG_W];
-        rec_handle_d[l*HFH_HANDLE_W+:HFH_HANDLE_W] = wr_handle[l*HFH_HANDLE_W+:HFH_HANDLE_W];
-        rec_deliver_d[l] = wr_direct[l];
-        rec_hold_d[l] = 1'b0;
-        rec_first_d[l] = wr_first[l];
-        rec_cancel_first_d[l*HFH_SEQ_W+:HFH_SEQ_W] = wr_cancel_first[l*HFH_SEQ_W+:HFH_SEQ_W];
-        rec_end_d[l*HFH_SEQ_W+:HFH_SEQ_W] = wr_end[l*HFH_SEQ_W+:HFH_SEQ_W];
-        rec_restore_d[l*HFH_SEQ_W+:HFH_SEQ_W] = wr_restore[l*HFH_SEQ_W+:HFH_SEQ_W];
-        rec_time_d[l*HFH_TS_W+:HFH_TS_W] = wr_time[l*HFH_TS_W+:HFH_TS_W];
-        rec_gap_d[l] = wr_gap[l];
-      end
-
-      // A hold candidate released with its check open takes the record of its line.
-      if (wr_cand_record[l]) begin
-        rec_valid_d[l] = 1'b1;
-        rec_channel_d[l*HFH_CH_W+:HFH_CH_W] = wr_channel[0+:HFH_CH_W];
-        rec_tag_d[l*HFH_TAG_W+:HFH_TAG_W] = wr_cand_tag;
-        rec_handle_d[l*HFH_HANDLE_W+:HFH_HANDLE_W] = wr_handle[0+:HFH_HANDLE_W];
-        rec_deliver_d[l] = 1'b0;
-        rec_hold_d[l] = 1'b1;
-        rec_first_d[l] = 1'b0;
-        rec_cancel_first_d[l*HFH_SEQ_W+:HFH_SEQ_W] = wr_cancel_first[0+:HFH_SEQ_W];
-        rec_end_d[l*HFH_SEQ_W+:HFH_SEQ_W] = wr_end[0+:HFH_SEQ_W];
-        rec_restore_d[l*HFH_SEQ_W+:HFH_SEQ_W] = wr_restore[0+:HFH_SEQ_W];
-        rec_time_d[l*HFH_TS_W+:HFH_TS_W] = wr_time[0+:HFH_TS_W];
-        rec_gap_d[l] = wr_gap[0];
-      end
-
-      // A diverted winner ends where its lane stopped.
-      if (divert_record[l]) begin
-        rec_end_d[l*HFH_SEQ_W+:HFH_SEQ_W] = divert_value;
-      end
-    end
+    phase_now = PH_NORMAL;
 
     for (c = 0; c < CHANNELS; c = c + 1) begin
       // DIVERSIONS
-      // A diversion is applied only in a cycle without a frame check or header write of its
-      // channel, so it never meets another writer of E.
+      // A diversion is applied only in a cycle without a frame check or header of its
+      // channel in stage 1, so it never meets another writer of E.
       if (divert_we[c]) begin
         expect_d[c*HFH_SEQ_W+:HFH_SEQ_W] = divert_value;
       end
@@ -446,70 +436,30 @@ module hfh_arb_state (
 
       // NEW-SESSION CHECKS
       // Drops are applied before switches, so a good check wins over a failed one.
+      phase_now = phase_w[c*PH_W+:PH_W];
       for (l = 0; l < HFH_LINES; l = l + 1) begin
-        if (new_we[l*CHANNELS+c] && new_drop[l] && phase_q[c*PH_W+:PH_W] == PH_WAIT) begin
+        if (new_we[l*CHANNELS+c] && new_drop[l] && phase_now == PH_WAIT) begin
           phase_d[c*PH_W+:PH_W] = PH_NORMAL;
         end
       end
       for (l = 0; l < HFH_LINES; l = l + 1) begin
-        if (new_we[l*CHANNELS+c] && new_commit[l] && phase_q[c*PH_W+:PH_W] == PH_WAIT) begin
-          prev_d[c*SLOT_W+:SLOT_W] = cur_q[c*SLOT_W+:SLOT_W];
-          cur_d[c*SLOT_W+:SLOT_W] = wait_q[c*SLOT_W+:SLOT_W];
+        if (new_we[l*CHANNELS+c] && new_commit[l] && phase_now == PH_WAIT) begin
+          prev_d[c*SLOT_W+:SLOT_W] = cur_w[c*SLOT_W+:SLOT_W];
+          cur_d[c*SLOT_W+:SLOT_W] = wait_w[c*SLOT_W+:SLOT_W];
           prev_ok_d[c] = 1'b1;
           phase_d[c*PH_W+:PH_W] = PH_DRAIN;
         end
       end
 
-      // HEADERS
-      for (i = 0; i < HFH_LINES; i = i + 1) begin
-        if (hdr_we[i*CHANNELS+c] && wr_commit[i]) begin
-          expect_d[c*HFH_SEQ_W+:HFH_SEQ_W] = wr_end[i*HFH_SEQ_W+:HFH_SEQ_W];
-          gap_d[c] = wr_advance[i];
-          if (wr_first[i]) begin
-            valid_d[c] = 1'b1;
-            slot0_d[c*HFH_SESS_W+:HFH_SESS_W] = wr_session[i*HFH_SESS_W+:HFH_SESS_W];
-          end
-        end
-        if (hdr_we[i*CHANNELS+c] && wr_sess_set[i]) begin
-          cur_d[c*SLOT_W+:SLOT_W] = wr_sess_cur[i*SLOT_W+:SLOT_W];
-          prev_d[c*SLOT_W+:SLOT_W] = wr_sess_prev[i*SLOT_W+:SLOT_W];
-          prev_ok_d[c] = wr_sess_prev_ok[i];
-          phase_d[c*PH_W+:PH_W] = wr_sess_phase[i*PH_W+:PH_W];
-          wait_d[c*SLOT_W+:SLOT_W] = wr_sess_wait[i*SLOT_W+:SLOT_W];
-        end
-        if (hdr_we[i*CHANNELS+c] && wr_wait_start[i]) begin
-          case (wr_sess_wait[i*SLOT_W+:SLOT_W])
-            2'd0: slot0_d[c*HFH_SESS_W+:HFH_SESS_W] = wr_session[i*HFH_SESS_W+:HFH_SESS_W];
-            2'd1: slot1_d[c*HFH_SESS_W+:HFH_SESS_W] = wr_session[i*HFH_SESS_W+:HFH_SESS_W];
-            default: slot2_d[c*HFH_SESS_W+:HFH_SESS_W] = wr_session[i*HFH_SESS_W+:HFH_SESS_W];
-          endcase
-        end
-        if (up_we[i*CHANNELS+c]) begin
-          if (wr_cand && i == 0) begin
-            lane_d[c*HFH_LANE_W+:HFH_LANE_W] = HFH_LANE_HOLD;
-          end else if (wr_fix && i == 0) begin
-            lane_d[c*HFH_LANE_W+:HFH_LANE_W] = HFH_LANE_FIX;
-          end else begin
-            lane_d[c*HFH_LANE_W+:HFH_LANE_W] = i[HFH_LANE_W-1:0];
-          end
-        end
-      end
-
       // PACKETS IN THE LANES
-      count_up   = 3'd0;
       count_down = 3'd0;
-      for (i = 0; i < HFH_LINES; i = i + 1) begin
-        count_up = count_up + {2'd0, up_we[i*CHANNELS+c]};
-      end
       for (i = 0; i < HFH_LANES; i = i + 1) begin
         count_down = count_down + {2'd0, down_we[i*CHANNELS+c]};
       end
-      count_d[c*PKT_W+:PKT_W] = count_q[c*PKT_W+:PKT_W] + {{(PKT_W - 3) {1'b0}}, count_up} -
-          {{(PKT_W - 3) {1'b0}}, count_down};
+      count_d[c*PKT_W+:PKT_W] = count_w[c*PKT_W+:PKT_W] - {{(PKT_W - 3) {1'b0}}, count_down};
 
       // CHANNEL RESET
-      // The resetting channel's headers are discarded, so nothing above writes it when it
-      // clears.
+      // The resetting channel's headers are discarded, so no header write meets the clear.
       if (clear_we[c]) begin
         valid_d[c] = 1'b0;
         expect_d[c*HFH_SEQ_W+:HFH_SEQ_W] = {HFH_SEQ_W{1'b0}};
@@ -540,9 +490,9 @@ module hfh_arb_state (
         stat_pending = 1'b1;
       end
     end
-    stat_count = count_q[stat_channel*PKT_W+:PKT_W];
-    stat_value = expect_q[stat_channel*HFH_SEQ_W+:HFH_SEQ_W];
-    stat_valid = valid_q[stat_channel];
+    stat_count = count_w[stat_channel*PKT_W+:PKT_W];
+    stat_value = expect_w[stat_channel*HFH_SEQ_W+:HFH_SEQ_W];
+    stat_valid = valid_w[stat_channel];
   end
 
   // REGISTERS
@@ -561,18 +511,6 @@ module hfh_arb_state (
       gap_q <= {CHANNELS{1'b0}};
       count_q <= {(CHANNELS * PKT_W) {1'b0}};
       lane_q <= {(CHANNELS * HFH_LANE_W) {1'b0}};
-      rec_valid <= {HFH_LINES{1'b0}};
-      rec_channel <= {(HFH_LINES * HFH_CH_W) {1'b0}};
-      rec_tag <= {(HFH_LINES * HFH_TAG_W) {1'b0}};
-      rec_handle <= {(HFH_LINES * HFH_HANDLE_W) {1'b0}};
-      rec_deliver <= {HFH_LINES{1'b0}};
-      rec_hold <= {HFH_LINES{1'b0}};
-      rec_first <= {HFH_LINES{1'b0}};
-      rec_cancel_first <= {(HFH_LINES * HFH_SEQ_W) {1'b0}};
-      rec_end <= {(HFH_LINES * HFH_SEQ_W) {1'b0}};
-      rec_restore <= {(HFH_LINES * HFH_SEQ_W) {1'b0}};
-      rec_time <= {(HFH_LINES * HFH_TS_W) {1'b0}};
-      rec_gap <= {HFH_LINES{1'b0}};
       reset_active_q <= 1'b0;
       reset_channel_q <= {HFH_CH_W{1'b0}};
       clear_valid_q <= 1'b0;
@@ -590,7 +528,6 @@ module hfh_arb_state (
       gap_q <= {CHANNELS{1'b0}};
       count_q <= {(CHANNELS * PKT_W) {1'b0}};
       lane_q <= {(CHANNELS * HFH_LANE_W) {1'b0}};
-      rec_valid <= {HFH_LINES{1'b0}};
       reset_active_q <= 1'b0;
       clear_valid_q <= 1'b0;
       stat_expect_q <= {HFH_SEQ_W{1'b0}};
@@ -598,29 +535,17 @@ module hfh_arb_state (
     end else begin
       valid_q <= valid_d;
       expect_q <= expect_d;
-      slot0_q <= slot0_d;
-      slot1_q <= slot1_d;
-      slot2_q <= slot2_d;
+      slot0_q <= slot0_w;
+      slot1_q <= slot1_w;
+      slot2_q <= slot2_w;
       cur_q <= cur_d;
       prev_q <= prev_d;
       prev_ok_q <= prev_ok_d;
       phase_q <= phase_d;
-      wait_q <= wait_d;
+      wait_q <= wait_w;
       gap_q <= gap_d;
       count_q <= count_d;
-      lane_q <= lane_d;
-      rec_valid <= rec_valid_d;
-      rec_channel <= rec_channel_d;
-      rec_tag <= rec_tag_d;
-      rec_handle <= rec_handle_d;
-      rec_deliver <= rec_deliver_d;
-      rec_hold <= rec_hold_d;
-      rec_first <= rec_first_d;
-      rec_cancel_first <= rec_cancel_first_d;
-      rec_end <= rec_end_d;
-      rec_restore <= rec_restore_d;
-      rec_time <= rec_time_d;
-      rec_gap <= rec_gap_d;
+      lane_q <= lane_w;
       reset_active_q <= reset_active_d;
       reset_channel_q <= reset_channel_d;
       clear_valid_q <= reset_done;
@@ -635,6 +560,41 @@ module hfh_arb_state (
       };
     end
   end
+
+  // PENDING-WINNER RECORDS
+  hfh_arb_rec u_rec (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (clear),
+      .fc_hit          (fc_hit),
+      .wr_channel      (wr_channel),
+      .wr_direct       (wr_direct),
+      .wr_set_record   (wr_set_record),
+      .wr_first        (wr_first),
+      .wr_tag          (wr_tag),
+      .wr_handle       (wr_handle),
+      .wr_cancel_first (wr_cancel_first),
+      .wr_end          (wr_end),
+      .wr_restore      (wr_restore),
+      .wr_time         (wr_time),
+      .wr_gap          (wr_gap),
+      .wr_cand_record  (wr_cand_record),
+      .wr_cand_tag     (wr_cand_tag),
+      .divert_record   (divert_record),
+      .divert_value    (divert_value),
+      .rec_valid       (rec_valid),
+      .rec_channel     (rec_channel),
+      .rec_tag         (rec_tag),
+      .rec_handle      (rec_handle),
+      .rec_deliver     (rec_deliver),
+      .rec_hold        (rec_hold),
+      .rec_first       (rec_first),
+      .rec_cancel_first(rec_cancel_first),
+      .rec_end         (rec_end),
+      .rec_restore     (rec_restore),
+      .rec_time        (rec_time),
+      .rec_gap         (rec_gap)
+  );
 
   // E READ AND WAKE-UPS
   // The writers of a cycle are registered with their channels and decoded in the next
@@ -661,7 +621,7 @@ module hfh_arb_state (
       end
       waker_q[2*HFH_LINES+:HFH_LANES] <= msg_done_valid;
       waker_q[WAKERS-1] <= divert_apply;
-      exp_value <= expect_q[exp_channel*HFH_SEQ_W+:HFH_SEQ_W];
+      exp_value <= expect_w[exp_channel*HFH_SEQ_W+:HFH_SEQ_W];
     end
   end
 
@@ -687,13 +647,21 @@ module hfh_arb_state (
   end
 
   // SESSION READ
+  // While a switch drains, E still counts the old session, so the read returns the
+  // previous slot until the start grant makes the phase normal.
   reg [HFH_SESS_W-1:0] sess_value;
+  reg [SLOT_W-1:0] sess_slot;
 
   always @* begin : b_session
-    case (cur_q[sess_rd_channel*SLOT_W+:SLOT_W])
-      2'd0: sess_value = slot0_q[sess_rd_channel*HFH_SESS_W+:HFH_SESS_W];
-      2'd1: sess_value = slot1_q[sess_rd_channel*HFH_SESS_W+:HFH_SESS_W];
-      default: sess_value = slot2_q[sess_rd_channel*HFH_SESS_W+:HFH_SESS_W];
+    if (phase_w[sess_rd_channel*PH_W+:PH_W] == PH_DRAIN) begin
+      sess_slot = prev_w[sess_rd_channel*SLOT_W+:SLOT_W];
+    end else begin
+      sess_slot = cur_w[sess_rd_channel*SLOT_W+:SLOT_W];
+    end
+    case (sess_slot)
+      2'd0: sess_value = slot0_w[sess_rd_channel*HFH_SESS_W+:HFH_SESS_W];
+      2'd1: sess_value = slot1_w[sess_rd_channel*HFH_SESS_W+:HFH_SESS_W];
+      default: sess_value = slot2_w[sess_rd_channel*HFH_SESS_W+:HFH_SESS_W];
     endcase
   end
 

@@ -1,10 +1,10 @@
 [gold]
 verilog_defaults -add -Igold
-read_verilog gold/hfh_arb_cmp.v gold/hfh_arb_fields.v gold/hfh_arb_forward.v gold/hfh_arb_decide.v gold/hfh_arb_state.v gold/hfh_arb_out.v gold/hfh_arb_res.v gold/hfh_arb_admit.v gold/hfh_arb.v
+read_verilog gold/hfh_arb_cmp.v gold/hfh_arb_fields.v gold/hfh_arb_forward.v gold/hfh_arb_decide_hdr.v gold/hfh_arb_decide.v gold/hfh_arb_rec.v gold/hfh_arb_wb.v gold/hfh_arb_state.v gold/hfh_arb_out.v gold/hfh_arb_res.v gold/hfh_arb_admit.v gold/hfh_arb_epoch.v gold/hfh_arb_stage1.v gold/hfh_arb.v
 
 [gate]
 verilog_defaults -add -Igate
-read_verilog gate/hfh_arb_cmp.v gate/hfh_arb_fields.v gate/hfh_arb_forward.v gate/hfh_arb_decide.v gate/hfh_arb_state.v gate/hfh_arb_out.v gate/hfh_arb_res.v gate/hfh_arb_admit.v gate/hfh_arb.v
+read_verilog gate/hfh_arb_cmp.v gate/hfh_arb_fields.v gate/hfh_arb_forward.v gate/hfh_arb_decide_hdr.v gate/hfh_arb_decide.v gate/hfh_arb_rec.v gate/hfh_arb_wb.v gate/hfh_arb_state.v gate/hfh_arb_out.v gate/hfh_arb_res.v gate/hfh_arb_admit.v gate/hfh_arb_epoch.v gate/hfh_arb_stage1.v gate/hfh_arb.v
 
 # The proof starts from reset, because the two designs differ in a reset value that is
 # never read, and from any other state they do differ. The wrapper holds reset in the
@@ -46,6 +46,7 @@ module arb_start (
     arb_dec_seqw,
     arb_dec_time,
     arb_dec_flags,
+    arb_dec_epoch,
     arb_chk_valid,
     arb_chk_bad,
     arb_chk_channel,
@@ -130,6 +131,7 @@ module arb_start (
     msg_admit_divert,
     msg_admit_index,
     msg_admit_channel,
+    msg_admit_follow,
     hold_chan_busy
 );
   `include "hfh_defs.vh"
@@ -168,6 +170,7 @@ module arb_start (
   output wire [L*4-1:0] arb_dec_seqw;
   output wire [L*HFH_TS_W-1:0] arb_dec_time;
   output wire [L*3-1:0] arb_dec_flags;
+  output wire [L-1:0] arb_dec_epoch;
   output wire [L-1:0] arb_chk_valid;
   output wire [L-1:0] arb_chk_bad;
   output wire [L*HFH_CH_W-1:0] arb_chk_channel;
@@ -252,6 +255,7 @@ module arb_start (
   input wire [HFH_LANES-1:0] msg_admit_divert;
   input wire [HFH_LANES*HFH_CNT_W-1:0] msg_admit_index;
   input wire [HFH_LANES*HFH_CH_W-1:0] msg_admit_channel;
+  input wire [HFH_LANES-1:0] msg_admit_follow;
   input wire [HFH_CHANNELS-1:0] hold_chan_busy;
   reg started = 1'b0;
   always @(posedge clk) started <= 1'b1;
@@ -291,6 +295,7 @@ module arb_start (
       .arb_dec_seqw(arb_dec_seqw),
       .arb_dec_time(arb_dec_time),
       .arb_dec_flags(arb_dec_flags),
+      .arb_dec_epoch(arb_dec_epoch),
       .arb_chk_valid(arb_chk_valid),
       .arb_chk_bad(arb_chk_bad),
       .arb_chk_channel(arb_chk_channel),
@@ -375,6 +380,7 @@ module arb_start (
       .msg_admit_divert(msg_admit_divert),
       .msg_admit_index(msg_admit_index),
       .msg_admit_channel(msg_admit_channel),
+      .msg_admit_follow(msg_admit_follow),
       .hold_chan_busy(hold_chan_busy)
   );
 endmodule

@@ -73,6 +73,7 @@ package arb_ref_pkg;
   typedef struct {
     bit valid;
     bit divert;
+    bit follow;
     int unsigned index;
     bit [5:0] channel;
   } admit_t;
@@ -93,6 +94,7 @@ package arb_ref_pkg;
     bit [2:0] flags;
     bit [9:0] handle;
     bit [9:0] winner;
+    bit epoch;
   } dec_t;
 
   typedef struct {
@@ -145,6 +147,10 @@ package arb_ref_pkg;
     bit recovered;
     bit [9:0] handle;
     bit failed;  // its bad check has been applied
+    int lane;
+    bit follow;  // reported as following a diversion of its channel
+    bit follow_ok;  // decided before the E write of an earlier diversion on its lane
+    int slot;  // a follow that needs the write slot: -1 not known yet, 0 no, 1 yes
     int unsigned index;  // first message not admitted, for a diversion
     longint unsigned from;  // first step that may write the diversion
   } lane_entry_t;
@@ -190,6 +196,7 @@ package arb_ref_pkg;
     bit new_waiting[CHANNELS];
     bit draining[CHANNELS];  // switch committed, old session still held
     int new_open[CHANNELS];  // new-session packets whose check is open or good
+    bit epoch[CHANNELS];  // diversion epoch
 
     // Line records
     bit rec_open[LINES];
@@ -205,6 +212,9 @@ package arb_ref_pkg;
     longint unsigned rec_restore[LINES];
     longint unsigned rec_time[LINES];
     bit rec_saved_gap[LINES];
+    bit rec_keep_e[LINES];  // a diversion wrote E over this winner, so its bad check restores nothing
+    bit [9:0] rec_closed_handle[LINES];  // a winner record closed by the check of a step
+    longint unsigned rec_closed_step[LINES];
 
     // Hold side: ready handles, kept packets, busy bits
     handle_step_t hdl_steps[SOURCES][$];
@@ -218,12 +228,16 @@ package arb_ref_pkg;
     // Lanes: direct packets waiting for their admission report, and diversions waiting for
     // their write of E
     lane_entry_t lane_fifo[LANES][$];
-    lane_entry_t divert_q[$];
+    lane_entry_t divert_q[LANES][$];  // diversion reports waiting for a write slot
+    bit [63:0] report_next;  // channels with a diversion report in the next cycle
     int cleared_channel;  // channel whose reset completes in this cycle, or -1
+    int clear_shown;  // channel of arb_chan_clear_valid in this cycle, whose diversions are dropped
     bit [9:0] winners_good[$];  // winners whose good check was applied in this cycle
+    bit [9:0] dup_wait[$];  // shadows of a good winner whose own check is open
     bit touched[CHANNELS];  // a header, candidate or winner check of the channel in stage 1
     longint unsigned e_early[CHANNELS];  // E as the read port shows it in the next cycle
     bit valid_early[CHANNELS];
+    bit [79:0] session_early[CHANNELS];  // the same for the session read port
 
     // Recovery-line filter
     bit [63:0] rec_open_req;
@@ -253,6 +267,7 @@ package arb_ref_pkg;
     int total_actions[4];
     int total_grants[4];
     longint unsigned wake_before[CHANNELS];
+    bit wake_write[CHANNELS];  // E written by a diversion, even with its own value
     longint unsigned now;
 
     function new();
@@ -288,13 +303,20 @@ package arb_ref_pkg;
         new_session[c] = '0;
         draining[c] = 0;
         new_open[c] = 0;
+        epoch[c] = 0;
         record_prev1[c] = 0;
         record_prev2[c] = 0;
         hold_decided[c] = 0;
       end
-      for (int l = 0; l < LINES; l++) rec_open[l] = 0;
+      for (int l = 0; l < LINES; l++) begin
+        rec_open[l] = 0;
+        rec_closed_step[l] = '1;
+      end
       for (int l = 0; l < LANES; l++) lane_fifo[l].delete();
-      divert_q.delete();
+      for (int l = 0; l < LANES; l++) divert_q[l].delete();
+      report_next = '0;
+      clear_shown = -1;
+      dup_wait.delete();
       kept.delete();
       for (int g = 0; g < SOURCES; g++) begin
         handle_step_t h;
@@ -313,6 +335,7 @@ package arb_ref_pkg;
         wake_before[c] = wake_view(c);
         valid_early[c] = 0;
         touched[c] = 0;
+        wake_write[c] = 0;
       end
     endfunction
 
@@ -435,6 +458,22 @@ package arb_ref_pkg;
       return v;
     endfunction
 
+    // Stage 1 sees a packet of the channel in the lanes while a diversion or follow report of
+    // the channel arrives or waits, because the lane may be done with the packet before E' is
+    // written.
+    function bit [63:0] in_flight();
+      bit [63:0] v;
+      v = '0;
+      for (int l = 0; l < LANES; l++) foreach (divert_q[l][i]) v[divert_q[l][i].channel] = 1'b1;
+      return v;
+    endfunction
+
+    function bit in_lanes_seen(int ch);
+      if (in_lanes[ch] > 0 || report_next[ch]) return 1;
+      for (int l = 0; l < LANES; l++) foreach (divert_q[l][i]) if (divert_q[l][i].channel == ch) return 1;
+      return 0;
+    endfunction
+
     function void count_event(int ev);
       cycle_events[ev]++;
       total_events[ev]++;
@@ -459,6 +498,10 @@ package arb_ref_pkg;
       e.recovered = recovered;
       e.handle = handle;
       e.failed = 0;
+      e.lane = lane;
+      e.follow = 0;
+      e.follow_ok = 0;
+      e.slot = -1;
       e.index = 0;
       e.from = 0;
       lane_fifo[lane].push_back(e);
@@ -497,7 +540,8 @@ package arb_ref_pkg;
             kept[i].shadow = 0;
             kept[i].retry = now + 4;
           end else begin
-            count_event(EV_DUPLICATE);
+            if (kept[i].check == 1) count_event(EV_DUPLICATE);
+            else dup_wait.push_back(kept[i].handle);
             kept.delete(i);
           end
         end
@@ -506,6 +550,13 @@ package arb_ref_pkg;
 
     function void kept_check(bit [9:0] handle, bit bad);
       int i;
+      foreach (dup_wait[j]) begin
+        if (dup_wait[j] == handle) begin
+          if (!bad) count_event(EV_DUPLICATE);
+          dup_wait.delete(j);
+          break;
+        end
+      end
       i = kept_find(handle);
       if (i < 0) return;
       if (bad) kept.delete(i);
@@ -542,11 +593,21 @@ package arb_ref_pkg;
             if (rec_role[line] != ROLE_BEAT) begin
               for (int l = 0; l < LANES; l++)
                 foreach (lane_fifo[l][i]) if (lane_fifo[l][i].handle == rec_handle[line]) lane_fifo[l][i].failed = 1;
-              foreach (divert_q[i]) if (divert_q[i].handle == rec_handle[line]) divert_q[i].failed = 1;
+              for (int l = 0; l < LANES; l++)
+                foreach (divert_q[l][i]) if (divert_q[l][i].handle == rec_handle[line]) divert_q[l][i].failed = 1;
             end
-            gap_pending[ch] = rec_saved_gap[line];
-            if (rec_first[line]) valid[ch] = 0;
-            else expect_seq[ch] = rec_restore[line];
+            if (rec_first[line]) begin
+              // no state, so no session switch either
+              valid[ch] = 0;
+              new_waiting[ch] = 0;
+              draining[ch] = 0;
+              new_open[ch] = 0;
+              foreach (kept[j]) if (kept[j].channel == ch) kept[j].new_session = 0;
+            end
+            if (!rec_keep_e[line]) begin
+              gap_pending[ch] = rec_saved_gap[line];
+              if (!rec_first[line]) expect_seq[ch] = rec_restore[line];
+            end
           end
           // A good winner's shadows are counted after every check of the cycle, so a shadow
           // failing in the same cycle counts nothing.
@@ -562,11 +623,16 @@ package arb_ref_pkg;
         end
         default: ;
       endcase
+      if (rec_role[line] == ROLE_WINNER || rec_role[line] == ROLE_HOLD_WINNER) begin
+        rec_closed_handle[line] = rec_handle[line];
+        rec_closed_step[line] = now;
+      end
       rec_open[line] = 0;
     endfunction
 
     // A held new-session packet's check commits the switch or drops the spare slot.
     function void session_check(int ch, bit bad);
+      if (!valid[ch]) return;
       if (!bad && new_waiting[ch]) begin
         prev_session[ch] = cur_session[ch];
         prev_ok[ch] = 1;
@@ -599,6 +665,7 @@ package arb_ref_pkg;
       d.flags = {src == 3 || src == FIX, 2'b00};
       d.handle = 0;
       d.winner = 0;
+      d.epoch = epoch[ch];
       return d;
     endfunction
 
@@ -628,7 +695,7 @@ package arb_ref_pkg;
 
       rec_free = (src == FIX) || !rec_open[src];
       keep_ok = rec_free && hdl_ready(src, t);
-      way_clear = !pending(ch) && !(in_lanes[ch] > 0 && last_lane[ch] != src) &&
+      way_clear = !pending(ch) && !(in_lanes_seen(ch) && last_lane[ch] != src) &&
                   in_lanes[ch] < LANE_LIMIT;
       lane_owner = winner_line(ch);
       overlap = lane_owner >= 0 && rec_role[lane_owner] != ROLE_BEAT &&
@@ -778,6 +845,7 @@ package arb_ref_pkg;
         rec_restore[src] = e;
         rec_time[src] = h.time_stamp;
         rec_saved_gap[src] = gap_pending[ch];
+        rec_keep_e[src] = 0;
       end
       if (deliver || take) begin
         expect_seq[ch] = fin;
@@ -827,7 +895,7 @@ package arb_ref_pkg;
         end
       end else if (k.start) begin
         if (!draining[ch]) g.action = ACT_DISCARD;
-        else if (!pending(ch) && in_lanes[ch] == 0) begin
+        else if (!pending(ch) && !in_lanes_seen(ch)) begin
           g.action = ACT_DIRECT;
           g.seq = s;
           g.skip = k.index;
@@ -845,10 +913,17 @@ package arb_ref_pkg;
           gap_pending[ch] = 1;
         end
       end else if (!is_before(ch, e, fin)) begin
+        // A shadow offered with its check open needs that check still to come on its line.
+        line = -1;
+        for (int l = 0; l < LINES; l++)
+          if (rec_open[l] && rec_role[l] == ROLE_HELD && rec_handle[l] == k.handle) line = l;
         if (owner >= 0 && rec_role[owner] != ROLE_BEAT && !rec_first[owner] &&
             is_before(ch, rec_d[owner], fin)) begin
-          g.action = ACT_SHADOW;
-          g.winner = rec_handle[owner];
+          if (!k.good && line < 0) g.action = ACT_HOLD;
+          else begin
+            g.action = ACT_SHADOW;
+            g.winner = rec_handle[owner];
+          end
         end else count_event(EV_DUPLICATE);
       end else if (!is_before(ch, e, s)) begin
         // An offer with its check open goes only while its line's check is still to come.
@@ -856,7 +931,7 @@ package arb_ref_pkg;
         for (int l = 0; l < LINES; l++)
           if (rec_open[l] && rec_role[l] == ROLE_HELD && rec_handle[l] == k.handle) line = l;
         if (!k.good && line < 0) g.action = ACT_HOLD;
-        else if (!pending(ch) && !(in_lanes[ch] > 0 && last_lane[ch] != HOLD_LANE) &&
+        else if (!pending(ch) && !(in_lanes_seen(ch) && last_lane[ch] != HOLD_LANE) &&
                  in_lanes[ch] < LANE_LIMIT) begin
           g.action = ACT_DIRECT;
           g.seq = e;
@@ -871,6 +946,7 @@ package arb_ref_pkg;
             rec_end[line] = fin;
             rec_restore[line] = e;
             rec_saved_gap[line] = gap_pending[ch];
+            rec_keep_e[line] = 0;
           end
           expect_seq[ch] = fin;
           gap_pending[ch] = 0;
@@ -895,51 +971,127 @@ package arb_ref_pkg;
     endfunction
 
     // ADMISSION REPORTS
-    // A diversion is written two cycles after its report, and later while stage 1 writes E of
-    // the channel. One is written per cycle, lowest lane first.
+    // Every diversion report, leading or follow, waits for a write slot two or more cycles
+    // later. A lane's reports take slots in report order, one slot per cycle, lowest lane
+    // first.
     function void admit(longint unsigned t, int lane, admit_t a);
       lane_entry_t p;
       if (lane_fifo[lane].size() == 0) return;
       p = lane_fifo[lane].pop_front();
-      if (!a.divert || p.failed) return;
+      if (!a.divert) return;
       p.index = a.index;
+      p.follow = a.follow;
       p.from = t + 2;
-      divert_q.push_back(p);
+      divert_q[lane].push_back(p);
     endfunction
 
-    // Written at the end of cycle t, so not while a header or candidate of the channel is in
-    // stage 0 or 1 of t, or the check of the channel's pending winner is in stage 1 of t.
+    // The rest of a diverted packet stays in hold from message index. A pending winner's
+    // record ends there, so its bad check cancels only what the lane delivered.
+    function void divert_rest(lane_entry_t p, int unsigned index, longint unsigned visible);
+      int ch, owner;
+      bit open;
+      longint unsigned back;
+      ch = p.channel;
+      back = (p.first + index) & mask(ch);
+      owner = winner_line(ch);
+      open = owner >= 0 && rec_role[owner] != ROLE_BEAT && rec_handle[owner] == p.handle;
+      if (open) rec_end[owner] = back;
+      kept_add(p.handle, ch, back, p.count - index, open ? 0 : 1, p.recovered, 0, 0, 0, visible);
+      kept[$].index = index;
+    endfunction
+
+    // The slot is taken at the end of cycle t, so not while a header or candidate of the
+    // channel is in stage 0 or 1 of t, or a check is in stage 1 of t on a line whose record
+    // names the channel as pending winner.
     function void divert_write(longint unsigned t, hdr_t hdr[SOURCES], cand_t cand);
       lane_entry_t p;
-      int ch, owner;
+      int ch, owner, lane;
       longint unsigned back;
       bit busy_stage0;
-      while (divert_q.size() > 0 && divert_q[0].failed) void'(divert_q.pop_front());
-      if (divert_q.size() == 0 || divert_q[0].from > t) return;
-      ch = divert_q[0].channel;
-      busy_stage0 = cand.valid && cand.channel == ch;
-      for (int g = 0; g < SOURCES; g++) if (hdr[g].valid && hdr[g].channel == ch) busy_stage0 = 1;
-      if (busy_stage0 || touched[ch]) return;
-      p = divert_q.pop_front();
+      retire_follows();
+      lane = -1;
+      for (int l = 0; l < LANES && lane < 0; l++) begin
+        if (divert_q[l].size() == 0 || divert_q[l][0].from > t) continue;
+        ch = divert_q[l][0].channel;
+        busy_stage0 = cand.valid && cand.channel == ch;
+        for (int g = 0; g < SOURCES; g++) if (hdr[g].valid && hdr[g].channel == ch) busy_stage0 = 1;
+        if (!busy_stage0 && !touched[ch] && ch != cleared_channel) lane = l;
+      end
+      if (lane < 0) return;
+      p = divert_q[lane].pop_front();
+      ch = p.channel;
+
+      // A follow moves only its record end. One whose packet was decided after the last
+      // write of its lane counts as a leading diversion from its skip.
+      if (p.follow && p.follow_ok) begin
+        if (!p.failed) divert_rest(p, p.index, t + 2);
+        retire_follows();
+        return;
+      end
+      if (p.failed) return;
+      epoch[ch] = !epoch[ch];
       back = (p.first + p.index) & mask(ch);
       expect_seq[ch] = back;
+      wake_write[ch] = 1'b1;
       owner = winner_line(ch);
-      if (owner >= 0 && rec_role[owner] != ROLE_BEAT && rec_handle[owner] == p.handle)
-        rec_end[owner] = back;
+      if (owner == p.lane && !(rec_role[owner] != ROLE_BEAT && rec_handle[owner] == p.handle))
+        rec_keep_e[owner] = 1'b1;
+      if (p.lane < LINES) begin
+        foreach (lane_fifo[p.lane][i]) if (lane_fifo[p.lane][i].channel == ch) lane_fifo[p.lane][i].follow_ok = 1;
+        foreach (divert_q[p.lane][i]) if (divert_q[p.lane][i].channel == ch) divert_q[p.lane][i].follow_ok = 1;
+      end
+      divert_rest(p, p.index, t + 2);
+      retire_follows();
+    endfunction
 
-      // the rest of the packet stays in hold
-      kept_add(p.handle, ch, back, p.count - p.index,
-               (owner >= 0 && rec_handle[owner] == p.handle) ? 0 : 1, p.recovered, 0, 0, 0, t + 2);
-      kept[$].index = p.index;
+    // A follow whose packet is no longer the pending winner retires without the slot, at the
+    // head of its lane or right behind the leading diversion it follows. Whether it needs the
+    // slot is judged once, on the records before the stage 1 writes of the cycle, so a record
+    // whose check the previous step applied still counts.
+    function bit follow_retires(int l, int i, bit is_follow);
+      lane_entry_t p;
+      p = divert_q[l][i];
+      if (!p.follow || !is_follow) return 0;
+      if (p.slot < 0) begin
+        p.slot = 0;
+        for (int r = 0; r < LINES; r++) begin
+          if (rec_open[r] && rec_role[r] != ROLE_BEAT && rec_handle[r] == p.handle) p.slot = 1;
+          if (rec_closed_step[r] + 1 == now && rec_closed_handle[r] == p.handle) p.slot = 1;
+        end
+        divert_q[l][i].slot = p.slot;
+      end
+      return p.slot == 0;
+    endfunction
+
+    function void retire_follows();
+      for (int l = 0; l < LANES; l++) begin
+        while (divert_q[l].size() > 0) begin
+          lane_entry_t head, next;
+          bit lead_waits;
+          head = divert_q[l][0];
+          if (follow_retires(l, 0, head.follow_ok)) begin
+            void'(divert_q[l].pop_front());
+            if (!head.failed) divert_rest(head, head.index, now + 2);
+            continue;
+          end
+          if (divert_q[l].size() < 2) break;
+          next = divert_q[l][1];
+          lead_waits = !head.failed && head.channel == next.channel && !(head.follow && head.follow_ok);
+          if (!follow_retires(l, 1, next.follow_ok || lead_waits)) break;
+          divert_q[l].delete(1);
+          if (!next.failed) divert_rest(next, next.index, now + 2);
+        end
+      end
     endfunction
 
     // ONE CYCLE, in the order the arbiter applies it
     function void step(longint unsigned t, hdr_t hdr[SOURCES], fc_t fc[LINES], cand_t cand,
                        bit quiesce, bit [5:0] done_channel[$], admit_t admits[LANES],
-                       bit reset_request, int reset_request_channel);
+                       admit_t admits_next[LANES], bit reset_request, int reset_request_channel);
       event_t ev;
       bit was_active;
       bit own[LINES];
+      bit [63:0] flight;
       now = t;
       for (int c = 0; c < CHANNELS; c++) wake_before[c] = wake_view(c);
       for (int e = 0; e < EV_N; e++) cycle_events[e] = 0;
@@ -959,6 +1111,7 @@ package arb_ref_pkg;
         new_waiting[reset_channel] = 0;
         draining[reset_channel] = 0;
         new_open[reset_channel] = 0;
+        epoch[reset_channel] = 0;
         for (int i = kept.size() - 1; i >= 0; i--) if (kept[i].channel == reset_channel) kept.delete(i);
         reset_active = 0;
         cl.due = t + 1;
@@ -967,21 +1120,37 @@ package arb_ref_pkg;
       end
 
       foreach (done_channel[j]) in_lanes[done_channel[j]]--;
+      report_next = '0;
+      for (int l = 0; l < LANES; l++)
+        if (admits_next[l].valid && admits_next[l].divert) report_next[admits_next[l].channel] = 1'b1;
+      // The last waiting diversion or follow of a channel that leaves at the end of t wakes
+      // hold in t + 1, so it offers again what was held meanwhile. One that retires in the
+      // cycle of its report never waited.
+      flight = in_flight();
+      if (clear_shown >= 0)
+        for (int l = 0; l < LANES; l++)
+          for (int i = divert_q[l].size() - 1; i >= 0; i--)
+            if (divert_q[l][i].channel == clear_shown) divert_q[l].delete(i);
+      clear_shown = cleared_channel;
       for (int l = 0; l < LANES; l++) if (admits[l].valid) admit(t, l, admits[l]);
       divert_write(t, hdr, cand);
+      flight &= ~in_flight();
+      for (int c = 0; c < CHANNELS; c++) if (flight[c]) wake_write[c] = 1'b1;
 
       // writes at the end of cycle t: arb_wake and the E read port show them in t + 1
       for (int c = 0; c < CHANNELS; c++) begin
-        if (wake_view(c) != wake_before[c] || (c == cleared_channel)) begin
+        if (wake_view(c) != wake_before[c] || c == cleared_channel || wake_write[c]) begin
           wake_t w;
           w.due = t + 1;
           w.channel = c[5:0];
           wake_q.push_back(w);
         end
         wake_before[c] = wake_view(c);
+        wake_write[c] = 0;
         touched[c] = 0;
         e_early[c] = expect_seq[c];
         valid_early[c] = valid[c];
+        session_early[c] = draining[c] ? prev_session[c] : cur_session[c];
       end
 
       if (reset_request && !was_active) begin

@@ -835,11 +835,13 @@ task automatic test_rec_filter();
   idle(15);
 
   // session read, one cycle after the channel is given
+  session_random = 0;
   sess_rd_channel = 7;
   tick();
   tick();
   checks++;
   if (sess_rd_session !== S3) fail($sformatf("session read %h, expected %h", sess_rd_session, S3));
+  session_random = 1;
   req_chan_open = '1;
   model.rec_open_req = '1;
   if (model.total_unmatched != 1)
@@ -1036,6 +1038,420 @@ task automatic test_divert();
   offer_kept(44, 18, ACT_DIRECT, 18, 3, 3'b000);
   idle(15);
   check_stat(44, 1, 21);
+endtask
+
+// DIVERSION EPOCH
+// Heartbeats behind E on lines R and recovery keep a header of the channel in stages 0 and
+// 1, so a waiting diversion takes no write slot.
+task automatic hold_slot(int ch, int cycles);
+  for (int n = 0; n < cycles; n++) begin
+    void'(send((n % 2 == 0) ? LR : LREC, KIND_HEARTBEAT, ch, S1, 1, 0, 0, 0));
+    tick();
+  end
+endtask
+
+function automatic void plan_divert(int line, int ch, int unsigned index);
+  divert_t d;
+  d.channel = ch[5:0];
+  d.index = index;
+  divert_plan[line].push_back(d);
+endfunction
+
+task automatic check_followed(int want);
+  checks++;
+  if (followed != want) fail($sformatf("%0d follow reports, expected %0d", followed, want));
+endtask
+
+// A diverted packet and the packets of its channel decided direct behind it on its lane.
+task automatic test_divert_follow();
+  data(LA, 51, S1, 90, 10);
+  idle(15);
+
+  // one follower
+  plan_divert(LA, 51, 2);
+  data(LA, 51, S1, 100, 5, 0, 0);
+  expect_dec(LA, ACT_DIRECT, 100, 0, 3'b000, 0);
+  tick();
+  fork
+    hold_slot(51, 12);
+    begin
+      idle(2);
+      data(LA, 51, S1, 105, 2, 0, 0);
+      expect_dec(LA, ACT_DIRECT, 105, 0, 3'b000, 0);
+    end
+  join
+  idle(4);
+  check_stat(51, 1, 102);
+  check_followed(1);
+  data(LA, 51, S1, 107, 2, 0, 0);
+  expect_dec(LA, ACT_HOLD, 107, 0, 3'b000, 1);
+  idle(15);
+  offer_kept(51, 102, ACT_DIRECT, 102, 2, 3'b000);
+  offer_kept(51, 105, ACT_DIRECT, 105, 0, 3'b000);
+  offer_kept(51, 107, ACT_DIRECT, 107, 0, 3'b000);
+  check_stat(51, 1, 109);
+
+  // three followers, one of them with a skip
+  plan_divert(LA, 51, 1);
+  data(LA, 51, S1, 109, 3, 0, 0);
+  expect_dec(LA, ACT_DIRECT, 109, 0, 3'b000, 1);
+  tick();
+  fork
+    hold_slot(51, 18);
+    begin
+      idle(2);
+      data(LA, 51, S1, 112, 2, 0, 0);
+      expect_dec(LA, ACT_DIRECT, 112, 0, 3'b000, 1);
+      idle(3);
+      data(LA, 51, S1, 113, 4, 0, 0);
+      expect_dec(LA, ACT_DIRECT, 114, 1, 3'b000, 1);
+      idle(3);
+      data(LA, 51, S1, 117, 1, 0, 0);
+      expect_dec(LA, ACT_DIRECT, 117, 0, 3'b000, 1);
+    end
+  join
+  idle(4);
+  check_stat(51, 1, 110);
+  check_followed(4);
+  offer_kept(51, 110, ACT_DIRECT, 110, 1, 3'b000);
+  offer_kept(51, 112, ACT_DIRECT, 112, 0, 3'b000);
+  offer_kept(51, 114, ACT_DIRECT, 114, 1, 3'b000);
+  offer_kept(51, 117, ACT_DIRECT, 117, 0, 3'b000);
+  idle(15);
+  check_stat(51, 1, 118);
+
+  // the next packet carries the epoch back and runs as usual
+  data(LA, 51, S1, 118, 2, 0, 0);
+  expect_dec(LA, ACT_DIRECT, 118, 0, 3'b000, 0);
+  idle(15);
+  check_followed(4);
+  check_stat(51, 1, 120);
+endtask
+
+// A follower that is the pending winner fails after the diversion wrote E. Its cancel is
+// empty, and E stays at the diversion.
+task automatic test_follow_cancel();
+  bit [3:0] tag;
+  data(LA, 52, S1, 90, 10);
+  idle(15);
+  plan_divert(LA, 52, 2);
+  data(LA, 52, S1, 100, 5, 0, 0);
+  expect_dec(LA, ACT_DIRECT, 100, 0, 3'b000, 0);
+  idle(3);
+  tag = send(LA, KIND_DATA, 52, S1, 105, 3, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 105, 0, 3'b000, 0);
+  idle(15);
+  check_stat(52, 1, 102);
+  if (stat_state[2] !== 1'b1) fail("follower with its check open is not the pending winner");
+  check_followed(1);
+  check_line(LA, tag, 1);
+  expect_chk(LA, 1, 105, 105);
+  idle(15);
+  check_stat(52, 1, 102);
+  offer_kept(52, 102, ACT_DIRECT, 102, 2, 3'b000);
+  check_stat(52, 1, 105);
+  data(LA, 52, S1, 105, 3, 0, 0);
+  expect_dec(LA, ACT_DIRECT, 105, 0, 3'b000, 1);
+  idle(15);
+  check_stat(52, 1, 108);
+endtask
+
+// Leading diversions whose reports are ignored. An ignored diversion keeps the epoch, so the
+// lane follows the channel's next packet, and the arbiter takes that report as leading from
+// the packet's skip.
+task automatic test_divert_ignored();
+  bit [3:0] tag;
+  data(LA, 53, S1, 90, 10);
+  idle(15);
+
+  // the winner fails while its diversion waits for a slot: E returns to d
+  plan_divert(LA, 53, 2);
+  tag = send(LA, KIND_DATA, 53, S1, 100, 5, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 100, 0, 3'b000, 0);
+  tick();
+  fork
+    hold_slot(53, 14);
+    begin
+      idle(8);
+      check_line(LA, tag, 1);
+      expect_chk(LA, 1, 100, 105);
+    end
+  join
+  idle(6);
+  check_stat(53, 1, 100);
+  data(LA, 53, S1, 100, 5, 0, 0);
+  expect_dec(LA, ACT_DIRECT, 100, 0, 3'b000, 0);
+  idle(15);
+  check_followed(1);
+  check_stat(53, 1, 100);
+  offer_kept(53, 100, ACT_DIRECT, 100, 0, 3'b000);
+  idle(15);
+  check_stat(53, 1, 105);
+
+  // its own check failed with its header
+  plan_divert(LA, 53, 1);
+  data(LA, 53, S1, 105, 3, 1, 0);
+  expect_dec(LA, ACT_DIRECT, 105, 0, 3'b000, 1);
+  expect_chk(LA, 1, 105, 108);
+  idle(15);
+  check_stat(53, 1, 105);
+  data(LA, 53, S1, 105, 3, 0, 0);
+  expect_dec(LA, ACT_DIRECT, 105, 0, 3'b000, 1);
+  idle(15);
+  check_followed(2);
+  check_stat(53, 1, 105);
+  offer_kept(53, 105, ACT_DIRECT, 105, 0, 3'b000);
+  idle(15);
+  check_stat(53, 1, 108);
+
+  // a packet decided after the bad check while the ignored diversion still waits
+  plan_divert(LA, 53, 1);
+  tag = send(LA, KIND_DATA, 53, S1, 108, 4, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 108, 0, 3'b000, 0);
+  tick();
+  fork
+    hold_slot(53, 20);
+    begin
+      idle(5);
+      check_line(LA, tag, 1);
+      expect_chk(LA, 1, 108, 112);
+      idle(3);
+      data(LA, 53, S1, 108, 2, 0, 0);
+      expect_dec(LA, ACT_DIRECT, 108, 0, 3'b000, 0);
+    end
+  join
+  idle(6);
+  check_followed(3);
+  check_stat(53, 1, 108);
+  offer_kept(53, 108, ACT_DIRECT, 108, 0, 3'b000);
+  idle(15);
+  check_stat(53, 1, 110);
+
+  // the next packet carries the other epoch and runs as usual
+  data(LA, 53, S1, 110, 2, 0, 0);
+  expect_dec(LA, ACT_DIRECT, 110, 0, 3'b000, 1);
+  idle(15);
+  check_stat(53, 1, 112);
+  check_followed(3);
+endtask
+
+// Channel resets clear the epoch, the lane marks and a diversion waiting for its slot.
+task automatic test_divert_reset();
+  data(LA, 54, S1, 90, 10);
+  idle(15);
+  plan_divert(LA, 54, 3);
+  data(LA, 54, S1, 100, 5, 0, 0);
+  expect_dec(LA, ACT_DIRECT, 100, 0, 3'b000, 0);
+  idle(15);
+  check_stat(54, 1, 103);
+  channel_reset(54);
+  tick();
+  while (!(model.clear_q.size() > 0 && model.clear_q[0].due == cycle)) tick();
+  data(LA, 54, S1, 500, 2, 0, 0);
+  expect_dec(LA, ACT_DIRECT, 500, 0, 3'b010, 0);
+  idle(15);
+  check_stat(54, 1, 502);
+  check_followed(0);
+
+  // the reset completes while the diversion still waits for its slot
+  plan_divert(LA, 54, 1);
+  data(LA, 54, S1, 502, 4, 0, 0);
+  expect_dec(LA, ACT_DIRECT, 502, 0, 3'b000, 0);
+  idle(2);
+  channel_reset(54);
+  hold_slot(54, 40);
+  idle(6);
+  check_stat(54, 0);
+  data(LA, 54, S1, 600, 2, 0, 0);
+  expect_dec(LA, ACT_DIRECT, 600, 0, 3'b010, 0);
+  idle(15);
+  check_stat(54, 1, 602);
+  check_followed(0);
+endtask
+
+// While a diversion waits for its slot, its lane may already be done with the packet. The
+// channel's next packet on another line is held, and one on the same line follows.
+task automatic test_divert_busy();
+  data(LA, 56, S1, 90, 10);
+  idle(15);
+  lat_min = 1;
+  lat_max = 1;
+  plan_divert(LB, 56, 0);
+  data(LB, 56, S1, 100, 1, 0, 0);
+  expect_dec(LB, ACT_DIRECT, 100, 0, 3'b000, 0);
+  tick();
+  fork
+    hold_slot(56, 16);
+    begin
+      idle(7);
+      checks++;
+      if (model.in_lanes[56] != 0) fail("diverted packet not done before the next header");
+      data(LA, 56, S1, 100, 4, 0, 0);
+      expect_dec(LA, ACT_HOLD, 100, 0, 3'b000, 0);
+    end
+  join
+  idle(6);
+  check_stat(56, 1, 100);
+  offer_kept(56, 100, ACT_DIRECT, 100, 0, 3'b000);
+  offer_kept(56, 100, ACT_DISCARD);
+  idle(15);
+  check_stat(56, 1, 104);
+
+  // the same line goes direct and follows
+  plan_divert(LB, 56, 1);
+  data(LB, 56, S1, 104, 3, 0, 0);
+  expect_dec(LB, ACT_DIRECT, 104, 0, 3'b000, 1);
+  tick();
+  fork
+    hold_slot(56, 16);
+    begin
+      idle(6);
+      data(LB, 56, S1, 107, 2, 0, 0);
+      expect_dec(LB, ACT_DIRECT, 107, 0, 3'b000, 1);
+    end
+  join
+  idle(6);
+  check_followed(1);
+  check_stat(56, 1, 105);
+  offer_kept(56, 105, ACT_DIRECT, 105, 1, 3'b000);
+  offer_kept(56, 107, ACT_DIRECT, 107, 0, 3'b000);
+  idle(15);
+  check_stat(56, 1, 109);
+  lat_min = 3;
+  lat_max = 8;
+endtask
+
+// A heartbeat beyond E moves E while a diversion waits for its slot, and the diversion then
+// moves it back. The skipped span is left to hold as a range before the next packet.
+task automatic test_divert_heartbeat();
+  data(LA, 58, S1, 90, 10);
+  idle(15);
+  plan_divert(LA, 58, 2);
+  data(LA, 58, S1, 100, 5, 0, 0);
+  expect_dec(LA, ACT_DIRECT, 100, 0, 3'b000, 0);
+  tick();
+  fork
+    hold_slot(58, 12);
+    begin
+      idle(4);
+      void'(send(LB, KIND_HEARTBEAT, 58, S1, 110, 0, 0, 0));
+      expect_dec(LB, ACT_DISCARD);
+    end
+  join
+  idle(6);
+  check_stat(58, 1, 102);
+  offer_kept(58, 102, ACT_DIRECT, 102, 2, 3'b000);
+  idle(15);
+  check_stat(58, 1, 105);
+  data(LA, 58, S1, 110, 2, 0, 0);
+  expect_dec(LA, ACT_HOLD, 110, 0, 3'b000, 1);
+  idle(15);
+  release_expect(58, 110, ACT_DIRECT);
+  offer_kept(58, 110, ACT_DIRECT, 110, 0, 3'b001);
+  idle(15);
+  check_stat(58, 1, 112);
+endtask
+
+// A shadow offered with its check open counts DUPLICATE once both checks are good.
+task automatic check_duplicates(int from, int want);
+  idle(3);
+  checks++;
+  if (duplicates_seen - from != want)
+    fail($sformatf("%0d duplicates counted, expected %0d", duplicates_seen - from, want));
+endtask
+
+task automatic shadow_open(int ch, longint unsigned seq, bit winner_first, bit shadow_bad);
+  bit [3:0] tag_held, tag_winner;
+  int from;
+  tag_held = send(LB, KIND_DATA, ch, S1, seq + 4, 2, 0, -1);
+  expect_dec(LB, ACT_HOLD, seq + 4, 0, 3'b000);
+  idle(4);
+  tag_winner = send(LA, KIND_DATA, ch, S1, seq, 6, 0, -1);
+  expect_dec(LA, ACT_DIRECT, seq, 0, 3'b000);
+  idle(4);
+  from = duplicates_seen;
+  offer(ch, kept_handle(ch, seq + 4), seq + 4, 2, 0, 0);
+  expect_grant(ACT_SHADOW);
+  wait_slot0();
+  idle(4);
+  if (winner_first) begin
+    check_line(LA, tag_winner, 0);
+    check_duplicates(from, 0);
+    check_line(LB, tag_held, shadow_bad);
+  end else begin
+    check_line(LB, tag_held, shadow_bad);
+    check_duplicates(from, 0);
+    check_line(LA, tag_winner, 0);
+  end
+  check_duplicates(from, shadow_bad ? 0 : 1);
+  idle(15);
+endtask
+
+task automatic test_shadow_count();
+  bit [3:0] tag_held, tag_winner;
+  data(LA, 57, S1, 90, 10);
+  idle(15);
+  shadow_open(57, 100, 1, 1);
+  shadow_open(57, 106, 1, 0);
+  shadow_open(57, 112, 0, 0);
+  shadow_open(57, 118, 0, 1);
+  check_stat(57, 1, 124);
+
+  // an offer with hold_cand_good 0 whose check was already applied is held, not shadowed
+  tag_held = send(LB, KIND_DATA, 57, S1, 128, 2, 0, -1);
+  expect_dec(LB, ACT_HOLD, 128, 0, 3'b000);
+  idle(4);
+  tag_winner = send(LA, KIND_DATA, 57, S1, 124, 6, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 124, 0, 3'b000);
+  idle(4);
+  check_line(LB, tag_held, 0);
+  idle(4);
+  offer(57, kept_handle(57, 128), 128, 2, 0, 0);
+  expect_grant(ACT_HOLD);
+  wait_slot0();
+  idle(4);
+  check_line(LA, tag_winner, 0);
+  idle(6);
+  offer_kept(57, 128, ACT_DISCARD);
+  check_stat(57, 1, 130);
+endtask
+
+// The session read port shows the old session while a switch drains.
+task automatic check_session(int ch, bit [79:0] want);
+  session_random = 0;
+  sess_rd_channel = ch[5:0];
+  tick();
+  tick();
+  checks++;
+  if (sess_rd_session !== want)
+    fail($sformatf("channel %0d: session read %h, expected %h", ch, sess_rd_session, want));
+  session_random = 1;
+endtask
+
+task automatic test_session_read();
+  bit [3:0] tag;
+  data(LA, 55, S1, 10, 2);
+  idle(15);
+  check_session(55, S1);
+  data(LB, 55, S1, 20, 2);
+  expect_dec(LB, ACT_HOLD, 20, 0, 3'b000);
+  idle(4);
+  tag = send(LA, KIND_DATA, 55, S2, 1, 3, 0, -1);
+  expect_dec(LA, ACT_HOLD, 1, 0, 3'b010);
+  idle(15);
+  check_session(55, S1);
+  check_line(LA, tag, 0);
+  idle(4);
+  check_session(55, S1);
+  release_expect(55, 20, ACT_DIRECT);
+  check_session(55, S1);
+  offer_kept(55, 20, ACT_DIRECT, 20, 0, 3'b001);
+  idle(15);
+  check_session(55, S1);
+  session_start(55, 1);
+  check_session(55, S2);
+  idle(15);
+  check_stat(55, 1, 4);
 endtask
 
 // A rebuilt header and a hold candidate waiting in the same free cycles take turns.
@@ -1271,6 +1687,14 @@ task automatic run_test(string name);
     "arb_heartbeat_hold": test_heartbeat_hold();
     "arb_no_handle": test_no_handle();
     "arb_lane_limit": test_lane_limit();
+    "arb_divert_follow": test_divert_follow();
+    "arb_follow_cancel": test_follow_cancel();
+    "arb_divert_ignored": test_divert_ignored();
+    "arb_divert_reset": test_divert_reset();
+    "arb_divert_busy": test_divert_busy();
+    "arb_shadow_count": test_shadow_count();
+    "arb_divert_heartbeat": test_divert_heartbeat();
+    "arb_session_read": test_session_read();
     "arb_random_1": test_random(3000, 0);
     "arb_random_2": test_random(3000, 0);
     "arb_random_3": test_random(3000, 0);

@@ -129,7 +129,9 @@ module tb_arb;
   logic [5:0] msg_admit_divert;
   logic [6*16-1:0] msg_admit_index;
   logic [6*6-1:0] msg_admit_channel;
+  logic [5:0] msg_admit_follow;
   logic [63:0] hold_chan_busy;
+  wire [L-1:0] arb_dec_epoch;
 
   hfh_arb dut (
       .clk(clk),
@@ -249,6 +251,8 @@ module tb_arb;
       .msg_admit_divert(msg_admit_divert),
       .msg_admit_index(msg_admit_index),
       .msg_admit_channel(msg_admit_channel),
+      .msg_admit_follow(msg_admit_follow),
+      .arb_dec_epoch(arb_dec_epoch),
       .hold_chan_busy(hold_chan_busy)
   );
 
@@ -294,6 +298,7 @@ module tb_arb;
     longint unsigned seq;
     int skip;  // -1 when not checked
     int flags;  // -1 when not checked
+    int epoch;  // -1 when not checked
   } hand_dec_t;
   hand_dec_t hand_dec[S][$];
   typedef struct {
@@ -334,6 +339,12 @@ module tb_arb;
 
   int wakes_seen;
 
+  // Session read port, on the channel of the E read
+  bit session_random;
+  bit session_armed;
+  bit [79:0] session_want;
+  int session_reads;
+
   // Message unit model: direct packets per lane until done
   typedef struct {
     bit [5:0] channel;
@@ -343,9 +354,11 @@ module tb_arb;
     longint unsigned finish;
     longint unsigned admit_at;
     bit admitted;
+    longint unsigned admit_cycle;  // cycle of its admission report
     bit checked;
     bit bad;
     longint unsigned checked_at;
+    bit epoch;
   } lane_pkt_t;
   lane_pkt_t lane_q[LANES][$];
   longint unsigned lane_finish[LANES];
@@ -356,6 +369,10 @@ module tb_arb;
   } divert_t;
   divert_t divert_plan[LANES][$];
   admit_t cur_admit[LANES];
+  admit_t next_admit[LANES];  // planned a cycle ahead, because stage 1 sees a report at once
+  bit mark_valid[L][64];  // the lane diverted a packet of the channel
+  bit mark_epoch[L][64];
+  int followed;
   int lat_min;
   int lat_max;
   int divert_pct;
@@ -365,6 +382,7 @@ module tb_arb;
   int direct_seen;
   int res_seen;
   int grant_seen;
+  int duplicates_seen;  // DUPLICATE as the arbiter counted it
   int diverted;
 
   // RANDOM
@@ -435,7 +453,8 @@ module tb_arb;
   task automatic score_decision(int g, bit v, bit [1:0] action, bit [5:0] channel, bit [63:0] seq,
                                 bit [15:0] skip, bit [15:0] count, bit [10:0] plen, bit [2:0] poff,
                                 bit [7:0] moff, bit [3:0] lenfmt, bit [3:0] seqw, bit [63:0] stamp,
-                                bit [2:0] flags, bit [9:0] handle, bit [9:0] winner);
+                                bit [2:0] flags, bit [9:0] handle, bit [9:0] winner,
+                                bit epoch);
     while (model.dec_q[g].size() > 0 && model.dec_q[g][0].due < cycle) begin
       fail($sformatf("source %0d: decision due at %0d missing", g, model.dec_q[g][0].due));
       void'(model.dec_q[g].pop_front());
@@ -465,6 +484,9 @@ module tb_arb;
       end else if (e.action == ACT_SHADOW && winner !== e.winner) begin
         fail($sformatf("source %0d ch %0d: SHADOW winner %0d, expected %0d", g, e.channel, winner,
                        e.winner));
+      end else if (g < L && epoch !== e.epoch) begin
+        fail($sformatf("source %0d ch %0d: %s epoch %b, expected %b", g, e.channel,
+                       act_name(e.action), epoch, e.epoch));
       end
     end else if (v !== 1'b0) begin
       fail($sformatf("source %0d: unexpected decision %s ch %0d seq %0d", g, act_name(action),
@@ -483,6 +505,8 @@ module tb_arb;
                (h.skip >= 0 && skip !== h.skip[15:0]) || (h.flags >= 0 && flags !== h.flags[2:0])))
         fail($sformatf("source %0d: hand check: seq %0d skip %0d flags %b, expected %0d %0d %b", g,
                        seq, skip, flags, h.seq, h.skip, h.flags[2:0]));
+      else if (h.epoch >= 0 && epoch !== h.epoch[0])
+        fail($sformatf("source %0d: hand check: epoch %b, expected %0d", g, epoch, h.epoch));
     end
   endtask
 
@@ -616,9 +640,9 @@ module tb_arb;
     line = "";
     for (int l = 0; l < L; l++) begin
       if (arb_dec_valid[l] === 1'b1)
-        line = {line, $sformatf(" dec%0d %s ch%0d s%0d k%0d f%b h%0d", l, act_name(arb_dec_action[l*2+:2]),
+        line = {line, $sformatf(" dec%0d %s ch%0d s%0d k%0d f%b h%0d e%b", l, act_name(arb_dec_action[l*2+:2]),
                                 arb_dec_channel[l*6+:6], arb_dec_seq[l*64+:64], arb_dec_skip[l*16+:16],
-                                arb_dec_flags[l*3+:3], arb_dec_handle[l*10+:10])};
+                                arb_dec_flags[l*3+:3], arb_dec_handle[l*10+:10], arb_dec_epoch[l])};
       if (arb_chk_valid[l] === 1'b1) line = {line, $sformatf(" chk%0d bad%0d", l, arb_chk_bad[l])};
     end
     if (fix_dec_valid === 1'b1)
@@ -632,7 +656,8 @@ module tb_arb;
                               arb_grant_seq, arb_grant_skip, arb_grant_flags)};
     if (arb_wake !== '0) line = {line, $sformatf(" wake %h", arb_wake)};
     if (msg_done_valid !== '0) line = {line, $sformatf(" done %b", msg_done_valid)};
-    if (msg_admit_valid !== '0) line = {line, $sformatf(" admit %b div %b", msg_admit_valid, msg_admit_divert)};
+    if (msg_admit_valid !== '0)
+      line = {line, $sformatf(" admit %b div %b fol %b", msg_admit_valid, msg_admit_divert, msg_admit_follow)};
     if (hold_cand_valid === 1'b1 && hold_cand_ready === 1'b1)
       line = {line, $sformatf(" cand ch%0d rel%0d s%0d", hold_cand_channel, hold_cand_release, hold_cand_seq)};
     for (int l = 0; l < L; l++)
@@ -653,18 +678,20 @@ module tb_arb;
                      arb_dec_seq[l*64+:64], arb_dec_skip[l*16+:16], arb_dec_count[l*16+:16],
                      arb_dec_plen[l*11+:11], arb_dec_poff[l*3+:3], arb_dec_moff[l*8+:8],
                      arb_dec_lenfmt[l*4+:4], arb_dec_seqw[l*4+:4], arb_dec_time[l*64+:64],
-                     arb_dec_flags[l*3+:3], arb_dec_handle[l*10+:10], arb_dec_winner[l*10+:10]);
+                     arb_dec_flags[l*3+:3], arb_dec_handle[l*10+:10], arb_dec_winner[l*10+:10],
+                     arb_dec_epoch[l]);
       score_check(l, arb_chk_valid[l], arb_chk_bad[l], arb_chk_channel[l*6+:6],
                   arb_chk_first[l*64+:64], arb_chk_end[l*64+:64], arb_chk_time[l*64+:64]);
     end
     score_decision(FIX, fix_dec_valid, fix_dec_action, fix_dec_channel, fix_dec_seq, fix_dec_skip,
                    fix_dec_count, fix_dec_plen, fix_dec_poff, fix_dec_moff, fix_dec_lenfmt,
-                   fix_dec_seqw, fix_dec_time, fix_dec_flags, fix_dec_handle, fix_dec_winner);
+                   fix_dec_seqw, fix_dec_time, fix_dec_flags, fix_dec_handle, fix_dec_winner, 1'b0);
     score_check(FIX, fix_chk_valid, fix_chk_bad, fix_chk_channel, fix_chk_first, fix_chk_end,
                 fix_chk_time);
     score_results();
     score_grant();
     score_wake();
+    if (!$isunknown(arb_event[EV_DUPLICATE*3+:3])) duplicates_seen += int'(arb_event[EV_DUPLICATE*3+:3]);
 
     // E read: the value before the writes of the cycle the channel was given
     if (exp_armed) begin
@@ -673,6 +700,13 @@ module tb_arb;
       if (arb_exp_value !== exp_want)
         fail($sformatf("arb_exp_value %0d of channel %0d, expected %0d", arb_exp_value,
                        hold_exp_channel, exp_want));
+    end
+    if (session_armed) begin
+      checks++;
+      session_reads++;
+      if (sess_rd_session !== session_want)
+        fail($sformatf("sess_rd_session %h of channel %0d, expected %h", sess_rd_session,
+                       sess_rd_channel, session_want));
     end
 
     // counter events
@@ -713,7 +747,7 @@ module tb_arb;
 
   // MESSAGE UNIT MODEL
   function automatic void lane_push(int l, bit [5:0] channel, bit [9:0] handle, int unsigned count,
-                                    int unsigned skip, bit checked);
+                                    int unsigned skip, bit checked, bit epoch = 0);
     lane_pkt_t p;
     direct_seen++;
     p.channel = channel;
@@ -727,9 +761,11 @@ module tb_arb;
     lane_finish[l] = p.finish;
     p.admit_at = cycle + 1 + urand(2);
     p.admitted = 0;
+    p.admit_cycle = 0;
     p.checked = checked;
     p.bad = 0;
     p.checked_at = cycle;
+    p.epoch = epoch;
     lane_q[l].push_back(p);
   endfunction
 
@@ -753,9 +789,11 @@ module tb_arb;
         dec_seen++;
         if (arb_dec_action[l*2+:2] == ACT_DIRECT)
           lane_push(l, arb_dec_channel[l*6+:6], arb_dec_handle[l*10+:10], arb_dec_count[l*16+:16],
-                    arb_dec_skip[l*16+:16], 0);
+                    arb_dec_skip[l*16+:16], 0, arb_dec_epoch[l]);
       end
     end
+    if (arb_chan_clear_valid === 1'b1)
+      for (int l = 0; l < L; l++) mark_valid[l][arb_chan_clear_channel] = 0;
     if (fix_chk_valid === 1'b1) lane_checked(FIX, fix_chk_bad);
     if (fix_dec_valid === 1'b1) begin
       dec_seen++;
@@ -790,51 +828,81 @@ module tb_arb;
   endtask
 
 
+  // A line lane diverts the rest of a packet when its buffer fills, and then every later
+  // packet of the channel with the same epoch whole. Lanes 4 and 5 wait instead.
   task automatic lanes_admit();
+    cur_admit = next_admit;
     msg_admit_valid = '0;
     msg_admit_divert = '0;
+    msg_admit_follow = '0;
     msg_admit_index = '0;
     msg_admit_channel = '0;
     for (int l = 0; l < LANES; l++) begin
-      cur_admit[l].valid = 0;
-      cur_admit[l].divert = 0;
-      cur_admit[l].index = 0;
-      cur_admit[l].channel = 0;
+      msg_admit_valid[l] = cur_admit[l].valid;
+      msg_admit_divert[l] = cur_admit[l].divert;
+      msg_admit_follow[l] = cur_admit[l].follow;
+      msg_admit_index[l*16+:16] = 16'(cur_admit[l].index);
+      msg_admit_channel[l*6+:6] = cur_admit[l].channel;
+    end
+    lanes_plan(cycle + 1);
+  endtask
+
+  // A line lane diverts the rest of a packet when its buffer fills, and then every later
+  // packet of the channel with the same epoch whole. Lanes 4 and 5 wait instead.
+  function automatic void lanes_plan(longint unsigned at);
+    for (int l = 0; l < LANES; l++) begin
+      next_admit[l].valid = 0;
+      next_admit[l].divert = 0;
+      next_admit[l].follow = 0;
+      next_admit[l].index = 0;
+      next_admit[l].channel = 0;
       foreach (lane_q[l][i]) begin
         if (!lane_q[l][i].admitted) begin
-          if (lane_q[l][i].admit_at <= cycle) begin
+          if (lane_q[l][i].admit_at <= at) begin
+            lane_pkt_t p;
+            p = lane_q[l][i];
             lane_q[l][i].admitted = 1;
-            cur_admit[l].valid = 1;
-            cur_admit[l].index = lane_q[l][i].count;
-            cur_admit[l].channel = lane_q[l][i].channel;
-            if (divert_plan[l].size() > 0 && divert_plan[l][0].channel == lane_q[l][i].channel) begin
-              divert_t d;
-              d = divert_plan[l].pop_front();
-              cur_admit[l].divert = 1;
-              cur_admit[l].index = d.index;
-              diverted++;
-            end else if (urand(100) < divert_pct && lane_q[l][i].count > lane_q[l][i].skip) begin
-              // a full lane buffer at a random message the lane was to deliver
-              cur_admit[l].divert = 1;
-              cur_admit[l].index = lane_q[l][i].skip + urand(lane_q[l][i].count - lane_q[l][i].skip);
-              diverted++;
+            lane_q[l][i].admit_cycle = at;
+            next_admit[l].valid = 1;
+            next_admit[l].index = p.count;
+            next_admit[l].channel = p.channel;
+            if (l < L && mark_valid[l][p.channel] && mark_epoch[l][p.channel] == p.epoch) begin
+              next_admit[l].divert = 1;
+              next_admit[l].follow = 1;
+              next_admit[l].index = p.skip;
+              followed++;
+            end else begin
+              if (l < L) mark_valid[l][p.channel] = 0;
+              if (divert_plan[l].size() > 0 && divert_plan[l][0].channel == p.channel) begin
+                divert_t d;
+                d = divert_plan[l].pop_front();
+                next_admit[l].divert = 1;
+                next_admit[l].index = d.index;
+                diverted++;
+              end else if (l < L && urand(100) < divert_pct && p.count > p.skip) begin
+                // a full lane buffer at a random message the lane was to deliver
+                next_admit[l].divert = 1;
+                next_admit[l].index = p.skip + urand(p.count - p.skip);
+                diverted++;
+              end
+              if (l < L && next_admit[l].divert) begin
+                mark_valid[l][p.channel] = 1;
+                mark_epoch[l][p.channel] = p.epoch;
+              end
             end
-            msg_admit_valid[l] = 1'b1;
-            msg_admit_divert[l] = cur_admit[l].divert;
-            msg_admit_index[l*16+:16] = 16'(cur_admit[l].index);
-            msg_admit_channel[l*6+:6] = cur_admit[l].channel;
           end
           break;
         end
       end
     end
-  endtask
+  endfunction
 
   task automatic lanes_done(ref bit [5:0] done_channels[$]);
     msg_done_valid = '0;
     msg_done_channel = '0;
     for (int l = 0; l < LANES; l++) begin
-      if (lane_q[l].size() > 0 && lane_q[l][0].checked && lane_q[l][0].admitted && !lane_stop[l] &&
+      if (lane_q[l].size() > 0 && lane_q[l][0].checked && lane_q[l][0].admitted &&
+          lane_q[l][0].admit_cycle < cycle && !lane_stop[l] &&
           cycle >= lane_q[l][0].finish && cycle >= lane_q[l][0].checked_at + 1 + lane_q[l][0].bad) begin
         lane_pkt_t p;
         p = lane_q[l].pop_front();
@@ -981,6 +1049,9 @@ module tb_arb;
     hold_exp_channel = exp_channel_next;
     exp_armed = rst_n && !clear && model.valid_early[exp_channel_next];
     exp_want = model.e_early[exp_channel_next];
+    if (session_random) sess_rd_channel = exp_channel_next;
+    session_armed = session_random && rst_n && !clear && model.valid_early[sess_rd_channel];
+    session_want = model.session_early[sess_rd_channel];
     hold_offer_auto();
     cand_offer = cand_q.size() > 0 && cand_inflight.size() == 0;
     hold_cand_valid = cand_offer;
@@ -1077,7 +1148,7 @@ module tb_arb;
     stat_lanes = model.in_lanes[stat_next];
     stat_resetting = model.reset_active && model.reset_channel == stat_next;
     if (rst_n && !clear) begin
-      model.step(cycle, hdr, cur_fc, cand, quiesce, done_channels, cur_admit, cur_reset,
+      model.step(cycle, hdr, cur_fc, cand, quiesce, done_channels, cur_admit, next_admit, cur_reset,
                  cur_reset_channel);
       if (cand.valid) cand_inflight.push_back(cand);
     end
@@ -1217,13 +1288,14 @@ module tb_arb;
   endfunction
 
   function automatic void expect_dec(int line, bit [1:0] action, longint unsigned seq = 0,
-                                     int skip = -1, int flags = -1);
+                                     int skip = -1, int flags = -1, int epoch = -1);
     hand_dec_t h;
     h.due = cycle + 2;
     h.action = action;
     h.seq = seq;
     h.skip = skip;
     h.flags = flags;
+    h.epoch = epoch;
     hand_dec[line].push_back(h);
   endfunction
 
@@ -1236,6 +1308,7 @@ module tb_arb;
     h.seq = seq;
     h.skip = skip;
     h.flags = flags;
+    h.epoch = -1;
     hand_dec[FIX].push_back(h);
   endfunction
 
@@ -1248,6 +1321,7 @@ module tb_arb;
     h.seq = seq;
     h.skip = skip;
     h.flags = flags;
+    h.epoch = -1;
     hand_grant.push_back(h);
   endfunction
 
@@ -1307,6 +1381,9 @@ module tb_arb;
       lane_finish[l] = 0;
       divert_plan[l].delete();
     end
+    for (int l = 0; l < L; l++)
+      for (int c = 0; c < 64; c++) mark_valid[l][c] = 0;
+    for (int l = 0; l < LANES; l++) next_admit[l].valid = 0;
     for (int l = 0; l < L; l++) begin
       fc_sched[l].delete();
       hand_chk[l].delete();
@@ -1375,8 +1452,8 @@ module tb_arb;
              model.total_actions[0], model.total_actions[1], model.total_actions[2],
              model.total_actions[3], model.total_grants[0], model.total_grants[1],
              model.total_grants[2], model.total_grants[3]);
-    $display("arb_res %0d, diversions %0d, E reads %0d, wake cycles %0d, kept packets left %0d",
-             res_seen, diverted, exp_reads, wakes_seen, model.kept.size());
+    $display("arb_res %0d, diversions %0d, follows %0d, E reads %0d, session reads %0d, wake cycles %0d, kept packets left %0d",
+             res_seen, diverted, followed, exp_reads, session_reads, wakes_seen, model.kept.size());
     $display("%s: %s (%0d checks, %0d decisions, %0d direct, %0d check results, %0d grants, %0d cycles)",
              test_name, verdict, checks, dec_seen, direct_seen, chk_seen, grant_seen, cycle);
     if (res_path != "") begin
@@ -1447,9 +1524,14 @@ module tb_arb;
     direct_seen = 0;
     res_seen = 0;
     grant_seen = 0;
+    duplicates_seen = 0;
     diverted = 0;
     exp_reads = 0;
     wakes_seen = 0;
+    session_reads = 0;
+    session_random = 1;
+    session_armed = 0;
+    followed = 0;
     lat_min = 3;
     lat_max = 8;
     stall_pct = 0;
@@ -1479,7 +1561,14 @@ module tb_arb;
     for (int l = 0; l < LANES; l++) begin
       lane_finish[l] = 0;
       lane_stop[l] = 0;
+      next_admit[l].valid = 0;
+      next_admit[l].divert = 0;
+      next_admit[l].follow = 0;
+      next_admit[l].index = 0;
+      next_admit[l].channel = 0;
     end
+    for (int l = 0; l < L; l++)
+      for (int c = 0; c < 64; c++) mark_valid[l][c] = 0;
     cur_reset = 0;
     cur_reset_channel = 0;
     rst_n = 0;
@@ -1499,6 +1588,7 @@ module tb_arb;
     msg_admit_divert = '0;
     msg_admit_index = '0;
     msg_admit_channel = '0;
+    msg_admit_follow = '0;
     chan_rst_valid = 0;
     chan_rst_channel = 0;
     stat_channel = 0;

@@ -98,6 +98,8 @@ module tb_arb_smoke;
   logic [5:0] msg_admit_divert;
   logic [6*16-1:0] msg_admit_index;
   logic [6*6-1:0] msg_admit_channel;
+  logic [5:0] msg_admit_follow;  // this model never follows
+  wire [3:0] arb_dec_epoch;
   logic [63:0] hold_chan_busy;
   logic chan_rst_valid;
   wire arb_chan_clear_valid;
@@ -220,6 +222,8 @@ module tb_arb_smoke;
       .msg_admit_divert(msg_admit_divert),
       .msg_admit_index(msg_admit_index),
       .msg_admit_channel(msg_admit_channel),
+      .msg_admit_follow(msg_admit_follow),
+      .arb_dec_epoch(arb_dec_epoch),
       .hold_chan_busy(hold_chan_busy)
   );
 
@@ -589,6 +593,7 @@ module tb_arb_smoke;
     msg_admit_divert = '0;
     msg_admit_index = '0;
     msg_admit_channel = '0;
+    msg_admit_follow = '0;
     msg_done_valid = '0;
     msg_done_channel = '0;
     wake_seen = '0;

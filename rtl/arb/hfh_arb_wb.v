@@ -1,0 +1,348 @@
+// Header write stage of the arbiter state: the writes of the cycle before, applied to every channel.
+
+module hfh_arb_wb (
+    clk,
+    rst_n,
+    clear,
+    wr_channel,
+    wr_direct,
+    wr_fix,
+    wr_cand,
+    wr_commit,
+    wr_first,
+    wr_advance,
+    wr_wait_start,
+    wr_sess_set,
+    wr_sess_cur,
+    wr_sess_prev,
+    wr_sess_prev_ok,
+    wr_sess_phase,
+    wr_sess_wait,
+    wr_end,
+    wr_session,
+    valid_q,
+    expect_q,
+    slot0_q,
+    slot1_q,
+    slot2_q,
+    cur_q,
+    prev_q,
+    prev_ok_q,
+    phase_q,
+    wait_q,
+    gap_q,
+    count_q,
+    lane_q,
+    valid_w,
+    expect_w,
+    slot0_w,
+    slot1_w,
+    slot2_w,
+    cur_w,
+    prev_w,
+    prev_ok_w,
+    phase_w,
+    wait_w,
+    gap_w,
+    count_w,
+    lane_w,
+    read0_channel,
+    read0_session,
+    read1_channel,
+    read1_session,
+    read1_slot_eq
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "hfh_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Channels kept in state; smaller only for formal runs
+  parameter integer CHANNELS = HFH_CHANNELS;
+
+  localparam SLOT_W = 2;
+  localparam PH_W = 2;
+  localparam PKT_W = 8;  // packets of one channel in the lanes
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+
+  // HEADER WRITES
+  input wire [HFH_LINES*HFH_CH_W-1:0] wr_channel;
+  input wire [HFH_LINES-1:0] wr_direct;
+  input wire wr_fix;  // header 0 is a rebuilt packet on the fix lane
+  input wire wr_cand;  // header 0 is a hold candidate on the hold lane
+  input wire [HFH_LINES-1:0] wr_commit;
+  input wire [HFH_LINES-1:0] wr_first;
+  input wire [HFH_LINES-1:0] wr_advance;
+  input wire [HFH_LINES-1:0] wr_wait_start;  // session goes to slot wr_sess_wait
+  input wire [HFH_LINES-1:0] wr_sess_set;
+  input wire [HFH_LINES*SLOT_W-1:0] wr_sess_cur;
+  input wire [HFH_LINES*SLOT_W-1:0] wr_sess_prev;
+  input wire [HFH_LINES-1:0] wr_sess_prev_ok;
+  input wire [HFH_LINES*PH_W-1:0] wr_sess_phase;
+  input wire [HFH_LINES*SLOT_W-1:0] wr_sess_wait;
+  input wire [HFH_LINES*HFH_SEQ_W-1:0] wr_end;
+  input wire [HFH_LINES*HFH_SESS_W-1:0] wr_session;
+
+  // STORED STATE
+  input wire [CHANNELS-1:0] valid_q;
+  input wire [CHANNELS*HFH_SEQ_W-1:0] expect_q;
+  input wire [CHANNELS*HFH_SESS_W-1:0] slot0_q;
+  input wire [CHANNELS*HFH_SESS_W-1:0] slot1_q;
+  input wire [CHANNELS*HFH_SESS_W-1:0] slot2_q;
+  input wire [CHANNELS*SLOT_W-1:0] cur_q;
+  input wire [CHANNELS*SLOT_W-1:0] prev_q;
+  input wire [CHANNELS-1:0] prev_ok_q;
+  input wire [CHANNELS*PH_W-1:0] phase_q;
+  input wire [CHANNELS*SLOT_W-1:0] wait_q;
+  input wire [CHANNELS-1:0] gap_q;
+  input wire [CHANNELS*PKT_W-1:0] count_q;
+  input wire [CHANNELS*HFH_LANE_W-1:0] lane_q;
+
+  // STATE WITH THE WRITES APPLIED
+  output reg [CHANNELS-1:0] valid_w;
+  output reg [CHANNELS*HFH_SEQ_W-1:0] expect_w;
+  output reg [CHANNELS*HFH_SESS_W-1:0] slot0_w;
+  output reg [CHANNELS*HFH_SESS_W-1:0] slot1_w;
+  output reg [CHANNELS*HFH_SESS_W-1:0] slot2_w;
+  output reg [CHANNELS*SLOT_W-1:0] cur_w;
+  output reg [CHANNELS*SLOT_W-1:0] prev_w;
+  output reg [CHANNELS-1:0] prev_ok_w;
+  output reg [CHANNELS*PH_W-1:0] phase_w;
+  output reg [CHANNELS*SLOT_W-1:0] wait_w;
+  output reg [CHANNELS-1:0] gap_w;
+  output reg [CHANNELS*PKT_W-1:0] count_w;
+  output reg [CHANNELS*HFH_LANE_W-1:0] lane_w;
+
+  // SESSION COMPARES
+  input wire [HFH_LINES*HFH_CH_W-1:0] read0_channel;
+  input wire [HFH_LINES*HFH_SESS_W-1:0] read0_session;
+  input wire [HFH_LINES*HFH_CH_W-1:0] read1_channel;
+  input wire [HFH_LINES*HFH_SESS_W-1:0] read1_session;
+  output reg [HFH_LINES*3-1:0] read1_slot_eq;  // [i*3+j] session of header i is in slot j
+
+  reg [HFH_LINES*3-1:0] slot_we;  // [k*3+j] registered header k writes slot j
+
+  // WRITE REGISTERS
+  reg [HFH_LINES*HFH_CH_W-1:0] wb_channel;
+  reg [HFH_LINES-1:0] wb_commit;
+  reg [HFH_LINES-1:0] wb_first;
+  reg [HFH_LINES-1:0] wb_advance;
+  reg [HFH_LINES-1:0] wb_direct;
+  reg [HFH_LINES-1:0] wb_wait_start;
+  reg [HFH_LINES-1:0] wb_sess_set;
+  reg [HFH_LINES*SLOT_W-1:0] wb_sess_cur;
+  reg [HFH_LINES*SLOT_W-1:0] wb_sess_prev;
+  reg [HFH_LINES-1:0] wb_sess_prev_ok;
+  reg [HFH_LINES*PH_W-1:0] wb_sess_phase;
+  reg [HFH_LINES*SLOT_W-1:0] wb_sess_wait;
+  reg [HFH_LINES*HFH_SEQ_W-1:0] wb_end;
+  reg [HFH_LINES*HFH_SESS_W-1:0] wb_session;
+  reg [HFH_LINES*HFH_LANE_W-1:0] wb_lane;
+  reg [HFH_LINES*HFH_LANE_W-1:0] wr_lane;
+
+  always @* begin : b_wr_lane
+    integer i;
+
+    for (i = 0; i < HFH_LINES; i = i + 1) begin
+      wr_lane[i*HFH_LANE_W+:HFH_LANE_W] = i[HFH_LANE_W-1:0];
+    end
+    if (wr_cand) begin
+      wr_lane[0+:HFH_LANE_W] = HFH_LANE_HOLD;
+    end else if (wr_fix) begin
+      wr_lane[0+:HFH_LANE_W] = HFH_LANE_FIX;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_commit <= {HFH_LINES{1'b0}};
+      wb_first <= {HFH_LINES{1'b0}};
+      wb_direct <= {HFH_LINES{1'b0}};
+      wb_wait_start <= {HFH_LINES{1'b0}};
+      wb_sess_set <= {HFH_LINES{1'b0}};
+    end else if (clear) begin
+      wb_commit <= {HFH_LINES{1'b0}};
+      wb_first <= {HFH_LINES{1'b0}};
+      wb_direct <= {HFH_LINES{1'b0}};
+      wb_wait_start <= {HFH_LINES{1'b0}};
+      wb_sess_set <= {HFH_LINES{1'b0}};
+    end else begin
+      wb_commit <= wr_commit;
+      wb_first <= wr_first;
+      wb_direct <= wr_direct;
+      wb_wait_start <= wr_wait_start;
+      wb_sess_set <= wr_sess_set;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_channel <= {(HFH_LINES * HFH_CH_W) {1'b0}};
+      wb_advance <= {HFH_LINES{1'b0}};
+      wb_sess_cur <= {(HFH_LINES * SLOT_W) {1'b0}};
+      wb_sess_prev <= {(HFH_LINES * SLOT_W) {1'b0}};
+      wb_sess_prev_ok <= {HFH_LINES{1'b0}};
+      wb_sess_phase <= {(HFH_LINES * PH_W) {1'b0}};
+      wb_sess_wait <= {(HFH_LINES * SLOT_W) {1'b0}};
+      wb_end <= {(HFH_LINES * HFH_SEQ_W) {1'b0}};
+      wb_session <= {(HFH_LINES * HFH_SESS_W) {1'b0}};
+      wb_lane <= {(HFH_LINES * HFH_LANE_W) {1'b0}};
+    end else begin
+      wb_channel <= wr_channel;
+      wb_advance <= wr_advance;
+      wb_sess_cur <= wr_sess_cur;
+      wb_sess_prev <= wr_sess_prev;
+      wb_sess_prev_ok <= wr_sess_prev_ok;
+      wb_sess_phase <= wr_sess_phase;
+      wb_sess_wait <= wr_sess_wait;
+      wb_end <= wr_end;
+      wb_session <= wr_session;
+      wb_lane <= wr_lane;
+    end
+  end
+
+  always @* begin : b_slot_we
+    integer k;
+
+    for (k = 0; k < HFH_LINES; k = k + 1) begin
+      slot_we[k*3+0] = (wb_commit[k] && wb_first[k]) ||
+          (wb_wait_start[k] && wb_sess_wait[k*SLOT_W+:SLOT_W] == 2'd0);
+      slot_we[k*3+1] = wb_wait_start[k] && wb_sess_wait[k*SLOT_W+:SLOT_W] == 2'd1;
+      slot_we[k*3+2] = wb_wait_start[k] && wb_sess_wait[k*SLOT_W+:SLOT_W] != 2'd0 &&
+          wb_sess_wait[k*SLOT_W+:SLOT_W] != 2'd1;
+    end
+  end
+
+  // WRITE ENABLES
+  // One-hot over the channels, decoded from registered channels.
+  reg [HFH_LINES*CHANNELS-1:0] hdr_we;  // registered header i writes channel c
+  reg [2:0] count_up;
+
+  always @* begin : b_enables
+    integer l;
+    integer c;
+
+    for (c = 0; c < CHANNELS; c = c + 1) begin
+      for (l = 0; l < HFH_LINES; l = l + 1) begin
+        hdr_we[l*CHANNELS+c] = wb_channel[l*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0];
+      end
+    end
+  end
+
+  // HEADER WRITES
+  // Headers are applied in line order, so for one channel the last writer of a field wins.
+  always @* begin : b_headers
+    integer i;
+    integer c;
+
+    valid_w = valid_q;
+    expect_w = expect_q;
+    slot0_w = slot0_q;
+    slot1_w = slot1_q;
+    slot2_w = slot2_q;
+    cur_w = cur_q;
+    prev_w = prev_q;
+    prev_ok_w = prev_ok_q;
+    phase_w = phase_q;
+    wait_w = wait_q;
+    gap_w = gap_q;
+    lane_w = lane_q;
+    count_up = 3'd0;
+    for (c = 0; c < CHANNELS; c = c + 1) begin
+      for (i = 0; i < HFH_LINES; i = i + 1) begin
+        if (hdr_we[i*CHANNELS+c] && wb_commit[i]) begin
+          expect_w[c*HFH_SEQ_W+:HFH_SEQ_W] = wb_end[i*HFH_SEQ_W+:HFH_SEQ_W];
+          gap_w[c] = wb_advance[i];
+          if (wb_first[i]) begin
+            valid_w[c] = 1'b1;
+            slot0_w[c*HFH_SESS_W+:HFH_SESS_W] = wb_session[i*HFH_SESS_W+:HFH_SESS_W];
+          end
+        end
+        if (hdr_we[i*CHANNELS+c] && wb_sess_set[i]) begin
+          cur_w[c*SLOT_W+:SLOT_W] = wb_sess_cur[i*SLOT_W+:SLOT_W];
+          prev_w[c*SLOT_W+:SLOT_W] = wb_sess_prev[i*SLOT_W+:SLOT_W];
+          prev_ok_w[c] = wb_sess_prev_ok[i];
+          phase_w[c*PH_W+:PH_W] = wb_sess_phase[i*PH_W+:PH_W];
+          wait_w[c*SLOT_W+:SLOT_W] = wb_sess_wait[i*SLOT_W+:SLOT_W];
+        end
+        if (hdr_we[i*CHANNELS+c] && wb_wait_start[i]) begin
+          case (wb_sess_wait[i*SLOT_W+:SLOT_W])
+            2'd0: slot0_w[c*HFH_SESS_W+:HFH_SESS_W] = wb_session[i*HFH_SESS_W+:HFH_SESS_W];
+            2'd1: slot1_w[c*HFH_SESS_W+:HFH_SESS_W] = wb_session[i*HFH_SESS_W+:HFH_SESS_W];
+            default: slot2_w[c*HFH_SESS_W+:HFH_SESS_W] = wb_session[i*HFH_SESS_W+:HFH_SESS_W];
+          endcase
+        end
+        if (hdr_we[i*CHANNELS+c] && wb_direct[i]) begin
+          lane_w[c*HFH_LANE_W+:HFH_LANE_W] = wb_lane[i*HFH_LANE_W+:HFH_LANE_W];
+        end
+      end
+
+      count_up = 3'd0;
+      for (i = 0; i < HFH_LINES; i = i + 1) begin
+        count_up = count_up + {2'd0, hdr_we[i*CHANNELS+c] && wb_direct[i]};
+      end
+      count_w[c*PKT_W+:PKT_W] = count_q[c*PKT_W+:PKT_W] + {{(PKT_W - 3) {1'b0}}, count_up};
+    end
+  end
+  // SESSION COMPARES
+  // The session of each header is compared with its channel's slots in stage 0, and with
+  // the sessions of the headers then in stage 1, whose slot writes the stage 0 read misses.
+  // Stage 1 picks the compare of the last writer of each slot, so the 80-bit slot read and
+  // compare stay out of the stage 1 decisions.
+  reg [HFH_LINES*3-1:0] slot_eq_d;
+  reg [HFH_LINES*HFH_LINES-1:0] cross_eq_d;  // [i*4+k] header i and stage 1 header k
+  reg [HFH_LINES*3-1:0] slot_eq_q;
+  reg [HFH_LINES*HFH_LINES-1:0] cross_eq_q;
+  reg [HFH_CH_W-1:0] rd_slot;
+
+  always @* begin : b_slot_compare
+    integer i;
+    integer k;
+
+    for (i = 0; i < HFH_LINES; i = i + 1) begin
+      rd_slot = read0_channel[i*HFH_CH_W+:HFH_CH_W];
+      slot_eq_d[i*3+0] = slot0_w[rd_slot*HFH_SESS_W+:HFH_SESS_W] ==
+          read0_session[i*HFH_SESS_W+:HFH_SESS_W];
+      slot_eq_d[i*3+1] = slot1_w[rd_slot*HFH_SESS_W+:HFH_SESS_W] ==
+          read0_session[i*HFH_SESS_W+:HFH_SESS_W];
+      slot_eq_d[i*3+2] = slot2_w[rd_slot*HFH_SESS_W+:HFH_SESS_W] ==
+          read0_session[i*HFH_SESS_W+:HFH_SESS_W];
+      for (k = 0; k < HFH_LINES; k = k + 1) begin
+        cross_eq_d[i*HFH_LINES+k] = read0_session[i*HFH_SESS_W+:HFH_SESS_W] ==
+            read1_session[k*HFH_SESS_W+:HFH_SESS_W];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_eq_q  <= {(HFH_LINES * 3) {1'b0}};
+      cross_eq_q <= {(HFH_LINES * HFH_LINES) {1'b0}};
+    end else begin
+      slot_eq_q  <= slot_eq_d;
+      cross_eq_q <= cross_eq_d;
+    end
+  end
+
+  always @* begin : b_slot_pick
+    integer i;
+    integer j;
+    integer k;
+
+    for (i = 0; i < HFH_LINES; i = i + 1) begin
+      for (j = 0; j < 3; j = j + 1) begin
+        read1_slot_eq[i*3+j] = slot_eq_q[i*3+j];
+        for (k = 0; k < HFH_LINES; k = k + 1) begin
+          if (slot_we[k*3+j] && wb_channel[k*HFH_CH_W+:HFH_CH_W] ==
+              read1_channel[i*HFH_CH_W+:HFH_CH_W]) begin
+            read1_slot_eq[i*3+j] = cross_eq_q[i*HFH_LINES+k];
+          end
+        end
+      end
+    end
+  end
+
+endmodule
