@@ -15,8 +15,7 @@ split into messages, every message is shifted so its length field lands in byte 
 and its beats enter the lane buffer with their TUSER word. A discarded packet is popped
 from the queue without output.
 
-The lane (``hfh_msg_lane``) holds the packet context and the splitter's step logic. It
-instantiates one module per remaining job:
+The lane (``hfh_msg_lane``) connects one module per job:
 
 .. list-table::
    :header-rows: 1
@@ -26,9 +25,14 @@ instantiates one module per remaining job:
    * - ``hfh_msg_inq``
      - input beat queue and the ends of queued packets
    * - ``hfh_msg_decq``
-     - decision and check result queues, fields of the next packet, ``*_beat_ready``
+     - decision and check result queues, fields of the next packet, diversion marks,
+       ``*_beat_ready``
+   * - ``hfh_msg_split``
+     - packet context, the splitter's step in each cycle, buffer write data and report
+       causes
    * - ``hfh_msg_window``
-     - byte window, byte shift, length field compares, output keep and frame mask
+     - byte window, byte shift, length field compares, output keep and frame mask (inside
+       ``hfh_msg_split``)
    * - ``hfh_msg_lbuf``
      - lane buffer with its head and cut-through offer
    * - ``hfh_msg_done``
@@ -58,6 +62,9 @@ instantiates one module per remaining job:
    * - Done tokens
      - 32 entries
      - ``hfh_fifo``
+   * - Diversion marks (lanes 0 to 3)
+     - 64 x {valid, epoch}
+     - flops
 
 The beat RAM holds 4,096 bytes, so two maximum messages of 1,472 bytes fit with room for
 a cancel record. Each beat carries its own TUSER word, so the sideband holds one message
@@ -201,10 +208,14 @@ no cycle to spare, and only because the scheduler sends the oldest byte first. T
 burst effect. Three lines of unique data at line rate with short messages need more
 output beats than one per cycle, and then the latency grows without bound.
 
-The lane's splitter path (queue read, byte select, field compares, buffer write) has not
-been timed by the project's synthesis flow yet. Cut-through extends the end of that
-path by the scheduler's round robin pick over four late offers, the lane data select and
-the output register's input select.
+The critical path of the unit is the splitter path (queue read, byte select, field
+compares, buffer write), which cut-through extends by the scheduler's round robin pick
+over four late offers, the lane data select and the output register's input select.
+``make unit-timing UNIT=hfh_msg`` reports a worst setup slack of +72.0 ps at the slow
+corner before placement (204,758 cells, 34 cells deep). The worst path starts at the
+``quiesce`` input, which gates the arriving beat of lane 3, and ends in the output
+register. The diversion marks are read when a decision is paired with its packet, so
+they are not on this path.
 
 Channel flags
 -------------
@@ -245,6 +256,11 @@ messages from the packet.
    * - the frame ends inside a message
      - 0
      - that message if it was refused, the next one if it was finished with zero bytes
+   * - the packet follows a diversion of its channel (lanes 0 to 3, ``follow`` 1)
+     - 1
+     - its skip, the first message it would have delivered
+
+``follow`` is 0 in every row but the last.
 
 The index counts from 0 and includes skipped messages. A packet flushed by ``quiesce``
 is not reported, because the datapath clear follows.
@@ -254,8 +270,40 @@ gap or session flag for it. Lanes 4 and 5 wait for buffer space and hold back th
 instead, so they never divert, and ``hfh_msg_chk`` asserts this. Their reports always
 have ``divert`` 0.
 
-``MSG_OVERFLOW`` counts the packets diverted for either reason in the table above. They
-are not lost, so the counter shows how often the output fell behind.
+``MSG_OVERFLOW`` counts every diverted packet in the table above, follow packets
+included. They are not lost, so the counter shows how often the output fell behind.
+
+Follow diversions
+~~~~~~~~~~~~~~~~~
+
+The arbiter moves E back two or more cycles after a diversion report, so later packets
+of the channel may already be decided ``DIRECT`` on the same lane. They must not be
+delivered ahead of the diverted messages, which hold now keeps. Each of lanes 0 to 3
+therefore keeps a mark per channel (valid and epoch), and every decision of lanes 0 to 3
+carries the channel's diversion epoch (``arb_dec_epoch``).
+
+* A diversion sets the mark of its channel to the epoch of its decision.
+* A direct packet whose channel mark is valid with the same epoch is a follow packet. It
+  admits no message, parses nothing and reports ``divert`` 1 and ``follow`` 1 one cycle
+  after it is paired with its decision, with its skip as index.
+* Any packet of the channel with the other epoch clears the mark and runs as usual.
+* ``arb_chan_clear_valid`` clears the mark of its channel on every lane, and ``clear``
+  clears every mark.
+
+The mark is read in ``hfh_msg_decq`` when the decision is paired with its packet, never
+on the splitter or output path. A diversion sets it in the cycle its admission ends,
+at least one cycle before the lane can pair its next decision, so no bypass is needed.
+
+A mark keeps only one epoch bit, so it can outlive its diversion. When the channel's
+epoch toggles twice with no packet of the channel on the lane (a later diversion on
+another lane), the mark matches again and the next packet of that epoch follows. The
+arbiter then applies its report as a leading diversion, so the packet is delivered from
+hold and nothing is lost.
+
+A follow packet sets no gap or session flag, as for any diversion. It delivers nothing,
+so it reserves no beat for a cancel record, and a bad check result sends no cancel
+record for it. Its beats are popped as they arrive, and its ``msg_done`` follows as for
+any direct packet that wrote no beat, once its last beat and its check result are in.
 
 Special cases
 -------------
@@ -267,7 +315,7 @@ Special cases
   is finished with zero bytes and the packet is cut. Such a frame has a bad frame check,
   so its cancel record follows.
 * A cancel record is sent after the packet's last message once its check result is bad
-  and the reservation is held.
+  and the reservation is held. A follow packet holds none.
 * ``msg_done`` pulses once the packet's last beat (or its cancel record) has been
   handshaken and its check result has been taken. A packet that put no beat in the buffer
   pulses as soon as it finishes, so pulses of one lane need not follow packet order.
@@ -284,8 +332,9 @@ every transfer and checks it against a reference model written from the interfac
 specification. Every test also checks the admission reports of every lane against the
 model, except in the phase that a datapath or hardware reset cuts short. The bound
 checker ``hfh_msg_chk`` checks the output handshake, TKEEP, cancel records, whole
-messages per TID, ``msg_done`` and admission report counts, the lane buffer range and
-input beats lost at a full queue. Every test runs on a fixed seed.
+messages per TID, ``msg_done`` and admission report counts, a follow report only with a
+diversion and never on lanes 4 and 5, the lane buffer range and input beats lost at a
+full queue. Every test runs on a fixed seed.
 
 .. list-table:: Unit tests
    :header-rows: 1
@@ -309,6 +358,17 @@ input beats lost at a full queue. Every test runs on a fixed seed.
        their index and set no gap flag
    * - ``msg_short``
      - 1 to 3-byte messages at line rate, input backlog diversions
+   * - ``msg_follow``
+     - lane 0 diverts at a full buffer under an output stall, then packets of the channel
+       after the buffer has drained: one and then three with the diversion's epoch (diverted
+       whole from their skip, one with a bad check and no cancel record, one with the gap
+       flag and one with the session flag, neither carried by a later message), the other
+       epoch after each, two marked channels interleaved with an unmarked one, a channel
+       clear between, and packets of the channel on lanes 1 and 2, which the mark does not
+       touch
+   * - ``msg_follow_clear``, ``msg_follow_reset``
+     - a lane mark set before a datapath clear or a hardware reset, and packets of the
+       same channel and epoch after it, delivered whole
    * - ``msg_lanes``
      - four lanes at once with discards and random backpressure
    * - ``msg_side``
@@ -320,13 +380,18 @@ input beats lost at a full queue. Every test runs on a fixed seed.
    * - ``msg_latency``, ``msg_latency_solo``
      - the latency figures above
 
+Every decision of lanes 0 to 3 carries a random epoch, so the overflow tests also divert
+follow packets.
+
 Mutants
 ~~~~~~~
 
 Mutant M14 (a channel clear sets the pending session bit) is caught by ``msg_malformed``,
 which clears a channel between a cut packet and the channel's next message. Mutant M15
-(a clear or flush sets ``direct_q``) is equivalent, because every read of ``direct_q`` is
-gated by ``ctx_valid_q`` and every context load writes it. eqy proves it with
-``dv/mutants/eqy/msg_lane.eqy``, with ``direct_q`` left unmatched and every partition
-proven by the ``sat`` strategy at depth 10 (6 minutes with one job). The proof script
-must copy the ``rtl/msg`` sources into its gold and gate folders for this.
+(a clear or flush sets ``direct_q`` in ``hfh_msg_split``) is equivalent, because
+every read of ``direct_q`` is gated by ``ctx_valid_q`` and every context load writes it.
+eqy proves it with ``dv/mutants/eqy/msg_lane.eqy``, with ``direct_q`` left unmatched and
+every partition proven by the ``sat`` strategy at depth 10. The proof script must copy
+the ``rtl/msg`` sources into its gold and gate folders for this. On the lane with
+``hfh_msg_split`` and the diversion marks it proved all 6,466 partitions in 15 minutes
+with two jobs.

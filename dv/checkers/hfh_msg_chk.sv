@@ -27,7 +27,8 @@ module hfh_msg_chk #(
     input logic [LANES*10-1:0] credit,
     input logic [   LANES-1:0] ram_write,
     input logic [   LANES-1:0] admit_valid,
-    input logic [   LANES-1:0] admit_divert
+    input logic [   LANES-1:0] admit_divert,
+    input logic [   LANES-1:0] admit_follow
 );
 
   localparam int U_CANCEL = 136;
@@ -70,7 +71,7 @@ module hfh_msg_chk #(
 
   a_status_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {done_valid, msg_idle, msg_event, admit_valid, admit_divert}
+      {done_valid, msg_idle, msg_event, admit_valid, admit_divert, admit_follow}
   ))
   else $error("%m: unknown done, idle or event output");
 
@@ -158,11 +159,19 @@ module hfh_msg_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) admit_divert[l] |-> admit_valid[l])
     else $error("%m: lane %0d divert without an admission report", l);
 
+    a_follow_divert :
+    assert property (@(posedge clk) disable iff (!rst_n) admit_follow[l] |-> admit_divert[l])
+    else $error("%m: lane %0d follow report without a diversion", l);
+
     // Lanes 4 and 5 wait for buffer space, so hold never gets a diversion from them.
     if (l >= 4) begin : g_side
       a_side_no_divert :
       assert property (@(posedge clk) disable iff (!rst_n) !admit_divert[l])
       else $error("%m: stalling lane %0d diverted a packet", l);
+
+      a_side_no_follow :
+      assert property (@(posedge clk) disable iff (!rst_n) !admit_follow[l])
+      else $error("%m: stalling lane %0d reported a follow diversion", l);
     end
 
     // LANE BUFFER
@@ -227,5 +236,6 @@ bind hfh_msg hfh_msg_chk u_hfh_msg_chk (
       g_lane[0].u_lane.u_lbuf.to_ram
     }),
     .admit_valid(msg_admit_valid),
-    .admit_divert(msg_admit_divert)
+    .admit_divert(msg_admit_divert),
+    .admit_follow(msg_admit_follow)
 );

@@ -23,6 +23,7 @@ module hfh_msg (
     arb_dec_seqw,
     arb_dec_time,
     arb_dec_flags,
+    arb_dec_epoch,
     arb_chk_valid,
     arb_chk_bad,
     arb_chk_channel,
@@ -94,6 +95,7 @@ module hfh_msg (
     msg_event,
     msg_admit_valid,
     msg_admit_divert,
+    msg_admit_follow,
     msg_admit_index,
     msg_admit_channel
 );
@@ -131,6 +133,7 @@ module hfh_msg (
   input wire [L*4-1:0] arb_dec_seqw;
   input wire [L*HFH_TS_W-1:0] arb_dec_time;
   input wire [L*3-1:0] arb_dec_flags;
+  input wire [L-1:0] arb_dec_epoch;
 
   input wire [L-1:0] arb_chk_valid;
   input wire [L-1:0] arb_chk_bad;
@@ -212,6 +215,7 @@ module hfh_msg (
 
   output wire [HFH_LANES-1:0] msg_admit_valid;
   output wire [HFH_LANES-1:0] msg_admit_divert;
+  output wire [HFH_LANES-1:0] msg_admit_follow;
   output wire [HFH_LANES*HFH_CNT_W-1:0] msg_admit_index;
   output wire [HFH_LANES*HFH_CH_W-1:0] msg_admit_channel;
 
@@ -238,6 +242,7 @@ module hfh_msg (
   wire [HFH_LANES*4-1:0] dec_seqw;
   wire [HFH_LANES*HFH_TS_W-1:0] dec_time;
   wire [HFH_LANES*3-1:0] dec_flags;
+  wire [HFH_LANES-1:0] dec_epoch;
   wire [HFH_LANES-1:0] chk_valid;
   wire [HFH_LANES-1:0] chk_bad;
   wire [HFH_LANES*HFH_CH_W-1:0] chk_channel;
@@ -266,6 +271,7 @@ module hfh_msg (
   assign dec_seqw = {hold_dec_seqw, fix_dec_seqw, arb_dec_seqw};
   assign dec_time = {hold_dec_time, fix_dec_time, arb_dec_time};
   assign dec_flags = {hold_dec_flags, fix_dec_flags, arb_dec_flags};
+  assign dec_epoch = {2'b00, arb_dec_epoch};
 
   assign chk_valid = {hold_chk_valid, fix_chk_valid, arb_chk_valid};
   assign chk_bad = {hold_chk_bad, fix_chk_bad, arb_chk_bad};
@@ -340,12 +346,15 @@ module hfh_msg (
           .dec_seqw          (dec_seqw[g*4+:4]),
           .dec_time          (dec_time[g*HFH_TS_W+:HFH_TS_W]),
           .dec_flags         (dec_flags[g*3+:3]),
+          .dec_epoch         (dec_epoch[g]),
           .chk_valid         (chk_valid[g]),
           .chk_bad           (chk_bad[g]),
           .chk_channel       (chk_channel[g*HFH_CH_W+:HFH_CH_W]),
           .chk_first         (chk_first[g*HFH_SEQ_W+:HFH_SEQ_W]),
           .chk_end           (chk_end[g*HFH_SEQ_W+:HFH_SEQ_W]),
           .chk_time          (chk_time[g*HFH_TS_W+:HFH_TS_W]),
+          .chan_clear_valid  (arb_chan_clear_valid),
+          .chan_clear_channel(arb_chan_clear_channel),
           .flag_channel      (flag_channel[g*HFH_CH_W+:HFH_CH_W]),
           .flag_pending      (flag_pending[g*2+:2]),
           .flag_write        (flag_write[g]),
@@ -365,6 +374,7 @@ module hfh_msg (
           .in_dropped        (in_dropped[g]),
           .admit_valid       (msg_admit_valid[g]),
           .admit_divert      (msg_admit_divert[g]),
+          .admit_follow      (msg_admit_follow[g]),
           .admit_index       (msg_admit_index[g*HFH_CNT_W+:HFH_CNT_W]),
           .admit_channel     (msg_admit_channel[g*HFH_CH_W+:HFH_CH_W])
       );

@@ -22,6 +22,7 @@ module hfh_msg_decq (
     dec_seqw,
     dec_time,
     dec_flags,
+    dec_epoch,
     chk_valid,
     chk_bad,
     chk_channel,
@@ -40,6 +41,11 @@ module hfh_msg_decq (
     nx_lenfmt,
     nx_time,
     nx_flags,
+    nx_follow,
+    mark_set,
+    mark_channel,
+    chan_clear_valid,
+    chan_clear_channel,
     chk_pop,
     chk_empty,
     chk_head_bad,
@@ -54,9 +60,10 @@ module hfh_msg_decq (
   parameter integer IN_DEPTH = 16;
   parameter integer IN_ADDR_W = 4;
   parameter integer DEC_DEPTH = 8;
+  parameter integer MARKS_EN = 1;  // 1: keep diversion marks, lanes 0 to 3
 
   localparam DEC_W = HFH_ACT_W + HFH_CH_W + HFH_SEQ_W + HFH_SKIP_W + HFH_CNT_W + HFH_PLEN_W +
-      HFH_POFF_W + HFH_MOFF_W + 4 + 4 + HFH_TS_W + 3;
+      HFH_POFF_W + HFH_MOFF_W + 4 + 4 + HFH_TS_W + 3 + 1;
   localparam CHK_W = 1 + HFH_CH_W + HFH_SEQ_W + HFH_SEQ_W + HFH_TS_W;
   localparam [IN_ADDR_W:0] IN_FULL = IN_DEPTH[IN_ADDR_W:0];
 
@@ -82,6 +89,7 @@ module hfh_msg_decq (
   input wire [3:0] dec_seqw;
   input wire [HFH_TS_W-1:0] dec_time;
   input wire [2:0] dec_flags;  // {recovered, session, gap}
+  input wire dec_epoch;
 
   input wire chk_valid;
   input wire chk_bad;
@@ -102,6 +110,12 @@ module hfh_msg_decq (
   output wire [3:0] nx_lenfmt;
   output wire [HFH_TS_W-1:0] nx_time;
   output wire [2:0] nx_flags;
+  output wire nx_follow;  // direct, and its channel is marked with the same epoch
+
+  input wire mark_set;  // the packet in the context was diverted
+  input wire [HFH_CH_W-1:0] mark_channel;
+  input wire chan_clear_valid;
+  input wire [HFH_CH_W-1:0] chan_clear_channel;
 
   input wire chk_pop;
   output wire chk_empty;
@@ -137,7 +151,8 @@ module hfh_msg_decq (
     dec_lenfmt,
     dec_seqw,
     dec_time,
-    dec_flags
+    dec_flags,
+    dec_epoch
   };
 
   // A decision goes straight to the context when nothing waits ahead of it.
@@ -190,9 +205,10 @@ module hfh_msg_decq (
   // FIELDS OF THE NEXT PACKET
   wire [HFH_ACT_W-1:0] nx_action;
   wire [          3:0] nx_seqw;
+  wire                 nx_epoch;
 
   assign {nx_action, nx_channel, nx_seq, nx_skip, nx_count, nx_plen, nx_poff, nx_moff,
-          nx_lenfmt, nx_seqw, nx_time, nx_flags} = dec_next;
+          nx_lenfmt, nx_seqw, nx_time, nx_flags, nx_epoch} = dec_next;
   assign nx_direct = (nx_action == HFH_ACT_DIRECT);
 
   always @* begin
@@ -207,6 +223,61 @@ module hfh_msg_decq (
       default: nx_mask = 64'hFFFF_FFFF_FFFF_FFFF;
     endcase
   end
+
+  // DIVERSION MARKS
+  // The mark is read when the decision is paired with its packet, so the lookup stays off
+  // the splitter and output paths. A diversion sets the mark at its report, which is at
+  // least one cycle before the next packet can load.
+  generate
+    if (MARKS_EN != 0) begin : g_marks
+      reg  [HFH_CHANNELS-1:0] mark_valid_q;
+      reg  [HFH_CHANNELS-1:0] mark_epoch_q;
+      reg  [HFH_CHANNELS-1:0] set_onehot;
+      reg  [HFH_CHANNELS-1:0] load_onehot;
+      reg  [HFH_CHANNELS-1:0] clear_onehot;
+      reg                     epoch_q;  // epoch of the packet in the context
+      wire                    look_valid;
+      wire                    look_epoch;
+      wire                    look_drop;
+
+      assign look_valid = mark_valid_q[nx_channel];
+      assign look_epoch = mark_epoch_q[nx_channel];
+      assign nx_follow  = nx_direct & look_valid & (look_epoch == nx_epoch);
+      assign look_drop  = ctx_load & look_valid & (look_epoch != nx_epoch);
+
+      always @* begin
+        set_onehot = {HFH_CHANNELS{1'b0}};
+        load_onehot = {HFH_CHANNELS{1'b0}};
+        clear_onehot = {HFH_CHANNELS{1'b0}};
+        set_onehot[mark_channel] = mark_set;
+        load_onehot[nx_channel] = look_drop;
+        clear_onehot[chan_clear_channel] = chan_clear_valid;
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          mark_valid_q <= {HFH_CHANNELS{1'b0}};
+          mark_epoch_q <= {HFH_CHANNELS{1'b0}};
+          epoch_q      <= 1'b0;
+        end else if (clear) begin
+          mark_valid_q <= {HFH_CHANNELS{1'b0}};
+          mark_epoch_q <= {HFH_CHANNELS{1'b0}};
+          epoch_q      <= 1'b0;
+        end else begin
+          mark_valid_q <= ((mark_valid_q & ~load_onehot) | set_onehot) & ~clear_onehot;
+          mark_epoch_q <= (mark_epoch_q & ~set_onehot) | (set_onehot & {HFH_CHANNELS{epoch_q}});
+          if (ctx_load) begin
+            epoch_q <= nx_epoch;
+          end
+        end
+      end
+    end else begin : g_no_marks
+      assign nx_follow = 1'b0;
+
+      wire unused_marks = mark_set ^ (^mark_channel) ^ chan_clear_valid ^ (^chan_clear_channel) ^
+          nx_epoch;
+    end
+  endgenerate
 
   wire unused_decq = dec_full ^ chk_full ^ (^chk_count_fifo);
 

@@ -15,6 +15,7 @@ module hfh_msg_done (
     malformed,
     admit_end,
     admit_divert_now,
+    admit_follow_now,
     admit_index_now,
     done_valid,
     done_channel,
@@ -22,6 +23,7 @@ module hfh_msg_done (
     ev_malformed,
     admit_valid,
     admit_divert,
+    admit_follow,
     admit_index,
     admit_channel
 );
@@ -51,6 +53,7 @@ module hfh_msg_done (
 
   input wire admit_end;  // the direct packet has no more messages to admit
   input wire admit_divert_now;
+  input wire admit_follow_now;
   input wire [HFH_CNT_W-1:0] admit_index_now;
 
   output wire done_valid;
@@ -59,6 +62,7 @@ module hfh_msg_done (
   output wire ev_malformed;
   output wire admit_valid;
   output wire admit_divert;
+  output wire admit_follow;
   output wire [HFH_CNT_W-1:0] admit_index;
   output wire [HFH_CH_W-1:0] admit_channel;
 
@@ -70,6 +74,7 @@ module hfh_msg_done (
   reg                          ev_malformed_q;
   reg                          admit_valid_q;
   reg                          admit_divert_q;
+  reg                          admit_follow_q;
   reg  [        HFH_CNT_W-1:0] admit_index_q;
   reg  [         HFH_CH_W-1:0] admit_channel_q;
   wire [          TOKEN_W-1:0] token_head;
@@ -111,6 +116,7 @@ module hfh_msg_done (
       ev_malformed_q <= 1'b0;
       admit_valid_q  <= 1'b0;
       admit_divert_q <= 1'b0;
+      admit_follow_q <= 1'b0;
     end else if (clear) begin
       written_q      <= {MARK_W{1'b0}};
       sent_q         <= {MARK_W{1'b0}};
@@ -120,6 +126,7 @@ module hfh_msg_done (
       ev_malformed_q <= 1'b0;
       admit_valid_q  <= 1'b0;
       admit_divert_q <= 1'b0;
+      admit_follow_q <= 1'b0;
     end else begin
       written_q      <= written_q + {{(MARK_W - 1) {1'b0}}, wr_valid};
       sent_q         <= sent_q + {{(MARK_W - 1) {1'b0}}, beat_sent};
@@ -129,6 +136,7 @@ module hfh_msg_done (
       ev_malformed_q <= malformed;
       admit_valid_q  <= admit_end;
       admit_divert_q <= admit_end & admit_divert_now;
+      admit_follow_q <= admit_end & admit_follow_now;
     end
   end
 
@@ -145,6 +153,7 @@ module hfh_msg_done (
   assign ev_malformed  = ev_malformed_q;
   assign admit_valid   = admit_valid_q;
   assign admit_divert  = admit_divert_q;
+  assign admit_follow  = admit_follow_q;
   assign admit_index   = admit_index_q;
   assign admit_channel = admit_channel_q;
 

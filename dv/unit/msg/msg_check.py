@@ -107,8 +107,8 @@ def run(args):
         dones[(phase, lane, channel)].append(cycle)
     admits = defaultdict(list)
     for line in (base / "admit.txt").read_text().splitlines():
-        cycle, lane, divert, index, channel, phase = map(int, line.split())
-        admits[(phase, lane)].append((cycle, divert, index, channel))
+        cycle, lane, divert, index, channel, follow, phase = map(int, line.split())
+        admits[(phase, lane)].append((cycle, divert, index, channel, follow))
     events = {0: None, 1: None}
     for line in (base / "status.txt").read_text().splitlines():
         if line.startswith("events "):
@@ -174,6 +174,10 @@ def run(args):
                     if quiesce and item.cycles[0] > limit:
                         raise Failure(f"tid {lane} message started at {item.cycles[0]} after "
                                       f"quiesce at {cfg['quiesce_at']}")
+            for lane, channel in cfg.get("prefix_diverts", []):
+                if not any(a[1] and a[3] == channel for a in admits.get((phase, lane), [])):
+                    raise Failure(f"phase {phase} lane {lane} diverted no packet of channel "
+                                  f"{channel}, the test needs one")
             report.append(f"phase {phase}: prefix of {sum(len(v) for v in stream.values())} "
                           f"transfers matched")
             continue
@@ -217,14 +221,26 @@ def run(args):
             if len(got_admits) != len(want_admits):
                 raise Failure(f"phase {phase} lane {lane}: {len(got_admits)} admission reports "
                               f"for {len(want_admits)} direct packets")
-            for (cycle, divert, index, channel), want in zip(got_admits, want_admits):
-                _, packet, want_channel, want_divert, low, high = want
+            for (cycle, divert, index, channel, follow), want in zip(got_admits, want_admits):
+                _, packet, want_channel, want_divert, low, high, want_follow = want
                 if (channel != want_channel or divert not in want_divert or
-                        not low <= index <= high):
+                        not low <= index <= high or follow != want_follow):
                     raise Failure(f"lane {lane} packet {packet}: admission at {cycle} divert "
-                                  f"{divert} index {index} channel {channel}, expected divert "
-                                  f"{want_divert} index {low} to {high} channel {want_channel}")
+                                  f"{divert} follow {follow} index {index} channel {channel}, "
+                                  f"expected divert {want_divert} follow {want_follow} index "
+                                  f"{low} to {high} channel {want_channel}")
+        # Outcomes the directed tests ask for
+        for pkt in phase_packets:
+            role = pkt.get("role")
+            if role is None:
+                continue
+            got_outcome = model.outcomes.get((pkt["lane"], pkt["index"]), "none")
+            if got_outcome != role:
+                raise Failure(f"lane {pkt['lane']} packet {pkt['index']} channel "
+                              f"{pkt['channel']} epoch {pkt.get('epoch', 0)}: {got_outcome}, "
+                              f"the test expects {role}")
         admitted = sum(len(v) for v in expected_admits.values())
+        follows = sum(1 for k, v in admits.items() if k[0] == phase for a in v if a[4])
         diverted = sum(1 for k, v in admits.items() if k[0] == phase for a in v if a[1])
 
         # Done pulses: one per direct packet, each after its packet finished
@@ -276,7 +292,8 @@ def run(args):
                         latency_beat.append((out_cycle - newest, lane))
         report.append(f"phase {phase}: {len(msgs)} messages, {len(cancels)} cancels, "
                       f"overflow {got[EV_OVERFLOW]}, malformed {got[EV_MALFORMED]}, "
-                      f"gap {got[EV_GAP]}, admissions {admitted} ({diverted} diverted) "
+                      f"gap {got[EV_GAP]}, admissions {admitted} ({diverted} diverted, "
+                      f"{follows} follow) "
                       f"({mode})")
 
     if latency_byte:

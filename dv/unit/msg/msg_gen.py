@@ -23,9 +23,10 @@ PROFILES = {
 
 
 class LaneStim:
-    def __init__(self, lane, rng, start=40, burst=False):
+    def __init__(self, lane, rng, start=40, burst=False, epoch_rng=None):
         self.lane = lane
         self.rng = rng
+        self.epoch_rng = epoch_rng
         self.stall = lane in STALL_LANES
         self.burst = burst
         self.slot_cycle = start
@@ -101,10 +102,13 @@ class LaneStim:
         pkt["first_beat"] = first_index
         pkt["nbeats"] = nbeats
         pkt["beat_cycles"] = cycles
+        if "epoch" not in pkt:
+            pkt["epoch"] = self.epoch_rng.randrange(2) if self.epoch_rng else 0
         dec_after = first_index + 1 if self.stall else 0
         self.ctrl.append((self.phase, 0, dec_cycle, dec_after, [
             pkt["action"], pkt["channel"], pkt["seq"], pkt["skip"], pkt["count"], pkt["plen"],
-            poff, pkt["moff"], pkt["lenfmt"], pkt["seqw"], pkt["time"], pkt["flags"]
+            poff, pkt["moff"], pkt["lenfmt"], pkt["seqw"], pkt["time"], pkt["flags"],
+            pkt["epoch"]
         ]))
         self.last_ctrl = dec_cycle
         pkt["dec_cycle"] = dec_cycle
@@ -113,7 +117,7 @@ class LaneStim:
             chk_after = first_index + nbeats if self.stall else 0
             self.ctrl.append((self.phase, 1, chk_cycle, chk_after, [
                 pkt["bad"], pkt["chk_channel"], pkt["chk_first"], pkt["chk_end"],
-                pkt["chk_time"], 0, 0, 0, 0, 0, 0, 0
+                pkt["chk_time"], 0, 0, 0, 0, 0, 0, 0, 0
             ]))
             self.last_ctrl = chk_cycle
             self.last_check = chk_cycle
@@ -453,7 +457,123 @@ def scenario_latency_solo(rng, lanes, cfg):
     cfg["latency"] = 1
 
 
+def follow_case(rng, lanes, cfg, diverts, steps, clear_channel=None):
+    """One output stall that makes lane 0 divert, then packets after the buffer has drained.
+
+    Filler packets of channel 9 fill the lane buffer during the stall, and then one packet of
+    each (channel, epoch) in diverts finds it full and is cut. steps lists the packets after
+    the stall as (lane, channel, epoch, role, skip, bad, flags).
+    """
+    lane = lanes[0]
+    start = max(l.slot_cycle for l in lanes[:4])
+    for item in lanes[:4]:
+        item.slot_cycle = start
+    stall_start = start
+    for number in range(6):
+        pkt = make_packet(rng, 9, "mold", [300, 300, 300, 300])
+        lane.add_packet(pkt, rng.randrange(8))
+    for channel, epoch in diverts:
+        # The first message is longer than the room that 300-byte messages can leave.
+        pkt = make_packet(rng, channel, "mold", [400, 60, 80], seq=channel * 1000)
+        pkt["epoch"] = epoch
+        pkt["role"] = "cut"
+        lane.add_packet(pkt, rng.randrange(8))
+    stall_end = lane.slot_cycle + 40
+    cfg["stalls"].append((stall_start, stall_end))
+
+    # The buffer drains at one beat per cycle, 512 beats at most.
+    lane.slot_cycle = stall_end + 1500
+    if clear_channel is not None:
+        cfg["chan_clear"].append((0, lane.slot_cycle, clear_channel))
+        lane.slot_cycle += 300
+    for line, channel, epoch, role, skip, bad, flags in steps:
+        stim = lanes[line]
+        stim.slot_cycle = max(stim.slot_cycle, lane.slot_cycle)
+        pkt = make_packet(rng, channel, "mold", [20, 30, 40, 50], skip=skip, bad=bad,
+                          flags=flags, seq=channel * 1000 + 100 + stim.slot_cycle % 900)
+        pkt["epoch"] = epoch
+        pkt["role"] = role
+        stim.add_packet(pkt, rng.randrange(8))
+        stim.idle(60)
+        lane.slot_cycle = max(lane.slot_cycle, stim.slot_cycle)
+
+
+def scenario_follow(rng, lanes, cfg):
+    cfg["stalls"] = []
+    cfg["chan_clear"] = []
+    cfg["need_cuts"] = 1
+
+    # one and then three packets of the diversion's epoch, each time the other epoch after
+    follow_case(rng, lanes, cfg, [(10, 0)], [
+        (0, 10, 0, "follow", 1, 0, 1),
+        (0, 10, 1, "whole", 0, 0, 0),
+        (0, 10, 1, "whole", 0, 0, 0),
+    ])
+    follow_case(rng, lanes, cfg, [(11, 1)], [
+        (0, 11, 1, "follow", 0, 0, 2),
+        (0, 11, 1, "follow", 2, 1, 0),
+        (0, 11, 1, "follow", 3, 0, 1),
+        (0, 11, 0, "whole", 0, 0, 0),
+    ])
+
+    # two marked channels interleaved with each other and with one that is not marked
+    follow_case(rng, lanes, cfg, [(12, 0), (13, 0)], [
+        (0, 12, 0, "follow", 0, 0, 0),
+        (0, 14, 0, "whole", 0, 0, 0),
+        (0, 13, 1, "whole", 1, 0, 0),
+        (0, 12, 0, "follow", 1, 0, 0),
+        (0, 13, 0, "whole", 0, 0, 0),
+        (0, 12, 1, "whole", 0, 0, 0),
+        (0, 12, 0, "whole", 0, 0, 0),
+    ])
+
+    # a channel clear between the diversion and the next packet
+    follow_case(rng, lanes, cfg, [(15, 0)], [
+        (0, 15, 0, "whole", 0, 0, 0),
+        (0, 15, 0, "whole", 1, 0, 0),
+    ], clear_channel=15)
+
+    # the mark belongs to the lane that diverted
+    follow_case(rng, lanes, cfg, [(16, 1)], [
+        (1, 16, 1, "whole", 0, 0, 0),
+        (0, 16, 1, "follow", 0, 0, 0),
+        (2, 16, 1, "whole", 2, 0, 0),
+        (0, 16, 0, "whole", 0, 0, 0),
+    ])
+    cfg["ready_pct"] = 100
+    cfg["flexible"] = 1
+
+
+def scenario_follow_clear(rng, lanes, cfg, hardware=False):
+    # A diversion marks channel 10 on lane 0 before a datapath clear or a reset, and packets
+    # of the mark's epoch after it are delivered whole.
+    lane = lanes[0]
+    for number in range(6):
+        pkt = make_packet(rng, 9, "mold", [300, 300, 300, 300])
+        lane.add_packet(pkt, rng.randrange(8))
+    pkt = make_packet(rng, 10, "mold", [400, 60, 80], seq=10000)
+    pkt["epoch"] = 0
+    lane.add_packet(pkt, rng.randrange(8))
+    stall_end = lane.slot_cycle + 40
+    cfg["stalls"] = [(40, stall_end)]
+    cfg["reset_at" if hardware else "quiesce_at"] = stall_end + 200
+    cfg["prefix_diverts"] = [(0, 10)]
+    for stim in lanes[:4]:
+        stim.new_phase(0)
+    for number in range(3):
+        pkt = make_packet(rng, 10, "mold", [20, 30, 40, 50], seq=10100 + 4 * number,
+                          skip=number % 2)
+        pkt["epoch"] = 0
+        pkt["role"] = "whole"
+        lane.add_packet(pkt, rng.randrange(8), header_beats=0 if number == 0 else 5)
+        lane.idle(40)
+    cfg["ready_pct"] = 100
+
+
 SCENARIOS = {
+    "msg_follow": scenario_follow,
+    "msg_follow_clear": scenario_follow_clear,
+    "msg_follow_reset": lambda rng, lanes, cfg: scenario_follow_clear(rng, lanes, cfg, True),
     "msg_offsets": scenario_offsets,
     "msg_skip": scenario_skip,
     "msg_cancel": scenario_cancel,
@@ -510,7 +630,9 @@ def main():
     ap.add_argument("--out", required=True)
     args = ap.parse_args()
     rng = random.Random(args.seed)
-    lanes = [LaneStim(n, rng) for n in range(LANES)]
+    # Epochs come from a stream of their own, so the other stimulus does not change with them.
+    epoch_rng = random.Random(args.seed * 7919 + 1)
+    lanes = [LaneStim(n, rng, epoch_rng=epoch_rng if n < 4 else None) for n in range(LANES)]
     cfg = {"seed": args.seed, "test": args.test}
     SCENARIOS[args.test](rng, lanes, cfg)
     write(pathlib.Path(args.out), lanes, cfg)

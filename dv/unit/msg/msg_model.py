@@ -96,14 +96,18 @@ class LaneModel:
         self.malformed = 0
         self.maybe_malformed = 0  # cuts of truncated frames, counted or not by the lane
         # Expected admission report per direct packet:
-        # (lane, packet, channel, divert, lowest index, highest index)
+        # (lane, packet, channel, divert, lowest index, highest index, follow)
         self.admits = []
+        self.marks = {}  # (lane, channel) -> epoch of the lane's last diversion
+        self.outcomes = {}  # (lane, packet) -> "whole", "cut", "follow" or "other"
 
     def flags(self, channel):
         return self.pending.setdefault(channel, [0, 0])  # [session, gap]
 
     def chan_clear(self, channel):
         self.pending[channel] = [0, 0]
+        for key in [k for k in self.marks if k[1] == channel]:
+            del self.marks[key]
 
     def packet(self, pkt, observe, allow_cut=False, prefix_ok=False):
         """Match one packet's transfers against the lane's observed output.
@@ -116,6 +120,18 @@ class LaneModel:
         if pkt["action"] != ACT_DIRECT:
             return "ok"
         channel = pkt["channel"]
+        key = (pkt["lane"], channel)
+        epoch = pkt.get("epoch", 0)
+        if key in self.marks:
+            if self.marks[key] == epoch:
+                # Decided before the arbiter moved E back: diverted whole, nothing sent, no
+                # flag kept and no cancel record.
+                self.admits.append((pkt["lane"], pkt["index"], channel, (1,), pkt["skip"],
+                                    pkt["skip"], 1))
+                self.overflow += 1
+                self.outcomes[(pkt["lane"], pkt["index"])] = "follow"
+                return "ok"
+            del self.marks[key]
         pend = self.flags(channel)
         snap = list(pend)
         msgs, malformed = parse_messages(pkt["payload"], pkt["plen"], pkt["moff"],
@@ -161,18 +177,21 @@ class LaneModel:
         # that did not appear, and a truncated message may be refused or finished with zeros.
         stop_at = len(msgs) if not truncated else number
         if cut:
-            self.admits.append((pkt["lane"], pkt["index"], channel, (1,), 0, number))
+            self.admits.append((pkt["lane"], pkt["index"], channel, (1,), 0, number, 0))
         elif truncated:
             diverts = (0, 1) if allow_cut else (0,)
             self.admits.append((pkt["lane"], pkt["index"], channel, diverts, stop_at,
-                                stop_at + 1))
+                                stop_at + 1, 0))
         elif malformed:
-            self.admits.append((pkt["lane"], pkt["index"], channel, (0,), stop_at, stop_at))
+            self.admits.append((pkt["lane"], pkt["index"], channel, (0,), stop_at, stop_at, 0))
         else:
             self.admits.append((pkt["lane"], pkt["index"], channel, (0,), pkt["count"],
-                                pkt["count"]))
+                                pkt["count"], 0))
+        outcome = "cut" if cut else ("other" if malformed else "whole")
+        self.outcomes[(pkt["lane"], pkt["index"])] = outcome
         if cut:
             self.overflow += 1
+            self.marks[key] = epoch
         elif truncated:
             self.maybe_malformed += 1
         elif malformed:

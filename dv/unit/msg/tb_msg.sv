@@ -37,6 +37,7 @@ module tb_msg;
   logic [N-1:0][3:0] dec_seqw;
   logic [N-1:0][63:0] dec_time;
   logic [N-1:0][2:0] dec_flags;
+  logic [N-1:0] dec_epoch;
 
   logic [N-1:0] chk_valid;
   logic [N-1:0] chk_bad;
@@ -63,6 +64,7 @@ module tb_msg;
   logic [N-1:0] admit_divert;
   logic [N*16-1:0] admit_index;
   logic [N*6-1:0] admit_channel;
+  logic [N-1:0] admit_follow;
 
   hfh_msg u_dut (
       .clk                   (clk),
@@ -87,6 +89,7 @@ module tb_msg;
       .arb_dec_seqw          (dec_seqw[3:0]),
       .arb_dec_time          (dec_time[3:0]),
       .arb_dec_flags         (dec_flags[3:0]),
+      .arb_dec_epoch         (dec_epoch[3:0]),
       .arb_chk_valid         (chk_valid[3:0]),
       .arb_chk_bad           (chk_bad[3:0]),
       .arb_chk_channel       (chk_channel[3:0]),
@@ -159,6 +162,7 @@ module tb_msg;
       .msg_admit_valid       (admit_valid),
       .msg_admit_divert      (admit_divert),
       .msg_admit_index       (admit_index),
+      .msg_admit_follow      (admit_follow),
       .msg_admit_channel     (admit_channel)
   );
 
@@ -177,7 +181,7 @@ module tb_msg;
     int          kind;
     longint      cycle;
     longint      after;
-    logic [63:0] f[12];
+    logic [63:0] f[13];
   } ctrl_t;
 
   beat_t beats[N][$];
@@ -231,7 +235,7 @@ module tb_msg;
         ctrl_t item;
         code = $fscanf(
             fd,
-            "%d %d %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+            "%d %d %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
             item.phase,
             item.kind,
             item.cycle,
@@ -247,9 +251,10 @@ module tb_msg;
             item.f[8],
             item.f[9],
             item.f[10],
-            item.f[11]
+            item.f[11],
+            item.f[12]
         );
-        if (code == 16) ctrls[l].push_back(item);
+        if (code == 17) ctrls[l].push_back(item);
         else if (code > 0) $fatal(1, "bad line in ctrl%0d.txt", l);
       end
       $fclose(fd);
@@ -355,8 +360,8 @@ module tb_msg;
         $fwrite(f_done, "%0d %0d %0d %0d\n", cycle, l, done_channel[l*6+:6], phase_now);
       end
       if (rst_n && admit_valid[l]) begin
-        $fwrite(f_admit, "%0d %0d %0d %0d %0d %0d\n", cycle, l, admit_divert[l],
-                admit_index[l*16+:16], admit_channel[l*6+:6], phase_now);
+        $fwrite(f_admit, "%0d %0d %0d %0d %0d %0d %0d\n", cycle, l, admit_divert[l],
+                admit_index[l*16+:16], admit_channel[l*6+:6], admit_follow[l], phase_now);
       end
       if (rst_n && beat_valid[l] && (l < 4 || (l == 4 ? fix_ready : hold_ready))) begin
         $fwrite(f_in, "%0d %0d %0d\n", cycle, l, handshakes[l]);
@@ -453,6 +458,7 @@ module tb_msg;
           dec_seqw[l]    <= item.f[9][3:0];
           dec_time[l]    <= item.f[10];
           dec_flags[l]   <= item.f[11][2:0];
+          dec_epoch[l]   <= item.f[12][0];
           issued_dec[l] = 1'b1;
         end else if (item.kind == 1 && !issued_chk[l]) begin
           chk_valid[l]   <= 1'b1;
