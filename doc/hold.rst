@@ -15,28 +15,41 @@ as a range release, is asked of the arbiter on the candidate port.
    * - Module
      - Contents
    * - ``hfh_hold``
-     - Unit wrapper: store, ordering modules, placement and free merging, forced
-       releases and counter events.
+     - Unit wrapper: the store and the ordering modules, instances and connections only.
    * - ``hfh_hold_handles``
      - Handle free list, one ready handle per source, frees sent to the store, store
        failures per handle.
    * - ``hfh_hold_slots``
      - One register per source for its packet whose check is open or not yet placed.
+   * - ``hfh_hold_admit``
+     - Admission queues, 4 direct packets per source that wait for their lane's report.
+   * - ``hfh_hold_place``
+     - Placement queue, the merge of hold lane diversions into it, the shadow table and
+       the session store, the start offer beside the source register offers, wake-ups.
    * - ``hfh_hold_chan``
-     - Per-channel segments, the placement and wake pipeline, range events, heads.
+     - The placement and wake pipeline of the channels.
+   * - ``hfh_hold_segs``
+     - The four segments of every channel and the head each channel offers.
    * - ``hfh_hold_update``
      - Stage 3 of that pipeline: placement, merge, channel reset and ranges of one channel.
+   * - ``hfh_hold_events``
+     - Range events one per cycle, the link writes of a merge, packets dropped at placement.
    * - ``hfh_hold_offer``
-     - Descriptor and link RAMs, candidates to the arbiter and their grants, head pops,
-       channel-reset frees.
+     - Descriptor and link RAMs, candidates to the arbiter and their grants, head pops.
+   * - ``hfh_hold_walk``
+     - Channel-reset walk of the segments, freeing every packet.
    * - ``hfh_hold_shadow``
      - Shadows whose check passed while their winner is pending (4 entries).
    * - ``hfh_hold_release``
      - Hold lane releases in packet order: store reads, lane decisions, check results.
    * - ``hfh_hold_session``
-     - New-session packets (8 entries), the drain of the old session and the start offer.
+     - New-session packets in per-channel lists, the drain of the old session, the start
+       offer and the placement of the started session.
    * - ``hfh_hold_busy``
      - ``hold_chan_busy``, from every place a kept packet can be.
+   * - ``hfh_hold_free``
+     - One handle free per cycle from every source of frees, forced releases, counter
+       events.
 
 Handles
 -------
@@ -69,8 +82,8 @@ Hold frees a handle in these cases:
 * a packet whose range was already filled by held packets (a duplicate of held data);
 * every held packet of a channel at its channel reset, including new-session packets and
   placements that were queued before the reset;
-* a new-session packet that finds the session table full, or whose start offer is
-  answered ``DISCARD`` or ``SHADOW``.
+* every new-session packet of a channel whose start offer is answered ``DISCARD`` or
+  ``SHADOW``.
 
 Source registers
 ----------------
@@ -82,14 +95,25 @@ stays in its register until both its check and its admission report have come, s
 diverted packet becomes a held packet whose first undelivered message is
 ``msg_admit_index``.
 
+A lane that lags, for example behind a packet of many one-byte messages, can report after
+its line's next kept decision. The direct packet then moves from the register to its
+source's admission queue (4 entries), with its check known because a line's check comes
+before its next header. Reports go to the oldest queued packet of the source first, and a
+queued packet is placed or freed as it would be from the register, ahead of the
+registers. ``hfh_hold_chk`` asserts that a queue never overflows (``a_admit_room``).
+
+A packet that its lane diverts whole behind an earlier diversion of the channel
+(``msg_admit_follow``) is reported with its skip as index, so hold treats it as any
+diversion and does not take the follow bit. It starts where the earlier diverted packet
+ends, so the two join in one segment with no range between them.
+
 A register must be free again when its source's next kept decision comes. A settled
 held packet moves to a 4-entry placement queue a cycle after its check, and an offer of
 it that the offer engine has not yet taken is withdrawn. An offer already taken keeps
-the register until its grant. The previous packet's check, and for a direct packet also
-its admission report, must therefore come at least 8 cycles before the next decision.
-The receivers give at least 12 cycles at line rate, because a header is decided no
-earlier than the sixth beat of its frame. ``hfh_hold_chk`` asserts the rule
-(``a_slot_free``).
+the register until its grant. The previous packet's check must therefore come at least
+8 cycles before the next decision. The receivers give at least 12 cycles at line rate,
+because a header is decided no earlier than the sixth beat of its frame.
+``hfh_hold_chk`` asserts the rule (``a_slot_free``).
 
 A held packet whose first sequence is at or before E is offered from its register with
 its check still open. This is how a channel that catches up returns to the direct lanes.
@@ -105,8 +129,10 @@ is then a held packet at or below E, so its offers are answered ``SHADOW`` until
 winner's check wakes the channel, and the next offer is discarded or released.
 
 A ``HOLD`` decision with the new-session flag (``arb_dec_flags[1]``) marks a packet of a
-new session. It is never offered from its register, and once its check passes it goes to
-the session table instead of the placement queue (see `Sessions`_).
+new session. It is never offered from its register. The register also notes whether the
+decision came after the start grant of its channel's switch. Once its check passes, the
+packet goes to the session store, or to the placement queue when it belongs to a session
+that has started (see `Sessions`_).
 
 Segments and ranges
 -------------------
@@ -170,7 +196,8 @@ A release starts the store reader (``st_rel``), sends the lane decision when the
 reports the first beat accepted (``st_rel_first``), and sends the packet's check result
 after its decision, as the arbiter does on the line lanes. For a packet whose check
 passed before the grant the good result follows in the next cycle. For a packet released
-with its check open it follows ``arb_res``. The next decision on the hold lane waits for
+with its check open it follows ``arb_res``, and a check that arrives in the cycle of the
+grant goes with the release, good or bad. The next decision on the hold lane waits for
 that result. Up to 8 releases are in flight, and no candidate is offered while the
 release queue is full.
 
@@ -181,43 +208,63 @@ release counts ``RANGES_RELEASED``.
 Sessions
 --------
 
-New-session packets wait in the session table (8 entries), apart from the segments, so
-they bound no range. Each entry keeps a packet whose check passed. A switch of a channel
-runs as follows:
+New-session packets wait in the session store, apart from the segments, so they bound no
+range. The store keeps every packet whose check passed for as many channels as switch at
+once, up to the 1,024 handles, and never frees one for want of room. Its packet fields sit
+in a 1,024-entry RAM by handle. The waiting packets of a channel form a list through a
+link RAM, and the channel keeps the head, the tail and the head's first sequence in flops.
+A packet below the head is put in front and any other one at the tail, so the head is
+always the lowest packet and the start offer needs no search. Pushes are registered once
+before this compare.
 
-* Drain. The first new-session packet that enters the table marks its channel as
-  draining and wakes it. A draining channel asks the release of its head range at every
-  operation, as if the gap unit had asked it, so the old session's ranges are released
-  and its held packets are offered in order.
-* Start. Once ``hold_chan_busy`` of the channel is low, hold finds the lowest entry of the
-  channel (a scan of one entry per cycle) and checks that no new-session packet of the
-  channel below it is still in a source register, whether its check is open or it is on
-  its way to the table. It then offers that entry with ``hold_cand_start`` and
-  ``hold_cand_good`` set, and withdraws the offer while such a packet appears below it. A
-  new-session packet of the channel whose first sequence is not yet known counts as below.
-  The search starts again when a packet of the channel enters the table during it.
-  ``DIRECT`` releases the entry and marks the channel started. ``HOLD`` is retried after
-  the channel's next ``arb_wake``.
-* Placement. The channel's other entries, and new-session packets whose check passes
-  later, go to the placement queue while the channel is marked started. The mark falls
-  when the channel has no new-session packet left in the table or with an open check.
+A switch of a channel runs as follows:
+
+* Drain. The first packet listed for the channel marks it as draining and wakes it. A
+  draining channel asks the release of its head range at every operation, as if the gap
+  unit had asked it, so the old session's ranges are released and its held packets are
+  offered in order.
+* Start. Channels are tried round robin. Once ``hold_chan_busy`` of a channel is low, and
+  nothing of a session started before is left to place, hold reads the head of its list
+  and offers it with ``hold_cand_start`` and ``hold_cand_good`` set. The offer waits while
+  a new-session packet of the channel below the head is still in a source register,
+  whether its check is open or it is on its way to the store, and is withdrawn when the
+  head changes. A new-session packet of the channel whose first sequence is not yet known
+  counts as below. While the offer is out, packets of its channel are not taken into the
+  store, so the offered packet stays the head until the grant. ``DIRECT`` releases the
+  head and marks the channel started. ``HOLD`` is retried after the channel's next
+  ``arb_wake``. ``DISCARD`` or ``SHADOW`` frees the whole list.
+* Placement. At the start grant the rest of the list is handed to a walk, which sends its
+  packets to the placement queue, one every three cycles. New-session packets of the
+  channel that were decided before the grant and pass their check later go to the
+  placement queue as well. The channel stays started until the walk is done and no such
+  packet is left in a source register. ``hold_chan_busy`` is high while it is started.
+
+After the start grant the arbiter is back to normal, so a header of a third session is
+held with the new-session flag as the first packet of the next switch. Its packet is
+listed, not placed with the started session, and the list is free for it at once because
+the started session's packets left it at the grant. Its switch drains like any other, so
+the started session's held packets are offered in order, and it cannot start before every
+packet of the started session is placed. A channel reset hands the list to a walk that
+frees it, and appends it to a walk of the channel that is still pending. Walks are served
+one at a time, lowest channel first.
 
 ``hold_chan_busy`` is high for a channel with a packet in a source register (not a direct
 packet and not a new-session one), the placement queue, the placement pipeline, a
 segment, the shadow table, the candidate port, or the release queue before its hold lane
-decision. A ``HOLD`` decision without the new-session flag raises it in the next cycle.
+decision, and while the channel is started. A ``HOLD`` decision without the new-session
+flag raises it in the next cycle.
 
 Resets
 ------
 
 A channel reset (``arb_chan_clear``) comes from the arbiter once none of the channel's
 packets is in a lane. Hold then marks the channel's open held packets and shadows bad, so
-their registers free them, frees its shadows and session entries, marks its queued
+their registers free them, frees its shadows and its session packets, marks its queued
 placements so they are freed instead of placed, and runs a channel reset operation that
 closes every range of the channel and walks its segments to free each packet. The reset
 operation waits for a placement of the channel already in the pipeline, so nothing of the
 channel is left behind. A datapath ``clear`` returns every handle, segment, range, shadow,
-session entry and queue to reset in one cycle.
+session list and queue to reset in one cycle.
 
 Ports
 -----
@@ -337,15 +384,8 @@ Status
 
 hfh_hold builds, passes the designer smoke tests below and is wired into hfh_top. Every
 ordering rule of the interface specification that falls to hold is built. The session
-table and the drain are tested only against the smoke test's arbiter model, which has no
-sessions of its own.
-
-Known limits of the design:
-
-* A new-session packet that finds the 8-entry session table full is freed, so its
-  messages are lost and the new session starts with a gap.
-* A new-session packet of a third session that arrives while a channel is still marked
-  started from the switch before is placed with the current session's packets.
+store and the drain are tested only against arbiter models in testbenches (the smoke
+test's and that of the unit testbench), which keep no sessions of their own.
 
 Verification
 ------------

@@ -94,11 +94,18 @@ ordering rules of the interface specification:
 * the line decision (direct, shadow of the pending winner, discard behind E, hold
   otherwise) with the source's ready handle, and its beats every other cycle,
 * frame checks two cycles after the last beat, and lane admission reports three cycles
-  after a direct decision, with an optional diversion at a given message,
+  after a direct decision (later where a test asks), with an optional diversion at a
+  given message,
+* the diversion epoch of each channel and the lanes' marks, so a direct packet decided
+  after a diversion report and before its E write is reported as a follow diversion from
+  its skip. The E write can be delayed by a set number of cycles, and candidates of the
+  channel are answered ``HOLD`` until it is done,
 * E, the pending winner with its d, cancels on a bad winner check, promotion of shadows
   whose check is open or good on a bad winner check, the gap flag after a range release,
   ``arb_wake`` on every change of E, pending winner or lane count, and ``arb_exp_value``,
-* the answer to every candidate two cycles after it transfers, from the same rules,
+* the answer to every candidate two cycles after it transfers, from the same rules.
+  An offer with ``hold_cand_good`` 0 whose check arrived in its transfer cycle or earlier
+  is answered ``HOLD``, as the arbiter does,
 * the hold lane, which pairs each decision with its released beats and reports its
   admission, with random ``hold_beat_ready``,
 * a gap unit that releases a real range a set time after it became real.
@@ -114,7 +121,9 @@ winner's check arrives. It also keeps the sessions of each channel:
   while E still counts the old session,
 * a start offer (``hold_cand_start``) is granted ``DIRECT`` with the session flag when no
   winner is pending and no packet of the channel is in a lane, and E becomes the packet
-  end.
+  end,
+* a packet of a third session decided after the start grant waits for a switch of its
+  own, which drains the started session first.
 
 The reference derives the ranges of a channel from E and the held packets whose check
 passed, and checks:
@@ -192,6 +201,36 @@ passed, and checks:
    * - ``hold_session_fail``
      - A failed new-session packet is forgotten, a third session is discarded while the
        next one waits, and that one switches with nothing old held.
+   * - ``hold_rank_order``
+     - Four single-message segments of one channel placed in four arrival orders, every
+       range event checked as it comes, and head releases one at a time in sequence order.
+   * - ``hold_follow``
+     - Two direct packets of one line diverted back to back. The second is decided after
+       the first one's report and before its E write, which comes 30 cycles after the
+       report, so it is a follow diversion held from its skip (1). Both leave on the hold
+       lane in order with no gap flag. A second pair has a bad check on the follow packet,
+       which hold frees, and a later copy fills its place.
+   * - ``hold_session_many``
+     - All 64 channels wait for a switch at once while the hold lane is stalled, 16 of them
+       with a second, lower new-session packet and one with 12 more. No new-session packet
+       is freed, and every channel starts with its lowest packet once the lane runs.
+   * - ``hold_session_third``
+     - A third-session packet decided while a packet of the started session still has its
+       check open. It waits for its own switch and starts after the started session has
+       drained.
+   * - ``hold_open_check_grant``
+     - A held packet offered with its check open transfers two cycles before its bad check,
+       so its ``DIRECT`` grant and ``arb_res`` come in the same cycle. The hold lane check
+       result must be bad, and a later copy fills the range.
+   * - ``hold_random_follow``
+     - 4 channels on two lines with losses, bad checks and a diversion in 30 % of direct
+       packets, each E write 40 cycles after its report, and the hold lane ready 60 % of
+       cycles. Direct packets decided in that window become follow diversions.
+   * - ``hold_store_drop``
+     - Held packets of one channel fill the store to 7 free pages. The head of another
+       channel then finds no page and is dropped with ``HOLD_OVERFLOW`` and a forced
+       release, and the next packet, which overlaps the dropped one, is delivered from its
+       own first sequence after one gap flag.
 
 Top-level cases
 ---------------
@@ -292,8 +331,12 @@ In the unit testbenches:
 
 * The suspect row ports and the fix source (source 4) of ``hfh_hold``. The store's own
   smoke test covers them.
-* A store that runs out of pages (``st_done_ok`` 0), a full session table (8 entries)
-  and sequence wrap in hold.
+* Sequence wrap in hold.
+* Diversion E writes at other delays than those of ``hold_follow`` (30 cycles) and
+  ``hold_random_follow`` (40 cycles). The plusarg ``+write_delay`` of
+  ``hold_random_follow`` sets another delay, which make does not run.
+* Whether a packet that the store could not keep was placed before its store report.
+  ``hold_store_drop`` checks only the outcome at the ports, which is the same either way.
 * The first packet after a reset of a channel without state. The hold testbench's model
   always starts a channel with E set.
 * Exact cycle counts. Both testbenches check documented windows only.

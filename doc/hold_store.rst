@@ -68,7 +68,9 @@ while a page is free, apart from the spare pages held by the other writers (at m
 Memory port
 -----------
 
-One access per cycle is granted in a fixed order:
+The port (``hfh_hold_store_port``) arbitrates the requesters and contains the memory
+itself. Every grant is one-hot, so the address, data and page controls of the access
+are an AND-OR of the requesters. One access per cycle is granted in a fixed order:
 
 #. the pending words of lines 0, 1, 2 and 3, in that order
 #. the release reader

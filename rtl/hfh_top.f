@@ -9,32 +9,20 @@ rtl/rx/hfh_rx.v
 rtl/arb/hfh_arb_cmp.v
 rtl/arb/hfh_arb_fields.v
 rtl/arb/hfh_arb_forward.v
+rtl/arb/hfh_arb_decide_hdr.v
 rtl/arb/hfh_arb_decide.v
+rtl/arb/hfh_arb_rec.v
+rtl/arb/hfh_arb_wb.v
 rtl/arb/hfh_arb_state.v
 rtl/arb/hfh_arb_out.v
 rtl/arb/hfh_arb_res.v
 rtl/arb/hfh_arb_admit.v
+rtl/arb/hfh_arb_epoch.v
+rtl/arb/hfh_arb_stage1.v
 rtl/arb/hfh_arb.v
-rtl/msg/hfh_msg_inq.v
-rtl/msg/hfh_msg_decq.v
-rtl/msg/hfh_msg_window.v
-rtl/msg/hfh_msg_done.v
-rtl/msg/hfh_msg_lbuf.v
-rtl/msg/hfh_msg_lane.v
-rtl/msg/hfh_msg_flags.v
-rtl/msg/hfh_msg_sched.v
-rtl/msg/hfh_msg.v
+-f rtl/msg/hfh_msg.f
 -f rtl/hold/hfh_hold_store.f
-rtl/hold/hfh_hold_handles.v
-rtl/hold/hfh_hold_slots.v
-rtl/hold/hfh_hold_shadow.v
-rtl/hold/hfh_hold_update.v
-rtl/hold/hfh_hold_chan.v
-rtl/hold/hfh_hold_offer.v
-rtl/hold/hfh_hold_release.v
-rtl/hold/hfh_hold_busy.v
-rtl/hold/hfh_hold_session.v
-rtl/hold/hfh_hold.v
+-f rtl/hold/hfh_hold.f
 rtl/csr/hfh_csr_counters.v
 rtl/csr/hfh_csr_settings.v
 rtl/csr/hfh_csr_stale.v

@@ -47,7 +47,24 @@ module hfh_hold_chk #(
     input logic hold_cand_good,
     input logic hold_cand_start,
     input logic [CHANNELS-1:0] seg_any,
-    input logic [63:0] hold_chan_busy
+    input logic [63:0] hold_chan_busy,
+    input logic session_promote_valid,
+    input logic [5:0] session_walk_channel,
+    input logic [CHANNELS-1:0] session_started,
+    input logic [CHANNELS-1:0] session_list_valid,
+    input logic [CHANNELS*10-1:0] session_list_head,
+    input logic session_offer_valid,
+    input logic [9:0] session_offer_handle,
+    input logic [5:0] session_offer_channel,
+    input logic slot_place_valid,
+    input logic slot_place_ready,
+    input logic slot_place_new,
+    input logic slot_place_after,
+    input logic [5:0] slot_place_channel,
+    input logic slot_place_shadow,
+    input logic slot_place_session,
+    input logic [4:0] admit_push,
+    input logic [4:0] admit_full
 );
 
   localparam int HANDLES = 1024;
@@ -112,11 +129,16 @@ module hfh_hold_chk #(
         end
         // A source register must be settled before its source's next kept packet. Only a
         // packet released with its check open may still be there, since its check goes to
-        // the release queue by handle.
+        // the release queue by handle, and a direct packet without its admission report,
+        // which moves to the admission queue.
         a_slot_free :
-        assert (!take_valid[g] || !slot_live[g] || slot_kind[g*2+:2] == 2'd3)
+        assert (!take_valid[g] || !slot_live[g] || slot_kind[g*2+:2] == 2'd3 ||
+                (slot_kind[g*2+:2] == 2'd2 && !slot_admit[g]))
         else $error("%m: source %0d decided a kept packet while its register is busy (kind %0d, check %0d, admitted %0d)",
                     g, slot_kind[g*2+:2], slot_res[g], slot_admit[g]);
+        a_admit_room :
+        assert (!admit_push[g] || !admit_full[g])
+        else $error("%m: admission queue of source %0d is full", g);
         for (int r = g + 1; r < 5; r++) begin
           a_slot_unique :
           assert (!(slot_live[g] && slot_live[r] &&
@@ -272,6 +294,29 @@ module hfh_hold_chk #(
       hold_dec_valid |-> checks_q == decisions_q)
   else $error("%m: hold lane decision while the one before has no check result");
 
+  // SESSION STORE
+  // The start offer is the head of its channel's list, which is its lowest packet.
+  a_start_is_head :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      session_offer_valid |-> session_list_valid[session_offer_channel] &&
+      session_list_head[session_offer_channel*10+:10] == session_offer_handle)
+  else $error("%m: start offer of channel %0d is not the head of its list", session_offer_channel);
+
+  // Only a started session's packets leave the store for the placement queue.
+  a_promote_started :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      session_promote_valid |-> session_started[session_walk_channel])
+  else $error("%m: session packet of channel %0d placed while its channel is not started",
+              session_walk_channel);
+
+  // A new-session packet is placed only when it belongs to the session that started.
+  a_new_placed_started :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      slot_place_valid && slot_place_ready && slot_place_new && !slot_place_shadow &&
+      !slot_place_session |-> session_started[slot_place_channel] && !slot_place_after)
+  else $error("%m: new-session packet of channel %0d placed outside its started session",
+              slot_place_channel);
+
 endmodule
 
 bind hfh_hold hfh_hold_chk #(
@@ -303,7 +348,7 @@ bind hfh_hold hfh_hold_chk #(
     .rng_slot         (rng_slot),
     .rng_first        (rng_first),
     .rng_end          (rng_end),
-    .chan_top         (u_chan.top_q),
+    .chan_top         (u_chan.u_segs.top_q),
     .hold_dec_valid   (hold_dec_valid),
     .hold_chk_valid   (hold_chk_valid),
     .st_rel_valid     (st_rel_valid),
@@ -321,5 +366,22 @@ bind hfh_hold hfh_hold_chk #(
     .hold_cand_good   (hold_cand_good),
     .hold_cand_start  (hold_cand_start),
     .seg_any          (u_chan.seg_any),
-    .hold_chan_busy   (hold_chan_busy)
+    .hold_chan_busy   (hold_chan_busy),
+    .session_promote_valid(u_place.session_promote_valid),
+    .session_walk_channel(u_place.u_session.walk_chan_q),
+    .session_started  (u_place.session_started),
+    .session_list_valid(u_place.u_session.list_valid_q),
+    .session_list_head(u_place.u_session.list_head_q),
+    .session_offer_valid(u_place.session_offer_valid),
+    .session_offer_handle(u_place.session_offer_data[u_place.PQ_W-1-:10]),
+    .session_offer_channel(u_place.u_session.chan_q),
+    .slot_place_valid (slot_place_valid),
+    .slot_place_ready (slot_place_ready),
+    .slot_place_new   (slot_place_new),
+    .slot_place_after (slot_place_after),
+    .slot_place_channel(slot_place_channel),
+    .slot_place_shadow(slot_place_shadow),
+    .slot_place_session(u_place.slot_place_session),
+    .admit_push       (u_slots.queue_push),
+    .admit_full       (u_slots.queue_full)
 );

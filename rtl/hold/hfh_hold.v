@@ -143,7 +143,6 @@ module hfh_hold (
   localparam H_W = HFH_HANDLE_W;
   localparam K = HFH_SEGMENTS;
   localparam SRC_W = 3;
-  localparam [SRC_W-1:0] SESSION_SLOT = 3'd7;  // grant of a start offer
 
   input wire clk;
   input wire rst_n;
@@ -297,7 +296,8 @@ module hfh_hold (
 
   // A HOLD with the session flag is a packet of a new session.
   wire [S*3-1:0] dec_flags = {fix_dec_flags, arb_dec_flags};
-  wire [  S-1:0] dec_new;
+  wire [S*HFH_CH_W-1:0] dec_channel_all = {fix_dec_channel, arb_dec_channel};
+  wire [S-1:0] dec_new;
 
   generate
     for (gs = 0; gs < S; gs = gs + 1) begin : g_dec_new
@@ -402,6 +402,8 @@ module hfh_hold (
   // SOURCE REGISTERS
   wire [S-1:0] slot_valid;
   wire [S-1:0] slot_kept;
+  wire [S-1:0] queue_kept;
+  wire [S*HFH_CH_W-1:0] queue_kept_channel;
   wire [S-1:0] slot_open;
   wire [S-1:0] slot_calc;
   wire [S*HFH_CH_W-1:0] slot_channel;
@@ -425,6 +427,7 @@ module hfh_hold (
   wire [2:0] slots_offer_flags;  // only the recovered bit is kept
   /* verilator lint_on UNUSEDSIGNAL */
   wire slots_offer_res;
+  wire slots_offer_bad;
   wire use_session;  // the start offer of a new session goes to the offer engine
   wire slot_offer_valid;
   wire [SRC_W-1:0] slot_offer_slot;
@@ -441,6 +444,7 @@ module hfh_hold (
   wire [HFH_TS_W-1:0] slot_offer_time;
   wire slot_offer_recovered;
   wire slot_offer_res;
+  wire slot_offer_bad;
   wire slot_offer_taken;
   wire slot_grant_valid;
   wire [SRC_W-1:0] slot_grant_slot;
@@ -468,9 +472,14 @@ module hfh_hold (
   /* verilator lint_on UNUSEDSIGNAL */
   wire slot_place_shadow;
   wire slot_place_new;
-  wire [S-1:0] slot_new_ready;
+  wire slot_place_after;
+  wire [S-1:0] slot_after;
+  wire [S-1:0] slot_started;
+  wire [S-1:0] dec_after;
   wire [H_W-1:0] slot_place_winner;
   wire shadow_push_ready;
+  wire slots_offer_taken;
+  wire slots_grant_valid;
   wire slot_free_valid;
   wire slot_free_ready;
   wire [H_W-1:0] slot_free_handle;
@@ -494,6 +503,7 @@ module hfh_hold (
       .dec_time          ({fix_dec_time, arb_dec_time}),
       .dec_flags         (dec_flags),
       .dec_winner        ({fix_dec_winner, arb_dec_winner}),
+      .dec_after         (dec_after),
       .res_valid         (arb_res_valid),
       .res_bad           (arb_res_bad),
       .res_handle        (arb_res_handle),
@@ -504,8 +514,12 @@ module hfh_hold (
       .chan_clear_channel(arb_chan_clear_channel),
       .slot_valid        (slot_valid),
       .slot_kept         (slot_kept),
+      .queue_kept        (queue_kept),
+      .queue_kept_channel(queue_kept_channel),
       .slot_open         (slot_open),
       .slot_calc         (slot_calc),
+      .slot_after        (slot_after),
+      .slot_started      (slot_started),
       .slot_channel      (slot_channel),
       .slot_first        (slot_first),
       .slot_top          (slot_top),
@@ -525,8 +539,9 @@ module hfh_hold (
       .offer_time        (slots_offer_time),
       .offer_flags       (slots_offer_flags),
       .offer_res         (slots_offer_res),
-      .offer_taken       (slot_offer_taken && !use_session),
-      .grant_valid       (slot_grant_valid && slot_grant_slot != SESSION_SLOT),
+      .offer_bad         (slots_offer_bad),
+      .offer_taken       (slots_offer_taken),
+      .grant_valid       (slots_grant_valid),
       .grant_slot        (slot_grant_slot),
       .grant_action      (slot_grant_action),
       .grant_winner      (slot_grant_winner),
@@ -550,7 +565,7 @@ module hfh_hold (
       .place_flags       (slot_place_flags),
       .place_shadow      (slot_place_shadow),
       .place_new         (slot_place_new),
-      .new_ready         (slot_new_ready),
+      .place_after       (slot_place_after),
       .place_winner      (slot_place_winner),
       .shadow_ready      (shadow_push_ready),
       .free_valid        (slot_free_valid),
@@ -564,6 +579,7 @@ module hfh_hold (
   wire [H_W-1:0] push_handle;
   wire [HFH_CH_W-1:0] push_channel;
   wire push_good;
+  wire push_bad;
   wire [HFH_SEQ_W-1:0] push_first;
   wire [HFH_SEQ_W-1:0] push_seq;
   wire [HFH_SKIP_W-1:0] push_skip;
@@ -607,6 +623,7 @@ module hfh_hold (
       .push_handle     (push_handle),
       .push_channel    (push_channel),
       .push_good       (push_good),
+      .push_bad        (push_bad),
       .push_first      (push_first),
       .push_seq        (push_seq),
       .push_skip       (push_skip),
@@ -670,261 +687,182 @@ module hfh_hold (
       .pend_channel    (pend_channel)
   );
 
-  // PLACEMENTS
-  // Source registers hand their settled packets to a queue, so a register is free again a
-  // cycle after its check even while the packet's channel is locked. A packet diverted on
-  // the hold lane goes back to the head of its channel before the queue.
-  localparam PQ_W = H_W + HFH_CH_W + 2 * HFH_SEQ_W + 2 * HFH_CNT_W + 3 + HFH_PLEN_W +
-      HFH_POFF_W + HFH_MOFF_W + 4 + 4 + HFH_TS_W + 1;
-
-  wire [PQ_W-1:0] slot_request = {
-    slot_place_handle,
-    slot_place_channel,
-    slot_place_first,
-    slot_place_end,
-    slot_place_index,
-    slot_place_count,
-    slot_place_top,
-    slot_place_plen,
-    slot_place_poff,
-    slot_place_moff,
-    slot_place_lenfmt,
-    slot_place_seqw,
-    slot_place_time,
-    slot_place_flags[2]
-  };
+  // PLACEMENTS, SHADOWS AND NEW SESSIONS
+  wire [CHANNELS-1:0] wake;
+  wire [CHANNELS-1:0] session_started;
+  wire [CHANNELS-1:0] session_drain;
+  wire [CHANNELS-1:0] chan_busy;
+  wire replace_valid;
+  wire place_valid;
+  wire place_ready;
+  wire place_fire;
+  wire [H_W-1:0] place_handle;
+  wire [HFH_CH_W-1:0] place_channel;
+  wire [HFH_SEQ_W-1:0] place_first;
+  wire [HFH_CNT_W-1:0] place_index;
+  wire [HFH_SEQ_W-1:0] place_end;
+  wire [HFH_CNT_W-1:0] place_count;
+  wire [2:0] place_top;
+  wire [HFH_PLEN_W-1:0] place_plen;
+  wire [HFH_POFF_W-1:0] place_poff;
+  wire [HFH_MOFF_W-1:0] place_moff;
+  wire [3:0] place_lenfmt;
+  wire [3:0] place_seqw;
+  wire [HFH_TS_W-1:0] place_time;
+  wire place_recovered;
   wire pq_push;
-  wire [PQ_W-1:0] pq_push_data;
-  wire shadow_promote_valid;
-  wire [PQ_W-1:0] shadow_promote_data;
-  wire pq_full;
-  wire pq_empty;
+  wire [HFH_CH_W-1:0] pq_push_channel;
   wire pq_pop;
-  wire [PQ_W-1:0] pq_head;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [2:0] pq_count;  // read by the bound checker
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  hfh_fifo #(
-      .WIDTH(PQ_W),
-      .DEPTH(4)
-  ) u_place_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .clear(clear),
-      .push(pq_push),
-      .push_data(pq_push_data),
-      .full(pq_full),
-      .pop(pq_pop),
-      .pop_data(pq_head),
-      .empty(pq_empty),
-      .count(pq_count)
-  );
-
-  // Queue order: promoted shadows, source registers, then new-session packets of a channel
-  // whose session has started.
-  wire slot_place_session;
-  wire session_push_ready;
-  wire session_promote_valid;
-  wire session_promote_ready;
-  wire [PQ_W-1:0] session_promote_data;
-  wire slot_to_queue = slot_place_valid && !slot_place_shadow && !slot_place_session;
-
-  assign pq_push = ~pq_full && (shadow_promote_valid || slot_to_queue || session_promote_valid);
-  assign pq_push_data = shadow_promote_valid ? shadow_promote_data :
-      slot_to_queue ? slot_request : session_promote_data;
-  assign slot_place_ready = slot_place_session ? session_push_ready :
-      slot_place_shadow ? shadow_push_ready : ~pq_full && !shadow_promote_valid;
-  assign session_promote_ready = ~pq_full && !shadow_promote_valid && !slot_to_queue;
-
-  // SHADOWS
-  // A shadow whose check passed waits here for its winner: freed when the winner passes,
-  // placed as a held packet when it fails.
+  wire pq_stale;
+  wire [3:0] shadow_valid;
+  wire [4*HFH_CH_W-1:0] shadow_channel;
   wire shadow_free_valid;
   wire shadow_free_ready;
   wire [H_W-1:0] shadow_free_handle;
-  wire [3:0] shadow_valid;
-  wire [4*HFH_CH_W-1:0] shadow_channel;
-
-  hfh_hold_shadow #(
-      .DATA_W(PQ_W)
-  ) u_shadow (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .clear             (clear),
-      .push_valid        (slot_place_valid && slot_place_shadow),
-      .push_ready        (shadow_push_ready),
-      .push_data         (slot_request),
-      .push_channel      (slot_place_channel),
-      .push_handle       (slot_place_handle),
-      .push_winner       (slot_place_winner),
-      .res_valid         (arb_res_valid),
-      .res_bad           (arb_res_bad),
-      .res_handle        (arb_res_handle),
-      .chan_clear_valid  (arb_chan_clear_valid),
-      .chan_clear_channel(arb_chan_clear_channel),
-      .promote_valid     (shadow_promote_valid),
-      .promote_ready     (~pq_full),
-      .promote_data      (shadow_promote_data),
-      .free_valid        (shadow_free_valid),
-      .free_ready        (shadow_free_ready),
-      .free_handle       (shadow_free_handle),
-      .entry_valid       (shadow_valid),
-      .entry_channel     (shadow_channel)
-  );
-
-  wire [H_W-1:0] pq_handle;
-  wire [HFH_CH_W-1:0] pq_channel;
-  wire [HFH_SEQ_W-1:0] pq_first;
-  wire [HFH_SEQ_W-1:0] pq_end;
-  wire [HFH_CNT_W-1:0] pq_index;
-  wire [HFH_CNT_W-1:0] pq_count_msgs;
-  wire [2:0] pq_top;
-  wire [HFH_PLEN_W-1:0] pq_plen;
-  wire [HFH_POFF_W-1:0] pq_poff;
-  wire [HFH_MOFF_W-1:0] pq_moff;
-  wire [3:0] pq_lenfmt;
-  wire [3:0] pq_seqw;
-  wire [HFH_TS_W-1:0] pq_time;
-  wire pq_recovered;
-
-  assign {pq_handle, pq_channel, pq_first, pq_end, pq_index, pq_count_msgs, pq_top, pq_plen,
-          pq_poff, pq_moff, pq_lenfmt, pq_seqw, pq_time, pq_recovered} = pq_head;
-
-  wire replace_valid = done_valid && done_divert && !done_bad;
-  wire pq_stale;  // head of a channel reset while it waited
-  wire pq_live = !pq_empty && !pq_stale;
-  wire place_valid = replace_valid || pq_live;
-  wire place_ready;
-  wire [H_W-1:0] place_handle = replace_valid ? done_handle : pq_handle;
-  wire [HFH_CH_W-1:0] place_channel = replace_valid ? done_channel : pq_channel;
-  wire [HFH_SEQ_W-1:0] place_first = replace_valid ? done_first : pq_first;
-  wire [HFH_CNT_W-1:0] place_index = replace_valid ? done_index : pq_index;
-  wire [HFH_SEQ_W-1:0] place_end = replace_valid ? done_end : pq_end;
-  wire [HFH_CNT_W-1:0] place_count = replace_valid ? done_count : pq_count_msgs;
-  wire [2:0] place_top = replace_valid ? top_of(done_seqw) : pq_top;
-  wire place_fire = place_valid && place_ready;
-
-  function [2:0] top_of;
-    input [3:0] seqw;
-    begin
-      top_of = (seqw == 4'd0 || seqw > 4'd8) ? 3'd7 : seqw[2:0] - 3'd1;
-    end
-  endfunction
-
-  wire stale_free_ready;
-
-  assign pq_pop = (place_ready && !replace_valid && pq_live) ||
-      (!pq_empty && pq_stale && stale_free_ready);
-
-  // NEW SESSIONS
-  // New-session packets wait in the session table, apart from the segments, until the
-  // old session of their channel has drained.
-  wire session_room;
-  wire [CHANNELS-1:0] session_started;
-  wire [CHANNELS-1:0] session_drain;
-  wire drain_wake_valid;
-  wire [HFH_CH_W-1:0] drain_wake_channel;
-  wire session_offer_valid;
-  wire [PQ_W-1:0] session_offer_data;
-  wire session_offer_wait;
   wire session_free_valid;
   wire session_free_ready;
   wire [H_W-1:0] session_free_handle;
-  wire [CHANNELS-1:0] chan_busy;
+  wire stale_free_valid;
+  wire stale_free_ready;
+  wire [H_W-1:0] stale_free_handle;
 
-  assign slot_place_session = slot_place_new && !session_started[slot_place_channel];
-
-  genvar gn;
-  generate
-    for (gn = 0; gn < S; gn = gn + 1) begin : g_new_ready
-      assign slot_new_ready[gn] = session_started[slot_channel[gn*HFH_CH_W+:HFH_CH_W]] ||
-          session_room;
-    end
-  endgenerate
-
-  hfh_hold_session #(
-      .CHANNELS(CHANNELS),
-      .DATA_W  (PQ_W)
-  ) u_session (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .clear             (clear),
-      .push_valid        (slot_place_valid && slot_place_session),
-      .push_ready        (session_push_ready),
-      .push_data         (slot_request),
-      .push_handle       (slot_place_handle),
-      .push_channel      (slot_place_channel),
-      .push_first        (slot_place_first),
-      .push_top          (slot_place_top),
-      .table_room        (session_room),
-      .started           (session_started),
-      .drain             (session_drain),
-      .drain_wake_valid  (drain_wake_valid),
-      .drain_wake_channel(drain_wake_channel),
-      .dec_new           (dec_valid & dec_new),
-      .dec_channel       ({fix_dec_channel, arb_dec_channel}),
-      .slot_open         (slot_open),
-      .slot_calc         (slot_calc),
-      .slot_channel      (slot_channel),
-      .slot_first        (slot_first),
-      .old_busy          (chan_busy),
-      .arb_wake          (arb_wake),
-      .chan_clear_valid  (arb_chan_clear_valid),
-      .chan_clear_channel(arb_chan_clear_channel),
-      .offer_valid       (session_offer_valid),
-      .offer_data        (session_offer_data),
-      .offer_taken       (slot_offer_taken && use_session),
-      .offer_wait        (session_offer_wait),
-      .grant_valid       (slot_grant_valid && slot_grant_slot == SESSION_SLOT),
-      .grant_action      (slot_grant_action),
-      .promote_valid     (session_promote_valid),
-      .promote_ready     (session_promote_ready),
-      .promote_data      (session_promote_data),
-      .free_valid        (session_free_valid),
-      .free_ready        (session_free_ready),
-      .free_handle       (session_free_handle)
+  hfh_hold_place #(
+      .CHANNELS(CHANNELS)
+  ) u_place (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .clear                (clear),
+      .slot_place_valid     (slot_place_valid),
+      .slot_place_ready     (slot_place_ready),
+      .slot_place_handle    (slot_place_handle),
+      .slot_place_channel   (slot_place_channel),
+      .slot_place_first     (slot_place_first),
+      .slot_place_end       (slot_place_end),
+      .slot_place_index     (slot_place_index),
+      .slot_place_count     (slot_place_count),
+      .slot_place_top       (slot_place_top),
+      .slot_place_plen      (slot_place_plen),
+      .slot_place_poff      (slot_place_poff),
+      .slot_place_moff      (slot_place_moff),
+      .slot_place_lenfmt    (slot_place_lenfmt),
+      .slot_place_seqw      (slot_place_seqw),
+      .slot_place_time      (slot_place_time),
+      .slot_place_recovered (slot_place_flags[2]),
+      .slot_place_shadow    (slot_place_shadow),
+      .slot_place_new       (slot_place_new),
+      .slot_place_after     (slot_place_after),
+      .slot_place_winner    (slot_place_winner),
+      .shadow_push_ready    (shadow_push_ready),
+      .dec_new              (dec_valid & dec_new),
+      .dec_channel          (dec_channel_all),
+      .dec_after            (dec_after),
+      .slot_open            (slot_open),
+      .slot_calc            (slot_calc),
+      .slot_after           (slot_after),
+      .slot_channel         (slot_channel),
+      .slot_first           (slot_first),
+      .slot_started         (slot_started),
+      .slots_offer_valid    (slots_offer_valid),
+      .slots_offer_slot     (slots_offer_slot),
+      .slots_offer_handle   (slots_offer_handle),
+      .slots_offer_channel  (slots_offer_channel),
+      .slots_offer_first    (slots_offer_first),
+      .slots_offer_end      (slots_offer_end),
+      .slots_offer_count    (slots_offer_count),
+      .slots_offer_plen     (slots_offer_plen),
+      .slots_offer_poff     (slots_offer_poff),
+      .slots_offer_moff     (slots_offer_moff),
+      .slots_offer_lenfmt   (slots_offer_lenfmt),
+      .slots_offer_seqw     (slots_offer_seqw),
+      .slots_offer_time     (slots_offer_time),
+      .slots_offer_recovered(slots_offer_flags[2]),
+      .slots_offer_res      (slots_offer_res),
+      .slots_offer_bad      (slots_offer_bad),
+      .slots_offer_taken    (slots_offer_taken),
+      .slots_grant_valid    (slots_grant_valid),
+      .slot_offer_valid     (slot_offer_valid),
+      .slot_offer_slot      (slot_offer_slot),
+      .slot_offer_handle    (slot_offer_handle),
+      .slot_offer_channel   (slot_offer_channel),
+      .slot_offer_first     (slot_offer_first),
+      .slot_offer_end       (slot_offer_end),
+      .slot_offer_count     (slot_offer_count),
+      .slot_offer_plen      (slot_offer_plen),
+      .slot_offer_poff      (slot_offer_poff),
+      .slot_offer_moff      (slot_offer_moff),
+      .slot_offer_lenfmt    (slot_offer_lenfmt),
+      .slot_offer_seqw      (slot_offer_seqw),
+      .slot_offer_time      (slot_offer_time),
+      .slot_offer_recovered (slot_offer_recovered),
+      .slot_offer_res       (slot_offer_res),
+      .slot_offer_bad       (slot_offer_bad),
+      .use_session          (use_session),
+      .slot_offer_taken     (slot_offer_taken),
+      .slot_grant_valid     (slot_grant_valid),
+      .slot_grant_slot      (slot_grant_slot),
+      .slot_grant_action    (slot_grant_action),
+      .res_valid            (arb_res_valid),
+      .res_bad              (arb_res_bad),
+      .res_handle           (arb_res_handle),
+      .chan_busy            (chan_busy),
+      .arb_wake             (arb_wake),
+      .slot_wake_valid      (slot_wake_valid),
+      .slot_wake_channel    (slot_wake_channel),
+      .wake                 (wake),
+      .session_started      (session_started),
+      .session_drain        (session_drain),
+      .chan_clear_valid     (arb_chan_clear_valid),
+      .chan_clear_channel   (arb_chan_clear_channel),
+      .done_valid           (done_valid),
+      .done_divert          (done_divert),
+      .done_bad             (done_bad),
+      .done_handle          (done_handle),
+      .done_channel         (done_channel),
+      .done_first           (done_first),
+      .done_end             (done_end),
+      .done_index           (done_index),
+      .done_count           (done_count),
+      .done_plen            (done_plen),
+      .done_poff            (done_poff),
+      .done_moff            (done_moff),
+      .done_lenfmt          (done_lenfmt),
+      .done_seqw            (done_seqw),
+      .done_time            (done_time),
+      .done_recovered       (done_flags[2]),
+      .replace_valid        (replace_valid),
+      .place_valid          (place_valid),
+      .place_ready          (place_ready),
+      .place_fire           (place_fire),
+      .place_handle         (place_handle),
+      .place_channel        (place_channel),
+      .place_first          (place_first),
+      .place_index          (place_index),
+      .place_end            (place_end),
+      .place_count          (place_count),
+      .place_top            (place_top),
+      .place_plen           (place_plen),
+      .place_poff           (place_poff),
+      .place_moff           (place_moff),
+      .place_lenfmt         (place_lenfmt),
+      .place_seqw           (place_seqw),
+      .place_time           (place_time),
+      .place_recovered      (place_recovered),
+      .pq_push              (pq_push),
+      .pq_push_channel      (pq_push_channel),
+      .pq_pop               (pq_pop),
+      .pq_stale             (pq_stale),
+      .shadow_valid         (shadow_valid),
+      .shadow_channel       (shadow_channel),
+      .shadow_free_valid    (shadow_free_valid),
+      .shadow_free_ready    (shadow_free_ready),
+      .shadow_free_handle   (shadow_free_handle),
+      .session_free_valid   (session_free_valid),
+      .session_free_ready   (session_free_ready),
+      .session_free_handle  (session_free_handle),
+      .stale_free_valid     (stale_free_valid),
+      .stale_free_ready     (stale_free_ready),
+      .stale_free_handle    (stale_free_handle)
   );
-
-  // Source register offers go first. A start offer keeps the port from its take until its
-  // grant, so the grant's check state is its own.
-  wire [H_W-1:0] start_handle;
-  wire [HFH_CH_W-1:0] start_channel;
-  wire [HFH_SEQ_W-1:0] start_first;
-  wire [HFH_SEQ_W-1:0] start_end;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [HFH_CNT_W-1:0] start_index;  // always 0 for a new-session packet
-  wire [2:0] start_top;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [HFH_CNT_W-1:0] start_count;
-  wire [HFH_PLEN_W-1:0] start_plen;
-  wire [HFH_POFF_W-1:0] start_poff;
-  wire [HFH_MOFF_W-1:0] start_moff;
-  wire [3:0] start_lenfmt;
-  wire [3:0] start_seqw;
-  wire [HFH_TS_W-1:0] start_time;
-  wire start_recovered;
-
-  assign {start_handle, start_channel, start_first, start_end, start_index, start_count,
-          start_top, start_plen, start_poff, start_moff, start_lenfmt, start_seqw, start_time,
-          start_recovered} = session_offer_data;
-
-  assign use_session = session_offer_wait || (!slots_offer_valid && session_offer_valid);
-  assign slot_offer_valid = use_session ? session_offer_valid : slots_offer_valid;
-  assign slot_offer_slot = use_session ? SESSION_SLOT : slots_offer_slot;
-  assign slot_offer_handle = use_session ? start_handle : slots_offer_handle;
-  assign slot_offer_channel = use_session ? start_channel : slots_offer_channel;
-  assign slot_offer_first = use_session ? start_first : slots_offer_first;
-  assign slot_offer_end = use_session ? start_end : slots_offer_end;
-  assign slot_offer_count = use_session ? start_count : slots_offer_count;
-  assign slot_offer_plen = use_session ? start_plen : slots_offer_plen;
-  assign slot_offer_poff = use_session ? start_poff : slots_offer_poff;
-  assign slot_offer_moff = use_session ? start_moff : slots_offer_moff;
-  assign slot_offer_lenfmt = use_session ? start_lenfmt : slots_offer_lenfmt;
-  assign slot_offer_seqw = use_session ? start_seqw : slots_offer_seqw;
-  assign slot_offer_time = use_session ? start_time : slots_offer_time;
-  assign slot_offer_recovered = use_session ? start_recovered : slots_offer_flags[2];
-  assign slot_offer_res = use_session || slots_offer_res;
 
   // CHANNELS
   wire [CHANNELS-1:0] head_valid;
@@ -965,17 +903,6 @@ module hfh_hold (
   wire [HFH_CH_W-1:0] chan_force_channel;
   wire chan_overflow;
   wire chan_released;
-  reg [CHANNELS-1:0] wake;
-
-  always @* begin
-    wake = arb_wake[CHANNELS-1:0];
-    if (slot_wake_valid) begin
-      wake[slot_wake_channel] = 1'b1;
-    end
-    if (drain_wake_valid) begin
-      wake[drain_wake_channel] = 1'b1;
-    end
-  end
 
   hfh_hold_chan #(
       .CHANNELS(CHANNELS)
@@ -1070,13 +997,13 @@ module hfh_hold (
       .desc_index          (place_index),
       .desc_end            (place_end),
       .desc_count          (place_count),
-      .desc_plen           (replace_valid ? done_plen : pq_plen),
-      .desc_poff           (replace_valid ? done_poff : pq_poff),
-      .desc_moff           (replace_valid ? done_moff : pq_moff),
-      .desc_lenfmt         (replace_valid ? done_lenfmt : pq_lenfmt),
-      .desc_seqw           (replace_valid ? done_seqw : pq_seqw),
-      .desc_time           (replace_valid ? done_time : pq_time),
-      .desc_recovered      (replace_valid ? done_flags[2] : pq_recovered),
+      .desc_plen           (place_plen),
+      .desc_poff           (place_poff),
+      .desc_moff           (place_moff),
+      .desc_lenfmt         (place_lenfmt),
+      .desc_seqw           (place_seqw),
+      .desc_time           (place_time),
+      .desc_recovered      (place_recovered),
       .link_we             (link_we),
       .link_addr           (link_addr),
       .link_data           (link_data),
@@ -1104,6 +1031,7 @@ module hfh_hold (
       .slot_offer_time     (slot_offer_time),
       .slot_offer_recovered(slot_offer_recovered),
       .slot_offer_res      (slot_offer_res),
+      .slot_offer_bad      (slot_offer_bad),
       .slot_offer_start    (use_session),
       .slot_offer_taken    (slot_offer_taken),
       .slot_grant_valid    (slot_grant_valid),
@@ -1143,6 +1071,7 @@ module hfh_hold (
       .push_handle         (push_handle),
       .push_channel        (push_channel),
       .push_good           (push_good),
+      .push_bad            (push_bad),
       .push_first          (push_first),
       .push_seq            (push_seq),
       .push_skip           (push_skip),
@@ -1168,11 +1097,6 @@ module hfh_hold (
   );
 
   // CHANNELS WITH KEPT PACKETS
-  // New-session packets do not count until they are placed.
-  wire [HFH_CH_W-1:0] pq_push_channel = shadow_promote_valid ?
-      shadow_promote_data[PQ_W-H_W-1-:HFH_CH_W] : slot_to_queue ? slot_place_channel :
-      session_promote_data[PQ_W-H_W-1-:HFH_CH_W];
-
   hfh_hold_busy #(
       .CHANNELS(CHANNELS)
   ) u_busy (
@@ -1184,6 +1108,8 @@ module hfh_hold (
       .dec_channel       ({fix_dec_channel, arb_dec_channel}),
       .slot_kept         (slot_kept),
       .slot_channel      (slot_channel),
+      .queue_kept        (queue_kept),
+      .queue_kept_channel(queue_kept_channel),
       .queue_push        (pq_push),
       .queue_push_channel(pq_push_channel),
       .queue_pop         (pq_pop),
@@ -1204,74 +1130,53 @@ module hfh_hold (
 
   generate
     if (CHANNELS < HFH_CHANNELS) begin : g_busy_pad
-      assign hold_chan_busy = {{(HFH_CHANNELS - CHANNELS) {1'b0}}, chan_busy};
+      assign hold_chan_busy = {{(HFH_CHANNELS - CHANNELS) {1'b0}}, chan_busy | session_started};
     end else begin : g_busy_full
-      assign hold_chan_busy = chan_busy;
+      assign hold_chan_busy = chan_busy | session_started;
     end
   endgenerate
 
-  // FREES
-  // One free per cycle: source registers first, because a register must settle before its
-  // source's next packet, then shadows, finished releases, offers and placements.
-  wire done_free = done_valid && !(done_divert && !done_bad);
-  wire before_done = slot_free_valid || shadow_free_valid;
-
-  wire stale_free_valid = !pq_empty && pq_stale;
-
-  assign free_valid = before_done || done_free || offer_free_valid || chan_free_valid ||
-      session_free_valid || stale_free_valid;
-  assign free_handle = slot_free_valid ? slot_free_handle :
-      shadow_free_valid ? shadow_free_handle : done_free ? done_handle :
-      offer_free_valid ? offer_free_handle : chan_free_valid ? chan_free_handle :
-      session_free_valid ? session_free_handle : pq_handle;
-  assign slot_free_ready = free_ready;
-  assign shadow_free_ready = free_ready && !slot_free_valid;
-  assign done_ready = done_free ? free_ready && !before_done : place_ready;
-  assign offer_free_ready = free_ready && !before_done && !done_free;
-  assign chan_free_ready = free_ready && !before_done && !done_free && !offer_free_valid;
-  assign session_free_ready = chan_free_ready && !chan_free_valid;
-  assign stale_free_ready = session_free_ready && !session_free_valid;
-
-  // FORCED RELEASES AND EVENTS
-  // A forced release from the offer engine waits while the channel pipeline forces one.
-  reg force_wait_q;
-  reg [HFH_CH_W-1:0] force_wait_channel_q;
-  reg overflow_q;
-  reg released_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      force_wait_q <= 1'b0;
-      force_wait_channel_q <= {HFH_CH_W{1'b0}};
-      overflow_q <= 1'b0;
-      released_q <= 1'b0;
-    end else if (clear) begin
-      force_wait_q <= 1'b0;
-      overflow_q   <= 1'b0;
-      released_q   <= 1'b0;
-    end else begin
-      if (offer_force_valid) begin
-        force_wait_q <= 1'b1;
-        force_wait_channel_q <= offer_force_channel;
-      end else if (!chan_force_valid) begin
-        force_wait_q <= 1'b0;
-      end
-      overflow_q <= chan_overflow || (force_wait_q && !chan_force_valid);
-      released_q <= chan_released;
-    end
-  end
-
-  assign rng_force_valid   = chan_force_valid || (force_wait_q && !chan_force_valid);
-  assign rng_force_channel = chan_force_valid ? chan_force_channel : force_wait_channel_q;
-
-  reg [HFH_FX_EV_N*HFH_EV_CNT_W-1:0] event_d;
-
-  always @* begin
-    event_d = {(HFH_FX_EV_N * HFH_EV_CNT_W) {1'b0}};
-    event_d[HFH_FX_EV_HOLD_OVERFLOW*HFH_EV_CNT_W+:HFH_EV_CNT_W] = {2'b00, overflow_q};
-    event_d[HFH_FX_EV_RANGES_RELEASED*HFH_EV_CNT_W+:HFH_EV_CNT_W] = {2'b00, released_q};
-  end
-
-  assign hold_event = event_d;
+  // FREES, FORCED RELEASES AND EVENTS
+  hfh_hold_free u_free (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .clear              (clear),
+      .slot_free_valid    (slot_free_valid),
+      .slot_free_ready    (slot_free_ready),
+      .slot_free_handle   (slot_free_handle),
+      .shadow_free_valid  (shadow_free_valid),
+      .shadow_free_ready  (shadow_free_ready),
+      .shadow_free_handle (shadow_free_handle),
+      .done_valid         (done_valid),
+      .done_ready         (done_ready),
+      .done_divert        (done_divert),
+      .done_bad           (done_bad),
+      .done_handle        (done_handle),
+      .place_ready        (place_ready),
+      .offer_free_valid   (offer_free_valid),
+      .offer_free_ready   (offer_free_ready),
+      .offer_free_handle  (offer_free_handle),
+      .chan_free_valid    (chan_free_valid),
+      .chan_free_ready    (chan_free_ready),
+      .chan_free_handle   (chan_free_handle),
+      .session_free_valid (session_free_valid),
+      .session_free_ready (session_free_ready),
+      .session_free_handle(session_free_handle),
+      .stale_free_valid   (stale_free_valid),
+      .stale_free_ready   (stale_free_ready),
+      .stale_free_handle  (stale_free_handle),
+      .free_valid         (free_valid),
+      .free_ready         (free_ready),
+      .free_handle        (free_handle),
+      .offer_force_valid  (offer_force_valid),
+      .offer_force_channel(offer_force_channel),
+      .chan_force_valid   (chan_force_valid),
+      .chan_force_channel (chan_force_channel),
+      .chan_overflow      (chan_overflow),
+      .chan_released      (chan_released),
+      .rng_force_valid    (rng_force_valid),
+      .rng_force_channel  (rng_force_channel),
+      .hold_event         (hold_event)
+  );
 
 endmodule

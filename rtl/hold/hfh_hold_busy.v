@@ -9,6 +9,8 @@ module hfh_hold_busy (
     dec_channel,
     slot_kept,
     slot_channel,
+    queue_kept,
+    queue_kept_channel,
     queue_push,
     queue_push_channel,
     queue_pop,
@@ -50,6 +52,8 @@ module hfh_hold_busy (
   input wire [S*HFH_CH_W-1:0] dec_channel;
   input wire [S-1:0] slot_kept;
   input wire [S*HFH_CH_W-1:0] slot_channel;
+  input wire [S-1:0] queue_kept;
+  input wire [S*HFH_CH_W-1:0] queue_kept_channel;
 
   // PLACEMENT QUEUE
   input wire queue_push;
@@ -138,6 +142,9 @@ module hfh_hold_busy (
           busy_d[c] = 1'b1;
         end
         if (slot_kept[i] && slot_channel[i*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0]) begin
+          busy_d[c] = 1'b1;
+        end
+        if (queue_kept[i] && queue_kept_channel[i*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0]) begin
           busy_d[c] = 1'b1;
         end
       end

@@ -125,17 +125,17 @@ module hfh_hold_chan (
   output reg [S-1:0] slot_offer_set;
 
   // LINK WRITES
-  output reg link_we;
-  output reg [H_W-1:0] link_addr;
-  output reg [H_W-1:0] link_data;
+  output wire link_we;
+  output wire [H_W-1:0] link_addr;
+  output wire [H_W-1:0] link_data;
 
   // HEADS FOR THE OFFER ENGINE
-  output reg [CHANNELS-1:0] head_valid;
-  output reg [CHANNELS*H_W-1:0] head_handle;
-  output reg [CHANNELS*HFH_SEQ_W-1:0] head_first;
-  output reg [CHANNELS-1:0] rel_want;  // head range is real and its release is asked
-  output reg [CHANNELS*HFH_SEQ_W-1:0] rel_end;
-  output reg [CHANNELS-1:0] offer_want;  // head segment has no range before it
+  output wire [CHANNELS-1:0] head_valid;
+  output wire [CHANNELS*H_W-1:0] head_handle;
+  output wire [CHANNELS*HFH_SEQ_W-1:0] head_first;
+  output wire [CHANNELS-1:0] rel_want;  // head range is real and its release is asked
+  output wire [CHANNELS*HFH_SEQ_W-1:0] rel_end;
+  output wire [CHANNELS-1:0] offer_want;  // head segment has no range before it
   input wire [CHANNELS-1:0] lock;  // channel has a candidate in flight
   input wire pop_valid;
   input wire [HFH_CH_W-1:0] pop_channel;
@@ -155,7 +155,7 @@ module hfh_hold_chan (
   output reg [K*H_W-1:0] walk_tail;
   output wire [CHANNELS-1:0] busy;
   output reg [CHANNELS-1:0] placing;  // a placement is in the pipeline
-  output reg [CHANNELS-1:0] seg_any;
+  output wire [CHANNELS-1:0] seg_any;
   output wire entry_valid;
   output wire [HFH_CH_W-1:0] entry_channel;
   output wire free_valid;
@@ -163,27 +163,18 @@ module hfh_hold_chan (
   output wire [H_W-1:0] free_handle;
 
   // RANGES
-  output reg rng_valid;
-  output reg [HFH_RNG_W-1:0] rng_kind;
-  output reg [HFH_CH_W-1:0] rng_channel;
-  output reg [K_W-1:0] rng_slot;
-  output reg [HFH_SEQ_W-1:0] rng_first;
-  output reg [HFH_SEQ_W-1:0] rng_end;
-  output reg rng_force_valid;
-  output reg [HFH_CH_W-1:0] rng_force_channel;
-  output reg overflow_event;
+  output wire rng_valid;
+  output wire [HFH_RNG_W-1:0] rng_kind;
+  output wire [HFH_CH_W-1:0] rng_channel;
+  output wire [K_W-1:0] rng_slot;
+  output wire [HFH_SEQ_W-1:0] rng_first;
+  output wire [HFH_SEQ_W-1:0] rng_end;
+  output wire rng_force_valid;
+  output wire [HFH_CH_W-1:0] rng_force_channel;
+  output wire overflow_event;
   output reg released_event;
 
-  // SEGMENTS
-  reg [CHANNELS*K-1:0] seg_valid_q;
-  reg [CHANNELS*K*HFH_SEQ_W-1:0] seg_first_q;
-  reg [CHANNELS*K*HFH_SEQ_W-1:0] seg_end_q;
-  reg [CHANNELS*K*H_W-1:0] seg_head_q;
-  reg [CHANNELS*K*H_W-1:0] seg_tail_q;
-  reg [CHANNELS*K*K_W-1:0] seg_rank_q;  // position in sequence order
-  reg [CHANNELS*3-1:0] top_q;
-  reg [CHANNELS*K-1:0] open_q;  // range before the segment reported
-  reg [CHANNELS*K-1:0] ask_q;  // release asked by the gap unit
+  // CHANNEL PIPELINE STATE
   reg [CHANNELS-1:0] wake_q;
   reg [CHANNELS-1:0] busy_q;  // an operation is in the pipeline
 
@@ -304,17 +295,9 @@ module hfh_hold_chan (
   reg [S-1:0] c3_slot_set_q;
 
   // Segment fields of the stage 2 channel.
-  reg [K*HFH_SEQ_W-1:0] c2_seg_first;
-  reg [K*HFH_SEQ_W-1:0] c2_seg_end;
-
-  always @* begin : b_c2_read
-    integer k;
-
-    for (k = 0; k < K; k = k + 1) begin
-      c2_seg_first[k*HFH_SEQ_W+:HFH_SEQ_W] = seg_first_q[(c2_channel_q*K+k)*HFH_SEQ_W+:HFH_SEQ_W];
-      c2_seg_end[k*HFH_SEQ_W+:HFH_SEQ_W]   = seg_end_q[(c2_channel_q*K+k)*HFH_SEQ_W+:HFH_SEQ_W];
-    end
-  end
+  wire [K*HFH_SEQ_W-1:0] c2_seg_first;
+  wire [K*HFH_SEQ_W-1:0] c2_seg_end;
+  wire [2:0] top_value;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -356,7 +339,7 @@ module hfh_hold_chan (
           place_top
       );
       c1_end_q <= place_end;
-      c1_top_q <= (c0_op_d == OP_PLACE) ? place_top : top_q[c0_channel_d*3+:3];
+      c1_top_q <= (c0_op_d == OP_PLACE) ? place_top : top_value;
       c1_failed_q <= place_failed;
 
       c2_op_q <= c1_op_q;
@@ -432,29 +415,14 @@ module hfh_hold_chan (
   wire [H_W-1:0] c3_head;
   wire [HFH_SEQ_W-1:0] c3_head_first;
   wire c3_head_valid;
-  reg [K-1:0] c3_seg_valid;
-  reg [K*HFH_SEQ_W-1:0] c3_seg_first;
-  reg [K*HFH_SEQ_W-1:0] c3_seg_end;
-  reg [K*H_W-1:0] c3_seg_head;
-  reg [K*H_W-1:0] c3_seg_tail;
-  reg [K*K_W-1:0] c3_seg_rank;
-  reg [K-1:0] c3_seg_open;
-  reg [K-1:0] c3_seg_ask;
-
-  always @* begin : b_c3_read
-    integer k;
-
-    for (k = 0; k < K; k = k + 1) begin
-      c3_seg_valid[k] = seg_valid_q[c3_channel_q*K+k];
-      c3_seg_first[k*HFH_SEQ_W+:HFH_SEQ_W] = seg_first_q[(c3_channel_q*K+k)*HFH_SEQ_W+:HFH_SEQ_W];
-      c3_seg_end[k*HFH_SEQ_W+:HFH_SEQ_W] = seg_end_q[(c3_channel_q*K+k)*HFH_SEQ_W+:HFH_SEQ_W];
-      c3_seg_head[k*H_W+:H_W] = seg_head_q[(c3_channel_q*K+k)*H_W+:H_W];
-      c3_seg_tail[k*H_W+:H_W] = seg_tail_q[(c3_channel_q*K+k)*H_W+:H_W];
-      c3_seg_rank[k*K_W+:K_W] = seg_rank_q[(c3_channel_q*K+k)*K_W+:K_W];
-      c3_seg_open[k] = open_q[c3_channel_q*K+k];
-      c3_seg_ask[k] = ask_q[c3_channel_q*K+k];
-    end
-  end
+  wire [K-1:0] c3_seg_valid;
+  wire [K*HFH_SEQ_W-1:0] c3_seg_first;
+  wire [K*HFH_SEQ_W-1:0] c3_seg_end;
+  wire [K*H_W-1:0] c3_seg_head;
+  wire [K*H_W-1:0] c3_seg_tail;
+  wire [K*K_W-1:0] c3_seg_rank;
+  wire [K-1:0] c3_seg_open;
+  wire [K-1:0] c3_seg_ask;
 
   hfh_hold_update u_update (
       .op             (c3_op_q),
@@ -510,179 +478,58 @@ module hfh_hold_chan (
       .front_valid    (c3_head_valid)
   );
 
-  // EVENT EMITTER
-  reg em_busy_q;
-  reg [HFH_CH_W-1:0] em_channel_q;
-  reg [K-1:0] em_close_q;
-  reg [K-1:0] em_open_q;
-  reg [K-1:0] em_real_q;
-  reg [K-1:0] em_update_q;
-  reg [K*HFH_SEQ_W-1:0] em_lower_q;
-  reg [K*HFH_SEQ_W-1:0] em_first_q;
-  reg em_force_q;
-  reg em_overflow_q;  // the forced release is for a packet the store could not keep
-  reg [K-2:0] link_more_q;  // link writes still to go, lowest first
-  reg [(K-1)*H_W-1:0] link_more_addr_q;
-  reg [(K-1)*H_W-1:0] link_more_data_q;
-  reg drop_q;
-  reg [H_W-1:0] drop_handle_q;
+  // RANGE EVENTS
+  wire events_pending;
+  wire c3_fire = c3_valid_q && !events_pending && !(c3_walk && !walk_ready);
 
-  wire c3_fire = c3_valid_q && !em_busy_q && !(|link_more_q) && !drop_q &&
-      !(c3_walk && !walk_ready);
   assign stall = c3_valid_q && !c3_fire;
-  assign free_valid = drop_q;
-  assign free_handle = drop_handle_q;
 
-  reg [K-1:0] em_pick;
-  reg [K_W-1:0] em_slot;
-  reg [HFH_RNG_W-1:0] em_kind;
+  hfh_hold_events u_events (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (clear),
+      .fire             (c3_fire),
+      .in_channel       (c3_channel_q),
+      .in_handle        (c3_handle_q),
+      .in_failed        (c3_failed_q),
+      .in_close         (ev_close),
+      .in_open          (ev_open),
+      .in_update        (ev_update),
+      .in_lower         (ev_lower),
+      .in_first         (first),
+      .in_force         (c3_force),
+      .in_drop          (c3_drop),
+      .in_link          (c3_link),
+      .in_link_addr     (c3_link_addr),
+      .in_link_data     (c3_link_data),
+      .in_more          (c3_more),
+      .in_more_addr     (c3_more_addr),
+      .in_more_data     (c3_more_data),
+      .pending          (events_pending),
+      .link_we          (link_we),
+      .link_addr        (link_addr),
+      .link_data        (link_data),
+      .free_valid       (free_valid),
+      .free_ready       (free_ready),
+      .free_handle      (free_handle),
+      .rng_valid        (rng_valid),
+      .rng_kind         (rng_kind),
+      .rng_channel      (rng_channel),
+      .rng_slot         (rng_slot),
+      .rng_first        (rng_first),
+      .rng_end          (rng_end),
+      .rng_force_valid  (rng_force_valid),
+      .rng_force_channel(rng_force_channel),
+      .overflow_event   (overflow_event)
+  );
 
-  reg [K-1:0] rem_close;
-  reg [K-1:0] rem_open;
-  reg [K-1:0] rem_real;
-  reg [K-1:0] rem_update;
-
-  always @* begin : b_emit
-    integer k;
-
-    em_pick = {K{1'b0}};
-    em_slot = {K_W{1'b0}};
-    em_kind = HFH_RNG_CLOSE;
-    for (k = K - 1; k >= 0; k = k - 1) begin
-      if (em_close_q[k] || em_open_q[k] || em_real_q[k] || em_update_q[k]) begin
-        em_pick = {K{1'b0}};
-        em_pick[k] = 1'b1;
-        em_slot = k[K_W-1:0];
-      end
-    end
-    if (em_close_q[em_slot]) begin
-      em_kind = HFH_RNG_CLOSE;
-    end else if (em_open_q[em_slot]) begin
-      em_kind = HFH_RNG_OPEN;
-    end else if (em_real_q[em_slot]) begin
-      em_kind = HFH_RNG_REAL;
-    end else begin
-      em_kind = HFH_RNG_UPDATE;
-    end
-    rem_close  = em_close_q & ~(em_pick &{K{em_kind == HFH_RNG_CLOSE}});
-    rem_open   = em_open_q & ~(em_pick &{K{em_kind == HFH_RNG_OPEN}});
-    rem_real   = em_real_q & ~(em_pick &{K{em_kind == HFH_RNG_REAL}});
-    rem_update = em_update_q & ~(em_pick &{K{em_kind == HFH_RNG_UPDATE}});
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      em_busy_q <= 1'b0;
-      em_close_q <= {K{1'b0}};
-      em_open_q <= {K{1'b0}};
-      em_real_q <= {K{1'b0}};
-      em_update_q <= {K{1'b0}};
-      em_force_q <= 1'b0;
-      em_overflow_q <= 1'b0;
-      link_more_q <= {(K - 1) {1'b0}};
-      drop_q <= 1'b0;
-      rng_valid <= 1'b0;
-      rng_force_valid <= 1'b0;
-      overflow_event <= 1'b0;
-    end else if (clear) begin
-      em_busy_q <= 1'b0;
-      em_close_q <= {K{1'b0}};
-      em_open_q <= {K{1'b0}};
-      em_real_q <= {K{1'b0}};
-      em_update_q <= {K{1'b0}};
-      em_force_q <= 1'b0;
-      em_overflow_q <= 1'b0;
-      link_more_q <= {(K - 1) {1'b0}};
-      drop_q <= 1'b0;
-      rng_valid <= 1'b0;
-      rng_force_valid <= 1'b0;
-      overflow_event <= 1'b0;
-    end else begin
-      rng_valid <= 1'b0;
-      rng_force_valid <= 1'b0;
-      overflow_event <= 1'b0;
-      if (em_busy_q) begin
-        rng_valid   <= |em_pick;
-        em_close_q  <= rem_close;
-        em_open_q   <= rem_open;
-        em_real_q   <= rem_real;
-        em_update_q <= rem_update;
-        if (em_force_q) begin
-          rng_force_valid <= 1'b1;
-          overflow_event <= em_overflow_q;
-          em_force_q <= 1'b0;
-        end
-        em_busy_q <= |(rem_close | rem_open | rem_real | rem_update);
-      end
-      if (|link_more_q) begin
-        link_more_q <= link_more_q >> 1;
-      end
-      if (drop_q && free_ready) begin
-        drop_q <= 1'b0;
-      end
-      if (c3_fire) begin
-        em_busy_q <= |(ev_close | ev_open | ev_update) || c3_force;
-        em_close_q <= ev_close;
-        em_open_q <= ev_open;
-        em_real_q <= ev_open;
-        em_update_q <= ev_update;
-        em_force_q <= c3_force;
-        em_overflow_q <= c3_force && c3_failed_q;
-        link_more_q <= c3_more;
-        drop_q <= c3_drop;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (c3_fire) begin
-      em_channel_q <= c3_channel_q;
-      em_lower_q <= ev_lower;
-      em_first_q <= first;
-      link_more_addr_q <= c3_more_addr;
-      link_more_data_q <= c3_more_data;
-      drop_handle_q <= c3_handle_q;
-      rng_force_channel <= c3_channel_q;
-    end else if (|link_more_q) begin
-      link_more_addr_q <= link_more_addr_q >> H_W;
-      link_more_data_q <= link_more_data_q >> H_W;
-    end
-    if (em_busy_q) begin
-      rng_kind <= em_kind;
-      rng_channel <= em_channel_q;
-      rng_slot <= em_slot;
-      rng_first <= em_lower_q[em_slot*HFH_SEQ_W+:HFH_SEQ_W];
-      rng_end <= em_first_q[em_slot*HFH_SEQ_W+:HFH_SEQ_W];
-    end
-  end
-
-  // LINK AND WALK OUTPUTS
+  // WALK OUTPUTS
   always @* begin
-    link_we = (c3_fire && c3_link) || link_more_q[0];
-    link_addr = link_more_q[0] ? link_more_addr_q[0+:H_W] : c3_link_addr;
-    link_data = link_more_q[0] ? link_more_data_q[0+:H_W] : c3_link_data;
-    walk_valid = c3_valid_q && c3_walk && !em_busy_q && !(|link_more_q) && !drop_q;
+    walk_valid = c3_valid_q && c3_walk && !events_pending;
     walk_mask = walk_snapshot;
     walk_head = head;
     walk_tail = tail;
     slot_offer_set = c3_slot_set_q & {S{c3_fire}};
-  end
-
-  // HEAD SEGMENT OF THE POPPED CHANNEL
-  reg pop_last;
-  reg [K_W-1:0] pop_seg;
-
-  always @* begin : b_pop_last
-    integer k;
-
-    pop_last = 1'b0;
-    pop_seg  = {K_W{1'b0}};
-    for (k = 0; k < K; k = k + 1) begin
-      if (seg_valid_q[pop_channel*K+k] && seg_rank_q[(pop_channel*K+k)*K_W+:K_W] == {K_W{1'b0}}) begin
-        pop_seg = k[K_W-1:0];
-        pop_last = seg_head_q[(pop_channel*K+k)*H_W+:H_W] == seg_tail_q[(pop_channel*K+k)*H_W+:H_W];
-      end
-    end
   end
 
   // WRITE ENABLES
@@ -707,36 +554,20 @@ module hfh_hold_chan (
     end
   end
 
-  // CHANNEL CONTROL STATE
-  // The channel is locked while its candidate is in flight, so stage 3 and a pop never
-  // write the same channel in one cycle.
+  // CHANNEL PIPELINE CONTROL
   always @(posedge clk or negedge rst_n) begin : b_state
     integer c;
-    integer k;
 
     if (!rst_n) begin
-      seg_valid_q <= {(CHANNELS * K) {1'b0}};
-      seg_rank_q <= {(CHANNELS * K * K_W) {1'b0}};
-      open_q <= {(CHANNELS * K) {1'b0}};
-      ask_q <= {(CHANNELS * K) {1'b0}};
       wake_q <= {CHANNELS{1'b0}};
       busy_q <= {CHANNELS{1'b0}};
-      head_valid <= {CHANNELS{1'b0}};
-      offer_want <= {CHANNELS{1'b0}};
-      rel_want <= {CHANNELS{1'b0}};
       clear_pending_q <= 1'b0;
       clear_channel_q <= {HFH_CH_W{1'b0}};
       released_event <= 1'b0;
       placing <= {CHANNELS{1'b0}};
     end else if (clear) begin
-      seg_valid_q <= {(CHANNELS * K) {1'b0}};
-      open_q <= {(CHANNELS * K) {1'b0}};
-      ask_q <= {(CHANNELS * K) {1'b0}};
       wake_q <= {CHANNELS{1'b0}};
       busy_q <= {CHANNELS{1'b0}};
-      head_valid <= {CHANNELS{1'b0}};
-      offer_want <= {CHANNELS{1'b0}};
-      rel_want <= {CHANNELS{1'b0}};
       clear_pending_q <= 1'b0;
       released_event <= 1'b0;
       placing <= {CHANNELS{1'b0}};
@@ -751,7 +582,6 @@ module hfh_hold_chan (
       end
 
       for (c = 0; c < CHANNELS; c = c + 1) begin
-        // OPERATIONS AND WAKE-UPS
         if (entry_we[c]) begin
           busy_q[c]  <= 1'b1;
           placing[c] <= c0_op_d == OP_PLACE;
@@ -766,98 +596,66 @@ module hfh_hold_chan (
         end else if (wake_in[c]) begin
           wake_q[c] <= 1'b1;
         end
-
-        // STAGE 3 WRITE
-        if (c3_we[c]) begin
-          for (k = 0; k < K; k = k + 1) begin
-            seg_valid_q[c*K+k] <= v[k];
-            seg_rank_q[(c*K+k)*K_W+:K_W] <= rank[k*K_W+:K_W];
-            open_q[c*K+k] <= (opened[k] | ev_open[k]) & ~ev_close[k];
-            ask_q[c*K+k] <= (asked[k] & v[k] & ~ev_close[k]) |
-                (gap_we[c] && gap_rel_slot == k[K_W-1:0]);
-          end
-          head_valid[c] <= c3_head_valid;
-          offer_want[c] <= c3_head_valid && c3_offer;
-          rel_want[c]   <= c3_rel;
-        end
-
-        // HEAD TAKEN BY THE OFFER ENGINE
-        if (pop_we[c]) begin
-          for (k = 0; k < K; k = k + 1) begin
-            if (pop_last && k[K_W-1:0] == pop_seg) begin
-              seg_valid_q[c*K+k] <= 1'b0;
-              open_q[c*K+k] <= 1'b0;
-              ask_q[c*K+k] <= 1'b0;
-            end else if (pop_last && seg_valid_q[c*K+k]) begin
-              seg_rank_q[(c*K+k)*K_W+:K_W] <= seg_rank_q[(c*K+k)*K_W+:K_W] - 1'b1;
-            end
-          end
-          offer_want[c] <= pop_keep_offer && !pop_last;
-          head_valid[c] <= !pop_last;
-        end
-
-        // GAP RELEASE ASKED
-        if (gap_we[c] && !c3_we[c]) begin
-          for (k = 0; k < K; k = k + 1) begin
-            if (gap_rel_slot == k[K_W-1:0]) begin
-              ask_q[c*K+k] <= 1'b1;
-            end
-          end
-        end
-
-        // ANSWERS OF THE ARBITER
-        if (rel_done_we[c]) begin
-          rel_want[c] <= 1'b0;
-        end
-        if (hold_we[c]) begin
-          offer_want[c] <= 1'b0;
-          rel_want[c]   <= 1'b0;
-        end
       end
     end
   end
 
-  always @* begin : b_seg_any
-    integer c;
-
-    for (c = 0; c < CHANNELS; c = c + 1) begin
-      seg_any[c] = |seg_valid_q[c*K+:K];
-    end
-  end
-
-  // CHANNEL DATA
-  // Bounds, handles and the width are only read while a valid bit says so, so they have no
-  // reset.
-  always @(posedge clk) begin : b_data
-    integer c;
-    integer k;
-
-    for (c = 0; c < CHANNELS; c = c + 1) begin
-      if (c3_we[c]) begin
-        for (k = 0; k < K; k = k + 1) begin
-          seg_first_q[(c*K+k)*HFH_SEQ_W+:HFH_SEQ_W] <= first[k*HFH_SEQ_W+:HFH_SEQ_W];
-          seg_end_q[(c*K+k)*HFH_SEQ_W+:HFH_SEQ_W] <= last[k*HFH_SEQ_W+:HFH_SEQ_W];
-          seg_head_q[(c*K+k)*H_W+:H_W] <= head[k*H_W+:H_W];
-          seg_tail_q[(c*K+k)*H_W+:H_W] <= tail[k*H_W+:H_W];
-        end
-        if (c3_op_q == OP_PLACE) begin
-          top_q[c*3+:3] <= c3_top_q;
-        end
-        head_handle[c*H_W+:H_W] <= c3_head;
-        head_first[c*HFH_SEQ_W+:HFH_SEQ_W] <= c3_head_first;
-        rel_end[c*HFH_SEQ_W+:HFH_SEQ_W] <= c3_rel_end;
-      end
-      if (pop_we[c]) begin
-        for (k = 0; k < K; k = k + 1) begin
-          if (!pop_last && k[K_W-1:0] == pop_seg) begin
-            seg_head_q[(c*K+k)*H_W+:H_W] <= pop_next;
-            seg_first_q[(c*K+k)*HFH_SEQ_W+:HFH_SEQ_W] <= pop_end;
-          end
-        end
-        head_handle[c*H_W+:H_W] <= pop_next;
-        head_first[c*HFH_SEQ_W+:HFH_SEQ_W] <= pop_end;
-      end
-    end
-  end
+  // SEGMENT TABLE
+  hfh_hold_segs #(
+      .CHANNELS(CHANNELS)
+  ) u_segs (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (clear),
+      .wr_we          (c3_we),
+      .wr_place       (c3_op_q == OP_PLACE),
+      .wr_top         (c3_top_q),
+      .wr_seg_valid   (v),
+      .wr_first       (first),
+      .wr_last        (last),
+      .wr_head        (head),
+      .wr_tail        (tail),
+      .wr_rank        (rank),
+      .wr_opened      (opened),
+      .wr_asked       (asked),
+      .wr_ev_open     (ev_open),
+      .wr_ev_close    (ev_close),
+      .wr_head_valid  (c3_head_valid),
+      .wr_offer       (c3_offer),
+      .wr_rel         (c3_rel),
+      .wr_front_handle(c3_head),
+      .wr_front_first (c3_head_first),
+      .wr_rel_end     (c3_rel_end),
+      .pop_we         (pop_we),
+      .pop_channel    (pop_channel),
+      .pop_next       (pop_next),
+      .pop_end        (pop_end),
+      .pop_keep_offer (pop_keep_offer),
+      .gap_we         (gap_we),
+      .gap_rel_slot   (gap_rel_slot),
+      .rel_done_we    (rel_done_we),
+      .hold_we        (hold_we),
+      .top_channel    (c0_channel_d),
+      .top_value      (top_value),
+      .cmp_channel    (c2_channel_q),
+      .cmp_first      (c2_seg_first),
+      .cmp_end        (c2_seg_end),
+      .upd_channel    (c3_channel_q),
+      .upd_valid      (c3_seg_valid),
+      .upd_first      (c3_seg_first),
+      .upd_end        (c3_seg_end),
+      .upd_head       (c3_seg_head),
+      .upd_tail       (c3_seg_tail),
+      .upd_rank       (c3_seg_rank),
+      .upd_opened     (c3_seg_open),
+      .upd_asked      (c3_seg_ask),
+      .head_valid     (head_valid),
+      .head_handle    (head_handle),
+      .head_first     (head_first),
+      .rel_want       (rel_want),
+      .rel_end        (rel_end),
+      .offer_want     (offer_want),
+      .seg_any        (seg_any)
+  );
 
 endmodule

@@ -44,6 +44,7 @@ module hfh_hold_offer (
     slot_offer_time,
     slot_offer_recovered,
     slot_offer_res,
+    slot_offer_bad,
     slot_offer_start,
     slot_offer_taken,
     slot_grant_valid,
@@ -83,6 +84,7 @@ module hfh_hold_offer (
     push_handle,
     push_channel,
     push_good,
+    push_bad,
     push_first,
     push_seq,
     push_skip,
@@ -116,7 +118,6 @@ module hfh_hold_offer (
 
   localparam H_W = HFH_HANDLE_W;
   localparam K = HFH_SEGMENTS;
-  localparam K_W = HFH_SEG_W;
   localparam SRC_W = 3;
 
   // DESCRIPTOR FIELDS
@@ -197,6 +198,7 @@ module hfh_hold_offer (
   input wire [HFH_TS_W-1:0] slot_offer_time;
   input wire slot_offer_recovered;
   input wire slot_offer_res;
+  input wire slot_offer_bad;  // its check is known and failed
   input wire slot_offer_start;  // first packet of a new session
   output wire slot_offer_taken;
   output reg slot_grant_valid;
@@ -244,6 +246,7 @@ module hfh_hold_offer (
   output reg [H_W-1:0] push_handle;
   output reg [HFH_CH_W-1:0] push_channel;
   output reg push_good;
+  output reg push_bad;
   output reg [HFH_SEQ_W-1:0] push_first;
   output reg [HFH_SEQ_W-1:0] push_seq;
   output reg [HFH_SKIP_W-1:0] push_skip;
@@ -388,8 +391,8 @@ module hfh_hold_offer (
   reg free_q;
   reg next_data_q;  // descriptor after a dropped head on the read port
   reg [H_W-1:0] free_handle_q;
-  reg [H_W-1:0] walk_data_q;
-  reg [H_W-1:0] walk_handle_q;
+  wire [H_W-1:0] walk_free_handle;
+  wire [H_W-1:0] walk_handle;
   wire walk_busy;
   wire walk_read;
 
@@ -405,7 +408,7 @@ module hfh_hold_offer (
   assign desc_re = start_head || state_q == ST_NEXT;
   assign desc_raddr = state_q == ST_NEXT ? next_q : read_handle;
   assign link_re = start_head || walk_read;
-  assign link_raddr = start_head ? read_handle : walk_handle_q;
+  assign link_raddr = start_head ? read_handle : walk_handle;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -607,7 +610,9 @@ module hfh_hold_offer (
     slot_grant_winner <= arb_grant_winner;
     push_handle <= hold_cand_handle;
     push_channel <= chan_q;
-    push_good <= origin_q == FROM_HEAD || slot_offer_res;
+    // A check that arrives in the grant cycle goes with the release, good or bad.
+    push_good <= origin_q == FROM_HEAD || (slot_offer_res && !slot_offer_bad);
+    push_bad <= origin_q == FROM_SLOT && slot_offer_bad;
     push_first <= desc_q[D_FIRST+:HFH_SEQ_W];
     push_seq <= arb_grant_seq;
     push_skip <= arb_grant_skip;
@@ -623,97 +628,30 @@ module hfh_hold_offer (
   end
 
   // CHANNEL RESET WALK
-  // Each segment of a reset channel is followed from its head, one link read per packet.
-  localparam W_W = 3;
-  localparam [W_W-1:0] W_IDLE = 3'd0;
-  localparam [W_W-1:0] W_PICK = 3'd1;
-  localparam [W_W-1:0] W_FREE = 3'd2;
-  localparam [W_W-1:0] W_READ = 3'd3;
-  localparam [W_W-1:0] W_WAIT = 3'd4;
-  localparam [W_W-1:0] W_DATA = 3'd5;
+  wire walk_free;
 
-  reg [W_W-1:0] walk_q;
-  reg [K-1:0] walk_left_q;
-  reg [K*H_W-1:0] walk_heads_q;
-  reg [K*H_W-1:0] walk_tails_q;
-  reg [K_W-1:0] walk_seg_q;
-  reg [K_W-1:0] walk_first_seg;
+  hfh_hold_walk u_walk (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear),
+      .walk_valid (walk_valid),
+      .walk_ready (walk_ready),
+      .walk_mask  (walk_mask),
+      .walk_head  (walk_head),
+      .walk_tail  (walk_tail),
+      .offer_idle (state_q == ST_IDLE),
+      .busy       (walk_busy),
+      .head_read  (start_head),
+      .link_read  (walk_read),
+      .link_handle(walk_handle),
+      .link_rdata (link_rdata),
+      .free_valid (walk_free),
+      .free_busy  (free_q),
+      .free_ready (free_ready),
+      .free_handle(walk_free_handle)
+  );
 
-  always @* begin : b_walk_pick
-    integer k;
-
-    walk_first_seg = {K_W{1'b0}};
-    for (k = K - 1; k >= 0; k = k - 1) begin
-      if (walk_left_q[k]) begin
-        walk_first_seg = k[K_W-1:0];
-      end
-    end
-  end
-
-  assign walk_busy   = walk_q != W_IDLE;
-  assign walk_ready  = walk_q == W_IDLE && state_q == ST_IDLE;
-  assign walk_read   = walk_q == W_READ && !start_head;
-  assign free_valid  = free_q || walk_q == W_FREE;
-  assign free_handle = free_q ? free_handle_q : walk_handle_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_q <= W_IDLE;
-      walk_left_q <= {K{1'b0}};
-    end else if (clear) begin
-      walk_q <= W_IDLE;
-      walk_left_q <= {K{1'b0}};
-    end else begin
-      case (walk_q)
-        W_IDLE: begin
-          if (walk_valid && walk_ready && |walk_mask) begin
-            walk_left_q <= walk_mask;
-            walk_q <= W_PICK;
-          end
-        end
-        W_PICK: begin
-          if (|walk_left_q) begin
-            walk_left_q[walk_first_seg] <= 1'b0;
-            walk_q <= W_FREE;
-          end else begin
-            walk_q <= W_IDLE;
-          end
-        end
-        W_FREE: begin
-          if (!free_q && free_ready) begin
-            walk_q <= (walk_handle_q == walk_tails_q[walk_seg_q*H_W+:H_W]) ? W_PICK : W_READ;
-          end
-        end
-        W_READ: begin
-          if (walk_read) begin
-            walk_q <= W_WAIT;
-          end
-        end
-        W_WAIT: begin
-          walk_q <= W_DATA;
-        end
-        default: begin
-          walk_q <= W_FREE;
-        end
-      endcase
-    end
-  end
-
-  always @(posedge clk) begin
-    if (walk_q == W_IDLE && walk_valid && walk_ready) begin
-      walk_heads_q <= walk_head;
-      walk_tails_q <= walk_tail;
-    end
-    if (walk_q == W_PICK) begin
-      walk_seg_q <= walk_first_seg;
-      walk_handle_q <= walk_heads_q[walk_first_seg*H_W+:H_W];
-    end
-    if (walk_q == W_DATA) begin
-      walk_handle_q <= walk_data_q;
-    end
-    if (walk_q == W_WAIT) begin
-      walk_data_q <= link_rdata;
-    end
-  end
+  assign free_valid  = free_q || walk_free;
+  assign free_handle = free_q ? free_handle_q : walk_free_handle;
 
 endmodule

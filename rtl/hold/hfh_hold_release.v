@@ -9,6 +9,7 @@ module hfh_hold_release (
     push_handle,
     push_channel,
     push_good,
+    push_bad,
     push_first,
     push_seq,
     push_skip,
@@ -90,6 +91,7 @@ module hfh_hold_release (
   input wire [H_W-1:0] push_handle;
   input wire [HFH_CH_W-1:0] push_channel;
   input wire push_good;  // check passed before the grant
+  input wire push_bad;  // check failed by the grant
   input wire [HFH_SEQ_W-1:0] push_first;  // s of the packet
   input wire [HFH_SEQ_W-1:0] push_seq;  // first delivered sequence, d of a pending winner
   input wire [HFH_SKIP_W-1:0] push_skip;
@@ -301,8 +303,8 @@ module hfh_hold_release (
       bad_q <= bad_q | res_hit_bad;
       if (push_fire) begin
         wr_q <= wr_q + 1'b1;
-        res_q[wr_ptr] <= push_good | push_hit;
-        bad_q[wr_ptr] <= !push_good && push_hit && push_hit_bad;
+        res_q[wr_ptr] <= push_good | push_bad | push_hit;
+        bad_q[wr_ptr] <= push_bad || (!push_good && push_hit && push_hit_bad);
         chk_q[wr_ptr] <= 1'b0;
         divert_q[wr_ptr] <= 1'b0;
       end

@@ -19,6 +19,7 @@ module hfh_hold_slots (
     dec_time,
     dec_flags,
     dec_winner,
+    dec_after,
     res_valid,
     res_bad,
     res_handle,
@@ -29,8 +30,12 @@ module hfh_hold_slots (
     chan_clear_channel,
     slot_valid,
     slot_kept,
+    queue_kept,
+    queue_kept_channel,
     slot_open,
     slot_calc,
+    slot_after,
+    slot_started,
     slot_channel,
     slot_first,
     slot_top,
@@ -50,6 +55,7 @@ module hfh_hold_slots (
     offer_time,
     offer_flags,
     offer_res,
+    offer_bad,
     offer_taken,
     grant_valid,
     grant_slot,
@@ -75,7 +81,7 @@ module hfh_hold_slots (
     place_flags,
     place_shadow,
     place_new,
-    new_ready,
+    place_after,
     place_winner,
     shadow_ready,
     free_valid,
@@ -116,6 +122,7 @@ module hfh_hold_slots (
   input wire [S*HFH_TS_W-1:0] dec_time;
   input wire [S*3-1:0] dec_flags;
   input wire [S*H_W-1:0] dec_winner;
+  input wire [S-1:0] dec_after;  // its channel's new session has started
 
   // CHECKS AND ADMISSION REPORTS
   input wire [S-1:0] res_valid;
@@ -130,8 +137,12 @@ module hfh_hold_slots (
   // TO THE CHANNEL PIPELINE
   output reg [S-1:0] slot_valid;  // held packet with its check open, may be offered
   output reg [S-1:0] slot_kept;  // held, shadow or diverted packet not yet settled
+  output wire [S-1:0] queue_kept;  // a queued diverted packet waits for its placement
+  output wire [S*HFH_CH_W-1:0] queue_kept_channel;
   output reg [S-1:0] slot_open;  // new-session packet not yet in the session table
   output reg [S-1:0] slot_calc;  // new-session packet whose first is not yet known
+  output reg [S-1:0] slot_after;  // new-session packet decided after its channel started
+  input wire [S-1:0] slot_started;  // the channel of the register is started
   output reg [S*HFH_CH_W-1:0] slot_channel;
   output reg [S*HFH_SEQ_W-1:0] slot_first;
   output reg [S*3-1:0] slot_top;
@@ -153,6 +164,7 @@ module hfh_hold_slots (
   output reg [HFH_TS_W-1:0] offer_time;
   output reg [2:0] offer_flags;
   output wire offer_res;  // check of the offered packet known now
+  output wire offer_bad;  // known, and it failed
   input wire offer_taken;  // the offer engine took the offer this cycle
   input wire grant_valid;
   input wire [SRC_W-1:0] grant_slot;
@@ -180,7 +192,7 @@ module hfh_hold_slots (
   output wire [2:0] place_flags;
   output wire place_shadow;  // the request goes to the shadow table
   output wire place_new;  // a packet of a new session
-  input wire [S-1:0] new_ready;  // its channel has started or the session table has room
+  output wire place_after;
   output wire [H_W-1:0] place_winner;
   input wire shadow_ready;
   output wire free_valid;
@@ -199,6 +211,7 @@ module hfh_hold_slots (
   reg [S-1:0] offer_q;  // first at or before E
   reg [S-1:0] stored_q;  // handle already returned through the free queue
   reg [S-1:0] new_q;  // held with the new-session flag
+  reg [S-1:0] after_q;  // decided after the start of its channel's session
   reg [S*H_W-1:0] handle_q;
   reg [S*HFH_CH_W-1:0] channel_q;
   reg [S*HFH_SEQ_W-1:0] seq_q;
@@ -267,12 +280,7 @@ module hfh_hold_slots (
       want_drop[g]  = 1'b0;
       if (live_q[g] && !calc_q[g] && res_q[g] && !(offer_valid && offer_slot == g[SRC_W-1:0])) begin
         case (kind_q[g*KIND_W+:KIND_W])
-          KIND_HELD: begin
-            // A new-session packet that finds the session table full is freed.
-            want_place[g] = ~bad_q[g] && (!new_q[g] || new_ready[g]);
-            want_free[g]  = bad_q[g] || (new_q[g] && !new_ready[g]);
-          end
-          KIND_SHADOW: begin
+          KIND_HELD, KIND_SHADOW: begin
             // A shadow whose check passed while its winner is pending is kept in the shadow
             // table. When the table is full it is placed as a held packet, and its offers are
             // answered SHADOW until the winner's check.
@@ -340,30 +348,123 @@ module hfh_hold_slots (
     end
   end
 
-  assign place_valid = |place_pick;
-  assign place_handle = handle_q[place_index_src*H_W+:H_W];
-  assign place_channel = channel_q[place_index_src*HFH_CH_W+:HFH_CH_W];
-  assign place_first = first_q[place_index_src*HFH_SEQ_W+:HFH_SEQ_W];
-  assign place_index = divert_q[place_index_src] ? index_q[place_index_src*HFH_CNT_W+:HFH_CNT_W] :
-      {HFH_CNT_W{1'b0}};
-  assign place_end = end_q[place_index_src*HFH_SEQ_W+:HFH_SEQ_W];
-  assign place_count = count_q[place_index_src*HFH_CNT_W+:HFH_CNT_W];
-  assign place_top = top_w[place_index_src*3+:3];
-  assign place_plen = plen_q[place_index_src*HFH_PLEN_W+:HFH_PLEN_W];
-  assign place_poff = poff_q[place_index_src*HFH_POFF_W+:HFH_POFF_W];
-  assign place_moff = moff_q[place_index_src*HFH_MOFF_W+:HFH_MOFF_W];
-  assign place_lenfmt = lenfmt_q[place_index_src*4+:4];
-  assign place_seqw = seqw_q[place_index_src*4+:4];
-  assign place_time = time_q[place_index_src*HFH_TS_W+:HFH_TS_W];
-  assign place_flags = flags_q[place_index_src*3+:3];
-  assign place_shadow = kind_q[place_index_src*KIND_W+:KIND_W] == KIND_SHADOW && shadow_ready;
-  assign place_winner = winner_q[place_index_src*H_W+:H_W];
-  assign place_new = new_q[place_index_src];
-  assign free_valid = |free_pick;
-  assign free_handle = handle_q[free_index_src*H_W+:H_W];
+  // ADMISSION QUEUES
+  // A direct packet whose lane has not reported when its source decides the next kept
+  // packet moves to its source's queue, because a lane that lags behind a packet of many
+  // short messages can report long after the packet's check.
+  localparam AQ_W = H_W + HFH_CH_W + 2 * HFH_SEQ_W + HFH_CNT_W + 3 + HFH_PLEN_W + HFH_POFF_W +
+      HFH_MOFF_W + 4 + 4 + HFH_TS_W + 1;
 
-  wire [S-1:0] place_taken = place_pick & {S{place_ready}};
-  wire [S-1:0] free_taken = free_pick & {S{free_ready}};
+  reg [S*AQ_W-1:0] queue_push_data;
+  reg [S-1:0] queue_push;
+  reg [S-1:0] queue_push_bad;
+  wire [S-1:0] queue_queued;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [S-1:0] queue_full;  // read by the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire queue_place_valid;
+  wire [AQ_W-1:0] queue_place_data;
+  wire [HFH_CNT_W-1:0] queue_place_index;
+  wire queue_free_valid;
+  wire [H_W-1:0] queue_free_handle;
+
+  always @* begin : b_queue_push
+    integer g;
+
+    for (g = 0; g < S; g = g + 1) begin
+      queue_push[g] = dec_valid[g] && dec_action[g*HFH_ACT_W+:HFH_ACT_W] != HFH_ACT_DISCARD &&
+          live_q[g] && kind_q[g*KIND_W+:KIND_W] == KIND_DIRECT && !admit_q[g];
+      queue_push_bad[g] = (res_q[g] && bad_q[g]) ||
+          (res_valid[g] && res_handle[g*H_W+:H_W] == handle_q[g*H_W+:H_W] && res_bad[g]);
+      queue_push_data[g*AQ_W+:AQ_W] = {
+        handle_q[g*H_W+:H_W],
+        channel_q[g*HFH_CH_W+:HFH_CH_W],
+        first_q[g*HFH_SEQ_W+:HFH_SEQ_W],
+        end_q[g*HFH_SEQ_W+:HFH_SEQ_W],
+        count_q[g*HFH_CNT_W+:HFH_CNT_W],
+        top_w[g*3+:3],
+        plen_q[g*HFH_PLEN_W+:HFH_PLEN_W],
+        poff_q[g*HFH_POFF_W+:HFH_POFF_W],
+        moff_q[g*HFH_MOFF_W+:HFH_MOFF_W],
+        lenfmt_q[g*4+:4],
+        seqw_q[g*4+:4],
+        time_q[g*HFH_TS_W+:HFH_TS_W],
+        flags_q[g*3+2]
+      };
+    end
+  end
+
+  hfh_hold_admit #(
+      .DATA_W(AQ_W)
+  ) u_admit (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .push_valid  (queue_push),
+      .push_data   (queue_push_data),
+      .push_bad    (queue_push_bad),
+      .admit_valid (admit_valid),
+      .admit_divert(admit_divert),
+      .admit_index (admit_index),
+      .queued      (queue_queued),
+      .full        (queue_full),
+      .kept        (queue_kept),
+      .kept_channel(queue_kept_channel),
+      .place_valid (queue_place_valid),
+      .place_ready (place_ready),
+      .place_data  (queue_place_data),
+      .place_index (queue_place_index),
+      .free_valid  (queue_free_valid),
+      .free_ready  (free_ready),
+      .free_handle (queue_free_handle)
+  );
+
+  wire [H_W-1:0] q_handle;
+  wire [HFH_CH_W-1:0] q_channel;
+  wire [HFH_SEQ_W-1:0] q_first;
+  wire [HFH_SEQ_W-1:0] q_end;
+  wire [HFH_CNT_W-1:0] q_count;
+  wire [2:0] q_top;
+  wire [HFH_PLEN_W-1:0] q_plen;
+  wire [HFH_POFF_W-1:0] q_poff;
+  wire [HFH_MOFF_W-1:0] q_moff;
+  wire [3:0] q_lenfmt;
+  wire [3:0] q_seqw;
+  wire [HFH_TS_W-1:0] q_time;
+  wire q_recovered;
+
+  assign {q_handle, q_channel, q_first, q_end, q_count, q_top, q_plen, q_poff, q_moff, q_lenfmt,
+          q_seqw, q_time, q_recovered} = queue_place_data;
+
+  // Queued packets are older than the registers of their sources and go first.
+  wire [SRC_W-1:0] p = place_index_src;
+
+  assign place_valid = queue_place_valid || (|place_pick);
+  assign place_handle = queue_place_valid ? q_handle : handle_q[p*H_W+:H_W];
+  assign place_channel = queue_place_valid ? q_channel : channel_q[p*HFH_CH_W+:HFH_CH_W];
+  assign place_first = queue_place_valid ? q_first : first_q[p*HFH_SEQ_W+:HFH_SEQ_W];
+  assign place_index = queue_place_valid ? queue_place_index :
+      divert_q[p] ? index_q[p*HFH_CNT_W+:HFH_CNT_W] : {HFH_CNT_W{1'b0}};
+  assign place_end = queue_place_valid ? q_end : end_q[p*HFH_SEQ_W+:HFH_SEQ_W];
+  assign place_count = queue_place_valid ? q_count : count_q[p*HFH_CNT_W+:HFH_CNT_W];
+  assign place_top = queue_place_valid ? q_top : top_w[p*3+:3];
+  assign place_plen = queue_place_valid ? q_plen : plen_q[p*HFH_PLEN_W+:HFH_PLEN_W];
+  assign place_poff = queue_place_valid ? q_poff : poff_q[p*HFH_POFF_W+:HFH_POFF_W];
+  assign place_moff = queue_place_valid ? q_moff : moff_q[p*HFH_MOFF_W+:HFH_MOFF_W];
+  assign place_lenfmt = queue_place_valid ? q_lenfmt : lenfmt_q[p*4+:4];
+  assign place_seqw = queue_place_valid ? q_seqw : seqw_q[p*4+:4];
+  assign place_time = queue_place_valid ? q_time : time_q[p*HFH_TS_W+:HFH_TS_W];
+  assign place_flags = queue_place_valid ? {q_recovered, 2'b00} : flags_q[p*3+:3];
+  assign place_shadow = !queue_place_valid && kind_q[p*KIND_W+:KIND_W] == KIND_SHADOW &&
+      shadow_ready;
+  assign place_winner = winner_q[p*H_W+:H_W];
+  assign place_new = !queue_place_valid && new_q[p];
+  assign place_after = after_q[p];
+  assign free_valid = queue_free_valid || (|free_pick);
+  assign free_handle = queue_free_valid ? queue_free_handle : handle_q[free_index_src*H_W+:H_W];
+
+  wire [S-1:0] place_taken = place_pick & {S{place_ready && !queue_place_valid}};
+  wire [S-1:0] free_taken = free_pick & {S{free_ready && !queue_free_valid}};
 
   // OFFERS
   // The lowest source whose held packet is at or before E is offered, one at a time.
@@ -384,6 +485,9 @@ module hfh_hold_slots (
 
   assign offer_res = res_q[offer_slot] ||
       (res_valid[offer_slot] && res_handle[offer_slot*H_W+:H_W] == offer_handle);
+  assign offer_bad = (res_q[offer_slot] && bad_q[offer_slot]) ||
+      (res_valid[offer_slot] && res_handle[offer_slot*H_W+:H_W] == offer_handle &&
+       res_bad[offer_slot]);
 
   // NEXT STATE
   always @(posedge clk or negedge rst_n) begin : b_state
@@ -402,6 +506,7 @@ module hfh_hold_slots (
       offer_q <= {S{1'b0}};
       stored_q <= {S{1'b0}};
       new_q <= {S{1'b0}};
+      after_q <= {S{1'b0}};
       offer_valid <= 1'b0;
       offer_held_q <= 1'b0;
       wake_valid <= 1'b0;
@@ -414,11 +519,13 @@ module hfh_hold_slots (
       offer_q <= {S{1'b0}};
       stored_q <= {S{1'b0}};
       new_q <= {S{1'b0}};
+      after_q <= {S{1'b0}};
       offer_valid <= 1'b0;
       offer_held_q <= 1'b0;
       wake_valid <= 1'b0;
     end else begin
       wake_valid <= 1'b0;
+      after_q <= after_q & slot_started;
       for (g = 0; g < S; g = g + 1) begin
         mask = mask_w[g*HFH_SEQ_W+:HFH_SEQ_W];
 
@@ -459,7 +566,8 @@ module hfh_hold_slots (
         end
 
         // ADMISSION
-        if (admit_valid[g] && live_q[g] && kind_q[g*KIND_W+:KIND_W] == KIND_DIRECT) begin
+        if (admit_valid[g] && !queue_queued[g] && live_q[g] &&
+            kind_q[g*KIND_W+:KIND_W] == KIND_DIRECT) begin
           admit_q[g] <= 1'b1;
           divert_q[g] <= admit_divert[g];
           index_q[g*HFH_CNT_W+:HFH_CNT_W] <= admit_index[g*HFH_CNT_W+:HFH_CNT_W];
@@ -511,6 +619,7 @@ module hfh_hold_slots (
           offer_q[g] <= 1'b0;
           stored_q[g] <= 1'b0;
           new_q[g] <= dec_action[g*HFH_ACT_W+:HFH_ACT_W] == HFH_ACT_HOLD && dec_flags[g*3+1];
+          after_q[g] <= dec_after[g];
           case (dec_action[g*HFH_ACT_W+:HFH_ACT_W])
             HFH_ACT_HOLD: kind_q[g*KIND_W+:KIND_W] <= KIND_HELD;
             HFH_ACT_SHADOW: begin
@@ -595,6 +704,7 @@ module hfh_hold_slots (
       slot_open[g] = live_q[g] && !calc_q[g] && !(res_q[g] && bad_q[g]) && new_q[g] &&
           kind_q[g*KIND_W+:KIND_W] == KIND_HELD;
       slot_calc[g] = live_q[g] && calc_q[g] && new_q[g];
+      slot_after[g] = after_q[g];
       slot_kept[g] = live_q[g] && !(res_q[g] && bad_q[g]) && !new_q[g] &&
           (kind_q[g*KIND_W+:KIND_W] == KIND_HELD || kind_q[g*KIND_W+:KIND_W] == KIND_SHADOW ||
            (kind_q[g*KIND_W+:KIND_W] == KIND_DIRECT && admit_q[g] && divert_q[g]));

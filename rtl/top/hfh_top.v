@@ -192,6 +192,7 @@ module hfh_top (
   wire [L*4-1:0] arb_dec_seqw;
   wire [L*HFH_TS_W-1:0] arb_dec_time;
   wire [L*3-1:0] arb_dec_flags;
+  wire [L-1:0] arb_dec_epoch;
   wire [L*HFH_HANDLE_W-1:0] arb_dec_handle;
   wire [L*HFH_HANDLE_W-1:0] arb_dec_winner;
   wire [L-1:0] arb_chk_valid;
@@ -232,6 +233,7 @@ module hfh_top (
   wire [HFH_LANES-1:0] msg_admit_divert;
   wire [HFH_LANES*HFH_CNT_W-1:0] msg_admit_index;
   wire [HFH_LANES*HFH_CH_W-1:0] msg_admit_channel;
+  wire [HFH_LANES-1:0] msg_admit_follow;
 
   // REQUEST UNIT OUTPUTS
   wire [HFH_CHANNELS-1:0] req_chan_open;
@@ -470,6 +472,7 @@ module hfh_top (
       .arb_dec_seqw          (arb_dec_seqw),
       .arb_dec_time          (arb_dec_time),
       .arb_dec_flags         (arb_dec_flags),
+      .arb_dec_epoch         (arb_dec_epoch),
       .arb_dec_handle        (arb_dec_handle),
       .arb_dec_winner        (arb_dec_winner),
       .arb_chk_valid         (arb_chk_valid),
@@ -554,7 +557,8 @@ module hfh_top (
       .msg_admit_valid       (msg_admit_valid),
       .msg_admit_divert      (msg_admit_divert),
       .msg_admit_index       (msg_admit_index),
-      .msg_admit_channel     (msg_admit_channel)
+      .msg_admit_channel     (msg_admit_channel),
+      .msg_admit_follow      (msg_admit_follow)
   );
 
   // MESSAGE UNIT
@@ -581,6 +585,7 @@ module hfh_top (
       .arb_dec_seqw          (arb_dec_seqw),
       .arb_dec_time          (arb_dec_time),
       .arb_dec_flags         (arb_dec_flags),
+      .arb_dec_epoch         (arb_dec_epoch),
       .arb_chk_valid         (arb_chk_valid),
       .arb_chk_bad           (arb_chk_bad),
       .arb_chk_channel       (arb_chk_channel),
@@ -653,7 +658,8 @@ module hfh_top (
       .msg_admit_valid       (msg_admit_valid),
       .msg_admit_divert      (msg_admit_divert),
       .msg_admit_index       (msg_admit_index),
-      .msg_admit_channel     (msg_admit_channel)
+      .msg_admit_channel     (msg_admit_channel),
+      .msg_admit_follow      (msg_admit_follow)
   );
 
   // REGISTER FILE

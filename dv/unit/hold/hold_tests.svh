@@ -408,9 +408,190 @@
     while (gap_rel_req >= 0) tick();
   endtask
 
+  // A held packet at E is offered with its check open while its beats still arrive, and
+  // the offer transfers two cycles before its bad check, so the DIRECT grant and arb_res
+  // come in the same cycle. The hold lane must get the bad result. A copy fills its place.
+  task automatic test_open_check_grant();
+    int late_id;
+    auto_release = 0;
+    start_channel(26, 2600);
+    void'(copy(0, 26, 2600, 2, 0, -1, 2));
+    late_id = copy(1, 26, 2602, 2, 1, -1, 12);
+    cand_wait_id = late_id;
+    quiet_lines();
+    checks++;
+    if (cand_wait_id >= 0) begin
+      fail("ch 26: the held packet was not offered before its check");
+      cand_wait_id = -1;
+    end
+    quiet();
+    void'(copy(2, 26, 2602, 2));
+    quiet();
+    expect_delivered(26, 2604);
+    checks++;
+    if (cancels != 1) fail($sformatf("%0d cancels, expected 1", cancels));
+  endtask
+
+  // Two direct packets of one line diverted back to back. The second is decided direct
+  // after the first one's report and before its E write, so its lane diverts it whole from
+  // its skip. Both leave on the hold lane in order. Then again with a bad follow packet.
+  task automatic test_follow();
+    int first_id;
+    int second_id;
+    auto_release = 0;
+    write_delay = 30;
+    start_channel(24, 2400);
+    first_id = copy(0, 24, 2400, 4, 0, 2, 4);
+    pk[first_id].admit_delay = 12;
+    second_id = copy(0, 24, 2403, 3, 0, -1, 4);
+    quiet();
+    expect_delivered(24, 2406);
+    checks++;
+    if (!pk[second_id].follow || pk[second_id].skip != 1)
+      fail($sformatf("ch 24: second packet not a follow diversion from skip 1 (follow %0d skip %0d)",
+                     pk[second_id].follow, pk[second_id].skip));
+    if (released_packets != 2)
+      fail($sformatf("%0d packets on the hold lane, expected 2", released_packets));
+
+    // The same with a bad check on the follow packet, which hold must free. A later copy on
+    // another line fills its place.
+    start_channel(25, 2500);
+    first_id = copy(0, 25, 2500, 4, 0, 2, 4);
+    pk[first_id].admit_delay = 12;
+    second_id = copy(0, 25, 2503, 3, 1, -1, 4);
+    quiet();
+    checks++;
+    if (!pk[second_id].follow) fail("ch 25: second packet not a follow diversion");
+    void'(copy(1, 25, 2503, 3));
+    quiet();
+    expect_delivered(25, 2506);
+    checks++;
+    if (gaps_seen != 0) fail($sformatf("%0d gap flags, expected 0", gaps_seen));
+    write_delay = 0;
+  endtask
+
+  // Every channel waits for a session switch at once. An old packet beyond a range keeps
+  // each channel draining while the hold lane is stalled, and no new-session packet may be
+  // lost before the lane runs again. Every fourth channel also gets a lower new-session
+  // packet after the first one, which must start its session, and channel 5 gets 12 more.
+  task automatic test_session_many();
+    int ids[$];
+    auto_release = 0;
+    for (int c = 0; c < CH; c++) begin
+      start_channel(c, 1000 * (c + 1));
+      void'(copy(c % L, c, 1000 * (c + 1) + 2, 1, 0, -1, 3));
+    end
+    quiet();
+    beat_ready_pct = 0;
+    for (int c = 0; c < CH; c++) ids.push_back(copy((c + 1) % L, c, 5, 2, 0, -1, 3, 1));
+    for (int c = 0; c < CH; c += 4) ids.push_back(copy((c + 2) % L, c, 3, 2, 0, -1, 3, 1));
+    for (int k = 0; k < 12; k++) ids.push_back(copy(k % L, 5, 7 + 2 * k, 2, 0, -1, 3, 1));
+    quiet_lines();
+    idle(400);
+    checks++;
+    if (session_starts != 0) fail($sformatf("%0d sessions started with the hold lane stalled", session_starts));
+    for (int c = 0; c < CH; c++)
+      if (!draining[c]) fail($sformatf("ch %0d: switch not committed", c));
+    foreach (ids[k])
+      if (!pk[ids[k]].live) fail($sformatf("ch %0d: new-session packet freed while waiting", pk[ids[k]].channel));
+    beat_ready_pct = 100;
+    quiet(100000);
+    for (int c = 0; c < CH; c++) expect_delivered(c, c == 5 ? 31 : 7);
+    checks++;
+    if (session_starts != CH) fail($sformatf("%0d session starts, expected %0d", session_starts, CH));
+    if (overflow_events != 0) fail($sformatf("HOLD_OVERFLOW counted %0d, expected 0", overflow_events));
+  endtask
+
+  // A packet of a third session comes while the channel is still marked started from the
+  // switch before, because a packet of that session has its check open. It must wait for
+  // its own switch, which drains the session before it, and start it with the session flag.
+  task automatic test_session_third();
+    int late_id;
+    int third_id;
+    auto_release = 0;
+    start_channel(23, 2300);
+    void'(copy(0, 23, 2300, 1));
+    quiet();
+    void'(copy(0, 23, 10, 2, 0, -1, 3, 1));
+    late_id = copy(1, 23, 12, 2, 0, -1, 120, 1);
+    idle(60);
+    checks++;
+    if (session_starts != 1 || pk[late_id].checked)
+      fail($sformatf("ch 23: %0d session starts with the later packet checked %0d, the case needs 1 and 0",
+                     session_starts, pk[late_id].checked));
+    third_id = copy(2, 23, 50, 2, 0, -1, 3, 2);
+    quiet();
+    checks++;
+    if (pk[third_id].action != DIRECT && pk[third_id].live)
+      fail("ch 23: third-session packet never started");
+    if (session_starts != 2) fail($sformatf("%0d session starts, expected 2", session_starts));
+    if (sess_cur[23] != 2) fail("ch 23 did not switch to session 2");
+    expect_delivered(23, 52);
+  endtask
+
+  // The store fills with held packets of channel 40. The head packet of channel 41 then
+  // finds no free page, is dropped and forces a release, and the next packet, which
+  // overlaps it, is delivered from its own first sequence.
+  task automatic test_store_drop();
+    int head_id;
+    int next_id;
+    int limit;
+    longint fill_seq;
+    auto_release = 0;
+    fill_seq = 40001;
+    start_channel(40, 40000);
+    start_channel(41, 41000);
+    next_id = copy(2, 41, 41002, 4, 0, -1, 4);
+    quiet();
+
+    // fill, keeping every line's own packets storable
+    for (int k = 0; hold_free_words >= 14'(8 * (24 + 16)) && k < 60; k++) begin
+      for (int l = 0; l < L; l++) void'(copy(l, 40, fill_seq++, 1, 0, -1, 192));
+      quiet_lines();
+    end
+    while (hold_free_words >= 14'(8 * 16)) begin
+      void'(copy(0, 40, fill_seq++, 1, 0, -1, 192));
+      quiet_lines();
+    end
+    while (hold_free_words > 14'(8 * 7)) begin
+      void'(copy(0, 40, fill_seq++, 1, 0, -1, 4));
+      quiet_lines();
+    end
+    idle(20);
+    $display("store filled to %0d free words with %0d packets", hold_free_words, pk.size());
+    checks++;
+    if (overflow_events != 0 || forces != 0)
+      fail($sformatf("filling the store dropped %0d packets and forced %0d releases", overflow_events, forces));
+
+    // the head that cannot be stored
+    head_id = copy(1, 41, 41001, 3, 0, -1, 192);
+    pk[head_id].expect_drop = 1;
+    limit = 0;
+    while ((forces == 0 || line_q[1].size() > 0 || line_cur[1] >= 0) && limit < 5000) begin
+      tick();
+      limit++;
+    end
+    idle(50);
+    checks++;
+    if (overflow_events != 1) fail($sformatf("HOLD_OVERFLOW counted %0d, expected 1", overflow_events));
+    if (forces != 1) fail($sformatf("%0d forced releases, expected 1", forces));
+    check_ranges(41);
+    release_head(41);
+    quiet();
+    expect_delivered(41, 41006);
+    checks++;
+    if (gaps_seen != 1) fail($sformatf("%0d gap flags, expected 1", gaps_seen));
+
+    // drain the store
+    release_head(40);
+    quiet(200000);
+    expect_delivered(40, fill_seq);
+  endtask
+
   // RANDOM
   // Two or three lines carry the same feed of several channels with losses and bad checks.
-  task automatic random_feed(int channels, int packets, int lose_pct, int bad_pct, int lines);
+  task automatic random_feed(int channels, int packets, int lose_pct, int bad_pct, int lines,
+                             int divert_pct = 0);
     longint next_seq[CH];
     for (int c = 0; c < channels; c++) begin
       start_channel(c, 1000 * (c + 1));
@@ -423,7 +604,9 @@
       c = urand(channels);
       cnt = 1 + urand(3);
       for (int l = 0; l < lines; l++) begin
-        if (urand(100) >= lose_pct) void'(copy(l, c, next_seq[c], cnt, urand(100) < bad_pct));
+        if (urand(100) >= lose_pct)
+          void'(copy(l, c, next_seq[c], cnt, urand(100) < bad_pct,
+                     urand(100) < divert_pct ? int'(urand(cnt)) : -1));
       end
       next_seq[c] += cnt;
       if (n % 8 == 7) begin
@@ -465,11 +648,21 @@
       "hold_session_switch": test_session_switch();
       "hold_session_fail": test_session_fail();
       "hold_rank_order": test_rank_order();
+      "hold_follow": test_follow();
+      "hold_open_check_grant": test_open_check_grant();
+      "hold_session_many": test_session_many();
+      "hold_session_third": test_session_third();
+      "hold_store_drop": test_store_drop();
       "hold_random_1": random_feed(8, 300, 15, 5, 2);
       "hold_random_2": begin
         beat_ready_pct = 40;
         cand_ready_pct = 50;
         random_feed(16, 400, 20, 5, 3);
+      end
+      "hold_random_follow": begin
+        if (!$value$plusargs("write_delay=%d", write_delay)) write_delay = 40;
+        beat_ready_pct = 60;
+        random_feed(4, 400, 10, 5, 2, 30);
       end
       default: fail($sformatf("unknown test %s", name));
     endcase

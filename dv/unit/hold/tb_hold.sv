@@ -266,6 +266,11 @@ module tb_hold;
     bit [63:0] data[$];
     bit [7:0] last_keep;
     int divert;  // message index at which a direct lane diverts, -1 never
+    int admit_delay;  // cycles from a direct decision to its admission report
+    int skip;  // skip of the direct decision
+    int epoch;  // diversion epoch of the channel at the direct decision
+    bit follow;  // reported as a follow diversion
+    longint decided_at;
     // decided
     bit [1:0] action;
     int handle;
@@ -294,6 +299,18 @@ module tb_hold;
   bit wake_next[CH];
   longint exp_next;
   longint rollback_at[CH];
+
+  // Diversions: the arbiter writes E back write_delay cycles after the lane's report, and a
+  // lane diverts whole a later direct packet of a channel it marked, while the epoch matches.
+  bit epoch[CH];
+  bit mark_valid[L][CH];
+  bit mark_epoch[L][CH];
+  int write_delay;
+  bit write_pending[CH];
+  longint write_at[CH];
+  int write_id[CH];
+  int lead_id[L][CH];  // latest leading diversion of each lane, -1 none
+  longint lead_write_at[L][CH];  // cycle of its E write
 
   // Sessions: the arbiter's current and previous session, the waiting one (-1 none), and
   // whether a committed switch still drains the old session.
@@ -347,6 +364,7 @@ module tb_hold;
   int grant_skip;
   int grant_flags;
   int cand_ready_pct;
+  int cand_wait_id;  // packet whose offer must transfer two cycles before its check, -1 none
   int beat_ready_pct;
 
   // hold lane
@@ -508,7 +526,11 @@ module tb_hold;
       pk[id].new_session = 1;
       return HOLD;
     end
-    if (s <= expect_seq[ch] && expect_seq[ch] < e && !pw[ch] && in_lanes[ch] == 0) return DIRECT;
+    if (s <= expect_seq[ch] && expect_seq[ch] < e && !pw[ch] && in_lanes[ch] == 0) begin
+      // Until a diversion's E write only its own lane takes direct packets of the channel.
+      if (write_pending[ch] && pk[write_id[ch]].line != pk[id].line) return HOLD;
+      return DIRECT;
+    end
     if (e <= expect_seq[ch]) begin
       if (pw[ch] && e > pw_d[ch]) begin
         winner = pk[pw_id[ch]].handle;
@@ -526,6 +548,13 @@ module tb_hold;
     arb_res_valid = '0;
     msg_admit_valid = '0;
     msg_admit_divert = '0;
+
+    // Delayed E writes of diversions
+    for (int c = 0; c < CH; c++)
+      if (write_pending[c] && write_at[c] <= cycle) begin
+        write_pending[c] = 0;
+        divert_write(write_id[c]);
+      end
 
     // Frame checks of every line come first, because the arbiter applies a check before
     // the decisions of its cycle.
@@ -558,11 +587,22 @@ module tb_hold;
         id = admit_q[l].pop_front().id;
         msg_admit_valid[l] = 1;
         msg_admit_channel[l*6+:6] = 6'(pk[id].channel);
-        if (pk[id].divert >= 0) begin
+        if (mark_valid[l][pk[id].channel] && mark_epoch[l][pk[id].channel] == pk[id].epoch) begin
+          msg_admit_divert[l] = 1;
+          msg_admit_index[l*16+:16] = 16'(pk[id].skip);
+          follow(id, l);
+        end else if (pk[id].divert >= 0) begin
+          // No message below the skip was offered to the lane, so none can be diverted.
+          if (pk[id].divert < pk[id].skip) pk[id].divert = pk[id].skip;
           msg_admit_divert[l] = 1;
           msg_admit_index[l*16+:16] = 16'(pk[id].divert);
+          mark_valid[l][pk[id].channel] = 1;
+          mark_epoch[l][pk[id].channel] = pk[id].epoch;
+          lead_id[l][pk[id].channel] = id;
+          lead_write_at[l][pk[id].channel] = 64'h7fff_ffff_ffff_ffff;
           divert(id);
         end else begin
+          mark_valid[l][pk[id].channel] = 0;
           msg_admit_index[l*16+:16] = 16'(pk[id].c);
           pk[id].live = 0;
         end
@@ -613,6 +653,7 @@ module tb_hold;
     end
     pk[id].action = action;
     pk[id].first = pk[id].s;
+    pk[id].decided_at = cycle;
     if (trace)
       $display("%0d: line %0d decides ch %0d [%0d,%0d) session %0d action %0d handle %0d", cycle, l,
                ch, pk[id].s, pk[id].s + pk[id].c, pk[id].session, action, hold_hdl_handle[l*10+:10]);
@@ -644,6 +685,9 @@ module tb_hold;
       arb_dec_seq[l*64+:64] = expect_seq[ch];
       arb_dec_skip[l*16+:16] = 16'(expect_seq[ch] - pk[id].s);
       arb_dec_flags[l*3+:3] = {l == 3, 1'b0, gap_next[ch]};
+      pk[id].skip = int'(expect_seq[ch] - pk[id].s);
+      pk[id].epoch = epoch[ch];
+      pk[id].decided_at = cycle;
       deliver(ch, expect_seq[ch], e, gap_next[ch]);
       gap_next[ch] = 0;
       pw[ch] = 1;
@@ -654,7 +698,7 @@ module tb_hold;
       pk[id].in_lane = 1;
       pk[id].was_direct = 1;
       wake(ch);
-      t.at = cycle + 3;
+      t.at = cycle + pk[id].admit_delay;
       t.id = id;
       admit_q[l].push_back(t);
     end
@@ -725,9 +769,48 @@ module tb_hold;
     pk[id].first = pk[id].s + pk[id].divert;
     pk[id].action = HOLD;
     pk[id].live = 1;
+    if (write_delay == 0) begin
+      divert_write(id);
+    end else begin
+      write_pending[ch] = 1;
+      write_at[ch] = cycle + write_delay;
+      write_id[ch] = id;
+    end
+  endfunction
+
+  function automatic void divert_write(int id);
+    int ch;
+    ch = pk[id].channel;
+    if (trace) $display("%0d: ch %0d E written back to %0d", cycle, ch, pk[id].first);
     expect_seq[ch] = pk[id].first;
     sink_next[ch] = pk[id].first;
+    rollback_at[ch] = cycle;
+    if (lead_id[pk[id].line][ch] == id) lead_write_at[pk[id].line][ch] = cycle;
+    epoch[ch] = !epoch[ch];
     wake(ch);
+  endfunction
+
+  // A follow packet was decided before the E write and is held whole from its skip. E is
+  // not written for it. A follow report of a packet decided after that write comes from a
+  // mark that outlived its epoch, and the arbiter applies it as a leading diversion.
+  function automatic void follow(int id, int l);
+    int ch;
+    int lead;
+    ch = pk[id].channel;
+    lead = lead_id[l][ch];
+    if (trace) $display("%0d: ch %0d follow diversion of [%0d,%0d) from %0d", cycle, ch,
+                        pk[id].s, pk[id].s + pk[id].c, pk[id].s + pk[id].skip);
+    pk[id].first = pk[id].s + pk[id].skip;
+    pk[id].action = HOLD;
+    pk[id].live = 1;
+    pk[id].follow = 1;
+    if (lead < 0 || pk[id].decided_at < pk[lead].decided_at ||
+        pk[id].decided_at >= lead_write_at[l][ch]) begin
+      pk[id].divert = pk[id].skip;
+      lead_id[l][ch] = id;
+      lead_write_at[l][ch] = 64'h7fff_ffff_ffff_ffff;
+      divert(id);
+    end
   endfunction
 
   // ARBITER: CANDIDATES
@@ -744,6 +827,18 @@ module tb_hold;
       cand_taken = 0;
     end
     hold_cand_ready = !cand_taken && urand(100) < cand_ready_pct;
+
+    // A test can hold the port until a given packet is offered two cycles before its check.
+    if (cand_wait_id >= 0) begin
+      bit go;
+      go = 0;
+      for (int l = 0; l < L; l++)
+        foreach (res_q[l][k]) if (res_q[l][k].id == cand_wait_id && res_q[l][k].at == cycle + 2) go = 1;
+      go = go && hold_cand_valid === 1'b1 && hold_cand_release === 1'b0 &&
+           int'(hold_cand_handle) == pk[cand_wait_id].handle;
+      hold_cand_ready = !cand_taken && go;
+      if (go) cand_wait_id = -1;
+    end
   endtask
 
   // Called when a candidate transfers. The grant follows two cycles later.
@@ -759,6 +854,17 @@ module tb_hold;
     grant_flags = 0;
     grant_seq = 0;
     checks++;
+    if (write_pending[ch]) begin
+      grant_action = HOLD;
+      grant_id = 0;
+      if (!hold_cand_release)
+        for (int i = pk.size() - 1; i >= 0; i--)
+          if (pk[i].handle == hold_cand_handle) begin
+            grant_id = i;
+            break;
+          end
+      return;
+    end
     if (hold_cand_release) begin
       longint firsts[$];
       longint ends[$];
@@ -784,16 +890,33 @@ module tb_hold;
       grant_id = id;
 
       // A good shadow that found the shadow table full was placed as a held packet behind E.
-      // Once its winner has passed, its offer is discarded.
+      // Once its winner has passed, its offer is discarded. When a diversion of the winner
+      // has since moved E back below its end, it is a held copy like any other.
       if (id < 0)
         for (int i = pk.size() - 1; i >= 0; i--)
           if (pk[i].handle == hold_cand_handle && pk[i].freed_shadow) begin
             pk[i].freed_shadow = 0;
             grant_id = i;
             checks++;
-            if (pk[i].s + pk[i].c > expect_seq[ch])
+            if (pk[i].s + pk[i].c <= expect_seq[ch]) begin
+              grant_action = DISCARD;
+              return;
+            end
+            if (rollback_at[ch] < pk[i].decided_at)
               fail($sformatf("ch %0d: freed shadow at %0d offered beyond E", ch, pk[i].s));
-            grant_action = DISCARD;
+            pk[i].live = 1;
+            pk[i].action = HOLD;
+            id = i;
+            break;
+          end
+      // An offer taken before its check arrived still shows with good 0. The arbiter no
+      // longer knows that check, so it answers HOLD, and hold frees a bad packet.
+      if (id < 0 && !hold_cand_good)
+        for (int i = pk.size() - 1; i >= 0; i--)
+          if (pk[i].handle == hold_cand_handle && pk[i].checked && pk[i].check_bad &&
+              cycle - pk[i].checked_at <= 8) begin
+            grant_id = i;
+            grant_action = HOLD;
             return;
           end
       if (id < 0) begin
@@ -815,12 +938,17 @@ module tb_hold;
         start_offer(id);
         return;
       end
+      if (!hold_cand_good && pk[id].checked) begin
+        grant_action = HOLD;
+        return;
+      end
 
       // E read by hold lags the arbiter by a cycle or two, and the arbiter answers HOLD.
       if (s > expect_seq[ch] && cycle - rollback_at[ch] > 8) fail($sformatf("ch %0d: packet at %0d offered beyond E %0d", ch, s, expect_seq[ch]));
       for (int i = 0; i < pk.size(); i++)
         if (i != id && pk[i].live && pk[i].channel == ch && pk[i].action == HOLD && pk[i].checked &&
-            !pk[i].check_bad && pk[i].first < s && pk[i].s + pk[i].c > expect_seq[ch])
+            !pk[i].check_bad && pk[i].first < s && pk[i].s + pk[i].c > expect_seq[ch] &&
+            cycle - pk[i].checked_at > 8 && cycle - rollback_at[ch] > 8)
           fail($sformatf("ch %0d: packet at %0d offered before held packet at %0d", ch, s, pk[i].first));
       if (s <= expect_seq[ch] && expect_seq[ch] < e && !pw[ch] && in_lanes[ch] == 0) begin
         rel_t r;
@@ -1110,6 +1238,9 @@ module tb_hold;
     if (chan_clear_next >= 0) begin
       arb_chan_clear_valid = 1;
       arb_chan_clear_channel = 6'(chan_clear_next);
+      for (int l = 0; l < L; l++) mark_valid[l][chan_clear_next] = 0;
+      epoch[chan_clear_next] = 0;
+      write_pending[chan_clear_next] = 0;
       chan_clear_next = -1;
     end
     if (rst_n && !clear) begin
@@ -1180,6 +1311,11 @@ module tb_hold;
     for (int b = 0; b < p.beats; b++) p.data.push_back({rnd(), rnd()});
     p.last_keep = 8'hFF >> urand(8);
     p.divert = divert_at;
+    p.admit_delay = 3;
+    p.skip = 0;
+    p.epoch = 0;
+    p.follow = 0;
+    p.decided_at = -1;
     p.action = DISCARD;
     p.handle = -1;
     p.first = s;
@@ -1306,6 +1442,12 @@ module tb_hold;
       sess_wait[c] = -1;
       draining[c] = 0;
       busy_due[c] = -1;
+      write_pending[c] = 0;
+      epoch[c] = 0;
+      for (int l = 0; l < L; l++) begin
+        mark_valid[l][c] = 0;
+        lead_id[l][c] = -1;
+      end
     end
     for (int i = 0; i < CH * 4; i++) begin
       slot_used[i] = 0;
@@ -1378,8 +1520,15 @@ module tb_hold;
       sess_wait[c] = -1;
       draining[c] = 0;
       busy_due[c] = -1;
+      epoch[c] = 0;
+      write_pending[c] = 0;
+      for (int l = 0; l < L; l++) begin
+        mark_valid[l][c] = 0;
+        lead_id[l][c] = -1;
+      end
     end
     session_starts = 0;
+    write_delay = 0;
     for (int i = 0; i < CH * 4; i++) begin
       slot_used[i] = 0;
       slot_real[i] = 0;
@@ -1392,6 +1541,7 @@ module tb_hold;
     gap_rel_req = -1;
     rng_watch = -1;
     cand_ready_pct = 100;
+    cand_wait_id = -1;
     beat_ready_pct = 100;
     cand_taken = 0;
     exp_channel_q = 0;

@@ -2,22 +2,25 @@ HOLD_TESTS := hold_gap_release hold_fill hold_bad_held hold_open_check hold_five
               hold_shadow_promote hold_shadow_good_early hold_divert hold_chan_reset hold_clear \
               hold_random_1 hold_random_2 hold_shadow_head hold_span hold_shadow_full \
               hold_chan_reset_open hold_reset hold_session_switch hold_session_fail \
-              hold_rank_order
+              hold_rank_order hold_follow hold_session_many hold_session_third hold_store_drop \
+              hold_random_follow hold_open_check_grant
 TESTS += $(HOLD_TESTS)
 
 HOLD_BUILD := $(BUILD)/hold
 HOLD_RTL   := rtl/common/hfh_fifo.v rtl/common/hfh_skid.v rtl/common/hfh_ram_1r1w.v \
-              rtl/common/hfh_ram_sp.v $(sort $(wildcard rtl/hold/*.v))
+              rtl/common/hfh_ram_sp.v $(shell cat rtl/hold/hfh_hold_store.f) \
+              $(shell cat rtl/hold/hfh_hold.f)
 HOLD_DV    := dv/checkers/hfh_axis_chk.sv dv/checkers/hfh_fifo_chk.sv dv/checkers/hfh_ram_chk.sv \
               dv/checkers/hfh_hold_store_chk.sv dv/checkers/hfh_hold_chk.sv dv/unit/hold/tb_hold.sv
 HOLD_BIN   := $(HOLD_BUILD)/obj/Vtb_hold
 
 hold_seed_hold_random_1 := 11
 hold_seed_hold_random_2 := 22
+hold_seed_hold_random_follow := 33
 
 # The build never fails make: its status is read by every test rule.
 $(HOLD_BUILD)/build.status: $(HOLD_RTL) $(HOLD_DV) dv/unit/hold/hold_tests.svh rtl/include/hfh_defs.vh \
-                            dv/unit/hold/unit.mk
+                            dv/unit/hold/unit.mk rtl/hold/hfh_hold.f rtl/hold/hfh_hold_store.f
 	@mkdir -p $(HOLD_BUILD)
 	@if $(VERILATOR) $(VFLAGS_SIM) -Idv/unit/hold --top-module tb_hold --timescale 1ns/1ps \
 	    -Mdir $(HOLD_BUILD)/obj $(HOLD_RTL) $(HOLD_DV) > $(HOLD_BUILD)/build.log 2>&1; \

@@ -1,26 +1,12 @@
-# HOLD ORDERING DESIGNER SMOKE TEST
-# A directed smoke test of hfh_hold with a small arbiter, gap and hold-lane model in the
-# testbench. It is not the unit testbench of hfh_hold. It covers held packets placed out of
-# order and released after a gap release, a bad held packet that leaves no range, a packet
-# offered and released with its check open, a fifth range that forces a release, a channel
-# reset that frees every held packet, two segments joined by the packet between them with a
-# copy of held data freed, a direct packet diverted by its lane, a shadow kept while
-# its winner is pending and promoted when the winner fails, a held heartbeat that
-# bounds a range, a packet that spans a segment and merges it with the next, a head kept
-# after a SHADOW answer, a full shadow table, and a session switch with its start offer.
-# hold_smoke_random runs
-# eight channels on two lines with drops, duplicates and bad checks, every copy held, and
-# checks the hold lane order per channel, that every channel drains and that every handle
-# returns.
+# HOLD ORDERING DESIGNER SMOKE TESTS
+# Not the unit testbench of hfh_hold. Their steps are listed in doc/hold.rst.
 
 HOLD_SMOKE_TESTS := hold_smoke hold_smoke_random
 HOLD_SMOKE_BUILD := $(BUILD)/hold_smoke
 HOLD_SMOKE_DIR   := dv/unit/hold_smoke
 HOLD_SMOKE_SRC   := rtl/common/hfh_fifo.v rtl/common/hfh_skid.v rtl/common/hfh_ram_1r1w.v \
                     rtl/common/hfh_ram_sp.v $(shell cat rtl/hold/hfh_hold_store.f) \
-                    rtl/hold/hfh_hold_handles.v rtl/hold/hfh_hold_slots.v rtl/hold/hfh_hold_shadow.v \
-                    rtl/hold/hfh_hold_release.v rtl/hold/hfh_hold_update.v rtl/hold/hfh_hold_chan.v \
-                    rtl/hold/hfh_hold_offer.v rtl/hold/hfh_hold_busy.v rtl/hold/hfh_hold_session.v rtl/hold/hfh_hold.v
+                    $(shell cat rtl/hold/hfh_hold.f)
 HOLD_SMOKE_CHK   := dv/checkers/hfh_axis_chk.sv dv/checkers/hfh_fifo_chk.sv \
                     dv/checkers/hfh_ram_chk.sv dv/checkers/hfh_hold_store_chk.sv \
                     dv/checkers/hfh_hold_chk.sv

@@ -1,0 +1,159 @@
+// Hold frees and events: one handle free a cycle, forced releases and counter events.
+
+module hfh_hold_free (
+    clk,
+    rst_n,
+    clear,
+    slot_free_valid,
+    slot_free_ready,
+    slot_free_handle,
+    shadow_free_valid,
+    shadow_free_ready,
+    shadow_free_handle,
+    done_valid,
+    done_ready,
+    done_divert,
+    done_bad,
+    done_handle,
+    place_ready,
+    offer_free_valid,
+    offer_free_ready,
+    offer_free_handle,
+    chan_free_valid,
+    chan_free_ready,
+    chan_free_handle,
+    session_free_valid,
+    session_free_ready,
+    session_free_handle,
+    stale_free_valid,
+    stale_free_ready,
+    stale_free_handle,
+    free_valid,
+    free_ready,
+    free_handle,
+    offer_force_valid,
+    offer_force_channel,
+    chan_force_valid,
+    chan_force_channel,
+    chan_overflow,
+    chan_released,
+    rng_force_valid,
+    rng_force_channel,
+    hold_event
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "hfh_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam H_W = HFH_HANDLE_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+
+  // FREE REQUESTS
+  input wire slot_free_valid;
+  output wire slot_free_ready;
+  input wire [H_W-1:0] slot_free_handle;
+  input wire shadow_free_valid;
+  output wire shadow_free_ready;
+  input wire [H_W-1:0] shadow_free_handle;
+  input wire done_valid;  // a hold lane release finished
+  output wire done_ready;
+  input wire done_divert;
+  input wire done_bad;
+  input wire [H_W-1:0] done_handle;
+  input wire place_ready;  // a diverted release is placed instead
+  input wire offer_free_valid;
+  output wire offer_free_ready;
+  input wire [H_W-1:0] offer_free_handle;
+  input wire chan_free_valid;
+  output wire chan_free_ready;
+  input wire [H_W-1:0] chan_free_handle;
+  input wire session_free_valid;
+  output wire session_free_ready;
+  input wire [H_W-1:0] session_free_handle;
+  input wire stale_free_valid;
+  output wire stale_free_ready;
+  input wire [H_W-1:0] stale_free_handle;
+
+  // TO THE HANDLE LIST
+  output wire free_valid;
+  input wire free_ready;
+  output wire [H_W-1:0] free_handle;
+
+  // FORCED RELEASES AND EVENTS
+  input wire offer_force_valid;
+  input wire [HFH_CH_W-1:0] offer_force_channel;
+  input wire chan_force_valid;
+  input wire [HFH_CH_W-1:0] chan_force_channel;
+  input wire chan_overflow;
+  input wire chan_released;
+  output wire rng_force_valid;
+  output wire [HFH_CH_W-1:0] rng_force_channel;
+  output wire [HFH_FX_EV_N*HFH_EV_CNT_W-1:0] hold_event;
+
+  // FREES
+  // One free per cycle: source registers first, because a register must settle before its
+  // source's next packet, then shadows, finished releases, offers and placements.
+  wire done_free = done_valid && !(done_divert && !done_bad);
+  wire before_done = slot_free_valid || shadow_free_valid;
+
+  assign free_valid = before_done || done_free || offer_free_valid || chan_free_valid ||
+      session_free_valid || stale_free_valid;
+  assign free_handle = slot_free_valid ? slot_free_handle :
+      shadow_free_valid ? shadow_free_handle : done_free ? done_handle :
+      offer_free_valid ? offer_free_handle : chan_free_valid ? chan_free_handle :
+      session_free_valid ? session_free_handle : stale_free_handle;
+  assign slot_free_ready = free_ready;
+  assign shadow_free_ready = free_ready && !slot_free_valid;
+  assign done_ready = done_free ? free_ready && !before_done : place_ready;
+  assign offer_free_ready = free_ready && !before_done && !done_free;
+  assign chan_free_ready = free_ready && !before_done && !done_free && !offer_free_valid;
+  assign session_free_ready = chan_free_ready && !chan_free_valid;
+  assign stale_free_ready = session_free_ready && !session_free_valid;
+
+  // FORCED RELEASES AND EVENTS
+  // A forced release from the offer engine waits while the channel pipeline forces one.
+  reg force_wait_q;
+  reg [HFH_CH_W-1:0] force_wait_channel_q;
+  reg overflow_q;
+  reg released_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      force_wait_q <= 1'b0;
+      force_wait_channel_q <= {HFH_CH_W{1'b0}};
+      overflow_q <= 1'b0;
+      released_q <= 1'b0;
+    end else if (clear) begin
+      force_wait_q <= 1'b0;
+      overflow_q   <= 1'b0;
+      released_q   <= 1'b0;
+    end else begin
+      if (offer_force_valid) begin
+        force_wait_q <= 1'b1;
+        force_wait_channel_q <= offer_force_channel;
+      end else if (!chan_force_valid) begin
+        force_wait_q <= 1'b0;
+      end
+      overflow_q <= chan_overflow || (force_wait_q && !chan_force_valid);
+      released_q <= chan_released;
+    end
+  end
+
+  assign rng_force_valid   = chan_force_valid || (force_wait_q && !chan_force_valid);
+  assign rng_force_channel = chan_force_valid ? chan_force_channel : force_wait_channel_q;
+
+  reg [HFH_FX_EV_N*HFH_EV_CNT_W-1:0] event_d;
+
+  always @* begin
+    event_d = {(HFH_FX_EV_N * HFH_EV_CNT_W) {1'b0}};
+    event_d[HFH_FX_EV_HOLD_OVERFLOW*HFH_EV_CNT_W+:HFH_EV_CNT_W] = {2'b00, overflow_q};
+    event_d[HFH_FX_EV_RANGES_RELEASED*HFH_EV_CNT_W+:HFH_EV_CNT_W] = {2'b00, released_q};
+  end
+
+  assign hold_event = event_d;
+
+endmodule
