@@ -59,6 +59,14 @@ The suspect words of the current position are read ahead through a response queu
 four words of 32 columns. When the datapath switches slots, responses still due for the
 old slot are discarded and the old slot reads them again when it resumes.
 
+Each slot also has a generation bit that toggles when it starts a position, and the
+read-ahead flushes when the bit it was started with differs from its slot's. This
+compare never decides a flush on its own, because a slot's position valid is low for at
+least one cycle between two positions and the read-ahead flushes in that cycle. We keep
+the bit as a second guard. ``dv/mutants/eqy/fix_gen.sby`` proves with PDR, on the design
+and on its mutant M42 (the bit held), that the compare never decides a flush. The bit
+feeds nothing else, so the mutant is equivalent.
+
 Check and release
 -----------------
 
@@ -356,7 +364,11 @@ Modules
    * - ``hfh_fix``
      - Instances, rebuild buffer RAM and the queue of packets waiting for release.
    * - ``hfh_fix_sched``
-     - Jobs, position starts, weight store and bypass, the current slot and word issue.
+     - Jobs, position starts, weight bypass, the current slot and word issue.
+   * - ``hfh_fix_load``
+     - Weight store and the load stage of a started position (rank and suspect row).
+   * - ``hfh_fix_flight``
+     - Issued words from the syndrome read to the buffer write, and the slots in flight.
    * - ``hfh_fix_ahead``
      - Suspect read-ahead for the current slot and its response queue.
    * - ``hfh_fix_count``

@@ -22,17 +22,24 @@ Structure
    * - ``hfh_syn_ring`` (x3)
      - Staging ring of one line, packet records, header and frame-check pairing, the
        cursor that feeds the engine, record events, read port sharing.
+   * - ``hfh_syn_queues``
+     - Header, frame-check and placement request queues of a ring, with the pairing
+       conditions and the beat counts of the header at the head.
    * - ``hfh_syn_place``
-     - Header pick, per-channel tracker, last finished and refused blocks, slot lookup
-       and allocation.
+     - Header pick, per-channel tracker, last finished and refused blocks, slot
+       allocation, decision stage.
+   * - ``hfh_syn_candidate``
+     - Candidate block and position of a header, slot lookup and the tracker update.
    * - ``hfh_syn_power``
      - The 16 locator powers of a placed copy.
    * - ``hfh_syn_known``
      - First and end sequence of every known data position of the live blocks, and the
        neighbour compare.
    * - ``hfh_syn_slots``
-     - Slot table, position states, timers, freeze and close, suspect row numbers,
-       jobs, slot release and ``fec_busy``.
+     - Slot table, timers, freeze and close, suspect row numbers, jobs, slot release
+       and ``fec_busy``.
+   * - ``hfh_syn_table``
+     - Position states, skip marks and suspect rows of the four slots.
    * - ``hfh_syn_engine``
      - Line arbitration, realignment, length and CRC-32 trailer, 128 multipliers, the
        read-modify-write of the slot words, the slot RAMs and the read ports of hfh_fix

@@ -152,8 +152,16 @@ bind hfh_syn hfh_syn_chk u_hfh_syn_chk (
     .clear(clear),
     .rx_hdr_valid(rx_hdr_valid),
     .rx_fc_valid(rx_fc_valid),
-    .hdr_queue_full({g_line[2].u_ring.hq_full, g_line[1].u_ring.hq_full, g_line[0].u_ring.hq_full}),
-    .fc_queue_full({g_line[2].u_ring.fq_full, g_line[1].u_ring.fq_full, g_line[0].u_ring.fq_full}),
+    .hdr_queue_full({
+      g_line[2].u_ring.u_queues.hq_full,
+      g_line[1].u_ring.u_queues.hq_full,
+      g_line[0].u_ring.u_queues.hq_full
+    }),
+    .fc_queue_full({
+      g_line[2].u_ring.u_queues.fq_full,
+      g_line[1].u_ring.u_queues.fq_full,
+      g_line[0].u_ring.u_queues.fq_full
+    }),
     .copy_push(u_slots.copy_push),
     .copy_queue_full({u_slots.g_copy[2].full, u_slots.g_copy[1].full, u_slots.g_copy[0].full}),
     .add_valid(add_valid),

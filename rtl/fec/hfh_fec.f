@@ -2,8 +2,11 @@ rtl/fec/hfh_syn_align.v
 rtl/fec/hfh_syn_engine.v
 rtl/fec/hfh_syn_known.v
 rtl/fec/hfh_syn_power.v
+rtl/fec/hfh_syn_candidate.v
 rtl/fec/hfh_syn_place.v
+rtl/fec/hfh_syn_queues.v
 rtl/fec/hfh_syn_ring.v
+rtl/fec/hfh_syn_table.v
 rtl/fec/hfh_syn_slots.v
 rtl/fec/hfh_syn_sus.v
 rtl/fec/hfh_syn.v
@@ -19,6 +22,8 @@ rtl/fec/hfh_kes.v
 rtl/fec/hfh_fix_count.v
 rtl/fec/hfh_fix_dot.v
 rtl/fec/hfh_fix_ahead.v
+rtl/fec/hfh_fix_load.v
+rtl/fec/hfh_fix_flight.v
 rtl/fec/hfh_fix_sched.v
 rtl/fec/hfh_fix_fill.v
 rtl/fec/hfh_fix_rel.v

@@ -68,8 +68,6 @@ module hfh_fix_sched (
   localparam SUS_W = HFH_HOLD_WORD_W;
   localparam WGT_W = HFH_FEC_WGT_W;
   localparam TERMS = HFH_SYN_PER_COL;
-  localparam LAT = HFH_FEC_SYN_RD_LAT;
-  localparam FLIGHT = LAT + 2;  // issue to buffer write
 
   localparam COUNT_W = 7;
 
@@ -168,6 +166,17 @@ module hfh_fix_sched (
   reg [1:0] buf_busy[0:SLOTS-1];
   reg [1:0] buf_queued[0:SLOTS-1];
 
+  function automatic [HFH_SLOT_W-1:0] lowest_slot;
+    input [SLOTS-1:0] mask;
+    integer s;
+    begin
+      lowest_slot = {HFH_SLOT_W{1'b0}};
+      for (s = SLOTS - 1; s >= 0; s = s - 1) begin
+        if (mask[s]) lowest_slot = s[HFH_SLOT_W-1:0];
+      end
+    end
+  endfunction
+
   genvar g;
   generate
     for (g = 0; g < SLOTS; g = g + 1) begin : g_channel
@@ -210,42 +219,42 @@ module hfh_fix_sched (
   // START SELECTION
   // One start per cycle, because starts share the weight read port. Jobs that have not
   // produced a word yet go first.
-  reg                  start_valid;
-  reg [HFH_SLOT_W-1:0] start_slot;
+  wire                  start_valid;
+  wire [HFH_SLOT_W-1:0] start_slot;
 
-  always @* begin : start_selection
-    integer s;
-    start_valid = 1'b0;
-    start_slot  = {HFH_SLOT_W{1'b0}};
-    for (s = SLOTS - 1; s >= 0; s = s - 1) begin
-      if (cand_ready[s]) begin
-        start_valid = 1'b1;
-        start_slot  = s[HFH_SLOT_W-1:0];
-      end
-    end
-    for (s = SLOTS - 1; s >= 0; s = s - 1) begin
-      if (cand_new[s]) start_slot = s[HFH_SLOT_W-1:0];
-    end
-  end
+  assign start_valid = |cand_ready;
+  assign start_slot  = (|cand_new) ? lowest_slot(cand_new) : lowest_slot(cand_ready);
 
-  // WEIGHT STORE
-  wire [WGT_W-1:0] wgt_rdata;
-  wire             wgt_we;
+  // WEIGHT STORE AND LOAD STAGE
+  wire                  wgt_we;
+  wire                  load_valid;
+  wire [HFH_SLOT_W-1:0] load_slot;
+  wire [     WGT_W-1:0] wgt_rdata;
+  wire [           3:0] load_rank;
+  wire [ SUS_IDX_W-1:0] load_row;
 
   assign wgt_we = era_fix_wgt_valid && slot_job_valid[era_fix_wgt_slot] &&
       !slot_abandon[era_fix_wgt_slot];
 
-  hfh_ram_1r1w #(
-      .WIDTH(WGT_W),
-      .DEPTH(SLOTS * POSITIONS)
-  ) u_wgt (
-      .clk  (clk),
-      .we   (wgt_we),
-      .waddr({era_fix_wgt_slot, era_fix_wgt_pos}),
-      .wdata(era_fix_wgt_data),
-      .re   (start_valid),
-      .raddr({start_slot, cand_pos[start_slot]}),
-      .rdata(wgt_rdata)
+  hfh_fix_load u_load (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear),
+      .wgt_we       (wgt_we),
+      .wgt_slot     (era_fix_wgt_slot),
+      .wgt_pos      (era_fix_wgt_pos),
+      .wgt_data     (era_fix_wgt_data),
+      .start_valid  (start_valid),
+      .start_slot   (start_slot),
+      .start_pos    (cand_pos[start_slot]),
+      .load_valid   (load_valid),
+      .load_slot    (load_slot),
+      .load_erase   (job_erase[load_slot]),
+      .load_sus_pos (job_sus_pos[load_slot]),
+      .load_sus_used(job_sus_used[load_slot]),
+      .load_wgt     (wgt_rdata),
+      .load_rank    (load_rank),
+      .load_row     (load_row)
   );
 
   // WEIGHT BYPASS
@@ -265,37 +274,6 @@ module hfh_fix_sched (
       bypass_any = bypass_any | bypass[s];
     end
   end
-
-  // Load stage: the weight word arrives, rank and suspect row are found
-  reg                   load_valid;
-  reg  [HFH_SLOT_W-1:0] load_slot;
-  reg  [     POS_W-1:0] load_pos;
-  reg  [           3:0] load_rank;
-  reg  [ SUS_IDX_W-1:0] load_row;
-  reg  [ POSITIONS-1:0] erase_below;
-  wire [   COUNT_W-1:0] load_rank_full;
-
-  always @* begin : load_stage
-    integer t;
-    integer p;
-    for (p = 0; p < POSITIONS; p = p + 1) begin
-      erase_below[p] = job_erase[load_slot][p] && (p < load_pos);
-    end
-    load_rank = load_rank_full[3:0];
-
-    // A position is held in at most one used row, so the matches are ORed
-    load_row  = {SUS_IDX_W{1'b0}};
-    for (t = 0; t < SUS_N; t = t + 1) begin
-      if (job_sus_used[load_slot][t] && (job_sus_pos[load_slot][t*POS_W+:POS_W] == load_pos)) begin
-        load_row = load_row | t[SUS_IDX_W-1:0];
-      end
-    end
-  end
-
-  hfh_fix_count u_rank (
-      .count_mask(erase_below),
-      .count_ones(load_rank_full)
-  );
 
   // CURRENT SLOT
   // The slot that owns the datapath. A job that has not produced a word takes it at
@@ -410,161 +388,84 @@ module hfh_fix_sched (
   assign fix_syn_rd_slot  = direct_read ? era_fix_wgt_slot : cur_slot;
   assign fix_syn_rd_word  = direct_read ? {WORD_W{1'b0}} : cur_word;
 
-  // Flight of every issued word until the syndrome data is in
-  reg [LAT-1:0] pipe_valid;
-  reg [HFH_SLOT_W-1:0] pipe_slot[0:LAT-1];
-  reg [POS_W-1:0] pipe_pos[0:LAT-1];
-  reg [WORD_W-1:0] pipe_word[0:LAT-1];
-  reg [LAT-1:0] pipe_buf;
-  reg [WGT_W-1:0] pipe_wgt[0:LAT-1];
-  reg [LAT-1:0] pipe_sus_en;
-  reg [HFH_DATA_W-1:0] pipe_sus_bytes[0:LAT-1];
-  reg [LAT-1:0] pipe_pair_en;
-  reg [TERMS-2:0] pipe_pair_ok[0:LAT-1];
+  // Word of this cycle
+  wire [ POS_W-1:0] word_pos;
+  wire [WORD_W-1:0] word_index;
+  wire              word_buf;
+  wire [ WGT_W-1:0] word_wgt;
+  wire              word_sus_en;
+  wire              word_pair_en;
+  wire [ SLOTS-1:0] in_flight;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pipe_valid <= {LAT{1'b0}};
-    end else if (clear) begin
-      pipe_valid <= {LAT{1'b0}};
-    end else begin
-      pipe_valid <= {pipe_valid[LAT-2:0], issue};
-    end
-  end
+  assign word_pos = direct ? era_fix_wgt_pos : pos_num[cur_slot];
+  assign word_index = direct ? {WORD_W{1'b0}} : cur_word;
+  assign word_buf = direct ? buf_busy[era_fix_wgt_slot][0] : pos_buf[cur_slot];
+  assign word_wgt = direct ? era_fix_wgt_data :
+      (slot_slow[cur_slot] ? (pos_lost[cur_slot] ? unit_wgt : {WGT_W{1'b0}}) : pos_wgt[cur_slot]);
+  assign word_sus_en = !direct && pos_sus[cur_slot];
+  assign word_pair_en = !direct && slot_slow[cur_slot] && pos_sus[cur_slot];
 
-  always @(posedge clk) begin : issue_pipe
-    integer k;
-    pipe_slot[0] <= issue_slot;
-    if (direct) begin
-      pipe_pos[0] <= era_fix_wgt_pos;
-      pipe_word[0] <= {WORD_W{1'b0}};
-      pipe_buf[0] <= buf_busy[era_fix_wgt_slot][0];
-      pipe_wgt[0] <= era_fix_wgt_data;
-      pipe_sus_en[0] <= 1'b0;
-      pipe_pair_en[0] <= 1'b0;
-    end else begin
-      pipe_pos[0] <= pos_num[cur_slot];
-      pipe_word[0] <= cur_word;
-      pipe_buf[0] <= pos_buf[cur_slot];
-      pipe_wgt[0] <= slot_slow[cur_slot] ? (pos_lost[cur_slot] ? unit_wgt : {WGT_W{1'b0}}) :
-          pos_wgt[cur_slot];
-      pipe_sus_en[0] <= pos_sus[cur_slot];
-      pipe_pair_en[0] <= slot_slow[cur_slot] && pos_sus[cur_slot];
-    end
-    pipe_sus_bytes[0] <= queue_head[cur_word[1:0]*HFH_DATA_W+:HFH_DATA_W];
-    pipe_pair_ok[0]   <= pair_ok;
-    for (k = 1; k < LAT; k = k + 1) begin
-      pipe_slot[k] <= pipe_slot[k-1];
-      pipe_pos[k] <= pipe_pos[k-1];
-      pipe_word[k] <= pipe_word[k-1];
-      pipe_buf[k] <= pipe_buf[k-1];
-      pipe_wgt[k] <= pipe_wgt[k-1];
-      pipe_sus_en[k] <= pipe_sus_en[k-1];
-      pipe_sus_bytes[k] <= pipe_sus_bytes[k-1];
-      pipe_pair_en[k] <= pipe_pair_en[k-1];
-      pipe_pair_ok[k] <= pipe_pair_ok[k-1];
-    end
-  end
-
-  assign iss_valid = pipe_valid[LAT-1];
-  assign iss_slot = pipe_slot[LAT-1];
-  assign iss_pos = pipe_pos[LAT-1];
-  assign iss_word = pipe_word[LAT-1];
-  assign iss_buf = pipe_buf[LAT-1];
-  assign iss_wgt = pipe_wgt[LAT-1];
-  assign iss_sus_en = pipe_sus_en[LAT-1];
-  assign iss_sus_bytes = pipe_sus_bytes[LAT-1];
-  assign iss_pair_en = pipe_pair_en[LAT-1];
-  assign iss_pair_ok = pipe_pair_ok[LAT-1];
-
-  // Words of a slot between issue and buffer write
-  reg [FLIGHT-1:0] flight_valid;
-  reg [HFH_SLOT_W-1:0] flight_slot[0:FLIGHT-1];
-  reg [SLOTS-1:0] in_flight;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flight_valid <= {FLIGHT{1'b0}};
-    end else if (clear) begin
-      flight_valid <= {FLIGHT{1'b0}};
-    end else begin
-      flight_valid <= {flight_valid[FLIGHT-2:0], issue};
-    end
-  end
-
-  always @(posedge clk) begin : flight_slots
-    integer k;
-    flight_slot[0] <= issue_slot;
-    for (k = 1; k < FLIGHT; k = k + 1) flight_slot[k] <= flight_slot[k-1];
-  end
-
-  always @* begin : flight_mask
-    integer k;
-    in_flight = {SLOTS{1'b0}};
-    for (k = 0; k < FLIGHT; k = k + 1) begin
-      if (flight_valid[k]) in_flight[flight_slot[k]] = 1'b1;
-    end
-  end
+  hfh_fix_flight u_flight (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .word_valid    (issue),
+      .word_slot     (issue_slot),
+      .word_pos      (word_pos),
+      .word_index    (word_index),
+      .word_buf      (word_buf),
+      .word_wgt      (word_wgt),
+      .word_sus_en   (word_sus_en),
+      .word_sus_bytes(queue_head[cur_word[1:0]*HFH_DATA_W+:HFH_DATA_W]),
+      .word_pair_en  (word_pair_en),
+      .word_pair_ok  (pair_ok),
+      .iss_valid     (iss_valid),
+      .iss_slot      (iss_slot),
+      .iss_pos       (iss_pos),
+      .iss_word      (iss_word),
+      .iss_buf       (iss_buf),
+      .iss_wgt       (iss_wgt),
+      .iss_sus_en    (iss_sus_en),
+      .iss_sus_bytes (iss_sus_bytes),
+      .iss_pair_en   (iss_pair_en),
+      .iss_pair_ok   (iss_pair_ok),
+      .in_flight     (in_flight)
+  );
 
   // SLOT DONE
   // A job ends when every position is done, its buffers are free, none of its words or
   // suspect reads is in flight and its weights or decode have arrived. An abandoned job
   // waits for them too, so that no late weight or syndrome write reaches a reused slot.
-  reg [     SLOTS-1:0] finish;
-  reg                  finish_any;
-  reg [HFH_SLOT_W-1:0] finish_slot;
+  reg  [     SLOTS-1:0] finish;
+  wire                  finish_any;
+  wire [HFH_SLOT_W-1:0] finish_slot;
 
   always @* begin : slot_done
     integer s;
-    finish_any  = 1'b0;
-    finish_slot = {HFH_SLOT_W{1'b0}};
     for (s = 0; s < SLOTS; s = s + 1) begin
       finish[s] = slot_job_valid[s] && (job_remain[s] == 0) && !pos_valid[s] &&
           (buf_busy[s] == 2'b00) && !in_flight[s] && !(sus_busy && (ahead_slot == s[HFH_SLOT_W-1:0])) &&
           (slot_slow[s] ? kes_done[s] : wgt_done[s]);
     end
-    for (s = SLOTS - 1; s >= 0; s = s - 1) begin
-      if (finish[s]) begin
-        finish_any  = 1'b1;
-        finish_slot = s[HFH_SLOT_W-1:0];
-      end
-    end
   end
+
+  assign finish_any  = |finish;
+  assign finish_slot = lowest_slot(finish);
 
   // SLOT REGISTERS
-  reg  [HFH_SLOT_W-1:0] miss_slot;
-  reg                   miss_any;
-  reg  [           4:0] job_popcount;
+  wire                  miss_any;
+  wire [HFH_SLOT_W-1:0] miss_slot;
+  wire [           4:0] job_popcount;
   wire [   COUNT_W-1:0] job_popcount_full;
-
-  reg                   abandon_any;
-  reg  [HFH_SLOT_W-1:0] abandon_slot;
+  wire                  abandon_any;
+  wire [HFH_SLOT_W-1:0] abandon_slot;
   reg  [     SLOTS-1:0] abandon_pend;  // hfh_kes still has to hear of the abandon
 
-  always @* begin : abandon_pick
-    integer s;
-    abandon_any  = 1'b0;
-    abandon_slot = {HFH_SLOT_W{1'b0}};
-    for (s = SLOTS - 1; s >= 0; s = s - 1) begin
-      if (abandon_pend[s]) begin
-        abandon_any  = 1'b1;
-        abandon_slot = s[HFH_SLOT_W-1:0];
-      end
-    end
-  end
-
-  always @* begin : miss_pick
-    integer s;
-    miss_any  = 1'b0;
-    miss_slot = {HFH_SLOT_W{1'b0}};
-    for (s = SLOTS - 1; s >= 0; s = s - 1) begin
-      if (cand_miss[s]) begin
-        miss_any  = 1'b1;
-        miss_slot = s[HFH_SLOT_W-1:0];
-      end
-    end
-    job_popcount = job_popcount_full[4:0];
-  end
+  assign miss_any = |cand_miss;
+  assign miss_slot = lowest_slot(cand_miss);
+  assign abandon_any = |abandon_pend;
+  assign abandon_slot = lowest_slot(abandon_pend);
+  assign job_popcount = job_popcount_full[4:0];
 
   hfh_fix_count u_erased (
       .count_mask(syn_job_data[HFH_JOB_ERASE+:POSITIONS]),
@@ -589,9 +490,6 @@ module hfh_fix_sched (
       pos_gen <= {SLOTS{1'b0}};
       cur_valid <= 1'b0;
       cur_slot <= {HFH_SLOT_W{1'b0}};
-      load_valid <= 1'b0;
-      load_slot <= {HFH_SLOT_W{1'b0}};
-      load_pos <= {POS_W{1'b0}};
       fix_slot_done_valid <= 1'b0;
       fix_slot_done_slot <= {HFH_SLOT_W{1'b0}};
       fix_kes_abandon_valid <= 1'b0;
@@ -631,9 +529,6 @@ module hfh_fix_sched (
       pos_gen <= {SLOTS{1'b0}};
       cur_valid <= 1'b0;
       cur_slot <= {HFH_SLOT_W{1'b0}};
-      load_valid <= 1'b0;
-      load_slot <= {HFH_SLOT_W{1'b0}};
-      load_pos <= {POS_W{1'b0}};
       fix_slot_done_valid <= 1'b0;
       fix_slot_done_slot <= {HFH_SLOT_W{1'b0}};
       fix_kes_abandon_valid <= 1'b0;
@@ -659,15 +554,8 @@ module hfh_fix_sched (
         buf_queued[s] <= 2'b00;
       end
     end else begin
-      cur_valid  <= next_valid;
-      cur_slot   <= next_slot;
-
-      // Start and load
-      load_valid <= start_valid;
-      if (start_valid) begin
-        load_slot <= start_slot;
-        load_pos  <= cand_pos[start_slot];
-      end
+      cur_valid <= next_valid;
+      cur_slot <= next_slot;
 
       // Skipped and missing positions
       miss_valid <= miss_any;
@@ -785,7 +673,7 @@ module hfh_fix_sched (
     end
   end
 
-  // At most 16 positions are erased, so the counts fit their registers
-  wire unused_sched = (^load_rank_full[COUNT_W-1:4]) ^ (^job_popcount_full[COUNT_W-1:5]);
+  // At most 16 positions are erased, so the count fits its register
+  wire unused_sched = ^job_popcount_full[COUNT_W-1:5];
 
 endmodule

@@ -74,7 +74,6 @@ module hfh_syn (
   localparam SYN_W = HFH_SYN_WORD_W;
   localparam POWERS_W = 128;
   localparam TRAILER_W = 48;
-  localparam TAG_W = 32;
   localparam STEP_KIND_W = 2;
   localparam STATE_W = 2;
   localparam COPY_W = ENTRY_W + HFH_SUS_ROW_W + 1;
@@ -338,17 +337,6 @@ module hfh_syn (
   wire fin_valid;
   wire [HFH_CH_W-1:0] fin_channel;
   wire [BLK_W-1:0] fin_block;
-  wire [HFH_CH_W-1:0] known_channel;
-  wire [TAG_W-1:0] known_first;
-  wire [TAG_W-1:0] known_end;
-  wire known_hit_valid;
-  wire [SLOT_W-1:0] known_hit_slot;
-  wire [POS_W-1:0] known_hit_pos;
-  wire known_wr_valid;
-  wire [SLOT_W-1:0] known_wr_slot;
-  wire [POS_W-1:0] known_wr_pos;
-  wire [TAG_W-1:0] known_wr_first;
-  wire [TAG_W-1:0] known_wr_end;
   wire shortage;
   wire dec_valid;
   wire [1:0] dec_line;
@@ -391,6 +379,7 @@ module hfh_syn (
       .fin_channel       (fin_channel),
       .fin_block         (fin_block),
       .slot_busy         (slot_busy),
+      .slot_take         (slot_take),
       .slot_accum        (slot_accum),
       .slot_channel      (slot_channel),
       .slot_block        (slot_block),
@@ -413,17 +402,6 @@ module hfh_syn (
       .rblk_valid        (rblk_valid),
       .rblk_channel      (rblk_channel),
       .rblk_block        (rblk_block),
-      .known_channel     (known_channel),
-      .known_first       (known_first),
-      .known_end         (known_end),
-      .known_hit_valid   (known_hit_valid),
-      .known_hit_slot    (known_hit_slot),
-      .known_hit_pos     (known_hit_pos),
-      .known_wr_valid    (known_wr_valid),
-      .known_wr_slot     (known_wr_slot),
-      .known_wr_pos      (known_wr_pos),
-      .known_wr_first    (known_wr_first),
-      .known_wr_end      (known_wr_end),
       .shortage          (shortage)
   );
 
@@ -449,27 +427,6 @@ module hfh_syn (
       .res_pos   (res_pos),
       .res_powers(res_powers),
       .res_epoch (res_epoch)
-  );
-
-  hfh_syn_known u_known (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (clear),
-      .slot_take   (slot_take),
-      .slot_busy   (slot_busy),
-      .slot_channel(slot_channel),
-      .slot_k      (slot_k),
-      .cmp_channel (known_channel),
-      .cmp_first   (known_first),
-      .cmp_end     (known_end),
-      .hit_valid   (known_hit_valid),
-      .hit_slot    (known_hit_slot),
-      .hit_pos     (known_hit_pos),
-      .wr_valid    (known_wr_valid),
-      .wr_slot     (known_wr_slot),
-      .wr_pos      (known_wr_pos),
-      .wr_first    (known_wr_first),
-      .wr_end      (known_wr_end)
   );
 
   // SLOTS

@@ -30,6 +30,7 @@ module hfh_syn_place (
     fin_channel,
     fin_block,
     slot_busy,
+    slot_take,
     slot_accum,
     slot_channel,
     slot_block,
@@ -52,17 +53,6 @@ module hfh_syn_place (
     rblk_valid,
     rblk_channel,
     rblk_block,
-    known_channel,
-    known_first,
-    known_end,
-    known_hit_valid,
-    known_hit_slot,
-    known_hit_pos,
-    known_wr_valid,
-    known_wr_slot,
-    known_wr_pos,
-    known_wr_first,
-    known_wr_end,
     shortage
 );
 
@@ -82,13 +72,6 @@ module hfh_syn_place (
   localparam CHANNELS = HFH_CHANNELS;
   localparam STATE_W = 2;
   localparam [STATE_W-1:0] POS_EMPTY = 2'd0;
-
-  // FEC field of the R header record
-  localparam FEC_TYPE = 31;
-  localparam FEC_POS = 25;
-  localparam FEC_K = 18;
-  localparam FEC_N = 11;
-  localparam FEC_BLOCK = 3;
 
   input wire clk;
   input wire rst_n;
@@ -123,6 +106,7 @@ module hfh_syn_place (
   input wire [BLK_W-1:0] fin_block;
 
   input wire [HFH_SLOTS-1:0] slot_busy;
+  input wire [HFH_SLOTS-1:0] slot_take;
   input wire [HFH_SLOTS-1:0] slot_accum;
   input wire [HFH_SLOTS*HFH_CH_W-1:0] slot_channel;
   input wire [HFH_SLOTS*BLK_W-1:0] slot_block;
@@ -147,30 +131,8 @@ module hfh_syn_place (
   output reg [HFH_CH_W-1:0] rblk_channel;
   output reg [BLK_W-1:0] rblk_block;
 
-  output wire [HFH_CH_W-1:0] known_channel;
-  output wire [TAG_W-1:0] known_first;
-  output wire [TAG_W-1:0] known_end;
-  input wire known_hit_valid;
-  input wire [SLOT_W-1:0] known_hit_slot;
-  input wire [POS_W-1:0] known_hit_pos;
-  output reg known_wr_valid;
-  output reg [SLOT_W-1:0] known_wr_slot;
-  output reg [POS_W-1:0] known_wr_pos;
-  output reg [TAG_W-1:0] known_wr_first;
-  output reg [TAG_W-1:0] known_wr_end;
-
   output reg shortage;
 
-
-  function automatic ahead;
-    input [BLK_W-1:0] later;
-    input [BLK_W-1:0] earlier;
-    reg [BLK_W-1:0] diff;
-    begin
-      diff  = later - earlier;
-      ahead = (diff != {BLK_W{1'b0}}) & ~diff[BLK_W-1];
-    end
-  endfunction
 
   // CHANNEL TABLES
   reg [CHANNELS-1:0] trk_valid;
@@ -275,147 +237,97 @@ module hfh_syn_place (
 
   // STAGE 2: CANDIDATE POSITION
   wire p2_radio;
-  wire [POS_W-1:0] p2_r_pos;
-  wire [KN_W-1:0] p2_r_k;
-  wire [KN_W-1:0] p2_r_n;
-  wire [BLK_W-1:0] p2_r_block;
-  wire p2_r_parity;
-  wire p2_r_usable;
+  wire known_hit_valid;
+  wire [SLOT_W-1:0] known_hit_slot;
+  wire [POS_W-1:0] known_hit_pos;
+  reg known_wr_valid;
+  reg [SLOT_W-1:0] known_wr_slot;
+  reg [POS_W-1:0] known_wr_pos;
+  reg [TAG_W-1:0] known_wr_first;
+  reg [TAG_W-1:0] known_wr_end;
 
   assign p2_radio = (p2_line == LINE_R);
-  assign p2_r_pos = p2_fec[FEC_POS+:POS_W];
-  assign p2_r_k = p2_fec[FEC_K+:KN_W];
-  assign p2_r_n = p2_fec[FEC_N+:KN_W];
-  assign p2_r_block = p2_fec[FEC_BLOCK+:BLK_W];
-  assign p2_r_parity = p2_fec[FEC_TYPE];
-  assign p2_r_usable = p2_radio & (p2_fec != 32'd0);
 
-  assign known_channel = p2_channel;
-  assign known_first = p2_seq[TAG_W-1:0];
-  assign known_end = p2_end[TAG_W-1:0];
+  hfh_syn_known u_known (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .slot_take   (slot_take),
+      .slot_busy   (slot_busy),
+      .slot_channel(slot_channel),
+      .slot_k      (slot_k),
+      .cmp_channel (p2_channel),
+      .cmp_first   (p2_seq[TAG_W-1:0]),
+      .cmp_end     (p2_end[TAG_W-1:0]),
+      .hit_valid   (known_hit_valid),
+      .hit_slot    (known_hit_slot),
+      .hit_pos     (known_hit_pos),
+      .wr_valid    (known_wr_valid),
+      .wr_slot     (known_wr_slot),
+      .wr_pos      (known_wr_pos),
+      .wr_first    (known_wr_first),
+      .wr_end      (known_wr_end)
+  );
 
-  reg c2_cand;
-  reg c2_by_hit;
-  reg [BLK_W-1:0] c2_block;
-  reg [POS_W-1:0] c2_pos;
-  reg [KN_W-1:0] c2_k;
-  reg [KN_W-1:0] c2_n;
-  reg c2_trk_write;
-  reg [BLK_W-1:0] c2_trk_block;
-  reg [POS_W-1:0] c2_trk_pos;
-  reg c2_trk_seq_valid;
-  reg c2_trk_kn;
-  reg c2_keep_seq;
-  reg [POS_W:0] c2_over;
-  reg c2_tracker_hit;
-  reg [POS_W:0] c2_next_pos;
-  reg c2_behind;
-  reg c2_found;
-  reg [SLOT_W-1:0] c2_slot;
-  reg [KN_W-1:0] c2_trk_k;
-  reg [KN_W-1:0] c2_trk_n;
+  wire c2_cand;
+  wire [BLK_W-1:0] c2_block;
+  wire [POS_W-1:0] c2_pos;
+  wire [KN_W-1:0] c2_k;
+  wire [KN_W-1:0] c2_n;
+  wire c2_found;
+  wire [SLOT_W-1:0] c2_slot;
+  wire c2_discard;
+  wire c2_trk_write;
+  wire [BLK_W-1:0] c2_trk_block;
+  wire [POS_W-1:0] c2_trk_pos;
+  wire c2_trk_seq_valid;
+  wire c2_trk_kn;
+  wire [KN_W-1:0] c2_trk_k;
+  wire [KN_W-1:0] c2_trk_n;
+  wire c2_keep_seq;
 
-  always @* begin : candidate
-    integer s;
-    c2_cand = 1'b0;
-    c2_by_hit = 1'b0;
-    c2_block = p2_trk_block;
-    c2_pos = p2_trk_pos;
-    c2_k = p2_trk_k;
-    c2_n = p2_trk_n;
-    c2_trk_write = 1'b0;
-    c2_trk_block = p2_trk_block;
-    c2_trk_pos = p2_trk_pos;
-    c2_trk_seq_valid = 1'b1;
-    c2_trk_kn = 1'b1;
-    c2_keep_seq = 1'b0;
-    c2_over = {1'b0, p2_trk_pos} - {1'b0, p2_r_k[POS_W-1:0]};
-    c2_trk_k = p2_trk_k;
-    c2_trk_n = p2_trk_n;
-    c2_tracker_hit = p2_trk_valid & p2_trk_seq_valid & (p2_seq == p2_trk_seq);
-    c2_next_pos = {1'b0, p2_trk_pos} + 7'd1;
-    c2_behind = 1'b0;
-
-    if (p2_radio) begin
-      if (p2_r_usable) begin
-        c2_cand = 1'b1;
-        c2_block = p2_r_block;
-        c2_pos = p2_r_pos;
-        c2_k = p2_r_k;
-        c2_n = p2_r_n;
-        c2_trk_k = p2_r_k;
-        c2_trk_n = p2_r_n;
-        if (p2_r_parity) begin
-          // Parity leaves the tracker at the next block with its sequence unknown.
-          c2_behind = ~p2_trk_valid | ahead(p2_r_block + 8'd1, p2_trk_block);
-          c2_trk_block = p2_r_block + 8'd1;
-          c2_trk_pos = {POS_W{1'b0}};
-          c2_trk_seq_valid = 1'b0;
-          c2_trk_kn = 1'b0;
-        end else begin
-          c2_next_pos = {1'b0, p2_r_pos} + 7'd1;
-          c2_behind = ~p2_trk_valid | ahead(p2_r_block, p2_trk_block) |
-              ((p2_r_block == p2_trk_block) & (c2_next_pos > {1'b0, p2_trk_pos}));
-          if (c2_next_pos == p2_r_k) begin
-            c2_trk_block = p2_r_block + 8'd1;
-            c2_trk_pos   = {POS_W{1'b0}};
-            c2_trk_kn    = 1'b0;
-          end else begin
-            c2_trk_block = p2_r_block;
-            c2_trk_pos   = c2_next_pos[POS_W-1:0];
-          end
-        end
-        c2_trk_write = c2_behind;
-
-        // An R header of the tracker's block behind it gives k and n. A tracker that has
-        // run past k is in the next block.
-        if (!c2_behind & (p2_r_block == p2_trk_block) & ~p2_trk_kn) begin
-          c2_trk_write = 1'b1;
-          c2_keep_seq = 1'b1;
-          c2_trk_seq_valid = p2_trk_seq_valid;
-          c2_trk_block = p2_trk_block;
-          c2_trk_pos = p2_trk_pos;
-          if (!c2_over[POS_W]) begin
-            c2_trk_block = p2_trk_block + 8'd1;
-            c2_trk_pos   = c2_over[POS_W-1:0];
-            c2_trk_kn    = 1'b0;
-          end
-        end
-      end
-    end else if (c2_tracker_hit) begin
-      // Without k and n of its block the tracker only counts positions.
-      c2_cand = p2_trk_kn;
-      c2_trk_write = 1'b1;
-      c2_trk_kn = p2_trk_kn;
-      if (p2_trk_kn & (c2_next_pos == p2_trk_k)) begin
-        c2_trk_block = p2_trk_block + 8'd1;
-        c2_trk_pos   = {POS_W{1'b0}};
-        c2_trk_kn    = 1'b0;
-      end else begin
-        c2_trk_pos = c2_next_pos[POS_W-1:0];
-      end
-    end else if (known_hit_valid) begin
-      c2_cand = 1'b1;
-      c2_by_hit = 1'b1;
-      c2_block = slot_block[known_hit_slot*BLK_W+:BLK_W];
-      c2_pos = known_hit_pos;
-      c2_k = slot_k[known_hit_slot*KN_W+:KN_W];
-      c2_n = slot_n[known_hit_slot*KN_W+:KN_W];
-    end
-
-    // Slot of the candidate block
-    c2_found = c2_by_hit;
-    c2_slot  = known_hit_slot;
-    if (!c2_by_hit) begin
-      for (s = HFH_SLOTS - 1; s >= 0; s = s - 1) begin
-        if (slot_busy[s] & (slot_channel[s*HFH_CH_W+:HFH_CH_W] == p2_channel) &
-            (slot_block[s*BLK_W+:BLK_W] == c2_block)) begin
-          c2_found = 1'b1;
-          c2_slot  = s[SLOT_W-1:0];
-        end
-      end
-    end
-  end
+  hfh_syn_candidate u_candidate (
+      .radio          (p2_radio),
+      .channel        (p2_channel),
+      .seq            (p2_seq),
+      .fec            (p2_fec),
+      .trk_valid      (p2_trk_valid),
+      .trk_seq_valid  (p2_trk_seq_valid),
+      .trk_kn         (p2_trk_kn),
+      .trk_block      (p2_trk_block),
+      .trk_pos        (p2_trk_pos),
+      .trk_seq        (p2_trk_seq),
+      .trk_k          (p2_trk_k),
+      .trk_n          (p2_trk_n),
+      .fin_known      (p2_fin_known),
+      .fin_last       (p2_fin_last),
+      .refused        (p2_refused),
+      .refused_block  (p2_refused_block),
+      .known_hit_valid(known_hit_valid),
+      .known_hit_slot (known_hit_slot),
+      .known_hit_pos  (known_hit_pos),
+      .slot_busy      (slot_busy),
+      .slot_channel   (slot_channel),
+      .slot_block     (slot_block),
+      .slot_k         (slot_k),
+      .slot_n         (slot_n),
+      .cand           (c2_cand),
+      .cand_block     (c2_block),
+      .cand_pos       (c2_pos),
+      .cand_k         (c2_k),
+      .cand_n         (c2_n),
+      .cand_found     (c2_found),
+      .cand_slot      (c2_slot),
+      .cand_discard   (c2_discard),
+      .next_write     (c2_trk_write),
+      .next_block     (c2_trk_block),
+      .next_pos       (c2_trk_pos),
+      .next_seq_valid (c2_trk_seq_valid),
+      .next_kn        (c2_trk_kn),
+      .next_k         (c2_trk_k),
+      .next_n         (c2_trk_n),
+      .keep_seq       (c2_keep_seq)
+  );
 
   // STAGE 3: DECISION
   wire [KN_W-1:0] p3_slot_k;
@@ -658,9 +570,7 @@ module hfh_syn_place (
       p3_n <= c2_n;
       p3_found <= c2_found;
       p3_slot <= c2_slot;
-      p3_discard <= (p2_fin_known & ~ahead(
-          c2_block, p2_fin_last
-      )) | (p2_refused & (p2_refused_block == c2_block));
+      p3_discard <= c2_discard;
       p3_trk_write <= c2_trk_write;
       p3_trk_block <= c2_trk_block;
       p3_trk_pos <= c2_trk_pos;

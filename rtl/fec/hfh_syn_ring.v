@@ -99,11 +99,8 @@ module hfh_syn_ring (
   localparam TRAILER_W = 48;
   localparam EPOCH_W = 4;
   localparam WORD_W = HFH_SYN_WORD_IDX_W;
-  localparam REQ_W = ENTRY_W + HFH_KIND_W + HFH_CH_W + HFH_SEQ_W + HFH_CNT_W + 32;
-  localparam HDR_W = HFH_KIND_W + HFH_CH_W + HFH_SEQ_W + HFH_CNT_W + HFH_PLEN_W + HFH_POFF_W + 32;
   localparam [WORD_W-1:0] TRAILER_WORD = 8'd184;
   localparam [BEATS_W-1:0] PARITY_COLUMN_BEATS = 8'd185;
-  localparam [BEATS_W-1:0] DATA_COLUMN_BEATS = 8'd184;
 
   // Step kinds
   localparam STEP_KIND_W = 2;
@@ -286,115 +283,58 @@ module hfh_syn_ring (
   endfunction
 
   // HEADER AND CHECK QUEUES
-  wire [2:0] hq_fill;
-  wire [2:0] fq_fill;
-  wire [2:0] rq_fill;
-  wire unused_counts = ^{hq_fill, fq_fill, rq_fill};
-  wire hq_full;
-  wire hq_empty;
   wire hq_pop;
-  wire [HDR_W-1:0] hq_data;
-  wire fq_full;
-  wire fq_empty;
-  wire fq_pop;
-  wire fq_bad;
-
-  hfh_fifo #(
-      .WIDTH(HDR_W),
-      .DEPTH(4)
-  ) u_hdr_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (clear),
-      .push     (hdr_valid & ~hq_full),
-      .push_data({hdr_kind, hdr_channel, hdr_seq, hdr_count, hdr_plen, hdr_poff, hdr_fec}),
-      .full     (hq_full),
-      .pop      (hq_pop),
-      .pop_data (hq_data),
-      .empty    (hq_empty),
-      .count    (hq_fill)
-  );
-
-  hfh_fifo #(
-      .WIDTH(1),
-      .DEPTH(4)
-  ) u_fc_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (clear),
-      .push     (fc_valid & ~fq_full),
-      .push_data(fc_bad),
-      .full     (fq_full),
-      .pop      (fq_pop),
-      .pop_data (fq_bad),
-      .empty    (fq_empty),
-      .count    (fq_fill)
-  );
-
+  wire hdr_pair;
+  wire hdr_place;
   wire [HFH_KIND_W-1:0] hq_kind;
-  wire [HFH_CH_W-1:0] hq_channel;
-  wire [HFH_SEQ_W-1:0] hq_seq;
-  wire [HFH_CNT_W-1:0] hq_count;
   wire [HFH_PLEN_W-1:0] hq_plen;
   wire [HFH_POFF_W-1:0] hq_poff;
-  wire [31:0] hq_fec;
-
-  assign {hq_kind, hq_channel, hq_seq, hq_count, hq_plen, hq_poff, hq_fec} = hq_data;
-
-  // A header or check pairs with the packet of its serial once that packet has started.
-  wire hdr_started;
-  wire fc_started;
-  wire hdr_pair;
-  wire fc_pair;
-  wire hdr_place;
-  wire rq_full;
-
-  assign hdr_started = (pkt_serial != hdr_serial);
-  assign fc_started = (pkt_serial != fc_serial);
-  assign hq_pop = ~hq_empty & hdr_started & (untracked_hdr[hdr_serial] | ~rq_full);
-  assign fq_pop = ~fq_empty & fc_started;
-  assign hdr_pair = hq_pop & ~untracked_hdr[hdr_serial];
-  assign fc_pair = fq_pop & ~untracked_fc[fc_serial];
-  assign hdr_place = hdr_pair & (hq_kind != HFH_KIND_DROP);
-
-  // PLACEMENT REQUESTS
-  wire rq_empty;
-  wire [REQ_W-1:0] rq_data;
-
-  hfh_fifo #(
-      .WIDTH(REQ_W),
-      .DEPTH(4)
-  ) u_req_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (clear),
-      .push     (hdr_place),
-      .push_data({hdr_ptr, hq_kind, hq_channel, hq_seq, hq_count, hq_fec}),
-      .full     (rq_full),
-      .pop      (req_valid & req_ready),
-      .pop_data (rq_data),
-      .empty    (rq_empty),
-      .count    (rq_fill)
-  );
-
-  assign req_valid = ~rq_empty;
-  assign {req_entry, req_kind, req_channel, req_seq, req_count, req_fec} = rq_data;
-
-  // Raw beats and column beats of the payload
-  // A data payload past column 1,471 would overlap the trailer, so its columns stop there.
-  wire [HFH_PLEN_W+1:0] hq_raw_bytes;
-  wire [HFH_PLEN_W+1:0] hq_col_bytes;
   wire [BEATS_W-1:0] hq_need;
   wire [BEATS_W-1:0] hq_cols;
+  wire fq_pop;
+  wire fc_pair;
+  wire fq_bad;
 
-  assign hq_raw_bytes = {2'b00, hq_plen} + {{(HFH_PLEN_W - 1) {1'b0}}, hq_poff} + 13'd7;
-  assign hq_col_bytes = {2'b00, hq_plen} + 13'd7;
-  assign hq_need = hq_raw_bytes[BEATS_W+2:3];
-  assign hq_cols = (hq_col_bytes[BEATS_W+2:3] > DATA_COLUMN_BEATS) ? DATA_COLUMN_BEATS :
-      hq_col_bytes[BEATS_W+2:3];
-
-  wire unused_bytes = ^{hq_raw_bytes[HFH_PLEN_W+1:BEATS_W+3], hq_raw_bytes[2:0],
-                        hq_col_bytes[HFH_PLEN_W+1:BEATS_W+3], hq_col_bytes[2:0]};
+  hfh_syn_queues u_queues (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear),
+      .hdr_valid    (hdr_valid),
+      .hdr_kind     (hdr_kind),
+      .hdr_channel  (hdr_channel),
+      .hdr_seq      (hdr_seq),
+      .hdr_count    (hdr_count),
+      .hdr_plen     (hdr_plen),
+      .hdr_poff     (hdr_poff),
+      .hdr_fec      (hdr_fec),
+      .fc_valid     (fc_valid),
+      .fc_bad       (fc_bad),
+      .pkt_serial   (pkt_serial),
+      .hdr_serial   (hdr_serial),
+      .fc_serial    (fc_serial),
+      .untracked_hdr(untracked_hdr),
+      .untracked_fc (untracked_fc),
+      .hdr_ptr      (hdr_ptr),
+      .hq_pop       (hq_pop),
+      .hdr_pair     (hdr_pair),
+      .hdr_place    (hdr_place),
+      .hq_kind      (hq_kind),
+      .hq_plen      (hq_plen),
+      .hq_poff      (hq_poff),
+      .hq_need      (hq_need),
+      .hq_cols      (hq_cols),
+      .fq_pop       (fq_pop),
+      .fc_pair      (fc_pair),
+      .fq_bad       (fq_bad),
+      .req_valid    (req_valid),
+      .req_ready    (req_ready),
+      .req_entry    (req_entry),
+      .req_kind     (req_kind),
+      .req_channel  (req_channel),
+      .req_seq      (req_seq),
+      .req_count    (req_count),
+      .req_fec      (req_fec)
+  );
 
   // CURSOR
   wire cur_ready;

@@ -82,7 +82,6 @@ module hfh_syn_slots (
   // Position states
   localparam STATE_W = 2;
   localparam [STATE_W-1:0] POS_EMPTY = 2'd0;
-  localparam [STATE_W-1:0] POS_ADDING = 2'd1;
   localparam [STATE_W-1:0] POS_IN = 2'd2;
   localparam [STATE_W-1:0] POS_SUSPECT = 2'd3;
 
@@ -174,12 +173,13 @@ module hfh_syn_slots (
   reg [KN_W-1:0] in_count[0:HFH_SLOTS-1];
   reg [KN_W-1:0] sus_count[0:HFH_SLOTS-1];
   reg [ROW_IDX_W:0] rows_used[0:HFH_SLOTS-1];
-  reg [POSITIONS*STATE_W-1:0] pstate[0:HFH_SLOTS-1];
-  reg [POSITIONS-1:0] skip[0:HFH_SLOTS-1];
-  reg [ROWS*POS_W-1:0] row_pos[0:HFH_SLOTS-1];
-  reg [ROWS-1:0] row_pending[0:HFH_SLOTS-1];
-  reg [ROWS-1:0] row_stored[0:HFH_SLOTS-1];
-  reg [ROWS-1:0] row_usable[0:HFH_SLOTS-1];
+  wire [POSITIONS*STATE_W-1:0] pstate[0:HFH_SLOTS-1];
+  wire [POSITIONS-1:0] skip[0:HFH_SLOTS-1];
+  wire [POSITIONS-1:0] new_in[0:HFH_SLOTS-1];
+  wire [ROWS*POS_W-1:0] row_pos[0:HFH_SLOTS-1];
+  wire [ROWS-1:0] row_pending[0:HFH_SLOTS-1];
+  wire [ROWS-1:0] row_stored[0:HFH_SLOTS-1];
+  wire [ROWS-1:0] row_usable[0:HFH_SLOTS-1];
   reg [23:0] timer[0:HFH_SLOTS-1];
   reg [15:0] settle[0:HFH_SLOTS-1];
   reg [HFH_SLOTS-1:0] settling;
@@ -189,6 +189,17 @@ module hfh_syn_slots (
   reg [HFH_SLOTS-1:0] fail_due;
   reg [ROW_IDX_W:0] drain_row[0:HFH_SLOTS-1];
   reg [EPOCH_W-1:0] epoch[0:HFH_SLOTS-1];  // changes when the slot is freed
+
+  wire [HFH_SLOTS*POSITIONS-1:0] table_arriving;
+  wire [HFH_SLOTS*ROWS*POS_W-1:0] table_row_pos;
+  wire [HFH_SLOTS*ROWS-1:0] table_row_pending;
+  wire [HFH_SLOTS*ROWS-1:0] table_row_stored;
+  wire [HFH_SLOTS*ROWS-1:0] table_row_usable;
+  wire [HFH_SLOTS-1:0] slot_open;
+  wire [HFH_SLOTS-1:0] slot_used;
+  wire [HFH_SLOTS-1:0] slot_release;
+  reg drain_found;
+  reg [SLOT_W-1:0] drain_slot;
 
   genvar gs;
   generate
@@ -200,8 +211,16 @@ module hfh_syn_slots (
       assign slot_k[gs*KN_W+:KN_W] = code_k[gs];
       assign slot_n[gs*KN_W+:KN_W] = code_n[gs];
       assign slot_b[gs*8+:8] = root_b[gs];
-      assign pos_state[gs*POSITIONS*STATE_W+:POSITIONS*STATE_W] = pstate[gs];
-      assign syn_fix_skip[gs*POSITIONS+:POSITIONS] = skip[gs];
+      assign pstate[gs] = pos_state[gs*POSITIONS*STATE_W+:POSITIONS*STATE_W];
+      assign skip[gs] = syn_fix_skip[gs*POSITIONS+:POSITIONS];
+      assign new_in[gs] = table_arriving[gs*POSITIONS+:POSITIONS];
+      assign row_pos[gs] = table_row_pos[gs*ROWS*POS_W+:ROWS*POS_W];
+      assign row_pending[gs] = table_row_pending[gs*ROWS+:ROWS];
+      assign row_stored[gs] = table_row_stored[gs*ROWS+:ROWS];
+      assign row_usable[gs] = table_row_usable[gs*ROWS+:ROWS];
+      assign slot_open[gs] = (st[gs] == SLOT_ACCUM) | (st[gs] == SLOT_WAIT);
+      assign slot_used[gs] = (st[gs] != SLOT_FREE);
+      assign slot_release[gs] = drain_found & (drain_slot == gs) & (drain_row[gs] == ROWS);
     end
   endgenerate
 
@@ -286,105 +305,37 @@ module hfh_syn_slots (
     end
   endgenerate
 
-  // WRITE ENABLES
-  // The slot, position and row of every source are decoded once, and every entry of the
-  // position and row tables ANDs its own bits.
-  reg [HFH_SLOTS-1:0] add_slot_hot;
-  reg [POSITIONS-1:0] add_pos_hot;
-  reg [LINES*HFH_SLOTS-1:0] evt_slot_hot;
-  reg [LINES*POSITIONS-1:0] evt_pos_hot;
-  reg [LINES-1:0] evt_state_en;
-  reg [LINES-1:0] evt_skip_en;
-  reg [LINES*HFH_SLOTS*ROWS-1:0] copy_row_hot;
-  reg [HFH_SLOTS*ROWS-1:0] done_row_hot;
-  reg [SLOT_ST_W-1:0] evt_st;
-
-  always @* begin : write_enables
-    integer l;
-    add_slot_hot = {{(HFH_SLOTS - 1) {1'b0}}, 1'b1} << add_slot;
-    add_pos_hot  = {{(POSITIONS - 1) {1'b0}}, add_valid} << add_pos;
-    for (l = 0; l < LINES; l = l + 1) begin
-      evt_slot_hot[l*HFH_SLOTS+:HFH_SLOTS] =
-          {{(HFH_SLOTS - 1) {1'b0}}, 1'b1} << evt_slot[l*SLOT_W+:SLOT_W];
-      evt_pos_hot[l*POSITIONS+:POSITIONS] =
-          {{(POSITIONS - 1) {1'b0}}, 1'b1} << evt_pos[l*POS_W+:POS_W];
-      evt_st = st[evt_slot[l*SLOT_W+:SLOT_W]];
-      evt_state_en[l] = evt_valid[l] & evt_resolve[l] &
-          ((evt_st == SLOT_ACCUM) | (evt_st == SLOT_WAIT));
-      evt_skip_en[l] = evt_valid[l] & (evt_st != SLOT_FREE) & ~evt_bad[l];
-      copy_row_hot[l*HFH_SLOTS*ROWS+:HFH_SLOTS*ROWS] =
-          {{(HFH_SLOTS * ROWS - 1) {1'b0}}, copy_push[l] & ~copy_word[l*COPY_W]} <<
-          copy_word[l*COPY_W+1+:HFH_SUS_ROW_W];
-    end
-    done_row_hot = {{(HFH_SLOTS * ROWS - 1) {1'b0}}, row_done_valid} << row_done_row;
-  end
-
-  // NEXT POSITION STATES
-  // Later sources win, as in line order: an add, the line events, then a take, which
-  // empties the slot and keeps only the add of the taking copy.
-  reg [POSITIONS*STATE_W-1:0] pstate_next[0:HFH_SLOTS-1];
-  reg [POSITIONS-1:0] skip_next[0:HFH_SLOTS-1];
-  reg [STATE_W-1:0] ps_next;
-
-  always @* begin : position_next
-    integer l;
-    integer p;
-    integer s;
-    for (s = 0; s < HFH_SLOTS; s = s + 1) begin
-      skip_next[s] = skip[s];
-      for (l = 0; l < LINES; l = l + 1) begin
-        skip_next[s] = skip_next[s] | (evt_pos_hot[l*POSITIONS+:POSITIONS] &
-            {POSITIONS{evt_skip_en[l] & evt_slot_hot[l*HFH_SLOTS+s]}});
-      end
-      if (slot_take[s]) skip_next[s] = {POSITIONS{1'b0}};
-      for (p = 0; p < POSITIONS; p = p + 1) begin
-        ps_next = pstate[s][p*STATE_W+:STATE_W];
-        if (add_slot_hot[s] & add_pos_hot[p]) ps_next = POS_ADDING;
-        for (l = 0; l < LINES; l = l + 1) begin
-          if (evt_state_en[l] & evt_slot_hot[l*HFH_SLOTS+s] & evt_pos_hot[l*POSITIONS+p]) begin
-            ps_next = evt_bad[l] ? POS_SUSPECT : POS_IN;
-          end
-        end
-        if (slot_take[s]) ps_next = add_pos_hot[p] ? POS_ADDING : POS_EMPTY;
-        pstate_next[s][p*STATE_W+:STATE_W] = ps_next;
-      end
-    end
-  end
-
-  // NEXT ROW STATES
-  reg [ROWS*POS_W-1:0] row_pos_next[0:HFH_SLOTS-1];
-  reg [ROWS-1:0] row_pending_next[0:HFH_SLOTS-1];
-  reg [ROWS-1:0] row_stored_next[0:HFH_SLOTS-1];
-  reg [ROWS-1:0] row_usable_next[0:HFH_SLOTS-1];
-
-  always @* begin : row_next
-    integer l;
-    integer r;
-    integer s;
-    for (s = 0; s < HFH_SLOTS; s = s + 1) begin
-      row_pos_next[s] = row_pos[s];
-      row_pending_next[s] = row_pending[s];
-      row_stored_next[s] = row_stored[s];
-      row_usable_next[s] = row_usable[s];
-      for (r = 0; r < ROWS; r = r + 1) begin
-        for (l = 0; l < LINES; l = l + 1) begin
-          if (copy_row_hot[l*HFH_SLOTS*ROWS+s*ROWS+r]) begin
-            row_pending_next[s][r] = 1'b1;
-            row_pos_next[s][r*POS_W+:POS_W] = evt_pos[l*POS_W+:POS_W];
-          end
-        end
-        if (done_row_hot[s*ROWS+r]) begin
-          row_pending_next[s][r] = 1'b0;
-          row_stored_next[s][r]  = row_done_stored;
-          row_usable_next[s][r]  = row_done_usable;
-        end
-      end
-      if (slot_take[s]) begin
-        row_pending_next[s] = {ROWS{1'b0}};
-        row_usable_next[s]  = {ROWS{1'b0}};
-      end
-    end
-  end
+  // POSITION AND ROW TABLES
+  hfh_syn_table u_table (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (clear),
+      .slot_open      (slot_open),
+      .slot_used      (slot_used),
+      .slot_take      (slot_take),
+      .slot_release   (slot_release),
+      .add_valid      (add_valid),
+      .add_slot       (add_slot),
+      .add_pos        (add_pos),
+      .evt_valid      (evt_valid),
+      .evt_slot       (evt_slot),
+      .evt_pos        (evt_pos),
+      .evt_resolve    (evt_resolve),
+      .evt_bad        (evt_bad),
+      .copy_push      (copy_push),
+      .copy_word      (copy_word),
+      .row_done_valid (row_done_valid),
+      .row_done_row   (row_done_row),
+      .row_done_stored(row_done_stored),
+      .row_done_usable(row_done_usable),
+      .pos_state      (pos_state),
+      .pos_skip       (syn_fix_skip),
+      .pos_arriving   (table_arriving),
+      .row_pos        (table_row_pos),
+      .row_pending    (table_row_pending),
+      .row_stored     (table_row_stored),
+      .row_usable     (table_row_usable)
+  );
 
   // SLOT DECISIONS
   reg [HFH_SLOTS-1:0] freeze;
@@ -397,21 +348,12 @@ module hfh_syn_slots (
   reg [POSITIONS-1:0] data_missing;
   reg [KN_W:0] received;
   reg [KN_W:0] in_next;
-  reg [POSITIONS-1:0] new_in[0:HFH_SLOTS-1];
 
   // The freeze counts the positions that come in this cycle, to save a cycle on the
   // fast path.
   always @* begin : slot_decisions
-    integer l;
     integer p;
     integer s;
-    for (s = 0; s < HFH_SLOTS; s = s + 1) begin
-      new_in[s] = {POSITIONS{1'b0}};
-      for (l = 0; l < LINES; l = l + 1) begin
-        new_in[s] = new_in[s] | (evt_pos_hot[l*POSITIONS+:POSITIONS] & {POSITIONS{
-            evt_valid[l] & evt_resolve[l] & ~evt_bad[l] & evt_slot_hot[l*HFH_SLOTS+s]}});
-      end
-    end
     for (s = 0; s < HFH_SLOTS; s = s + 1) begin
       for (p = 0; p < POSITIONS; p = p + 1) begin
         data_missing[p] = (p < code_k[s]) & (pstate[s][p*STATE_W+:STATE_W] != POS_IN) &
@@ -483,8 +425,6 @@ module hfh_syn_slots (
   reg [SLOT_W-1:0] fin_slot;
   reg fail_found;
   reg [SLOT_W-1:0] fail_slot;
-  reg drain_found;
-  reg [SLOT_W-1:0] drain_slot;
 
   always @* begin : one_report
     integer s;
@@ -536,12 +476,6 @@ module hfh_syn_slots (
         in_count[s] <= {KN_W{1'b0}};
         sus_count[s] <= {KN_W{1'b0}};
         rows_used[s] <= {(ROW_IDX_W + 1) {1'b0}};
-        pstate[s] <= {(POSITIONS * STATE_W) {1'b0}};
-        skip[s] <= {POSITIONS{1'b0}};
-        row_pos[s] <= {(ROWS * POS_W) {1'b0}};
-        row_pending[s] <= {ROWS{1'b0}};
-        row_stored[s] <= {ROWS{1'b0}};
-        row_usable[s] <= {ROWS{1'b0}};
         timer[s] <= 24'd0;
         settle[s] <= 16'd0;
         drain_row[s] <= {(ROW_IDX_W + 1) {1'b0}};
@@ -575,11 +509,6 @@ module hfh_syn_slots (
         in_count[s] <= {KN_W{1'b0}};
         sus_count[s] <= {KN_W{1'b0}};
         rows_used[s] <= {(ROW_IDX_W + 1) {1'b0}};
-        pstate[s] <= {(POSITIONS * STATE_W) {1'b0}};
-        skip[s] <= {POSITIONS{1'b0}};
-        row_pending[s] <= {ROWS{1'b0}};
-        row_stored[s] <= {ROWS{1'b0}};
-        row_usable[s] <= {ROWS{1'b0}};
       end
       settling <= {HFH_SLOTS{1'b0}};
       cleared <= {HFH_SLOTS{1'b0}};
@@ -597,15 +526,7 @@ module hfh_syn_slots (
       ev_slow <= 1'b0;
     end else begin
 
-      // Position and row updates
-      for (s = 0; s < HFH_SLOTS; s = s + 1) begin
-        pstate[s] <= pstate_next[s];
-        skip[s] <= skip_next[s];
-        row_pos[s] <= row_pos_next[s];
-        row_pending[s] <= row_pending_next[s];
-        row_stored[s] <= row_stored_next[s];
-        row_usable[s] <= row_usable_next[s];
-      end
+      // Counts
       for (s = 0; s < HFH_SLOTS; s = s + 1) begin
         in_count[s]  <= in_count[s] + in_add[s];
         sus_count[s] <= sus_count[s] + sus_add[s];
@@ -712,7 +633,6 @@ module hfh_syn_slots (
           st[drain_slot] <= SLOT_FREE;
           slot_busy[drain_slot] <= 1'b0;
           epoch[drain_slot] <= epoch[drain_slot] + 4'd1;
-          row_stored[drain_slot] <= {ROWS{1'b0}};
         end else begin
           drain_row[drain_slot] <= drain_row[drain_slot] + 5'd1;
           sus_free_valid <= row_stored[drain_slot][drain_row[drain_slot][ROW_IDX_W-1:0]];

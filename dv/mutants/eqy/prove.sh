@@ -1,5 +1,7 @@
 #!/usr/bin/env bash
 # Usage: prove.sh EQY_FILE MUTANT_ID WORK_DIR (from the repository root, EQY_JOBS optional)
+# An .sby file instead of an .eqy file is run on the gold and the gate copy alone and must
+# pass on both. That proves a property of each design, not their equivalence.
 set -euo pipefail
 
 eqy_file=$(realpath "${1:?usage: prove.sh EQY_FILE MUTANT_ID WORK_DIR}")
@@ -33,6 +35,26 @@ mv "$target.new" "$target"
 if diff -q "$work/$id/gold/$(basename "$file")" "$target" > /dev/null; then
   echo "prove: mutation of $id changed nothing"
   exit 1
+fi
+
+# PROPERTY ON BOTH DESIGNS
+if [ "${eqy_file##*.}" = sby ]; then
+  status=0
+  for side in gold gate; do
+    cp "$eqy_file" "$work/$id/$side/proof.sby"
+    rc=0
+    (cd "$work/$id/$side" && sby -f proof.sby -d sby > sby.log 2>&1) || rc=$?
+    printf 'prove: %s %s sby exit %d\n' "$id" "$side" "$rc"
+    if [ "$rc" -ne 0 ] || ! grep -q 'DONE (PASS' "$work/$id/$side/sby.log"; then
+      status=1
+    fi
+  done
+  if [ "$status" -ne 0 ]; then
+    echo "prove: $id property NOT PROVEN"
+    exit 1
+  fi
+  echo "prove: $id property PROVEN ON BOTH DESIGNS"
+  exit 0
 fi
 
 # PROOF

@@ -6,8 +6,7 @@ FIX_SMOKE_TESTS := fix_smoke_basic fix_smoke_busy fix_smoke_reset fix_smoke_quie
 FIX_SMOKE_BUILD := $(BUILD)/fix_smoke
 FIX_SMOKE_DIR   := dv/unit/fix_smoke
 FIX_SMOKE_RTL   := $(shell cat rtl/common/hfh_common.f) rtl/rx/hfh_rx_fields.v \
-                   rtl/fec/hfh_fix_count.v rtl/fec/hfh_fix_dot.v rtl/fec/hfh_fix_ahead.v rtl/fec/hfh_fix_sched.v rtl/fec/hfh_fix_fill.v \
-                   rtl/fec/hfh_fix_rel.v rtl/fec/hfh_fix.v
+                   $(sort $(wildcard rtl/fec/hfh_fix*.v))
 FIX_SMOKE_DV    := dv/checkers/hfh_fifo_chk.sv dv/checkers/hfh_ram_chk.sv \
                    dv/checkers/hfh_fix_chk.sv $(FIX_SMOKE_DIR)/tb_fix_smoke.sv
 FIX_SMOKE_BIN   := $(FIX_SMOKE_BUILD)/obj/sim

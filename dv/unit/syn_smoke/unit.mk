@@ -5,11 +5,7 @@ SYN_SMOKE_TESTS := syn_smoke syn_stress_1 syn_stress_2 syn_stress_3 syn_stress_4
                    syn_stress_6 syn_macro_smoke syn_macro_stress
 SYN_SMOKE_BUILD := $(BUILD)/syn_smoke
 SYN_SMOKE_DIR   := dv/unit/syn_smoke
-SYN_SMOKE_RTL   := $(shell cat rtl/common/hfh_common.f) rtl/fec/hfh_syn_align.v \
-                   rtl/fec/hfh_syn_ring.v rtl/fec/hfh_syn_place.v rtl/fec/hfh_syn_power.v \
-                   rtl/fec/hfh_syn_known.v \
-                   rtl/fec/hfh_syn_slots.v rtl/fec/hfh_syn_engine.v rtl/fec/hfh_syn_sus.v \
-                   rtl/fec/hfh_syn.v
+SYN_SMOKE_RTL   := $(shell cat rtl/common/hfh_common.f) $(sort $(wildcard rtl/fec/hfh_syn*.v))
 SYN_SMOKE_CHK   := dv/checkers/hfh_fifo_chk.sv dv/checkers/hfh_ram_chk.sv \
                    dv/checkers/hfh_syn_chk.sv
 SYN_SMOKE_BIN   := $(SYN_SMOKE_BUILD)/obj/sim

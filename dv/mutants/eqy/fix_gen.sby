@@ -1,0 +1,224 @@
+# The read-ahead's generation compare never decides a flush on its own. Run in a folder
+# that holds the RTL and include files of one design (the gold or the gate copy of
+# prove.sh). The read-ahead signals are exposed as ports of the flattened scheduler.
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_verilog -I. hfh_ram_1r1w.v hfh_fifo.v hfh_fix_count.v hfh_fix_ahead.v hfh_fix_load.v hfh_fix_flight.v hfh_fix_sched.v
+hierarchy -top hfh_fix_sched
+proc
+flatten
+expose w:u_ahead.active w:u_ahead.gen w:u_ahead.target_valid w:u_ahead.target_slot w:u_ahead.target_gen w:u_ahead.ahead_slot
+read_verilog -formal -I. fix_gen.sv
+prep -top fix_gen
+async2sync
+
+[files]
+hfh_defs.vh
+hfh_fec_defs.vh
+hfh_ram_1r1w.v
+hfh_fifo.v
+hfh_fix_count.v
+hfh_fix_ahead.v
+hfh_fix_load.v
+hfh_fix_flight.v
+hfh_fix_sched.v
+
+[file fix_gen.sv]
+module fix_gen (
+    clk,
+    rst_n,
+    clear,
+    arb_chan_clear_valid,
+    arb_chan_clear_channel,
+    syn_job_valid,
+    syn_job_slot,
+    syn_job_data,
+    syn_fix_skip,
+    fix_slot_done_valid,
+    fix_slot_done_slot,
+    era_fix_wgt_valid,
+    era_fix_wgt_slot,
+    era_fix_wgt_pos,
+    era_fix_wgt_data,
+    era_fix_done_valid,
+    era_fix_done_slot,
+    kes_fix_done_valid,
+    kes_fix_done_slot,
+    fix_syn_rd_valid,
+    fix_syn_rd_slot,
+    fix_syn_rd_word,
+    sus_rd_valid,
+    sus_rd_ready,
+    sus_rd_row,
+    sus_rd_word,
+    sus_rsp_valid,
+    sus_rsp_data,
+    iss_valid,
+    iss_slot,
+    iss_pos,
+    iss_word,
+    iss_buf,
+    iss_wgt,
+    iss_sus_en,
+    iss_sus_bytes,
+    iss_pair_en,
+    iss_pair_ok,
+    rec_push_valid,
+    rec_push_slot,
+    rec_push_buf,
+    buf_free_valid,
+    buf_free_slot,
+    buf_free_buf,
+    slot_job_valid,
+    slot_abandon,
+    slot_slow,
+    slot_channel,
+    miss_valid,
+    miss_channel,
+    fix_kes_abandon_valid,
+    fix_kes_abandon_slot
+);
+  `include "hfh_defs.vh"
+  `include "hfh_fec_defs.vh"
+  localparam SLOTS = HFH_SLOTS;
+  localparam POSITIONS = HFH_FEC_POSITIONS;
+  localparam POS_W = HFH_FEC_POS_W;
+  localparam WORD_W = HFH_SYN_WORD_IDX_W;
+  localparam SUS_W = HFH_HOLD_WORD_W;
+  localparam WGT_W = HFH_FEC_WGT_W;
+  localparam TERMS = HFH_SYN_PER_COL;
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+  input wire arb_chan_clear_valid;
+  input wire [HFH_CH_W-1:0] arb_chan_clear_channel;
+  input wire syn_job_valid;
+  input wire [HFH_SLOT_W-1:0] syn_job_slot;
+  input wire [HFH_FEC_JOB_W-1:0] syn_job_data;
+  input wire [SLOTS*POSITIONS-1:0] syn_fix_skip;
+  output wire fix_slot_done_valid;
+  output wire [HFH_SLOT_W-1:0] fix_slot_done_slot;
+  input wire era_fix_wgt_valid;
+  input wire [HFH_SLOT_W-1:0] era_fix_wgt_slot;
+  input wire [POS_W-1:0] era_fix_wgt_pos;
+  input wire [WGT_W-1:0] era_fix_wgt_data;
+  input wire era_fix_done_valid;
+  input wire [HFH_SLOT_W-1:0] era_fix_done_slot;
+  input wire kes_fix_done_valid;
+  input wire [HFH_SLOT_W-1:0] kes_fix_done_slot;
+  output wire fix_syn_rd_valid;
+  output wire [HFH_SLOT_W-1:0] fix_syn_rd_slot;
+  output wire [WORD_W-1:0] fix_syn_rd_word;
+  output wire sus_rd_valid;
+  input wire sus_rd_ready;
+  output wire [HFH_SUS_ROW_W-1:0] sus_rd_row;
+  output wire [HFH_SUS_WORD_IDX_W-1:0] sus_rd_word;
+  input wire sus_rsp_valid;
+  input wire [SUS_W-1:0] sus_rsp_data;
+  output wire iss_valid;
+  output wire [HFH_SLOT_W-1:0] iss_slot;
+  output wire [POS_W-1:0] iss_pos;
+  output wire [WORD_W-1:0] iss_word;
+  output wire iss_buf;
+  output wire [WGT_W-1:0] iss_wgt;
+  output wire iss_sus_en;
+  output wire [HFH_DATA_W-1:0] iss_sus_bytes;
+  output wire iss_pair_en;
+  output wire [TERMS-2:0] iss_pair_ok;
+  input wire rec_push_valid;
+  input wire [HFH_SLOT_W-1:0] rec_push_slot;
+  input wire rec_push_buf;
+  input wire buf_free_valid;
+  input wire [HFH_SLOT_W-1:0] buf_free_slot;
+  input wire buf_free_buf;
+  output wire [SLOTS-1:0] slot_job_valid;
+  output wire [SLOTS-1:0] slot_abandon;
+  output wire [SLOTS-1:0] slot_slow;
+  output wire [SLOTS*HFH_CH_W-1:0] slot_channel;
+  output wire miss_valid;
+  output wire [HFH_CH_W-1:0] miss_channel;
+  output wire fix_kes_abandon_valid;
+  output wire [HFH_SLOT_W-1:0] fix_kes_abandon_slot;
+  wire active;
+  wire gen;
+  wire target_valid;
+  wire [HFH_SLOT_W-1:0] target_slot;
+  wire target_gen;
+  wire [HFH_SLOT_W-1:0] ahead_slot;
+  reg init = 1'b1;
+
+  always @(posedge clk) init <= 1'b0;
+
+  // A slot that keeps its position keeps its generation
+  always @* begin
+    if (init) assume (!rst_n);
+    if (rst_n && active && target_valid && (ahead_slot == target_slot)) assert (gen == target_gen);
+  end
+
+  hfh_fix_sched u_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .arb_chan_clear_valid(arb_chan_clear_valid),
+      .arb_chan_clear_channel(arb_chan_clear_channel),
+      .syn_job_valid(syn_job_valid),
+      .syn_job_slot(syn_job_slot),
+      .syn_job_data(syn_job_data),
+      .syn_fix_skip(syn_fix_skip),
+      .fix_slot_done_valid(fix_slot_done_valid),
+      .fix_slot_done_slot(fix_slot_done_slot),
+      .era_fix_wgt_valid(era_fix_wgt_valid),
+      .era_fix_wgt_slot(era_fix_wgt_slot),
+      .era_fix_wgt_pos(era_fix_wgt_pos),
+      .era_fix_wgt_data(era_fix_wgt_data),
+      .era_fix_done_valid(era_fix_done_valid),
+      .era_fix_done_slot(era_fix_done_slot),
+      .kes_fix_done_valid(kes_fix_done_valid),
+      .kes_fix_done_slot(kes_fix_done_slot),
+      .fix_syn_rd_valid(fix_syn_rd_valid),
+      .fix_syn_rd_slot(fix_syn_rd_slot),
+      .fix_syn_rd_word(fix_syn_rd_word),
+      .sus_rd_valid(sus_rd_valid),
+      .sus_rd_ready(sus_rd_ready),
+      .sus_rd_row(sus_rd_row),
+      .sus_rd_word(sus_rd_word),
+      .sus_rsp_valid(sus_rsp_valid),
+      .sus_rsp_data(sus_rsp_data),
+      .iss_valid(iss_valid),
+      .iss_slot(iss_slot),
+      .iss_pos(iss_pos),
+      .iss_word(iss_word),
+      .iss_buf(iss_buf),
+      .iss_wgt(iss_wgt),
+      .iss_sus_en(iss_sus_en),
+      .iss_sus_bytes(iss_sus_bytes),
+      .iss_pair_en(iss_pair_en),
+      .iss_pair_ok(iss_pair_ok),
+      .rec_push_valid(rec_push_valid),
+      .rec_push_slot(rec_push_slot),
+      .rec_push_buf(rec_push_buf),
+      .buf_free_valid(buf_free_valid),
+      .buf_free_slot(buf_free_slot),
+      .buf_free_buf(buf_free_buf),
+      .slot_job_valid(slot_job_valid),
+      .slot_abandon(slot_abandon),
+      .slot_slow(slot_slow),
+      .slot_channel(slot_channel),
+      .miss_valid(miss_valid),
+      .miss_channel(miss_channel),
+      .fix_kes_abandon_valid(fix_kes_abandon_valid),
+      .fix_kes_abandon_slot(fix_kes_abandon_slot),
+      .\u_ahead.active (active),
+      .\u_ahead.gen (gen),
+      .\u_ahead.target_valid (target_valid),
+      .\u_ahead.target_slot (target_slot),
+      .\u_ahead.target_gen (target_gen),
+      .\u_ahead.ahead_slot (ahead_slot)
+  );
+
+endmodule
