@@ -21,7 +21,7 @@ First review
    * - R1. A lagging line's copy of the old session flips the session back, so E falls back and messages repeat.
      - Data corruption
      - Keep current and previous session, drop previous-session packets, switch only on a session not seen before.
-     - ``arb_session_lag`` (unit), ``top_session_lagging``. The hold part (old ranges drained first): ``arb_session_hold`` (unit), ``hold_session_switch`` (unit), ``top_wrap_session_gap``, ``top_session_third_wait``.
+     - ``arb_session_lag`` (unit), ``top_session_lagging``. The hold part (old ranges drained first): ``arb_session_hold`` (unit), ``hold_session_switch`` (unit), ``top_wrap_session_gap``, ``top_session_third_wait``, ``top_session_third_started``, ``top_session_all_channels``. Requests built while the old session drains: ``top_session_drain_request``.
    * - R2. A winner fails while its shadow is still arriving, so the range opens needlessly and the shadow leaks hold space.
      - Wrong output, then hold exhaustion
      - Promote the oldest shadow whose check is open or good, the next if it fails, free the rest.
@@ -41,7 +41,7 @@ First review
    * - R6. A direct packet overtakes its channel's hold release.
      - Wrong output (order)
      - Count each channel's packets inside the message unit and send nothing of that channel direct on another lane while it is non-zero.
-     - The count and lane rule are built (``arb_decide``, ``top_pending_hold``). The hold release cases: ``top_race_release``, ``top_race_release_backpressure``, ``top_latency_hold_return``.
+     - The count and lane rule are built (``arb_decide``, ``top_pending_hold``). The hold release cases: ``top_race_release``, ``top_race_release_backpressure``, ``top_latency_hold_return``. A packet decided direct before its channel's diversion took effect: ``top_divert_follow``.
    * - R7. A corrupted copy changes state before its frame check and silences the channel.
      - Hang
      - State opened by a packet is undone by its bad check, rollback uses the saved d, and the radio FEC header has a CRC and the venue fields.

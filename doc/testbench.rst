@@ -113,6 +113,18 @@ Stimulus files
    Extra run-time options on one line, for example ``+ready_pct=70 +seed=5
    +max_cycles=200000``.
 
+``stalls.txt`` (optional)
+   Sink stalls at fixed cycles, one per line: ``<first_cycle> <cycles>``. ``m_msg_tready``
+   is low in those cycles whatever ``ready_pct`` and ``stall_period`` give. The generator
+   writes it from the scenario's ``stalls`` list, whose windows start and end at a cycle
+   after ``GO`` or at a beat of a chosen frame (``during``, as for APB transfers), so a
+   stall can end just as a given packet starts on its line.
+
+A scenario can also build a packet message by message (``shape``, groups of message
+count and body length in order), send a packet on one line joined to the packet before
+it so that the two overlap (``overlap``), and put every channel of the case on a line
+(``channels: all``).
+
 ``case.json``
    Everything the checker needs that is not in the capture: profiles, channel tables,
    the venue's per-channel truth (sequence to message bytes and session), the frames
@@ -312,6 +324,18 @@ Capture files
    * ``<cycle> irq <0|1>``: ``irq`` changed. It is taken as 0 before its first line.
    * ``<cycle> end``: the run ended.
 
+``arb_probe.txt`` and ``store_probe.txt``
+   Written by two read-only modules that ``dv/top/bfm`` binds to ``hfh_arb`` and
+   ``hfh_hold_store`` by their documented port names. The arbiter log has one line per
+   event: ``<cycle> D <lane> <channel> <action> <seq_hex> <skip> <handle>`` for every lane
+   0 to 3 decision other than ``DISCARD``, ``<cycle> A <lane> <channel> <divert> <index>``
+   for every admission report, ``<cycle> C <channel> <release> <start> <seq_hex>`` for
+   every candidate transfer and ``<cycle> G <action> <flags>`` for every grant. The store
+   log has ``<cycle> S <handle> <ok>`` for every ``st_done``. The checker uses them only for
+   cover points, because the order of a report and a decision, or the store result of a
+   direct packet, shows at no port of ``hfh_top``. Like the gap unit probe, they are the
+   only other places where the testbench looks inside the design.
+
 ``tb_status.txt``
    ``PASS`` or ``FAIL <reason>`` from the testbench's own checks. It reads ``FAIL
    simulation did not finish`` until the run ends. A failing bound assertion stops the
@@ -324,6 +348,52 @@ Every request counts when ``m_req_tready`` is always high, including one that wa
 behind another request frame. Only where ``REQ_RATE`` is longer than a frame (8 beats)
 is a request left out whose decision came less than ``REQ_RATE`` cycles after the
 previous frame started, because the rate limit may hold it back.
+
+Cover points and rule checks
+----------------------------
+
+Every case writes ``cover.txt``, and a scenario names the cover points it must reach
+with a minimum count (``cover``, and ``cover_hold`` or ``cover_direct`` by the rules in
+force). A case whose situation is not reached therefore fails. Besides the points taken
+from the output and the model, these come from the probes and the final register reads:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Counts
+   * - ``divert_reports``
+     - Admission reports with ``msg_admit_divert`` 1 on lanes 0 to 3, paired in order with
+       the lane's direct decisions.
+   * - ``divert_follow_race``
+     - Such diversions where a later packet of the same channel was decided direct on the
+       same lane before the report or up to 4 cycles after it, so it was decided against
+       the E from before the diversion.
+   * - ``diverted_head_not_stored``
+     - Direct packets diverted by their lane whose store write ended with ``ok`` 0.
+   * - ``session_third_after_start``
+     - A header of a session not seen before a start grant, arriving after the grant while
+       a packet of the started session, decided before the grant, still has its check
+       open.
+   * - ``read_<NAME>``
+     - The last value read of a block or FEC counter.
+   * - ``req_old_session_after_switch``
+     - Requests whose range lies in a session that a later session had already replaced
+       at the line when the request left.
+   * - ``shadows_open_at_winner_check``
+     - With ``duplicate_shadows``, copies decided while their winner's check was open whose
+       own check was still open at the winner's good check.
+
+Two checks go beyond the comparison with the model:
+
+* Every request frame must name the session of its range. The checker looks for a good
+  packet of that session beyond the range that had arrived before the request.
+* With ``checks: {duplicate_shadows: true}`` the ``DUPLICATE`` counter must equal the
+  count that the arbiter's shadow rule gives (doc/arb.rst, "Decisions"). A shadow counts
+  once when both its winner's check and its own check pass, and a copy decided after its
+  winner's good check counts at its decision. The check fails when a copy's header or
+  check lies within 16 cycles of its winner's, because the decision is then not fixed by
+  the input.
 
 Units in the build
 ------------------

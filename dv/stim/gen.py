@@ -86,6 +86,7 @@ def build_feed(rng, channel, feed, profile):
     eos = set(feed.get("eos_at", []))
     heartbeats = set(feed.get("heartbeat_at", []))
     full = set(feed.get("max_size_at", []))
+    shapes = {int(k): v for k, v in feed.get("shape", {}).items()}
     for i in range(feed.get("packets", 20)):
         if i in changes and profile.session_width:
             session_number += 1
@@ -100,6 +101,10 @@ def build_feed(rng, channel, feed, profile):
         elif profile.count_width and (i in heartbeats or rng.random() * 100 < feed.get(
                 "heartbeat_pct", 0)):
             kind, count_field = "heartbeat", 0
+        elif i in shapes:
+            # Groups of [count, body bytes], in order, for a packet built message by message.
+            for count, size in shapes[i]:
+                bodies += [bytes(rng.randrange(256) for _ in range(size)) for _ in range(count)]
         elif i in full or rng.random() * 100 < feed.get("max_size_pct", 0):
             bodies = fill_bodies(rng, profile, room)
             if profile.count_width == 0:
@@ -194,6 +199,7 @@ class Generator:
         self.settings.update(case.get("settings", {}))
         self.server = case.get("server")
         self.replies = []
+        self.stalls = []
 
     def ctrl_value(self):
         value = spec.CTRL_ENABLE
@@ -244,7 +250,10 @@ class Generator:
 
     def line_copies(self, line_name, options, base_times):
         line = spec.LINES.index(line_name)
-        for ch in options.get("channels", []):
+        channels = options.get("channels", [])
+        if channels == "all":
+            channels = sorted(self.channels)
+        for ch in channels:
             profile = self.profile_of(ch)
             feed = self.feeds[ch]
             per_channel = options.get("per_channel", {}).get(ch, {})
@@ -252,6 +261,7 @@ class Generator:
             merged.update(per_channel)
             blocks = []
             merges = set(merged.get("merge", []))
+            overlaps = set(merged.get("overlap", []))
             skip = set()
             for packet in feed:
                 i = packet["index"]
@@ -260,6 +270,9 @@ class Generator:
                 if i in merges and i + 1 < len(feed):
                     packet = merge_packets(profile, packet, feed[i + 1])
                     skip.add(i + 1)
+                elif i - 1 in overlaps and i - 1 not in merges:
+                    # The packet goes out joined to the one before it, so it overlaps it.
+                    packet = dict(merge_packets(profile, feed[i - 1], packet), index=i)
                 earliest = base_times[ch][i] + piecewise(merged.get("skew", 0), i)
                 jitter = merged.get("jitter", 0)
                 if jitter:
@@ -613,6 +626,7 @@ class Generator:
         for entry in case.get("apb_end", []):
             ops.extend(self.case_op(dict(entry, at=final - self.go_cycle), estimate))
         ops.sort(key=lambda text: int(text.split()[0]))
+        self.stalls = [self.stall_window(entry, estimate) for entry in case.get("stalls", [])]
         max_cycles = case.get("max_cycles", end + 60000 + (
             self.idle_cycles() if "hold" in self.features else 0))
         return ops, max_cycles, estimate
@@ -627,6 +641,19 @@ class Generator:
                     return beats[min(where["beat"], len(beats) - 1)]
                 return beats[int(len(beats) * where.get("fraction", 0.5))]
         raise ValueError("no frame for reset point %s" % where)
+
+    def stall_window(self, entry, estimate):
+        """A sink stall from a point of the line schedule to another point or a length."""
+        def point(where):
+            at = self.go_cycle + where.get("at", 0)
+            if "during" in where:
+                at = self.mid_frame(where["during"], estimate)
+            return at + where.get("offset", 0)
+
+        first = point(entry)
+        if "until" in entry:
+            return first, max(point(entry["until"]) - first, 0)
+        return first, entry["length"]
 
     def case_op(self, entry, estimate):
         """One APB operation of the scenario, at a cycle after GO or inside a frame."""
@@ -683,6 +710,7 @@ class Generator:
             "settings": self.settings,
             "server_slots": {slot: [server_address(slot), SERVER_PORT + slot]
                              for slot in self.profile_slots.values()},
+            "stalls": self.stalls,
             "server_stock": [{"earliest": 0, "fcs_bad": 0, "hex": frame.hex(), "meta": meta}
                              for _, frame, meta in self.replies],
         }
@@ -725,6 +753,10 @@ def write_outputs(generator, out):
                 handle.write("%d %d %s\n" % (frame["earliest"], frame["fcs_bad"], frame["hex"]))
     with open(os.path.join(out, "apb.txt"), "w") as handle:
         handle.write("\n".join(ops) + "\n")
+    if generator.stalls:
+        with open(os.path.join(out, "stalls.txt"), "w") as handle:
+            for first, length in generator.stalls:
+                handle.write("%d %d\n" % (first, length))
     if generator.server:
         with open(os.path.join(out, "replies.txt"), "w") as handle:
             handle.write("\n".join(generator.server_lines()) + "\n")

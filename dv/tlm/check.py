@@ -9,6 +9,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import hold  # noqa: E402
 import model  # noqa: E402
+import probe  # noqa: E402
 import req  # noqa: E402
 import spec  # noqa: E402
 
@@ -614,10 +615,17 @@ def check_hold(directory, case, beats_in, items, resets, enables, table_writes, 
                                            request.last_cycle, reset["clear"]))
 
     # Cover points
+    if checks.get("duplicate_shadows"):
+        checker.shadow_rule = shadow_duplicates(packets, hold.DECIDE_MARGIN, checker)
     cover = cover_points({"packets": packets, "channels": {}}, {}, items)
     for name, value in checker.cover.items():
         cover[name] = cover.get(name, 0) + value
     cover["releases"] = len(checker.releases)
+
+    def hit(name, amount=1):
+        cover[name] = cover.get(name, 0) + amount
+
+    problems.extend(probe.run(directory, packets, apb_log, hit, report, hold.DECIDE_MARGIN))
     add_reset_cover(cover, resets)
     write_cover(directory, case, cover, problems)
 
@@ -627,7 +635,7 @@ def check_hold(directory, case, beats_in, items, resets, enables, table_writes, 
         report.append("counters not compared: the case resets them")
     else:
         problems.extend(check_registers_hold(apb_log, rx, checker, packets, model_events,
-                                             items, clear, features, request_list))
+                                             items, clear, features, request_list, checks))
     if checks.get("irq"):
         problems.extend(check_irq(events, apb_log, resets))
     problems.extend(script_logged(directory, apb_log))
@@ -864,8 +872,46 @@ def script_logged(directory, apb_log):
     return problems
 
 
+def shadow_duplicates(packets, margin, checker):
+    """DUPLICATE from line copies of packets whose first copy passed its check.
+
+    A later copy decided while the winner's check is open is its shadow and counts once
+    when its own check passes too. A copy decided after the winner's good check counts at
+    its decision. Copies too close to the winner's header or check to tell are returned
+    as ambiguous.
+    """
+    expected = 0
+    ambiguous = []
+    groups = {}
+    for pkt in packets.values():
+        if pkt.state == "parsed" and pkt.drop is None and pkt.kind == "data" and \
+                pkt.channel is not None and pkt.messages:
+            groups.setdefault((pkt.channel, pkt.session, pkt.seq, pkt.count), []).append(pkt)
+    for copies in groups.values():
+        copies.sort(key=lambda p: p.beat_cycles[p.decision_beat])
+        winner = copies[0]
+        if winner.bad_check:
+            ambiguous.extend("%s (its winner failed)" % (p.key,) for p in copies[1:])
+            continue
+        header = winner.beat_cycles[winner.decision_beat]
+        check = winner.beat_cycles[-1]
+        for copy in copies[1:]:
+            at = copy.beat_cycles[copy.decision_beat]
+            if header + margin < at < check - margin:
+                if copy.beat_cycles[-1] > check + margin:
+                    checker.hit("shadows_open_at_winner_check")
+                    if copy.bad_check:
+                        checker.hit("shadows_failed_after_winner_check")
+                expected += 0 if copy.bad_check else 1
+            elif at > check + margin:
+                expected += 1
+            else:
+                ambiguous.append("%s" % (copy.key,))
+    return expected, ambiguous
+
+
 def check_registers_hold(apb_log, rx, checker, packets, events, items, clear, features,
-                         requests):
+                         requests, case_checks):
     """Counters under the hold rules: exact where the output fixes them, bounded otherwise."""
     problems = []
     rx_low, rx_high = rx
@@ -962,6 +1008,17 @@ def check_registers_hold(apb_log, rx, checker, packets, events, items, clear, fe
         if addr in final and final[addr][1] not in values:
             problems.append("%s reads %d at cycle %d, model %s" % (
                 name, final[addr][1], final[addr][0], "/".join(str(v) for v in sorted(values))))
+    if clear is None and case_checks.get("duplicate_shadows"):
+        expected, ambiguous = checker.shadow_rule
+        read = final.get(spec.block_counter("DUPLICATE"))
+        if ambiguous:
+            problems.append("duplicate_shadows: the timing of %s does not fix its decision, "
+                            "so DUPLICATE cannot be predicted" % ambiguous[0])
+        elif read is None:
+            problems.append("duplicate_shadows: DUPLICATE was not read")
+        elif read[1] != expected:
+            problems.append("DUPLICATE reads %d at cycle %d, the shadow rule gives %d" % (
+                read[1], read[0], expected))
     if clear is None:
         outcome = sum(final.get(spec.block_counter(n), (0, 0))[1]
                       for n in ("DIRECT", "DUPLICATE", "OLD_SESSION", "HOLD_DROP"))

@@ -61,6 +61,7 @@ class HoldCheck:
         self.left = None
         self.zeros = {}
         self.verdicts = {}
+        self.maybe_dropped = set()
         self.session_waits = 0
 
     def hit(self, name, amount=1):
@@ -457,7 +458,8 @@ class HoldCheck:
         nothing is marked meanwhile.
         """
         fresh = {"has": False, "current": None, "previous": None, "waiting": None,
-                 "open": set(), "first": None, "known": True, "since": 0, "third": []}
+                 "open": set(), "first": None, "known": True, "since": 0, "third": [],
+                 "drain": None}
         state = dict(fresh)
 
         def end_wait(cycle):
@@ -491,6 +493,13 @@ class HoldCheck:
                         self.verdicts[pkt.key] = "previous session"
                 elif session == state["current"]:
                     pass
+                elif state["drain"] is not None and \
+                        state["since"] + DECIDE_MARGIN <= cycle < state["drain"]:
+                    # While the switch drains, a header of any other session is dropped
+                    # until the start grant, which only the first message of the started
+                    # session bounds. Such a packet may or may not start the next switch.
+                    self.maybe_dropped.add(pkt.key)
+                    self.hit("session_other_while_draining")
                 elif state["waiting"] is None:
                     state.update(waiting=session, open={pkt.key}, since=cycle, third=[])
                     self.session_waits += 1
@@ -510,8 +519,11 @@ class HoldCheck:
             state["open"].discard(pkt.key)
             if not pkt.bad_check:
                 end_wait(cycle)
+                flagged = [i.first_cycle for i in self.items if i.channel == ch
+                           and i.session and not i.cancel and i.first_cycle > cycle]
                 state.update(previous=state["current"], current=state["waiting"],
-                             waiting=None, open=set(), since=cycle)
+                             waiting=None, open=set(), since=cycle,
+                             drain=min(flagged) if flagged else 2**62)
                 self.hit("session_commit")
             elif not state["open"]:
                 end_wait(cycle)
@@ -540,7 +552,8 @@ class HoldCheck:
         limit = pkt.beat_cycles[-1] - DECIDE_MARGIN
         for other in self.decided(ch):
             if other.kind != "data" or other.bad_check or other.cut or not other.messages \
-                    or self.session_of(other) != session or other.key in self.verdicts:
+                    or self.session_of(other) != session or other.key in self.verdicts \
+                    or other.key in self.maybe_dropped:
                 continue
             if other.beat_cycles[other.decision_beat] >= limit or \
                     self.position(other, other.seq) >= position:

@@ -25,6 +25,12 @@ class Request:
                  "first", "count", "channel")
 
 
+def session_field(pkt):
+    """A packet's session as a request frame carries it, unused bytes zero."""
+    width = pkt.profile.session_width if pkt.profile else 0
+    return bytes(pkt.session[:width]).ljust(10, b"\0")
+
+
 def read_frames(path, problems, cuts=(), cut_frames=None):
     """Request frames from req_beats.txt. A frame cut by a hardware reset is left out,
     as the testbench leaves it out of req.pcap, and its first cycle goes to cut_frames."""
@@ -196,14 +202,21 @@ def check(directory, case, settings, items, packets, truth_sessions, epochs=(), 
         if delivered:
             problems.append("%s: ch %d [%d,+%d) asks for message %d, delivered at cycle %d" % (
                 where, ch, first, request.count, delivered[0].seq, delivered[0].first_cycle))
-        beyond = [p for p in packets.values() if p.channel == ch and p.kind == "data"
-                  and not p.bad_check and p.state == "parsed" and p.drop is None
-                  and since <= p.beat_cycles[0] and p.beat_cycles[-1] < request.first_cycle
+        arrived = [p for p in packets.values() if p.channel == ch and p.kind == "data"
+                   and not p.bad_check and p.state == "parsed" and p.drop is None
+                   and since <= p.beat_cycles[0] and p.beat_cycles[-1] < request.first_cycle]
+        # A range lies between packets of one session, and the request names that session.
+        beyond = [p for p in arrived if session_field(p) == request.session
                   and (p.seq - first) % modulus >= request.count
                   and (p.seq - first) % modulus < modulus // 2]
         if not beyond:
-            problems.append("%s: ch %d [%d,+%d) is not a real range, no good packet beyond "
-                            "it had arrived" % (where, ch, first, request.count))
+            problems.append("%s: ch %d [%d,+%d) of session %s is not a real range, no good "
+                            "packet of that session beyond it had arrived" % (
+                                where, ch, first, request.count, request.session.hex()))
+        newer = [p for p in arrived if session_field(p) != request.session
+                 and p.beat_cycles[0] > max([q.beat_cycles[0] for q in beyond] or [0])]
+        if beyond and newer:
+            cover["old_session_after_switch"] = cover.get("old_session_after_switch", 0) + 1
         key = (ch, first)
         if limit == 0:
             problems.append("%s: ch %d from %d requested with RETRY_LIMIT 0" % (

@@ -21,6 +21,8 @@ module hfh_tb_sink (
   int unsigned ready_pct = 100;
   int unsigned stall_period = 0;
   int unsigned stall_length = 0;
+  longint unsigned window_start[$];     // stalls.txt, first cycle of each window
+  longint unsigned window_end[$];       // and the first cycle after it
   int log_fd;
 
   // LANE STATE
@@ -48,7 +50,39 @@ module hfh_tb_sink (
     #1;
     log_fd = $fopen({tb_top.dir, "/out_beats.txt"}, "w");
     if (log_fd == 0) tb_top.fail("cannot open out_beats.txt");
+    read_stalls();
   end
+
+  // STALL WINDOWS
+  // stalls.txt is optional. Each line "<first_cycle> <cycles>" holds m_msg_tready low for
+  // that many cycles, on top of ready_pct and stall_period.
+  task automatic read_stalls();
+    int fd;
+    int count;
+    longint unsigned first;
+    longint unsigned length;
+    string line;
+    fd = $fopen({tb_top.dir, "/stalls.txt"}, "r");
+    if (fd == 0) return;
+    while ($fgets(line, fd) != 0) begin
+      if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
+      count = $sscanf(line, "%d %d", first, length);
+      if (count != 2) begin
+        tb_top.fail($sformatf("stalls.txt line not parsed: %s", line));
+        continue;
+      end
+      window_start.push_back(first);
+      window_end.push_back(first + length);
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic bit in_window(longint unsigned at);
+    foreach (window_start[i]) begin
+      if (at >= window_start[i] && at < window_end[i]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   function automatic bit keep_contiguous(logic [7:0] keep);
     return keep != 0 && ((keep & (keep + 8'h1)) == 0);
@@ -58,6 +92,7 @@ module hfh_tb_sink (
   always @(posedge clk) begin
     automatic bit ready = $urandom_range(99) < ready_pct;
     if (stall_period != 0 && ((cycle + 1) % stall_period) < stall_length) ready = 1'b0;
+    if (in_window(cycle + 1)) ready = 1'b0;
     tready <= ready;
   end
 

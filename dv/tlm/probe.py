@@ -1,0 +1,174 @@
+import os
+
+import spec
+
+DIRECT = 1
+
+# A diversion's E is written at the end of the second cycle after its report at the
+# earliest, and later while a header of the channel is in the arbiter's first stages, so a
+# decision that leaves up to this many cycles after the report may still see the old E.
+FOLLOW_WINDOW = 4
+
+# A store write result names the handle of a decision no later than this.
+STORE_WINDOW = 6000
+
+
+class ProbeError(Exception):
+    pass
+
+
+def read_probe(path):
+    """Lines of arb_probe.txt or store_probe.txt as tuples, or None without the file."""
+    if not os.path.exists(path):
+        return None
+    rows = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split()
+            if not fields:
+                continue
+            try:
+                cycle, kind = int(fields[0]), fields[1]
+                if kind == "D":
+                    lane, channel, action = (int(x) for x in fields[2:5])
+                    rows.append((cycle, kind, lane, channel, action, int(fields[5], 16),
+                                 int(fields[6]), int(fields[7])))
+                elif kind == "A":
+                    rows.append((cycle, kind) + tuple(int(x) for x in fields[2:6]))
+                elif kind == "C":
+                    rows.append((cycle, kind, int(fields[2]), int(fields[3]), int(fields[4]),
+                                 int(fields[5], 16)))
+                elif kind == "G":
+                    rows.append((cycle, kind, int(fields[2]), int(fields[3])))
+                elif kind == "S":
+                    rows.append((cycle, kind, int(fields[2]), int(fields[3])))
+                else:
+                    raise ValueError
+            except (ValueError, IndexError):
+                raise ProbeError("%s line %d not parsed: %r" % (os.path.basename(path), number,
+                                                                line.rstrip()))
+    return rows
+
+
+def pair_reports(rows, report):
+    """Pairs each lane's direct decisions with its admission reports, in order.
+
+    Returns, per lane 0 to 3, a list of (decision row, report row or None).
+    """
+    pairs = {}
+    for lane in range(4):
+        decisions = [r for r in rows if r[1] == "D" and r[2] == lane and r[4] == DIRECT]
+        reports = [r for r in rows if r[1] == "A" and r[2] == lane]
+        out = []
+        for number, decision in enumerate(decisions):
+            admit = reports[number] if number < len(reports) else None
+            if admit is not None and admit[3] != decision[3]:
+                report.append("probe: lane %d report %d at cycle %d names ch %d, its decision "
+                              "at %d ch %d, pairing stopped" % (
+                                  lane, number, admit[0], admit[3], decision[0], decision[3]))
+                break
+            out.append((decision, admit))
+        pairs[lane] = out
+    return pairs
+
+
+def diversion_cover(rows, hit, report):
+    """Diversions, and direct packets decided before a diversion of their channel took
+    effect on the same lane (the follow race)."""
+    pairs = pair_reports(rows, report)
+    races = []
+    for lane, entries in pairs.items():
+        for number, (decision, admit) in enumerate(entries):
+            if admit is None or not admit[4]:
+                continue
+            hit("divert_reports")
+            channel = decision[3]
+            later = [d for d, _ in entries[number + 1:]
+                     if d[3] == channel and d[0] <= admit[0] + FOLLOW_WINDOW]
+            if later:
+                hit("divert_follow_race")
+                races.append((lane, channel, decision, admit, later))
+                report.append("probe: lane %d ch %d diverted at index %d (report cycle %d), "
+                              "%d later packet(s) of the channel decided direct by cycle %d" % (
+                                  lane, channel, admit[5], admit[0], len(later), later[-1][0]))
+    return pairs, races
+
+
+def store_cover(pairs, store_rows, hit):
+    """Direct packets diverted part way whose store copy could not be kept."""
+    if store_rows is None:
+        return
+    for lane, entries in pairs.items():
+        for decision, admit in entries:
+            if admit is None or not admit[4]:
+                continue
+            handle = decision[7]
+            results = [s for s in store_rows if s[2] == handle
+                       and decision[0] - 64 <= s[0] <= decision[0] + STORE_WINDOW]
+            if results and not results[0][3]:
+                hit("diverted_head_not_stored")
+
+
+def start_grants(rows):
+    """(cycle, channel, sequence) of every start offer granted DIRECT."""
+    grants = {r[0]: r for r in rows if r[1] == "G"}
+    out = []
+    for row in rows:
+        if row[1] == "C" and row[4]:
+            grant = grants.get(row[0] + 2)
+            if grant is not None and grant[2] == DIRECT:
+                out.append((grant[0], row[2], row[5]))
+    return out
+
+
+def third_session_cover(grants, packets, hit, margin):
+    """A header of a session never seen before a start grant, while a packet of the
+    started session decided before the grant still had its check open."""
+    for cycle, channel, seq in grants:
+        mine = [p for p in packets.values() if p.channel == channel and p.state == "parsed"
+                and p.drop is None and p.kind == "data" and p.profile.session_width]
+        before = [p for p in mine if p.beat_cycles[p.decision_beat] < cycle]
+        starters = [p for p in before if p.seq == seq % p.profile.modulus]
+        if not starters:
+            continue
+        session = max(starters, key=lambda p: p.beat_cycles[p.decision_beat]).session
+        seen = {p.session for p in before}
+        open_checks = [p for p in before if p.session == session
+                       and p.beat_cycles[p.decision_beat] < cycle - margin
+                       and p.beat_cycles[-1] > cycle + margin]
+        for pkt in open_checks:
+            third = [p for p in mine if p.session not in seen
+                     and cycle + margin < p.beat_cycles[p.decision_beat]
+                     < pkt.beat_cycles[-1] - margin]
+            if third:
+                hit("session_third_after_start")
+                return
+
+
+def counter_cover(apb_log, hit):
+    """The last value read of every block and FEC counter, as read_<NAME>."""
+    names = {spec.block_counter(n): n for n in spec.BLOCK_COUNTERS}
+    names.update({spec.fx_counter(n): n for n in spec.FX_COUNTERS})
+    last = {}
+    for cycle, rw, addr, data, err in apb_log:
+        if rw == "R" and addr in names:
+            last[names[addr]] = data
+    for name, value in last.items():
+        hit("read_%s" % name, value)
+
+
+def run(directory, packets, apb_log, hit, report, margin):
+    problems = []
+    counter_cover(apb_log, hit)
+    try:
+        rows = read_probe(os.path.join(directory, "arb_probe.txt"))
+        store_rows = read_probe(os.path.join(directory, "store_probe.txt"))
+    except ProbeError as error:
+        return [str(error)]
+    if rows is None:
+        report.append("probe: no arb_probe.txt, so the probe cover points are 0")
+        return problems
+    pairs, _ = diversion_cover(rows, hit, report)
+    store_cover(pairs, store_rows, hit)
+    third_session_cover(start_grants(rows), packets, hit, margin)
+    return problems
