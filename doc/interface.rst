@@ -473,6 +473,11 @@ and the rest of its packet goes to hold, which delivers it from that message. Th
 counts it as ``MSG_OVERFLOW`` and sets no gap flag for it. Lanes 4 and 5 hold back their
 input until the message fits, so they never pass a packet to hold.
 
+Packets of the channel that lanes 0 to 3 already hold behind a diverted packet are
+diverted whole, from their first message not skipped, so hold delivers them after the
+diverted messages. Such a packet sends nothing, not even a cancel record when its check
+fails, and counts as ``MSG_OVERFLOW``.
+
 Message output
 --------------
 
@@ -927,8 +932,9 @@ wait state. Channel status reads take one wait state.
      - Recovery-line data packets discarded because no request of their channel was
        outstanding.
 
-A shadow freed by its winner's good check counts ``DUPLICATE`` in the cycle the winner's
-check is applied, unless its own check failed before. A held packet found to be a
+A shadow counts ``DUPLICATE`` once, in the cycle in which the later of its winner's good
+check and its own good check is applied. A shadow whose winner or own check fails is not
+counted. A held packet found to be a
 duplicate when hold offers it counts ``DUPLICATE``. A held packet freed by its own bad check counts
 nothing beyond ``FCS_BAD``.
 

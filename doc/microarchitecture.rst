@@ -174,6 +174,9 @@ line, in the order of the records. A lane pairs decisions with its packets in or
    * - ``arb_dec_flags``
      - 3
      - {recovered, session, gap} for the first delivered message.
+   * - ``arb_dec_epoch``
+     - 1
+     - Diversion epoch of the channel at the decision (see `Diversions`_).
 
 .. list-table:: Check result (per lane, lanes 0 to 3)
    :header-rows: 1
@@ -374,12 +377,42 @@ direct packet each lane (0 to 5) reports once, in packet order, how far it got.
    * - ``msg_admit_channel``
      - 6 x 6
      - Channel, for checking.
+   * - ``msg_admit_follow``
+     - 6
+     - With ``msg_admit_divert`` 1: the packet follows a diverted packet of its channel with
+       the same epoch and was diverted whole. ``msg_admit_index`` is then its skip.
 
 On a diversion the arbiter moves E and the pending winner's end back to ``s + index``,
 and the packet stays in the store as a held packet whose first undelivered message is
 ``index``. Lanes 4 and 5 wait for buffer space instead, so they never divert, and their reports
 always have ``msg_admit_divert`` 0. The lane sends no gap flag for a diverted packet, and
 its ``msg_done`` follows as for any direct packet.
+
+Diversions
+^^^^^^^^^^
+
+A diversion moves E back, but the arbiter writes the new E two or more cycles after the
+report, and packets of the channel decided ``DIRECT`` on the same lane before that write
+are already queued behind the diverted one. They must not overtake the diverted
+messages, so they are diverted whole:
+
+* The arbiter keeps a 1-bit diversion epoch per channel and sends it with every decision
+  (``arb_dec_epoch``). The epoch toggles when a leading diversion of the channel writes E.
+  ``clear`` and a channel reset clear it.
+* A lane that diverts a packet marks the channel with the packet's epoch (a table of 64
+  marks per lane). A later direct packet of a marked channel with the same epoch admits
+  no message and reports ``msg_admit_divert`` 1, ``msg_admit_follow`` 1 and its skip as
+  index. A packet with the other epoch clears the mark and runs as usual.
+  ``arb_chan_clear_valid`` and ``clear`` clear the marks.
+* The arbiter applies a follow report to the pending winner's record end only (s + index
+  when the packet is the pending winner) and never writes E for it. hfh_hold keeps the
+  packet as held from message ``index``, as for any diversion.
+* A follow report of a packet that was not decided before the E write of an earlier
+  diversion of its channel from the same lane (a mark left from an ignored diversion, or
+  one that outlived its epoch) is applied as a leading diversion from the packet's skip.
+
+Decisions after the write carry the other epoch. They are ``HOLD`` while the diverted
+packet is held, so every direct packet of the old epoch was decided before the write.
 
 Hold store (hfh_hold_store)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -660,7 +693,9 @@ Requests and replies
    * - ``sess_rd_channel`` / ``sess_rd_session``
      - req to arb / arb to req
      - 6 / 80
-     - Current session of a channel, one cycle after the channel is given.
+     - Session of the channel's E one cycle after the channel is given, from the state
+       before that cycle's writes: the current session, or the previous one while a switch
+       drains (until the start grant).
    * - ``req_chan_open``
      - req to arb
      - 64

@@ -42,7 +42,8 @@ one clock, with a 360 MHz target on ASAP7, and is configured over APB.
   up to four segments and four ranges per channel, release in sequence order on lane 5
   while a packet is still being written, shadows of pending winners, session switches
   with held packets, overflow handling, and the rest of a packet whose message did not
-  fit a lane buffer.
+  fit a lane buffer, together with the packets of its channel already queued behind it
+  on the same lane.
 - Gap handling (`hfh_gap`): a skew window before a range is declared, waiting for FEC on
   FEC-enabled channels, retransmission requests with retries, and release with the gap
   flag on retry exhaustion, timeout, overflow or a fifth range.
@@ -137,7 +138,7 @@ load or placement is included, so every figure below is optimistic by the wiring
 | Unit | Cells | Area (um^2) | Worst slack | Measured by |
 | --- | --- | --- | --- | --- |
 | `hfh_rx` | 24,454 | 2,953 | +697.9 ps | `make unit-timing UNIT=hfh_rx` |
-| `hfh_msg` | 201,157 | 31,039 | +170.2 ps | `make unit-timing UNIT=hfh_msg` |
+| `hfh_msg` | 204,758 | 31,532 | +72.0 ps | `make unit-timing UNIT=hfh_msg` |
 | `hfh_csr` | 93,489 | 13,803 | +1,341.8 ps | `make unit-timing UNIT=hfh_csr` |
 | `hfh_gap` | 24,297 | 3,288 | +513.6 ps | `make unit-timing UNIT=hfh_gap` |
 | `hfh_req` | 8,893 | 1,277 | +1,070.5 ps | `make unit-timing UNIT=hfh_req` |
@@ -147,16 +148,16 @@ load or placement is included, so every figure below is optimistic by the wiring
 | `hfh_fix` | 61,316 | 8,415 | +519.8 ps | `make unit-timing UNIT=hfh_fix` |
 | `hfh_syn` | 255,974 | 37,497 | +232.2 ps | `make unit-timing UNIT=hfh_syn` |
 
-`make unit-timing` of `hfh_hold` and `hfh_arb` was started and stopped unfinished after
-35 minutes to free the machine, so those two units have no figure (see Known issues).
+`hfh_hold` and `hfh_arb` have no figure (see Known issues). Their `make unit-timing` runs
+were started and stopped unfinished to free the machine.
 
-`make synth` of the whole design does not finish on this machine. With ABC's area script
-it ran for 1 h 46 min and was then stopped by the kernel's out-of-memory killer in ABC on
-`hfh_arb_state` (6.2 GB), while other jobs were running. An earlier run, of the design
-before the hold, gap, FEC and request units, finished in 74 minutes with 1,025,888 cells
-and 142,474 um^2, and `make timing` gave -851 ps on a 64-deep priority chain in the
-arbiter's table reads, which have since been rewritten. No timing of the whole design
-exists.
+`make synth` of the whole design does not finish on this machine. Its last run was stopped
+after 54 minutes, when ABC on `hfh_arb_state` (the arbiter before its stage 1 rework)
+reached 5.9 GB and the machine ran out of memory. The run before it ended the same way
+after 1 h 46 min. An earlier run, of the design before the hold, gap, FEC and request
+units, finished in 74 minutes with 1,025,888 cells and 142,474 um^2, and `make timing`
+gave -851 ps on a 64-deep priority chain in the arbiter's table reads, which have since
+been rewritten. No timing of the whole design exists.
 
 ## Verification
 
@@ -165,21 +166,23 @@ exists.
   specification by someone other than the unit's designer: the FEC units against the
   Python reference of `dv/fec` and reedsolo, `hfh_hold` (with its store) and `hfh_gap`
   against a model of the arbiter and the gap rules, the arbiter (line decisions, hold
-  ports and rebuilt packets) against `arb_ref_pkg` with the testbench playing the hold
-  unit, and `hfh_csr` against every register of the map. The tests of `hfh_req`,
-  `hfh_rx` and `hfh_msg`, and the smoke tests in `dv/unit/*_smoke`, are their designers'
-  own.
-- Top-level scenarios (`dv/tests/cases/`, 71 cases) run through the line, APB, sink,
+  ports, diversions and rebuilt packets) against `arb_ref_pkg` with the testbench playing
+  the hold and message units, `hfh_msg`'s diversion marks against its Python model, and
+  `hfh_csr` against every register of the map. The other tests of `hfh_req`, `hfh_rx` and
+  `hfh_msg`, and the smoke tests in `dv/unit/*_smoke`, are their designers' own.
+- Top-level scenarios (`dv/tests/cases/`, 76 cases) run through the line, APB, sink,
   recovery server and request bus-functional models and are checked against the Python
   transaction-level model (`dv/tlm/`) under the ordering rules with the hold store:
   sequence order, duplicates, gap flags, session switches, shadows, ranges, releases,
   requests and replies, every counter read back, and tshark checks of every request
   frame. The FEC cases bind every rebuilt message to a packet decoded by the reference.
-- `make formal` runs a bounded proof of the arbiter's checker properties with two lines,
-  two channels and one-byte sequences. It passed at depth 22 before the arbiter was split
-  and gained its hold ports. Its harness now ties the hold ports off (every source has a
-  handle, nothing is offered), and it elaborates, but the proof has not been rerun. It
-  is not in CI.
+- `make formal` runs a bounded proof (depth 22) of the arbiter's checker properties with
+  two lines, two channels and one-byte sequences. Its harness plays the hold side with
+  every source holding a handle and lanes 0 and 1 reporting admissions, diversions and
+  follows the way the message unit does. Its one run on the current arbiter failed
+  `a_follow_order` at step 9. The cause (a diversion of a channel under reset still
+  counted as waiting) was fixed in the RTL, and the proof has not been run again. It is
+  not in CI.
 - `make mutants` runs the mutant table (`dv/mutants/mutants.tsv`, deliberate test bugs
   applied to copies) for the units listed in the Makefile. Rows are never removed unless
   their line is gone, and a row whose line moved keeps its id and text. Rows proven
@@ -190,32 +193,42 @@ exists.
 ## Known issues
 
 Tests that fail are kept in the suite and listed in `dv/known_issues.txt` with their
-reason. The list is empty at present. Open items:
+reason. Open items:
 
-- Timing of the arbiter is expected to fail. A synthesis of `hfh_arb` alone with the
-  stock flow, outside any make target of this repository, failed on the stage 1 path
-  from the channel-state read through the in-order decisions of the four line headers to
-  the write of E, and on stage 0 forwarding registers through the same dependency. The
-  earlier worst path (-851 ps in `make timing`, a 64-deep priority chain in the table
-  reads) was removed. No RTL change has been made for the stage 1 path, and
-  `make unit-timing UNIT=hfh_arb` has not finished.
-- `make synth` of the whole design does not finish here: ABC ran out of memory on
-  `hfh_arb_state` after 1 h 46 min. No whole-design cell count, area or slack exists.
-  The unit figures above leave out wiring. `hfh_msg` has the thinnest margin of the
-  units that pass (+170.2 ps, the cut-through path from a lane's input queue through the
-  splitter and the output pick), and may fail once placed.
-- A lane diversion takes effect in the arbiter two or more cycles after the lane reports
-  it. A later packet of the same channel that was already decided direct on the same
-  lane is then delivered ahead of the diverted messages.
-- During a session switch, the session read port (and so a request built then) already
-  returns the new session while the old one drains.
+- `arb_divert_heartbeat` fails: its hand-written grant flags expect no gap flag on the
+  held rest of a diverted packet after a heartbeat beyond E arrived while the diversion
+  waited. The design and `arb_ref_pkg` both keep gap pending there, and which is intended
+  was not settled.
+- `arb_random_skew` fails with two `arb_wake` differences: a diversion's E write comes two
+  cycles later than the model expects while a follow of another channel waits for the
+  write slot. Not analysed.
+
+- Timing of the arbiter is not known at 64 channels. Its stage 1 was reworked: stage 0
+  compare results and channel compares are registered, each header is decided from the
+  state left by the earlier headers of its channel with one select per link, the header
+  writes to the channel state are applied one cycle later from registered one-hot
+  enables, and the serial compares use carry-save adders with Kogge-Stone carries.
+  `make unit-timing UNIT=hfh_arb` has not finished on the reworked arbiter. A synthesis of
+  the arbiter at 8 channels with the same script, outside any make target, gave +29.3 ps
+  (admission report to a record end). At 64 channels the path from `quiesce` through the
+  slot 0 select to the E read is expected to fail by about 110 ps, which is worked out,
+  not measured. Before the rework a synthesis of the arbiter alone with the stock flow
+  gave -765 ps on stage 1. `hfh_hold` has no figure either.
+- `make synth` of the whole design does not finish here (see Synthesis and timing). No
+  whole-design cell count, area or slack exists. The unit figures leave out wiring, and
+  `hfh_msg` has the least margin of the units that pass (+72.0 ps, from `quiesce` through
+  a lane's arriving beat and the splitter to the output register).
+- Coverage is not measured and not in CI. A Verilator line-coverage build of `hfh_gap`
+  alone took 11 minutes of C++ compilation, so a covered build of the whole design does
+  not fit the CI time.
+- `make formal` failed at step 9 on the current arbiter before a fix and was not run
+  again (see Verification). It is not in CI.
 - A first packet after a reset and a heartbeat that moved E take no shadows while their
-  check is open, so copies behind them are dropped as duplicates. A shadow offered with
-  its check open counts `DUPLICATE` even if its own check fails later.
-- The hold unit keeps new-session packets in an 8-entry table. A new-session packet that
-  finds it full is freed, so the new session starts with a gap. A third session that
-  arrives while a channel is marked started is placed with the current session. No test
-  reaches a head packet dropped because the store could not keep it.
+  check is open, so copies behind them are dropped as duplicates.
+- A range release granted while a diversion of its channel waits for the arbiter's write
+  slot moves E forward before the diversion moves it back. This case is not simulated.
+- Each hold source queues at most four direct packets whose admission report is late.
+  A fifth is caught only by the assertion `a_admit_room`, not handled.
 - With a 1-byte sequence, a channel that holds behind a range for about 8,000 cycles can
   fall more than 128 messages behind, and the serial compare then drops later good
   copies as duplicates (seen in `top_heartbeat_eos_wrap`, accepted by the checker as the
@@ -233,18 +246,17 @@ reason. The list is empty at present. Open items:
   watch the recovery line, and gets at most 16 suspect rows per slot and 8 ring records
   per line. Its single engine falls behind when three lines add at line rate.
 - `hfh_gap` lets a FEC failure affect a channel's ranges for 256 to 512 cycles.
-- `hfh_arb.v` (1,085 lines without blanks, mostly ports and connections),
-  `hfh_arb_decide.v`, `hfh_arb_state.v`, `hfh_msg_lane.v` and `hfh_fix_sched.v` are
-  past the 600-line guideline.
-- Mutant M42 (hfh_fix) survives every test, so hfh_fix is not in the CI mutant run. Its
-  eqy harness (`dv/mutants/eqy/fix_sched.eqy`) proves 8,176 of 8,177 partitions. The
-  read-ahead flush partition is not proven: k-induction at depth 6 reports a difference,
-  which was not examined. Mutant M22 (arbiter) is listed
-  as equivalent from a proof on the arbiter before its split and its hold ports. The rerun
-  on the current arbiter, with the harness updated for the new ports, had not finished.
-- `arb_random_skew` with seed 99 (not a make seed) shows one `arb_wake` difference
-  between the design and the reference model. It is not explained.
+- `hfh_arb.v` (1,009 lines without blanks and comments), `hfh_hold.v` (1,140) and
+  `hfh_top.v` (967) are instances and connections with a few lines of glue. `hfh_gap.v`
+  (629), `hfh_csr.v` (622) and `hfh_hold_slots.v` (622) are past the 600-line guideline.
+- Mutant M42 (hfh_fix, the read-ahead generation bit) survives every test, so hfh_fix is
+  not in the CI mutant run. `dv/mutants/eqy/fix_sched.eqy` proves 10,080 of its 10,081
+  partitions from reset. The read-ahead flush partition fails on cut points that the
+  design cannot drive that way. `dv/mutants/eqy/fix_gen.sby` (run by
+  `bash dv/mutants/eqy/prove.sh dv/mutants/eqy/fix_gen.sby M42 build/sby`) proves with abc
+  pdr, on the design and on the mutant, that the generation compare never decides a flush
+  on its own, but that is not an eqy proof of the row. Mutant M22 (arbiter) is listed as equivalent
+  from a proof on the arbiter before its split, its hold ports and the stage 1 rework.
 - Four top cases (`counters_hold`, `dp_reset_request`, `chan_reset_inflight`,
   `hw_reset_request`) are tuned to the present request timing, and their cover points
   fail if it moves.
-- Coverage is not measured, and formal is not in CI.
