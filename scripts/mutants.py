@@ -8,6 +8,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 from concurrent.futures import ThreadPoolExecutor
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
@@ -180,8 +181,22 @@ def cmd_run(args):
         if row["id"] in proven:
             print(f"{row['id']}\tEQUIVALENT\t{proven[row['id']]}")
     active = [r for r in active if r["id"] not in proven]
+    # A unit testbench build can take several GB in the C++ compiler, so at most two copies of
+    # one unit build at a time, and a row whose build failed in the parallel run is built
+    # again alone before it counts as a build failure.
+    unit_slots = {unit: threading.Semaphore(2) for unit in {r["unit"] for r in active}}
+
+    def run_limited(row):
+        with unit_slots[row["unit"]]:
+            return run_one(row, args.build)
+
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda r: run_one(r, args.build), active))
+        results = list(pool.map(run_limited, active))
+    for index, (mid, status, _) in enumerate(results):
+        if status == "BUILD":
+            row = next(r for r in active if r["id"] == mid)
+            print(f"{mid}\tbuild failed in the parallel run, built again alone")
+            results[index] = run_one(row, args.build)
     failed = 0
     for mid, status, detail in results:
         note = ""
