@@ -145,6 +145,7 @@ def run_one(row, build):
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
+        shutil.rmtree(work)
         return row["id"], "GONE", "line no longer matches the table"
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"

@@ -83,8 +83,9 @@ synth_time=$(($(date +%s) - start))
 [ -s "$outdir/netlist.v" ] || fail "no netlist"
 
 # STATIC TIMING
-# The clock, port delays and reset exception are those of syn/constraint.sdc. Plain repair_design inserts no buffer before
-# placement here, so high-fanout nets get gain-based buffering instead.
+# The clock, port delays and reset exception are those of syn/constraint.sdc. Plain
+# repair_design inserts no buffer before placement here, so high-fanout nets get gain-based
+# buffering instead.
 lef=$flow/platforms/asap7/lef
 macro_lefs=""
 for m in $macros; do macro_lefs="$macro_lefs $lef/$m.lef"; done
