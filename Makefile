@@ -84,9 +84,8 @@ model:
 	bash scripts/model.sh $(BUILD)/model
 
 # MUTANTS
-# Units whose own tests pass; their rows of dv/mutants/mutants.tsv run in CI. M42 of fix
-# survives every test and its eqy proof leaves one partition open, so fix stays out.
-MUTANT_UNITS ?= common,rx,msg,arb,csr,era,kes,req,gap,syn,hold
+# Units whose own tests pass; their rows of dv/mutants/mutants.tsv run in CI.
+MUTANT_UNITS ?= common,rx,msg,arb,csr,era,kes,req,gap,syn,hold,fix
 mutants:
 	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --build $(abspath $(BUILD))/mutants
 

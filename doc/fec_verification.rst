@@ -362,12 +362,11 @@ line, never in the product) and run against the new tests.
      - A per-slot generation bit held instead of toggled
      - survives ``fix_slot_reuse``, ``fix_slot_reuse_abandon``, ``fix_slot_reuse_queued``,
        ``fix_slot_reuse_slow``, ``fix_sus_preempt``, ``fix_random``, ``fix_skip``,
-       ``fix_extra_weights``, ``fix_chan_clear`` and the three ``fec_first_beat`` tests, at
-       the row's line of the committed file and at both lines of the working-tree file that
-       hold its text. The designer holds it equivalent (a read-ahead that compares the bit
-       is flushed whenever a slot changes position). ``fix_sched.eqy`` proves all but the
-       read-ahead flush partition, and ``fix_gen.sby`` proves on the design and on the
-       mutant that the generation compare never decides a flush.
+       ``fix_extra_weights``, ``fix_chan_clear`` and the three ``fec_first_beat`` tests.
+       It is equivalent, because a read-ahead that compares the bit is
+       flushed whenever a slot changes position. ``fix_sched.eqy`` proves it equivalent
+       with eqy from reset, and ``fix_gen.sby`` proves on the design and on the mutant
+       that the generation compare never decides a flush.
 
 Top-level hook
 --------------

@@ -63,9 +63,15 @@ Each slot also has a generation bit that toggles when it starts a position, and 
 read-ahead flushes when the bit it was started with differs from its slot's. This
 compare never decides a flush on its own, because a slot's position valid is low for at
 least one cycle between two positions and the read-ahead flushes in that cycle. We keep
-the bit as a second guard. ``dv/mutants/eqy/fix_gen.sby`` proves with PDR, on the design
-and on its mutant M42 (the bit held), that the compare never decides a flush. The bit
-feeds nothing else, so the mutant is equivalent.
+the bit as a second guard. Mutant M42 holds the bit on a start from the weight store and
+is equivalent at the ports:
+
+* ``dv/mutants/eqy/fix_sched.eqy`` proves hfh_fix_sched and its mutant equivalent with
+  eqy from reset. The flush partition gets the gold logic of the position valid bits and
+  of the start terms, so that a start can toggle the bit only while the slot has no
+  position, and it is proved with PDR.
+* ``dv/mutants/eqy/fix_gen.sby`` proves with PDR, on the design and on the mutant, that
+  the compare never decides a flush.
 
 Check and release
 -----------------

@@ -193,10 +193,7 @@ prep -flatten -top fix_start
 # The generation bits differ between the designs, and the read-ahead's active bit, slot and
 # generation are what relates them, so all of them stay unmatched and are proved together
 # in the partitions that read them. So does the inner reset, or it would be a free input
-# that never starts the flops in reset. The invariant also needs the same-cycle link
-# between a position start and the read-ahead target (both read the slot's position
-# valid), so the start, bypass and target terms stay unmatched too. As cut points they
-# would be free inputs, and the flush partition then fails with a spurious difference.
+# that never starts the flops in reset. The bypass and target terms stay unmatched too.
 [match fix_start]
 gold-nomatch reset_done
 gold-nomatch u_sched*rst_n
@@ -205,20 +202,32 @@ gold-nomatch u_sched.ahead_slot
 gold-nomatch u_sched.ahead_target
 gold-nomatch u_sched.cand_*
 gold-nomatch u_sched.bypass*
-gold-nomatch u_sched.start_*
-gold-nomatch u_sched.u_load.start_*
 gold-nomatch u_sched.u_ahead.gen
 gold-nomatch u_sched.u_ahead.target_*
 gold-nomatch u_sched.u_ahead.start
 gold-nomatch u_sched.u_ahead.active
 gold-nomatch u_sched.u_ahead.ahead_slot
 
+# The flush partition needs the position valid bits as state and the start terms that read
+# them, because a slot starts a position only while its valid bit is low. As cut points they
+# would be free inputs, and a start could then toggle the generation of a position in
+# progress. The start terms feed the weight store box, so they stay matched, and their gold
+# logic is added to the flush partition instead.
+[partition fix_start]
+amend u_sched.pos_valid u_sched.u_ahead.flush
+amend u_sched.start_valid u_sched.u_ahead.flush
+amend u_sched.start_slot u_sched.u_ahead.flush
+amend u_sched.u_load.start_valid u_sched.u_ahead.flush
+amend u_sched.u_load.start_slot u_sched.u_ahead.flush
+
 [strategy sat]
 use sat
 depth 10
 
-# Partitions that k-induction cannot close go to PDR, which needs no depth. The invariant
-# they need is that an active read-ahead's generation equals the generation of its slot.
+# Partitions that k-induction cannot close go to PDR, which needs no depth. The flush
+# partition goes there directly. Its invariant is that an active read-ahead whose slot
+# still has its position valid holds the generation of that slot.
 [strategy pdr]
 use sby
 engine abc pdr
+pin fix_start.u_sched.u_ahead.flush
