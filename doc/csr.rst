@@ -8,15 +8,29 @@ interrupt status, and it sequences the datapath and channel resets. The register
 the reset behaviour seen by software are in the interface specification (Register map,
 Resets). This note covers how the unit meets them.
 
-The unit is split in four modules:
+The unit is split over six modules, and ``rtl/csr/hfh_csr.f`` lists their files in compile
+order.
 
-* ``hfh_csr`` holds the APB logic, the read multiplexer, the control registers, the
-  tables, the profiles, the time counter, the interrupts and both reset sequencers.
-* ``hfh_csr_settings`` holds the settings of the gap, FEC, hold and request units
-  (0x0030 to 0x00BC) and their read multiplexer.
-* ``hfh_csr_stale`` holds the stale-channel detector.
-* ``hfh_csr_counters`` holds the 56 receiver counters, the 13 block counters and the 14
-  FEC, hold, gap and request counters with their read port.
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``hfh_csr``
+     - APB decode and response, the read multiplexer, the control registers, the
+       interrupts and both reset sequencers.
+   * - ``hfh_csr_tables``
+     - Channel tables, channel configuration and venue profiles, with their reads.
+   * - ``hfh_csr_time``
+     - Time counter, ``TIME_INC`` and the latched high word.
+   * - ``hfh_csr_settings``
+     - Settings of the gap, FEC, hold and request units (0x0030 to 0x00BC) and their
+       read multiplexer.
+   * - ``hfh_csr_stale``
+     - Stale-channel detector.
+   * - ``hfh_csr_counters``
+     - The 56 receiver counters, the 13 block counters and the 14 FEC, hold, gap and
+       request counters with their read port.
 
 Ports
 -----

@@ -39,8 +39,9 @@ ranges below a released one and the old session's ranges.
    * - ``rng_force_valid`` ``rng_force_channel``
      - in
      - 1, 6
-     - Release the channel's oldest real range (hold overflow or a fifth range). See
-       `Range events`_ for how a force is ordered with the events.
+     - Release the channel's oldest real range (hold overflow, a fifth range, or a held
+       packet far ahead of E). See `Range events`_ for how a force is ordered with the
+       events.
    * - ``fec_busy``
      - in
      - 64
@@ -144,11 +145,11 @@ A real range goes through these states:
    * - Skew
      - The skew window (``SKEW_WINDOW``) has passed. This is the declaration.
      - Released, if the hold timeout has passed. FEC wait, if the channel has ``FEC_EN``
-       set, ``fec_busy`` is high and no FEC failure of the channel is pending.
+       set, ``fec_busy`` is high and no FEC failure report applies to the range.
        Requested, otherwise.
    * - FEC wait
-     - ``FEC_WAIT`` has passed since the declaration, or a FEC failure of the channel
-       is reported.
+     - ``FEC_WAIT`` has passed since the declaration, or a FEC failure report applies
+       to the range.
      - Requested.
    * - Requested
      - ``REQ_RETRY`` has passed since the last request transferred on ``gap_req``.
@@ -186,10 +187,36 @@ at the port (behind other channels or the rate limit) still gets the whole
 start at once, so the transfer is a fixed 2 cycles ahead of the first beat (3 for a
 retry) when ``m_req_tready`` is high.
 
-A FEC failure report makes every range of the channel in FEC wait leave for the
-requested state at its next scan, and a range of the channel declared in that time skips
-FEC wait. The report stays in effect for two full scans of the channel, between 256 and
-512 cycles.
+A FEC failure report names only the channel, so it acts on the channel's ranges in two
+ways:
+
+* Every range of the channel that is real when the report arrives is marked until it
+  closes. A marked range in FEC wait leaves for the requested state at its next scan, and
+  a marked range in the skew state skips FEC wait at its declaration, however long
+  ``SKEW_WINDOW`` is. The mark is applied three cycles after ``fec_fail_valid``, after
+  the event of its own cycle, so a range whose ``HFH_RNG_REAL`` is given up to and
+  including the cycle of the report is marked.
+* For 257 to 512 cycles from the cycle after the report (until slot 3 of the channel has
+  been decided twice), every range of the channel that is declared also skips FEC wait.
+  This covers a packet that failed before its range became real, which happens when
+  parity completes a block ahead of the next data packet. A further report starts the
+  count again.
+
+Neither rule changes what is delivered or in which order, only when a range is
+requested:
+
+* A range of another block of the channel that is marked, or declared in the count, is
+  requested although FEC may still rebuild it. If FEC fills it first, the reply is late
+  (``REPLIES_LATE``) and is discarded.
+* A range that became real after a report and is declared after the count has run out
+  does not see the report. It waits for FEC as if no report had come, at most
+  ``FEC_WAIT`` + 260 cycles after its declaration, which is the limit of the
+  specification for every range on a channel with a block in flight.
+
+The hold unit also forces releases through ``rng_force`` when a held packet lies a
+quarter of the sequence space or more ahead of E (see Hold ordering, Segments and
+ranges). The gap unit treats it like any force, so the range is released with
+``HFH_REL_OVERFLOW`` and several ranges need one force each.
 
 Timing
 ------
@@ -222,9 +249,31 @@ deadline is never mistaken for one in the past while it is armed.
 Implementation
 --------------
 
-The unit is ``hfh_gap`` (events, scan, slot state, forced release), ``hfh_gap_port``
-(request and release ports, bounds RAM) and the round-robin picker ``hfh_gap_pick``. Its
-constants are in ``rtl/include/hfh_gap_defs.vh``.
+The unit is split over six modules. Its constants and the slot state tests shared by the
+modules are in ``rtl/include/hfh_gap_defs.vh``, and ``rtl/gap/hfh_gap.f`` lists the files
+in compile order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``hfh_gap``
+     - Cycle counter, slot state, pending flags, age order, FEC failure counts and
+       marks, the request decision probes and the wiring of the modules below.
+   * - ``hfh_gap_event``
+     - Range event pipeline, the effect of each event on its slot, and the closes still
+       in flight that the ports look at.
+   * - ``hfh_gap_scan``
+     - Deadline RAMs, scan pipeline and the decision for the scanned slot.
+   * - ``hfh_gap_force``
+     - Force pipeline and the search for the channel's oldest real slot.
+   * - ``hfh_gap_port``
+     - Request and release ports with the bounds RAM.
+   * - ``hfh_gap_pick``
+     - Round-robin pick of one slot of 256.
+
+The datapath works as follows:
 
 * The event pipeline registers an event, forms the span ``end - first`` and the two
   deadlines in the second stage, and masks the span to the profile's sequence width,
@@ -239,8 +288,9 @@ constants are in ``rtl/include/hfh_gap_defs.vh``.
   transfer of the slot while it is in the scan cancels the decision, so a decision never
   uses deadlines older than the slot state. The slot is then decided again 256 cycles
   later.
-* Slot state (3 bits), the pending request, retry and release-sent flags, the age order
-  (16 bits per channel) and the FEC failure count (2 bits per channel) are flops.
+* Slot state (3 bits), the pending request, retry and release-sent flags, the FEC
+  failure mark, the age order (16 bits per channel) and the FEC failure count (2 bits per
+  channel) are flops.
 * The request port picks a pending slot and reads its bounds in the same cycle, and
   offers them in the next. A bounds write to the slot in the pick cycle, or an update
   while it is offered, makes the port read them again. A close on ``rng_*`` or in the
@@ -253,8 +303,9 @@ constants are in ``rtl/include/hfh_gap_defs.vh``.
 Datapath clear and reset
 ------------------------
 
-``clear`` and ``rst_n`` return every slot to free and drop every pending request and
-release in one cycle. The RAM contents are not cleared, because no state refers to them.
+``clear`` and ``rst_n`` return every slot to free and drop every pending request,
+pending release, FEC failure count and FEC failure mark in one cycle. A failure report
+or force still in its three stages is dropped as well. The RAM contents are not cleared, because no state refers to them.
 
 Verification
 ------------
@@ -264,7 +315,8 @@ every instance and asserts the range protocol seen on ``rng_*`` (no open of a us
 no update or real of a free one), that only a real range that is still open is requested
 or released, that a waiting request or release keeps its slot and fields, that no
 request asks for 0 messages, that pending requests and sent releases belong to slots
-in the matching state, and that no range stays in the skew state longer than
+in the matching state, that a FEC failure mark belongs to a real range, and that no
+range stays in the skew state longer than
 ``SKEW_WINDOW`` + 260 cycles.
 
 ``dv/unit/req`` holds a designer smoke test of ``hfh_gap`` driving ``hfh_req`` with a

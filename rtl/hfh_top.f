@@ -23,13 +23,8 @@ rtl/arb/hfh_arb.v
 -f rtl/msg/hfh_msg.f
 -f rtl/hold/hfh_hold_store.f
 -f rtl/hold/hfh_hold.f
-rtl/csr/hfh_csr_counters.v
-rtl/csr/hfh_csr_settings.v
-rtl/csr/hfh_csr_stale.v
-rtl/csr/hfh_csr.v
-rtl/gap/hfh_gap_pick.v
-rtl/gap/hfh_gap_port.v
-rtl/gap/hfh_gap.v
+-f rtl/csr/hfh_csr.f
+-f rtl/gap/hfh_gap.f
 rtl/req/hfh_req_table.v
 rtl/req/hfh_req.v
 rtl/top/hfh_top.v

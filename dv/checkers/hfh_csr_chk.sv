@@ -218,7 +218,7 @@ bind hfh_csr hfh_csr_chk u_hfh_csr_chk (
     .msg_idle          (msg_idle),
     .req_idle          (req_idle),
     .wr_time_hi        (wr_time_hi),
-    .time_inc_q        (time_inc_q),
+    .time_inc_q        (time_inc),
     .irq_status_q      (irq_status_q),
     .irq_enable_q      (irq_enable_q),
     .csr_stale_timeout (stale_timeout),

@@ -23,6 +23,7 @@ module hfh_gap_chk (
     input logic [767:0] state_q,
     input logic [255:0] req_pending_q,
     input logic [255:0] rel_sent_q,
+    input logic [255:0] fail_mark_q,
     input logic [ 15:0] csr_skew_window
 );
 
@@ -30,6 +31,7 @@ module hfh_gap_chk (
   localparam logic [1:0] REAL = 2'd1;
   localparam logic [1:0] UPDATE = 2'd2;
   localparam logic [1:0] CLOSE = 2'd3;
+  localparam logic [2:0] ST_SKEW = 3'd2;
   localparam logic [2:0] ST_REQ = 3'd4;
 
   // SLOTS AS SEEN ON RNG
@@ -123,16 +125,20 @@ module hfh_gap_chk (
   else $error("%m: release reason %0d", gap_rel_reason);
 
   // SLOT INVARIANTS
-  // A pending request belongs to a requested slot, and a sent release to a released one.
+  // A pending request belongs to a requested slot, a sent release to a released one,
+  // and a FEC failure mark to a real one.
   logic pending_ok;
   logic sent_ok;
+  logic mark_ok;
 
   always_comb begin
     pending_ok = 1'b1;
     sent_ok    = 1'b1;
+    mark_ok    = 1'b1;
     for (int i = 0; i < 256; i++) begin
       if (req_pending_q[i] && state_q[i*3+:3] != ST_REQ) pending_ok = 1'b0;
       if (rel_sent_q[i] && state_q[i*3+:3] < 3'd5) sent_ok = 1'b0;
+      if (fail_mark_q[i] && state_q[i*3+:3] < ST_SKEW) mark_ok = 1'b0;
     end
   end
 
@@ -144,11 +150,14 @@ module hfh_gap_chk (
   assert property (@(posedge clk) disable iff (!rst_n) sent_ok)
   else $error("%m: release sent on a slot that is not released");
 
+  a_mark_state :
+  assert property (@(posedge clk) disable iff (!rst_n) mark_ok)
+  else $error("%m: FEC failure mark on a slot that is not real");
+
   // PROGRESS
   // A real range is declared at most 260 cycles after its skew window, counted from
   // the cycle its state became skew. The bound uses the present SKEW_WINDOW, so a
   // test that shortens it while ranges wait must not rely on this check.
-  localparam logic [2:0] ST_SKEW = 3'd2;
   localparam int LATE = 260;
   int   skew_cycles[256];
   logic skew_ok;
@@ -208,5 +217,6 @@ bind hfh_gap hfh_gap_chk u_hfh_gap_chk (
     .state_q        (state_q),
     .req_pending_q  (req_pending_q),
     .rel_sent_q     (rel_sent_q),
+    .fail_mark_q    (fail_mark_q),
     .csr_skew_window(csr_skew_window)
 );

@@ -59,7 +59,6 @@ module hfh_csr (
   `include "hfh_regs.vh"
 
   localparam TBL_ENTRIES = HFH_LINES * HFH_CHANNELS;
-  localparam TBL_IDX_W = HFH_LINE_W + HFH_CH_W;
   localparam ADDR_W = 32;
   localparam PORT_W = 16;
   localparam WORD_W = 32;
@@ -126,97 +125,10 @@ module hfh_csr (
   input wire msg_idle;
   input wire req_idle;
 
-  // PROFILE PACKING
-  function [HFH_PROF_W-1:0] prof_write;
-    input [HFH_PROF_W-1:0] prof;
-    input [2:0] field;
-    input [WORD_W-1:0] data;
-    begin
-      prof_write = prof;
-      case (field)
-        3'd0: begin
-          prof_write[HFH_PF_SESS_OFF+:8] = data[HFH_PROF_OFF_LSB+:8];
-          prof_write[HFH_PF_SESS_W+:4]   = data[HFH_PROF_WIDTH_LSB+:4];
-        end
-        3'd1: begin
-          prof_write[HFH_PF_SEQ_OFF+:8] = data[HFH_PROF_OFF_LSB+:8];
-          prof_write[HFH_PF_SEQ_W+:4]   = data[HFH_PROF_WIDTH_LSB+:4];
-          prof_write[HFH_PF_SEQ_LE]     = data[HFH_PROF_LE];
-        end
-        3'd2: begin
-          prof_write[HFH_PF_CNT_OFF+:8] = data[HFH_PROF_OFF_LSB+:8];
-          prof_write[HFH_PF_CNT_W+:2]   = data[HFH_PROF_WIDTH_LSB+:2];
-          prof_write[HFH_PF_CNT_LE]     = data[HFH_PROF_LE];
-        end
-        3'd3: begin
-          prof_write[HFH_PF_MSG_OFF+:8] = data[HFH_PROF_OFF_LSB+:8];
-          prof_write[HFH_PF_LEN_W+:2]   = data[HFH_PROF_WIDTH_LSB+:2];
-          prof_write[HFH_PF_LEN_LE]     = data[HFH_PROF_LE];
-          prof_write[HFH_PF_LEN_INCL]   = data[HFH_PROF_LEN_INCL];
-        end
-        3'd4: begin
-          prof_write[HFH_PF_EOS_VAL+:16] = data[HFH_PROF_EOS_VAL_LSB+:16];
-          prof_write[HFH_PF_EOS_EN]      = data[HFH_PROF_EOS_EN];
-        end
-        default: ;
-      endcase
-    end
-  endfunction
-
-  function [WORD_W-1:0] prof_read;
-    input [HFH_PROF_W-1:0] prof;
-    input [2:0] field;
-    begin
-      prof_read = {WORD_W{1'b0}};
-      case (field)
-        3'd0: begin
-          prof_read[HFH_PROF_OFF_LSB+:8]   = prof[HFH_PF_SESS_OFF+:8];
-          prof_read[HFH_PROF_WIDTH_LSB+:4] = prof[HFH_PF_SESS_W+:4];
-        end
-        3'd1: begin
-          prof_read[HFH_PROF_OFF_LSB+:8]   = prof[HFH_PF_SEQ_OFF+:8];
-          prof_read[HFH_PROF_WIDTH_LSB+:4] = prof[HFH_PF_SEQ_W+:4];
-          prof_read[HFH_PROF_LE]           = prof[HFH_PF_SEQ_LE];
-        end
-        3'd2: begin
-          prof_read[HFH_PROF_OFF_LSB+:8]   = prof[HFH_PF_CNT_OFF+:8];
-          prof_read[HFH_PROF_WIDTH_LSB+:2] = prof[HFH_PF_CNT_W+:2];
-          prof_read[HFH_PROF_LE]           = prof[HFH_PF_CNT_LE];
-        end
-        3'd3: begin
-          prof_read[HFH_PROF_OFF_LSB+:8]   = prof[HFH_PF_MSG_OFF+:8];
-          prof_read[HFH_PROF_WIDTH_LSB+:2] = prof[HFH_PF_LEN_W+:2];
-          prof_read[HFH_PROF_LE]           = prof[HFH_PF_LEN_LE];
-          prof_read[HFH_PROF_LEN_INCL]     = prof[HFH_PF_LEN_INCL];
-        end
-        3'd4: begin
-          prof_read[HFH_PROF_EOS_VAL_LSB+:16] = prof[HFH_PF_EOS_VAL+:16];
-          prof_read[HFH_PROF_EOS_EN]          = prof[HFH_PF_EOS_EN];
-        end
-        default: ;
-      endcase
-    end
-  endfunction
-
-  function [HFH_PROF_W-1:0] prof_reset;
-    input integer unused_arg;
-    begin
-      prof_reset = {HFH_PROF_W{1'b0}};
-      prof_reset = prof_write(prof_reset, 3'd0, HFH_RST_PROF_SESSION);
-      prof_reset = prof_write(prof_reset, 3'd1, HFH_RST_PROF_SEQ);
-      prof_reset = prof_write(prof_reset, 3'd2, HFH_RST_PROF_COUNT);
-      prof_reset = prof_write(prof_reset, 3'd3, HFH_RST_PROF_MSG);
-      prof_reset = prof_write(prof_reset, 3'd4, HFH_RST_PROF_EOS);
-    end
-  endfunction
-
-  localparam [HFH_PROF_W-1:0] PROF_RESET = prof_reset(0);
-
   // ADDRESS DECODE
   // Decoded in the setup phase from PADDR and registered for the access phase.
   wire [3:0] reg_word = paddr[5:2];  // control block word
   wire       unused_byte_lane = &{1'b0, paddr[1:0]};  // bits 1:0 are ignored
-  wire [5:0] cfg_channel = paddr[7:2];  // CHAN_CFG channel
   wire       hit_control;
   wire       settings_rd_hit;
   wire       hit_settings;
@@ -361,41 +273,23 @@ module hfh_csr (
   end
 
   // TIME COUNTER
-  // The upper word is a carry-select increment, so the 64-bit add costs one
-  // 32-bit adder delay.
-  reg [WORD_W-1:0] time_inc_q;
-  reg [HFH_TS_W-1:0] time_q;
-  reg [WORD_W-1:0] time_lo_load_q;
-  reg [WORD_W-1:0] time_hi_latch_q;
-  wire [WORD_W:0] time_lo_sum = {1'b0, time_q[WORD_W-1:0]} + {1'b0, time_inc_q};
-  wire [WORD_W-1:0] time_hi_inc = time_q[HFH_TS_W-1:WORD_W] + 1'b1;
+  wire [WORD_W-1:0] time_inc;
+  wire [WORD_W-1:0] time_hi_latch;
   wire rd_time_lo = apb_setup & ~pwrite & hit_control & (reg_word == HFH_REG_TIME_LO[5:2]);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      time_inc_q      <= HFH_TIME_INC_RESET;
-      time_q          <= {HFH_TS_W{1'b0}};
-      time_lo_load_q  <= {WORD_W{1'b0}};
-      time_hi_latch_q <= {WORD_W{1'b0}};
-    end else begin
-      if (wr_time_inc) begin
-        time_inc_q <= pwdata;
-      end
-      if (wr_time_lo) begin
-        time_lo_load_q <= pwdata;
-      end
-      if (wr_time_hi) begin
-        time_q <= {pwdata, time_lo_load_q};
-      end else begin
-        time_q <= {
-          time_lo_sum[WORD_W] ? time_hi_inc : time_q[HFH_TS_W-1:WORD_W], time_lo_sum[WORD_W-1:0]
-        };
-      end
-      if (rd_time_lo) begin
-        time_hi_latch_q <= time_q[HFH_TS_W-1:WORD_W];
-      end
-    end
-  end
+  hfh_csr_time u_time (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wr_time_inc  (wr_time_inc),
+      .wr_time_lo   (wr_time_lo),
+      .wr_time_hi   (wr_time_hi),
+      .wr_data      (pwdata),
+      .rd_time_lo   (rd_time_lo),
+      .time_inc     (time_inc),
+      .time_count   (csr_time),
+      .time_hi_latch(time_hi_latch)
+  );
+
 
   // SETTINGS AND STALE CHANNELS
   wire [HFH_STALE_TIMEOUT_W-1:0] stale_timeout;
@@ -488,66 +382,28 @@ module hfh_csr (
     end
   end
 
-  // CHANNEL CONFIGURATION
-  reg [HFH_CHANNELS*HFH_PROF_IDX_W-1:0] chan_prof_q;
-  reg [               HFH_CHANNELS-1:0] chan_fec_q;
+  // TABLES AND PROFILES
+  wire [WORD_W-1:0] tables_rd_data;
 
-  genvar gi;
-  generate
-    for (gi = 0; gi < HFH_CHANNELS; gi = gi + 1) begin : g_chan
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          chan_prof_q[gi*HFH_PROF_IDX_W+:HFH_PROF_IDX_W] <= {HFH_PROF_IDX_W{1'b0}};
-          chan_fec_q[gi]                                 <= 1'b0;
-        end else if (wr_chan_cfg && (addr_q[5:0] == gi)) begin
-          chan_prof_q[gi*HFH_PROF_IDX_W+:HFH_PROF_IDX_W] <=
-              pwdata[HFH_CHAN_CFG_PROF_LSB+:HFH_PROF_IDX_W];
-          chan_fec_q[gi] <= pwdata[HFH_CHAN_CFG_FEC_EN];
-        end
-      end
-    end
-  endgenerate
-
-  // PROFILES
-  reg [HFH_PROFILES*HFH_PROF_W-1:0] prof_q;
-
-  generate
-    for (gi = 0; gi < HFH_PROFILES; gi = gi + 1) begin : g_prof
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          prof_q[gi*HFH_PROF_W+:HFH_PROF_W] <= PROF_RESET;
-        end else if (wr_prof && (addr_q[5:3] == gi)) begin
-          prof_q[gi*HFH_PROF_W+:HFH_PROF_W] <=
-              prof_write(prof_q[gi*HFH_PROF_W+:HFH_PROF_W], addr_q[2:0], pwdata);
-        end
-      end
-    end
-  endgenerate
-
-  // CHANNEL TABLES
-  reg  [TBL_ENTRIES*ADDR_W-1:0] tbl_addr_q;
-  reg  [TBL_ENTRIES*PORT_W-1:0] tbl_port_q;
-  reg  [       TBL_ENTRIES-1:0] tbl_valid_q;
-  wire [         TBL_IDX_W-1:0] tbl_wr_index = {addr_q[8:7], addr_q[6:1]};
-
-  generate
-    for (gi = 0; gi < TBL_ENTRIES; gi = gi + 1) begin : g_tbl
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          tbl_addr_q[gi*ADDR_W+:ADDR_W] <= {ADDR_W{1'b0}};
-          tbl_port_q[gi*PORT_W+:PORT_W] <= {PORT_W{1'b0}};
-          tbl_valid_q[gi]               <= 1'b0;
-        end else if (wr_tbl && (tbl_wr_index == gi)) begin
-          if (addr_q[0]) begin
-            tbl_port_q[gi*PORT_W+:PORT_W] <= pwdata[HFH_TBL_PORT_LSB+:PORT_W];
-            tbl_valid_q[gi]               <= pwdata[HFH_TBL_VALID];
-          end else begin
-            tbl_addr_q[gi*ADDR_W+:ADDR_W] <= pwdata;
-          end
-        end
-      end
-    end
-  endgenerate
+  hfh_csr_tables u_tables (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wr_chan_cfg  (wr_chan_cfg),
+      .wr_prof      (wr_prof),
+      .wr_tbl       (wr_tbl),
+      .wr_addr      (addr_q),
+      .wr_data      (pwdata),
+      .rd_addr      ({paddr[11:10], paddr[8:2]}),
+      .rd_chan_cfg  (hit_chan_cfg),
+      .rd_prof      (hit_prof),
+      .rd_data      (tables_rd_data),
+      .csr_tbl_addr (csr_tbl_addr),
+      .csr_tbl_port (csr_tbl_port),
+      .csr_tbl_valid(csr_tbl_valid),
+      .csr_chan_prof(csr_chan_prof),
+      .csr_chan_fec (csr_chan_fec),
+      .csr_prof     (csr_prof)
+  );
 
   // COUNTERS
   wire [WORD_W-1:0] count_rd_data;
@@ -567,8 +423,7 @@ module hfh_csr (
   );
 
   // READ MUX
-  wire [TBL_IDX_W-1:0] tbl_rd_index = {paddr[11:10], paddr[8:3]};
-  reg  [WORD_W-1:0]    rd_data;
+  reg [WORD_W-1:0] rd_data;
 
   always @* begin
     rd_data = {WORD_W{1'b0}};
@@ -589,26 +444,15 @@ module hfh_csr (
           rd_data[HFH_CHAN_RESET_CH_LSB+:HFH_CH_W] = chan_rst_channel_q;
           rd_data[HFH_CHAN_RESET_GO]               = chan_busy;
         end
-        HFH_REG_TIME_INC[5:2]:   rd_data = time_inc_q;
-        HFH_REG_TIME_LO[5:2]:    rd_data = time_q[WORD_W-1:0];
-        HFH_REG_TIME_HI[5:2]:    rd_data = time_hi_latch_q;
+        HFH_REG_TIME_INC[5:2]:   rd_data = time_inc;
+        HFH_REG_TIME_LO[5:2]:    rd_data = csr_time[WORD_W-1:0];
+        HFH_REG_TIME_HI[5:2]:    rd_data = time_hi_latch;
         HFH_REG_IRQ_STATUS[5:2]: rd_data[HFH_IRQ_N-1:0] = irq_status_q;
         HFH_REG_IRQ_ENABLE[5:2]: rd_data[HFH_IRQ_N-1:0] = irq_enable_q;
         default:                 rd_data = {WORD_W{1'b0}};
       endcase
-    end else if (hit_chan_cfg) begin
-      rd_data[HFH_CHAN_CFG_PROF_LSB+:HFH_PROF_IDX_W] =
-          chan_prof_q[cfg_channel*HFH_PROF_IDX_W+:HFH_PROF_IDX_W];
-      rd_data[HFH_CHAN_CFG_FEC_EN] = chan_fec_q[cfg_channel];
-    end else if (hit_prof) begin
-      rd_data = prof_read(prof_q[paddr[7:5]*HFH_PROF_W+:HFH_PROF_W], paddr[4:2]);
-    end else if (hit_tbl) begin
-      if (paddr[2]) begin
-        rd_data[HFH_TBL_PORT_LSB+:PORT_W] = tbl_port_q[tbl_rd_index*PORT_W+:PORT_W];
-        rd_data[HFH_TBL_VALID]            = tbl_valid_q[tbl_rd_index];
-      end else begin
-        rd_data = tbl_addr_q[tbl_rd_index*ADDR_W+:ADDR_W];
-      end
+    end else if (hit_chan_cfg || hit_prof || hit_tbl) begin
+      rd_data = tables_rd_data;
     end else if (hit_settings) begin
       rd_data = settings_rd_data;
     end else if (hit_line_cnt || hit_block_cnt || hit_fx_cnt) begin
@@ -684,13 +528,6 @@ module hfh_csr (
   assign csr_enable           = enable_q;
   assign csr_clear            = dp_state_q[1];
   assign csr_quiesce          = dp_state_q[0];
-  assign csr_tbl_addr         = tbl_addr_q;
-  assign csr_tbl_port         = tbl_port_q;
-  assign csr_tbl_valid        = tbl_valid_q;
-  assign csr_chan_prof        = chan_prof_q;
-  assign csr_chan_fec         = chan_fec_q;
-  assign csr_prof             = prof_q;
-  assign csr_time             = time_q;
   assign csr_chan_rst_valid   = chan_rst_valid_q;
   assign csr_chan_rst_channel = chan_rst_channel_q;
   assign csr_stat_channel     = paddr[9:4];

@@ -83,22 +83,7 @@ module hfh_gap (
   input wire [HFH_REQ_RETRY_W-1:0] csr_req_retry;
   input wire [HFH_HOLD_TIMEOUT_W-1:0] csr_hold_timeout;
 
-  // SLOT STATE HELPERS
-  function automatic is_real;
-    input [HFH_GAP_ST_W-1:0] state;
-    begin
-      is_real = (state != HFH_GAP_ST_FREE) && (state != HFH_GAP_ST_OPEN);
-    end
-  endfunction
-
-  function automatic is_released;
-    input [HFH_GAP_ST_W-1:0] state;
-    begin
-      is_released = (state == HFH_GAP_ST_REL_TIMEOUT) || (state == HFH_GAP_ST_REL_RETRIES) ||
-          (state == HFH_GAP_ST_REL_OVERFLOW);
-    end
-  endfunction
-
+  // RELEASE REASON
   function automatic [HFH_REL_W-1:0] release_reason;
     input [HFH_GAP_ST_W-1:0] state;
     begin
@@ -107,17 +92,6 @@ module hfh_gap (
         HFH_GAP_ST_REL_OVERFLOW: release_reason = HFH_REL_OVERFLOW;
         default:                 release_reason = HFH_REL_TIMEOUT;
       endcase
-    end
-  endfunction
-
-  // A deadline has passed when the cycle counter is at or beyond it, modulo 2^26.
-  function automatic expired;
-    input [HFH_GAP_TIME_W-1:0] now;
-    input [HFH_GAP_TIME_W-1:0] deadline;
-    reg [HFH_GAP_TIME_W-1:0] distance;
-    begin
-      distance = now - deadline;
-      expired  = ~distance[HFH_GAP_TIME_W-1];
     end
   endfunction
 
@@ -139,6 +113,8 @@ module hfh_gap (
   reg  [              HFH_GAP_RANGES-1:0] rel_sent_q;
   reg  [HFH_CHANNELS*HFH_GAP_ORDER_W-1:0] older_q;  // [j*4+i]: slot j became real before slot i
   reg  [ HFH_CHANNELS*HFH_GAP_FAIL_W-1:0] fail_q;
+  reg  [              HFH_GAP_RANGES-1:0] fail_mark_q;  // a failure was reported while real
+  wire [                HFH_CHANNELS-1:0] fec_failed;
 
   // Port slots and transfers, used by the scan and the slot state as well
   wire [               HFH_GAP_IDX_W-1:0] req_index;
@@ -147,448 +123,120 @@ module hfh_gap (
   wire                                    rel_done;
 
   // EVENT PIPELINE
-  // Stage 1 registers the event, stage 2 forms the span and the deadlines, and
-  // stage 3 writes the RAMs and the slot state.
-  reg                                     event_valid_e1;
-  reg  [                   HFH_RNG_W-1:0] event_kind_e1;
-  reg  [               HFH_GAP_IDX_W-1:0] event_index_e1;
-  reg  [                   HFH_SEQ_W-1:0] event_first_e1;
-  reg  [                   HFH_SEQ_W-1:0] event_end_e1;
+  wire                                    event_valid_e3;
+  wire [               HFH_GAP_IDX_W-1:0] event_index_e3;
+  wire [                   HFH_SEQ_W-1:0] event_first_e3;
+  wire [                   HFH_CNT_W-1:0] event_count_e3;
+  wire [              HFH_GAP_TIME_W-1:0] event_skew_due_e3;
+  wire [              HFH_GAP_TIME_W-1:0] event_hold_due_e3;
+  wire                                    event_open_e3;
+  wire                                    event_close_e3;
+  wire                                    event_real_e3;
+  wire                                    event_bounds_e3;
+  wire                                    event_moves_e3;
+  wire                                    req_closing;
+  wire                                    rel_closing;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      event_valid_e1 <= 1'b0;
-      event_kind_e1  <= {HFH_RNG_W{1'b0}};
-      event_index_e1 <= {HFH_GAP_IDX_W{1'b0}};
-      event_first_e1 <= {HFH_SEQ_W{1'b0}};
-      event_end_e1   <= {HFH_SEQ_W{1'b0}};
-    end else begin
-      event_valid_e1 <= rng_valid & ~clear;
-      event_kind_e1  <= rng_kind;
-      event_index_e1 <= {rng_channel, rng_slot};
-      event_first_e1 <= rng_first;
-      event_end_e1   <= rng_end;
-    end
-  end
-
-  wire [HFH_CH_W-1:0] event_channel_e1 = event_index_e1[HFH_GAP_IDX_W-1:HFH_SEG_W];
-  wire [HFH_PROF_IDX_W-1:0] event_profile_e1 =
-      csr_chan_prof[event_channel_e1*HFH_PROF_IDX_W+:HFH_PROF_IDX_W];
-  wire [3:0] event_seq_width_e1 = csr_prof[event_profile_e1*HFH_PROF_W+HFH_PF_SEQ_W+:4];
-
-  reg event_valid_e2;
-  reg [HFH_RNG_W-1:0] event_kind_e2;
-  reg [HFH_GAP_IDX_W-1:0] event_index_e2;
-  reg [HFH_SEQ_W-1:0] event_first_e2;
-  reg [HFH_SEQ_W-1:0] event_span_e2;
-  reg [3:0] event_seq_width_e2;
-  reg [HFH_GAP_TIME_W-1:0] event_skew_due_e2;
-  reg [HFH_GAP_TIME_W-1:0] event_hold_due_e2;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      event_valid_e2     <= 1'b0;
-      event_kind_e2      <= {HFH_RNG_W{1'b0}};
-      event_index_e2     <= {HFH_GAP_IDX_W{1'b0}};
-      event_first_e2     <= {HFH_SEQ_W{1'b0}};
-      event_span_e2      <= {HFH_SEQ_W{1'b0}};
-      event_seq_width_e2 <= 4'd0;
-      event_skew_due_e2  <= {HFH_GAP_TIME_W{1'b0}};
-      event_hold_due_e2  <= {HFH_GAP_TIME_W{1'b0}};
-    end else begin
-      event_valid_e2     <= event_valid_e1 & ~clear;
-      event_kind_e2      <= event_kind_e1;
-      event_index_e2     <= event_index_e1;
-      event_first_e2     <= event_first_e1;
-      event_span_e2      <= event_end_e1 - event_first_e1;
-      event_seq_width_e2 <= event_seq_width_e1;
-      event_skew_due_e2  <= now_q + {{HFH_GAP_TIME_W - HFH_SKEW_WINDOW_W{1'b0}}, csr_skew_window};
-      event_hold_due_e2  <= now_q + {{HFH_GAP_TIME_W - HFH_HOLD_TIMEOUT_W{1'b0}}, csr_hold_timeout};
-    end
-  end
-
-  // Span at the profile's sequence width, cut to 65,535 messages
-  reg [HFH_SEQ_W-1:0] span_mask_e2;
-  reg [HFH_SEQ_W-1:0] span_e2;
-  reg [HFH_CNT_W-1:0] count_e2;
-
-  always @* begin
-    if ((event_seq_width_e2 == 4'd0) || (event_seq_width_e2 >= 4'd8)) begin
-      span_mask_e2 = {HFH_SEQ_W{1'b1}};
-    end else begin
-      span_mask_e2 = ~({HFH_SEQ_W{1'b1}} << {event_seq_width_e2[2:0], 3'b000});
-    end
-    span_e2  = event_span_e2 & span_mask_e2;
-    count_e2 = (|span_e2[HFH_SEQ_W-1:HFH_CNT_W]) ? {HFH_CNT_W{1'b1}} : span_e2[HFH_CNT_W-1:0];
-  end
-
-  reg                      event_valid_e3;
-  reg [     HFH_RNG_W-1:0] event_kind_e3;
-  reg [ HFH_GAP_IDX_W-1:0] event_index_e3;
-  reg [     HFH_SEQ_W-1:0] event_first_e3;
-  reg [     HFH_CNT_W-1:0] event_count_e3;
-  reg [HFH_GAP_TIME_W-1:0] event_skew_due_e3;
-  reg [HFH_GAP_TIME_W-1:0] event_hold_due_e3;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      event_valid_e3    <= 1'b0;
-      event_kind_e3     <= {HFH_RNG_W{1'b0}};
-      event_index_e3    <= {HFH_GAP_IDX_W{1'b0}};
-      event_first_e3    <= {HFH_SEQ_W{1'b0}};
-      event_count_e3    <= {HFH_CNT_W{1'b0}};
-      event_skew_due_e3 <= {HFH_GAP_TIME_W{1'b0}};
-      event_hold_due_e3 <= {HFH_GAP_TIME_W{1'b0}};
-    end else begin
-      event_valid_e3    <= event_valid_e2 & ~clear;
-      event_kind_e3     <= event_kind_e2;
-      event_index_e3    <= event_index_e2;
-      event_first_e3    <= event_first_e2;
-      event_count_e3    <= count_e2;
-      event_skew_due_e3 <= event_skew_due_e2;
-      event_hold_due_e3 <= event_hold_due_e2;
-    end
-  end
-
-  wire [HFH_GAP_ST_W-1:0] event_state_e3 = state_q[event_index_e3*HFH_GAP_ST_W+:HFH_GAP_ST_W];
-  wire event_open_e3 = event_valid_e3 && (event_kind_e3 == HFH_RNG_OPEN);
-  wire event_close_e3 = event_valid_e3 && (event_kind_e3 == HFH_RNG_CLOSE);
-  wire event_real_e3 = event_valid_e3 && (event_kind_e3 == HFH_RNG_REAL) &&
-      (event_state_e3 == HFH_GAP_ST_OPEN);
-  wire event_bounds_e3 = event_valid_e3 && (event_kind_e3 != HFH_RNG_CLOSE) &&
-      (event_open_e3 || (event_state_e3 != HFH_GAP_ST_FREE));
-  wire event_moves_e3 = event_open_e3 | event_close_e3 | event_real_e3;
-
-  // RANGE RAMS
-  // Deadlines started by events and deadlines started by the scan sit in separate
-  // RAMs, so each RAM has a single writer. The bounds RAM is in the port module. A
-  // scan read is skipped when the same slot is written, because the macro's read
-  // data is undefined then, and the scan cancels that decision anyway.
-  wire [HFH_GAP_EVENT_W-1:0] due_rdata;
-  wire timer_we;
-  wire [HFH_GAP_IDX_W-1:0] timer_waddr;
-  wire [HFH_GAP_TIMER_W-1:0] timer_wdata;
-  wire [HFH_GAP_TIMER_W-1:0] timer_rdata;
-  reg [HFH_GAP_IDX_W-1:0] scan_q;
-
-  hfh_ram_1r1w #(
-      .WIDTH(HFH_GAP_EVENT_W),
-      .DEPTH(HFH_GAP_RANGES)
-  ) u_event_due (
-      .clk  (clk),
-      .we   (event_real_e3),
-      .waddr(event_index_e3),
-      .wdata({event_hold_due_e3, event_skew_due_e3}),
-      .re   (!(event_real_e3 && (event_index_e3 == scan_q))),
-      .raddr(scan_q),
-      .rdata(due_rdata)
+  hfh_gap_event u_event (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (clear),
+      .rng_valid        (rng_valid),
+      .rng_kind         (rng_kind),
+      .rng_channel      (rng_channel),
+      .rng_slot         (rng_slot),
+      .rng_first        (rng_first),
+      .rng_end          (rng_end),
+      .now              (now_q),
+      .csr_chan_prof    (csr_chan_prof),
+      .csr_prof         (csr_prof),
+      .csr_skew_window  (csr_skew_window),
+      .csr_hold_timeout (csr_hold_timeout),
+      .event_state_e3   (state_q[event_index_e3*HFH_GAP_ST_W+:HFH_GAP_ST_W]),
+      .event_valid_e3   (event_valid_e3),
+      .event_index_e3   (event_index_e3),
+      .event_first_e3   (event_first_e3),
+      .event_count_e3   (event_count_e3),
+      .event_skew_due_e3(event_skew_due_e3),
+      .event_hold_due_e3(event_hold_due_e3),
+      .event_open_e3    (event_open_e3),
+      .event_close_e3   (event_close_e3),
+      .event_real_e3    (event_real_e3),
+      .event_bounds_e3  (event_bounds_e3),
+      .event_moves_e3   (event_moves_e3),
+      .req_index        (req_index),
+      .rel_index        (rel_index),
+      .req_closing      (req_closing),
+      .rel_closing      (rel_closing)
   );
 
-  hfh_ram_1r1w #(
-      .WIDTH(HFH_GAP_TIMER_W),
-      .DEPTH(HFH_GAP_RANGES)
-  ) u_timer (
-      .clk  (clk),
-      .we   (timer_we),
-      .waddr(timer_waddr),
-      .wdata(timer_wdata),
-      .re   (1'b1),
-      .raddr(scan_q),
-      .rdata(timer_rdata)
+  // SCAN
+  wire [HFH_GAP_IDX_W-1:0] scan_index_s2;
+  wire                     scan_live_s2;
+  wire                     scan_release_s2;
+  wire                     decide_state_s2;
+  wire [ HFH_GAP_ST_W-1:0] decide_next_s2;
+  wire                     decide_request_s2;
+  wire                     decide_retry_s2;
+
+  hfh_gap_scan u_scan (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (clear),
+      .now              (now_q),
+      .event_real_e3    (event_real_e3),
+      .event_moves_e3   (event_moves_e3),
+      .event_index_e3   (event_index_e3),
+      .event_skew_due_e3(event_skew_due_e3),
+      .event_hold_due_e3(event_hold_due_e3),
+      .req_done         (req_done),
+      .req_index        (req_index),
+      .state_q          (state_q),
+      .req_pending_q    (req_pending_q),
+      .fec_failed       (fec_failed),
+      .fail_mark_q      (fail_mark_q),
+      .fec_busy         (fec_busy),
+      .csr_chan_fec     (csr_chan_fec),
+      .csr_fec_wait     (csr_fec_wait),
+      .csr_gap_timeout  (csr_gap_timeout),
+      .csr_retry_limit  (csr_retry_limit),
+      .csr_req_retry    (csr_req_retry),
+      .scan_index_s2    (scan_index_s2),
+      .scan_live_s2     (scan_live_s2),
+      .scan_release_s2  (scan_release_s2),
+      .decide_state_s2  (decide_state_s2),
+      .decide_next_s2   (decide_next_s2),
+      .decide_request_s2(decide_request_s2),
+      .decide_retry_s2  (decide_retry_s2)
   );
 
-  // The retry deadline is written when the request transfers on gap_req, so a
-  // request that waited at the port still gets the whole REQ_RETRY.
-  wire [HFH_GAP_TIME_W-1:0] sent_rdata;
-
-  hfh_ram_1r1w #(
-      .WIDTH(HFH_GAP_TIME_W),
-      .DEPTH(HFH_GAP_RANGES)
-  ) u_sent_due (
-      .clk  (clk),
-      .we   (req_done),
-      .waddr(req_index),
-      .wdata(now_q + {{HFH_GAP_TIME_W - HFH_REQ_RETRY_W{1'b0}}, csr_req_retry}),
-      .re   (!(req_done && (req_index == scan_q))),
-      .raddr(scan_q),
-      .rdata(sent_rdata)
-  );
-
-  // SCAN PIPELINE
-  // Stage 0 reads the deadlines of one slot, stage 1 compares them with the cycle
-  // counter, stage 2 decides. A state-changing event or a request transfer of the
-  // slot while it is in the pipeline cancels the decision, because its deadlines
-  // may be out of date.
-  reg scan_kill_s1;
-  reg [HFH_GAP_IDX_W-1:0] scan_index_s1;
-  reg scan_kill_s2;
-  reg [HFH_GAP_IDX_W-1:0] scan_index_s2;
-  reg hold_expired_s2;
-  reg skew_expired_s2;
-  reg phase_expired_s2;
-  reg gap_expired_s2;
-  reg sent_expired_s2;
-  reg [HFH_GAP_TIME_W-1:0] gap_due_s2;
-  reg [HFH_GAP_TRIES_W-1:0] tries_s2;
-  reg [HFH_GAP_TIME_W-1:0] fec_due_s2;
-  reg [HFH_GAP_TIME_W-1:0] timeout_due_s2;
-
-  wire event_hits_scan = (event_moves_e3 && (event_index_e3 == scan_q)) ||
-      (req_done && (req_index == scan_q));
-  wire event_hits_s1 = (event_moves_e3 && (event_index_e3 == scan_index_s1)) ||
-      (req_done && (req_index == scan_index_s1));
-  wire event_hits_s2 = (event_moves_e3 && (event_index_e3 == scan_index_s2)) ||
-      (req_done && (req_index == scan_index_s2));
-
-  wire [HFH_GAP_TIME_W-1:0] skew_due_s1 = due_rdata[HFH_GAP_TIME_W-1:0];
-  wire [HFH_GAP_TIME_W-1:0] hold_due_s1 = due_rdata[HFH_GAP_EVENT_W-1:HFH_GAP_TIME_W];
-  wire [HFH_GAP_TRIES_W-1:0] tries_s1 = timer_rdata[HFH_GAP_TRIES_W-1:0];
-  wire [HFH_GAP_TIME_W-1:0] phase_due_s1 = timer_rdata[HFH_GAP_TRIES_W+:HFH_GAP_TIME_W];
-  wire [HFH_GAP_TIME_W-1:0] gap_due_s1 = timer_rdata[HFH_GAP_TRIES_W+HFH_GAP_TIME_W+:HFH_GAP_TIME_W];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_q           <= {HFH_GAP_IDX_W{1'b0}};
-      scan_kill_s1     <= 1'b1;
-      scan_index_s1    <= {HFH_GAP_IDX_W{1'b0}};
-      scan_kill_s2     <= 1'b1;
-      scan_index_s2    <= {HFH_GAP_IDX_W{1'b0}};
-      hold_expired_s2  <= 1'b0;
-      skew_expired_s2  <= 1'b0;
-      phase_expired_s2 <= 1'b0;
-      gap_expired_s2   <= 1'b0;
-      sent_expired_s2  <= 1'b0;
-      gap_due_s2       <= {HFH_GAP_TIME_W{1'b0}};
-      tries_s2         <= {HFH_GAP_TRIES_W{1'b0}};
-      fec_due_s2       <= {HFH_GAP_TIME_W{1'b0}};
-      timeout_due_s2   <= {HFH_GAP_TIME_W{1'b0}};
-    end else begin
-      scan_q           <= scan_q + 1'b1;
-
-      scan_kill_s1     <= event_hits_scan | clear;
-      scan_index_s1    <= scan_q;
-
-      scan_kill_s2     <= scan_kill_s1 | event_hits_s1 | clear;
-      scan_index_s2    <= scan_index_s1;
-      hold_expired_s2  <= expired(now_q, hold_due_s1);
-      skew_expired_s2  <= expired(now_q, skew_due_s1);
-      phase_expired_s2 <= expired(now_q, phase_due_s1);
-      gap_expired_s2   <= expired(now_q, gap_due_s1);
-      sent_expired_s2  <= expired(now_q, sent_rdata);
-      gap_due_s2       <= gap_due_s1;
-      tries_s2         <= tries_s1;
-      fec_due_s2       <= now_q + {{HFH_GAP_TIME_W - HFH_FEC_WAIT_W{1'b0}}, csr_fec_wait};
-      timeout_due_s2   <= now_q + {{HFH_GAP_TIME_W - HFH_GAP_TIMEOUT_W{1'b0}}, csr_gap_timeout};
-    end
-  end
-
-  // DECISION
   wire [HFH_CH_W-1:0] scan_channel_s2 = scan_index_s2[HFH_GAP_IDX_W-1:HFH_SEG_W];
   wire [HFH_SEG_W-1:0] scan_slot_s2 = scan_index_s2[HFH_SEG_W-1:0];
-  wire [HFH_GAP_ST_W-1:0] scan_state_s2 = state_q[scan_index_s2*HFH_GAP_ST_W+:HFH_GAP_ST_W];
-  wire scan_pending_s2 = req_pending_q[scan_index_s2];
-  wire fec_failed_s2 = |fail_q[scan_channel_s2*HFH_GAP_FAIL_W+:HFH_GAP_FAIL_W];
-  wire fec_wait_s2 = csr_chan_fec[scan_channel_s2] && fec_busy[scan_channel_s2] && !fec_failed_s2;
-  wire scan_live_s2 = !scan_kill_s2 && !event_hits_s2;
-  wire limit_zero = (csr_retry_limit == {HFH_RETRY_LIMIT_W{1'b0}});
-
-  reg decide_state_s2;  // the slot takes decide_next_s2
-  reg [HFH_GAP_ST_W-1:0] decide_next_s2;
-  reg decide_request_s2;
-  reg decide_retry_s2;
-  reg decide_timer_s2;  // write the timer RAM
-  reg [HFH_GAP_TIME_W-1:0] next_phase_due_s2;
-  reg [HFH_GAP_TIME_W-1:0] next_gap_due_s2;
-  reg [HFH_GAP_TRIES_W-1:0] next_tries_s2;
-
-  always @* begin
-    decide_state_s2   = 1'b0;
-    decide_next_s2    = scan_state_s2;
-    decide_request_s2 = 1'b0;
-    decide_retry_s2   = 1'b0;
-    decide_timer_s2   = 1'b0;
-    next_phase_due_s2 = fec_due_s2;
-    next_gap_due_s2   = gap_due_s2;
-    next_tries_s2     = tries_s2;
-
-    case (scan_state_s2)
-      // A range is never released before its declaration except by a force, so the
-      // hold timeout waits for the skew window.
-      HFH_GAP_ST_SKEW: begin
-        if (skew_expired_s2) begin
-          decide_state_s2 = 1'b1;
-          decide_timer_s2 = 1'b1;
-          next_gap_due_s2 = timeout_due_s2;
-          next_tries_s2   = {HFH_GAP_TRIES_W{1'b0}};
-          if (hold_expired_s2) begin
-            decide_next_s2 = HFH_GAP_ST_REL_TIMEOUT;
-          end else if (fec_wait_s2) begin
-            decide_next_s2    = HFH_GAP_ST_FEC;
-            next_phase_due_s2 = fec_due_s2;
-          end else if (limit_zero) begin
-            decide_next_s2 = HFH_GAP_ST_REL_RETRIES;
-          end else begin
-            decide_next_s2    = HFH_GAP_ST_REQ;
-            decide_request_s2 = 1'b1;
-            next_tries_s2     = {{HFH_GAP_TRIES_W - 1{1'b0}}, 1'b1};
-          end
-        end
-      end
-
-      HFH_GAP_ST_FEC: begin
-        if (hold_expired_s2 || gap_expired_s2) begin
-          decide_state_s2 = 1'b1;
-          decide_next_s2  = HFH_GAP_ST_REL_TIMEOUT;
-        end else if (phase_expired_s2 || fec_failed_s2) begin
-          decide_state_s2 = 1'b1;
-          if (limit_zero) begin
-            decide_next_s2 = HFH_GAP_ST_REL_RETRIES;
-          end else begin
-            decide_next_s2    = HFH_GAP_ST_REQ;
-            decide_request_s2 = 1'b1;
-            decide_timer_s2   = 1'b1;
-            next_tries_s2     = {{HFH_GAP_TRIES_W - 1{1'b0}}, 1'b1};
-          end
-        end
-      end
-
-      HFH_GAP_ST_REQ: begin
-        if (hold_expired_s2 || gap_expired_s2) begin
-          decide_state_s2 = 1'b1;
-          decide_next_s2  = HFH_GAP_ST_REL_TIMEOUT;
-        end else if (scan_pending_s2) begin
-          decide_timer_s2 = 1'b0;
-        end else if (sent_expired_s2 && ({1'b0, tries_s2} >= {1'b0, csr_retry_limit})) begin
-          decide_state_s2 = 1'b1;
-          decide_next_s2  = HFH_GAP_ST_REL_RETRIES;
-        end else if (sent_expired_s2) begin
-          decide_request_s2 = 1'b1;
-          decide_retry_s2   = 1'b1;
-          decide_timer_s2   = 1'b1;
-          next_tries_s2     = tries_s2 + 1'b1;
-        end
-      end
-
-      default: ;
-    endcase
-  end
-
-  wire scan_act_s2 = scan_live_s2 && decide_state_s2;
-  wire scan_release_s2 = scan_act_s2 && is_released(decide_next_s2);
-
-  assign timer_we    = scan_live_s2 && decide_timer_s2;
-  assign timer_waddr = scan_index_s2;
-  assign timer_wdata = {next_gap_due_s2, next_phase_due_s2, next_tries_s2};
 
   // FORCED RELEASE
-  // A force runs through three stages like an event, so it meets the event of its own
-  // cycle in stage 3 and sees that event's effect on the slot state and age order. The
-  // oldest real slot of the channel is the one no other real slot is older than.
-  reg                force_valid_f1;
-  reg [HFH_CH_W-1:0] force_channel_f1;
-  reg                force_valid_f2;
-  reg [HFH_CH_W-1:0] force_channel_f2;
-  reg                force_valid_f3;
-  reg [HFH_CH_W-1:0] force_channel_f3;
+  wire force_act_f3;
+  wire [HFH_GAP_IDX_W-1:0] force_index_f3;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      force_valid_f1   <= 1'b0;
-      force_channel_f1 <= {HFH_CH_W{1'b0}};
-      force_valid_f2   <= 1'b0;
-      force_channel_f2 <= {HFH_CH_W{1'b0}};
-      force_valid_f3   <= 1'b0;
-      force_channel_f3 <= {HFH_CH_W{1'b0}};
-    end else begin
-      force_valid_f1   <= rng_force_valid & ~clear;
-      force_channel_f1 <= rng_force_channel;
-      force_valid_f2   <= force_valid_f1 & ~clear;
-      force_channel_f2 <= force_channel_f1;
-      force_valid_f3   <= force_valid_f2 & ~clear;
-      force_channel_f3 <= force_channel_f2;
-    end
-  end
-
-  // Event of stage 3 on the forced channel
-  wire                         force_meets_event = event_valid_e3 &&
-      (event_index_e3[HFH_GAP_IDX_W-1:HFH_SEG_W] == force_channel_f3);
-  wire [HFH_SEG_W-1:0] force_event_slot = event_index_e3[HFH_SEG_W-1:0];
-  wire [HFH_GAP_ORDER_W-1:0] force_older =
-      older_q[force_channel_f3*HFH_GAP_ORDER_W+:HFH_GAP_ORDER_W];
-  wire [HFH_SEGMENTS*HFH_GAP_ST_W-1:0] force_states =
-      state_q[force_channel_f3*HFH_SEGMENTS*HFH_GAP_ST_W+:HFH_SEGMENTS*HFH_GAP_ST_W];
-
-  reg [HFH_SEGMENTS-1:0] force_real;
-  reg [HFH_SEGMENTS-1:0] force_released;
-  reg [HFH_SEGMENTS-1:0] force_becomes_real;
-  reg [HFH_SEGMENTS-1:0] force_oldest;
-  reg [HFH_SEG_W-1:0] force_slot;
-  reg force_found;
-  reg force_older_ji;
-  integer fi;
-  integer fj;
-
-  always @* begin
-    for (fi = 0; fi < HFH_SEGMENTS; fi = fi + 1) begin
-      force_becomes_real[fi] = force_meets_event && event_real_e3 &&
-          (force_event_slot == fi[HFH_SEG_W-1:0]);
-      force_real[fi] = is_real(force_states[fi*HFH_GAP_ST_W+:HFH_GAP_ST_W]);
-      force_released[fi] = is_released(force_states[fi*HFH_GAP_ST_W+:HFH_GAP_ST_W]);
-      if (force_meets_event && (force_event_slot == fi[HFH_SEG_W-1:0]) &&
-          (event_open_e3 || event_close_e3)) begin
-        force_real[fi] = 1'b0;
-      end
-      if (force_becomes_real[fi]) begin
-        force_real[fi] = 1'b1;
-      end
-    end
-    for (fi = 0; fi < HFH_SEGMENTS; fi = fi + 1) begin
-      force_oldest[fi] = force_real[fi];
-      for (fj = 0; fj < HFH_SEGMENTS; fj = fj + 1) begin
-        // A slot that becomes real in this cycle is the youngest of its channel.
-        if (force_becomes_real[fi]) begin
-          force_older_ji = 1'b1;
-        end else if (force_becomes_real[fj]) begin
-          force_older_ji = 1'b0;
-        end else begin
-          force_older_ji = force_older[fj*HFH_SEGMENTS+fi];
-        end
-        if ((fj != fi) && force_real[fj] && force_older_ji) begin
-          force_oldest[fi] = 1'b0;
-        end
-      end
-    end
-    force_found = 1'b0;
-    force_slot  = {HFH_SEG_W{1'b0}};
-    for (fi = HFH_SEGMENTS - 1; fi >= 0; fi = fi - 1) begin
-      if (force_oldest[fi]) begin
-        force_found = 1'b1;
-        force_slot  = fi[HFH_SEG_W-1:0];
-      end
-    end
-  end
-
-  wire [HFH_GAP_IDX_W-1:0] force_index_f3 = {force_channel_f3, force_slot};
-  wire force_act_f3 = force_valid_f3 && force_found && !force_released[force_slot];
-
-  // CLOSES IN FLIGHT
-  // A close reaches the slot state at the end of its third stage, so the ports also
-  // look at the closes still in the event pipeline and never offer a closed range.
-  function automatic closing;
-    input [HFH_GAP_IDX_W-1:0] index;
-    begin
-      closing = (rng_valid && (rng_kind == HFH_RNG_CLOSE) && ({rng_channel, rng_slot} == index)) ||
-          (event_valid_e1 && (event_kind_e1 == HFH_RNG_CLOSE) && (event_index_e1 == index)) ||
-          (event_valid_e2 && (event_kind_e2 == HFH_RNG_CLOSE) && (event_index_e2 == index)) ||
-          (event_close_e3 && (event_index_e3 == index));
-    end
-  endfunction
+  hfh_gap_force u_force (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (clear),
+      .rng_force_valid  (rng_force_valid),
+      .rng_force_channel(rng_force_channel),
+      .event_valid_e3   (event_valid_e3),
+      .event_index_e3   (event_index_e3),
+      .event_open_e3    (event_open_e3),
+      .event_close_e3   (event_close_e3),
+      .event_real_e3    (event_real_e3),
+      .state_q          (state_q),
+      .older_q          (older_q),
+      .force_act_f3     (force_act_f3),
+      .force_index_f3   (force_index_f3)
+  );
 
   // PORTS
   reg     [HFH_GAP_RANGES-1:0] rel_wait;
   integer                      ri;
-  wire                         req_closing = closing(req_index);
-  wire                         rel_closing = closing(rel_index);
 
   always @* begin
     for (ri = 0; ri < HFH_GAP_RANGES; ri = ri + 1) begin
@@ -715,12 +363,14 @@ module hfh_gap (
   endgenerate
 
   // FEC FAILURES
-  // A report lasts until slot 3 of the channel has been scanned twice, so every
-  // slot sees it in at least one full scan.
+  // A report lasts until slot 3 of the channel has passed the decide stage twice, so
+  // every slot sees it in at least one full scan. A cancelled decision of slot 3 still
+  // counts, because it is cancelled only by an event or a transfer of slot 3 itself.
   generate
     for (gi = 0; gi < HFH_CHANNELS; gi = gi + 1) begin : g_fail
-      wire scan_last_here = !scan_kill_s2 && (scan_channel_s2 == gi) &&
-          (scan_slot_s2 == {HFH_SEG_W{1'b1}});
+      wire scan_last_here = (scan_channel_s2 == gi) && (scan_slot_s2 == {HFH_SEG_W{1'b1}});
+
+      assign fec_failed[gi] = |fail_q[gi*HFH_GAP_FAIL_W+:HFH_GAP_FAIL_W];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -731,6 +381,57 @@ module hfh_gap (
           fail_q[gi*HFH_GAP_FAIL_W+:HFH_GAP_FAIL_W] <= HFH_GAP_FAIL_SCANS;
         end else if (scan_last_here && (|fail_q[gi*HFH_GAP_FAIL_W+:HFH_GAP_FAIL_W])) begin
           fail_q[gi*HFH_GAP_FAIL_W+:HFH_GAP_FAIL_W] <= fail_q[gi*HFH_GAP_FAIL_W+:HFH_GAP_FAIL_W] - 1'b1;
+        end
+      end
+    end
+  endgenerate
+
+  // FAILURE MARKS
+  // A report also marks every range of its channel that is real when it arrives, so a
+  // range still in a long skew window skips FEC wait at its declaration. The report is
+  // delayed three cycles like a force, so it sees every HFH_RNG_REAL given up to its cycle.
+  reg                fail_valid_f1;
+  reg [HFH_CH_W-1:0] fail_channel_f1;
+  reg                fail_valid_f2;
+  reg [HFH_CH_W-1:0] fail_channel_f2;
+  reg                fail_valid_f3;
+  reg [HFH_CH_W-1:0] fail_channel_f3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_valid_f1   <= 1'b0;
+      fail_channel_f1 <= {HFH_CH_W{1'b0}};
+      fail_valid_f2   <= 1'b0;
+      fail_channel_f2 <= {HFH_CH_W{1'b0}};
+      fail_valid_f3   <= 1'b0;
+      fail_channel_f3 <= {HFH_CH_W{1'b0}};
+    end else begin
+      fail_valid_f1   <= fec_fail_valid & ~clear;
+      fail_channel_f1 <= fec_fail_channel;
+      fail_valid_f2   <= fail_valid_f1 & ~clear;
+      fail_channel_f2 <= fail_channel_f1;
+      fail_valid_f3   <= fail_valid_f2 & ~clear;
+      fail_channel_f3 <= fail_channel_f2;
+    end
+  end
+
+  generate
+    for (gi = 0; gi < HFH_GAP_RANGES; gi = gi + 1) begin : g_mark
+      localparam [HFH_GAP_IDX_W-1:0] MARK_INDEX = gi;
+      wire mark_event_here = event_valid_e3 && (event_index_e3 == gi);
+      wire mark_fail_here = fail_valid_f3 &&
+          (fail_channel_f3 == MARK_INDEX[HFH_GAP_IDX_W-1:HFH_SEG_W]);
+      wire mark_real_here = is_real(
+          state_q[gi*HFH_GAP_ST_W+:HFH_GAP_ST_W]
+      ) || (mark_event_here && event_real_e3);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          fail_mark_q[gi] <= 1'b0;
+        end else if (clear || (mark_event_here && (event_open_e3 || event_close_e3))) begin
+          fail_mark_q[gi] <= 1'b0;
+        end else if (mark_fail_here && mark_real_here) begin
+          fail_mark_q[gi] <= 1'b1;
         end
       end
     end

@@ -1,4 +1,4 @@
-// Sizes and slot states of the gap unit.
+// Sizes, slot states and slot state tests of the gap unit.
 
 // RANGE SLOTS
 localparam HFH_GAP_RANGES   = 256;      // 64 channels x 4 slots, index {channel, slot}
@@ -24,3 +24,19 @@ localparam [2:0] HFH_GAP_ST_REQ          = 3'd4;  // requested, retry timer runn
 localparam [2:0] HFH_GAP_ST_REL_TIMEOUT  = 3'd5;
 localparam [2:0] HFH_GAP_ST_REL_RETRIES  = 3'd6;
 localparam [2:0] HFH_GAP_ST_REL_OVERFLOW = 3'd7;
+
+// SLOT STATE TESTS
+function automatic is_real;
+  input [HFH_GAP_ST_W-1:0] state;
+  begin
+    is_real = (state != HFH_GAP_ST_FREE) && (state != HFH_GAP_ST_OPEN);
+  end
+endfunction
+
+function automatic is_released;
+  input [HFH_GAP_ST_W-1:0] state;
+  begin
+    is_released = (state == HFH_GAP_ST_REL_TIMEOUT) || (state == HFH_GAP_ST_REL_RETRIES) ||
+        (state == HFH_GAP_ST_REL_OVERFLOW);
+  end
+endfunction

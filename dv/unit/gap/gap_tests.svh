@@ -91,6 +91,47 @@
                   t2 + 150 + 50000, t2 + 150 + 50000 + 2 * SCAN_LATE + REQ_RISE + 2);
   endtask
 
+  // A FEC failure report marks the ranges of its channel that are real by its cycle. Those
+  // skip FEC wait at a declaration long after the report, while a range made real one cycle
+  // after the report waits for FEC_WAIT.
+  task automatic test_fec_mark();
+    longint real_at[3];
+    set_timers(3000, 50000, 120000, 3, 1000, 200000);
+    csr_chan_fec[2] = 1;
+    set_busy(2, 1);
+    open_real(2, 0, 10, 20);
+    wait_events();
+    real_at[0] = sl[idx(2, 0)].t_real;
+    idle(90);
+    send(HFH_RNG_OPEN, 2, 1, 30, 40);
+    send(HFH_RNG_OPEN, 2, 2, 50, 60);
+    send(HFH_RNG_REAL, 2, 1, 30, 40);
+    send(HFH_RNG_REAL, 2, 2, 50, 60);
+    while (ev_q.size() > 2) tick();
+    fec_failure(2);
+    wait_events();
+    real_at[1] = sl[idx(2, 1)].t_real;
+    real_at[2] = sl[idx(2, 2)].t_real;
+    checks++;
+    if (real_at[2] != real_at[1] + 1 || fail_time[2] != real_at[1])
+      fail($sformatf("ch 2: report at %0d with slots real at %0d and %0d, the case needs the report with slot 1",
+                     fail_time[2], real_at[1], real_at[2]));
+    idle(3000 + SCAN_LATE + REQ_RISE + 20);
+    expect_window("ch 2 slot 0 first request", sl[idx(2, 0)].t_first_req, real_at[0] + 3000,
+                  real_at[0] + 3000 + SCAN_LATE + REQ_RISE);
+    expect_window("ch 2 slot 1 first request", sl[idx(2, 1)].t_first_req, real_at[1] + 3000,
+                  real_at[1] + 3000 + SCAN_LATE + REQ_RISE);
+    checks++;
+    if (sl[idx(2, 2)].total_req != 0) fail("ch 2 slot 2: requested before FEC_WAIT");
+    idle(50000 + SCAN_LATE + 20);
+    expect_window("ch 2 slot 2 first request", sl[idx(2, 2)].t_first_req, real_at[2] + 3000 + 50000,
+                  real_at[2] + 3000 + SCAN_LATE + 50000 + SCAN_LATE + REQ_RISE);
+    settle();
+    expect_outcome(2, 0, 3, HFH_REL_RETRIES);
+    expect_outcome(2, 1, 3, HFH_REL_RETRIES);
+    expect_outcome(2, 2, 3, HFH_REL_RETRIES);
+  endtask
+
   task automatic test_timeouts();
     longint t;
 
@@ -187,6 +228,87 @@
     rel_ready_pct = 100;
     settle();
     expect_outcome(13, 0, 0, HFH_REL_OVERFLOW);
+  endtask
+
+  // Forces of a channel whose ranges wrap its sequence field, as hold sends them for a far
+  // placement (with the range events of that placement) at 1-, 2- and 8-byte widths.
+  task automatic test_force_span();
+    set_timers(2000, 20000, 100000, 3, 1000, 100000);
+    csr_chan_prof[20*3+:3] = 3'd1;
+    csr_chan_prof[21*3+:3] = 3'd2;
+    csr_chan_prof[22*3+:3] = 3'd0;
+    csr_chan_prof[23*3+:3] = 3'd1;
+
+    // One byte. The older range sits below the wrap and the younger one across it. The
+    // force comes in the cycle of the younger range's HFH_RNG_REAL and takes the older.
+    open_real(20, 2, 236, 250);
+    wait_events();
+    idle(10);
+    send(HFH_RNG_OPEN, 20, 0, 251, 40);
+    send(HFH_RNG_REAL, 20, 0, 251, 40);
+    while (ev_q.size() > 1) tick();
+    force_release(20);
+    idle(30);
+    checks++;
+    if (sl[idx(20, 2)].rel_reason != HFH_REL_OVERFLOW)
+      fail($sformatf("ch 20: force did not release the older range (reason %0d)", sl[idx(20, 2)].rel_reason));
+    expect_unreleased(20, 0);
+
+    // A second far placement takes the range across the wrap, whose request would carry
+    // a count masked to the width.
+    send(HFH_RNG_OPEN, 20, 1, 42, 100);
+    send(HFH_RNG_REAL, 20, 1, 42, 100);
+    while (ev_q.size() > 1) tick();
+    force_release(20);
+    idle(30);
+    checks++;
+    if (sl[idx(20, 0)].rel_reason != HFH_REL_OVERFLOW)
+      fail($sformatf("ch 20: second force did not release the range across the wrap (reason %0d)",
+                     sl[idx(20, 0)].rel_reason));
+    expect_unreleased(20, 1);
+
+    // Two bytes with the head range still tentative across the wrap. Only the real range
+    // above it is released, and hold closes the head with it.
+    send(HFH_RNG_OPEN, 21, 0, 65530, 4);
+    open_real(21, 1, 10, 16394);
+    while (ev_q.size() > 1) tick();
+    force_release(21);
+    idle(30);
+    checks++;
+    if (sl[idx(21, 1)].rel_reason != HFH_REL_OVERFLOW)
+      fail($sformatf("ch 21: force did not release the real range (reason %0d)", sl[idx(21, 1)].rel_reason));
+    if (sl[idx(21, 0)].state != ST_FREE) fail("ch 21: tentative head range left open below the release");
+
+    // Eight bytes. The force in the cycle of the channel's first HFH_RNG_REAL releases that
+    // range, which wraps the field.
+    send(HFH_RNG_OPEN, 22, 3, -5, 20);
+    send(HFH_RNG_REAL, 22, 3, -5, 20);
+    while (ev_q.size() > 1) tick();
+    force_release(22);
+    idle(30);
+    checks++;
+    if (sl[idx(22, 3)].rel_reason != HFH_REL_OVERFLOW)
+      fail($sformatf("ch 22: force did not release the first real range (reason %0d)", sl[idx(22, 3)].rel_reason));
+    open_real(22, 0, 22, 64'h4000_0000_0000_0016);
+    wait_events();
+
+    // One byte with only a tentative range. The force changes nothing, and the range runs
+    // its timers once it is real.
+    send(HFH_RNG_OPEN, 23, 0, 250, 70);
+    while (ev_q.size() > 0) tick();
+    force_release(23);
+    idle(30);
+    expect_unreleased(23, 0);
+    send(HFH_RNG_REAL, 23, 0, 250, 70);
+    idle(2000 + 300);
+    checks++;
+    if (sl[idx(23, 0)].total_req != 1 || sl[idx(23, 0)].rel_reason != -1)
+      fail($sformatf("ch 23: %0d requests and release %0d after the force, expected one request",
+                     sl[idx(23, 0)].total_req, sl[idx(23, 0)].rel_reason));
+    settle();
+    expect_outcome(20, 1, 3, HFH_REL_RETRIES);
+    expect_outcome(22, 0, 3, HFH_REL_RETRIES);
+    expect_outcome(23, 0, 3, HFH_REL_RETRIES);
   endtask
 
   task automatic test_close();
@@ -391,7 +513,9 @@
       "gap_fec_wait": test_fec_wait();
       "gap_fec_fail": test_fec_fail();
       "gap_timeouts": test_timeouts();
+      "gap_fec_mark": test_fec_mark();
       "gap_force": test_force();
+      "gap_force_span": test_force_span();
       "gap_close": test_close();
       "gap_update": test_update();
       "gap_backpressure": test_backpressure();

@@ -211,6 +211,18 @@ module tb_gap;
     return span;
   endfunction
 
+  // True when sequence a lies before b by the serial compare of the channel's width.
+  function automatic bit seq_before(int ch, longint a, longint b);
+    bit [63:0] diff;
+    bit [63:0] half;
+    int w;
+    w = seq_width(ch);
+    diff = 64'(b) - 64'(a);
+    half = 64'd1 << (8 * w - 1);
+    if (w < 8) diff = diff & ((64'd1 << (8 * w)) - 1);
+    return diff != 0 && diff < half;
+  endfunction
+
   function automatic longint skew();
     return longint'(csr_skew_window);
   endfunction
@@ -536,7 +548,7 @@ module tb_gap;
       int i;
       i = ch * 4 + k;
       if (i == index || ((sl[i].state == ST_REAL || sl[i].state == ST_RELEASED || sl[i].state == ST_TENT) &&
-                         sl[i].first < sl[index].first)) begin
+                         seq_before(ch, sl[i].first, sl[index].first))) begin
         close_t c;
         c.at = cycle + 1 + urand(12);
         c.index = i;

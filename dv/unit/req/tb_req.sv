@@ -661,7 +661,7 @@ module tb_req;
       starts   = {};
       // The scan reaches slot 160 some 60 cycles later, after every skew window ended,
       // so all six ranges are declared in one pass.
-      wait (u_gap.scan_q == 8'd100);
+      wait (u_gap.u_scan.scan_q == 8'd100);
       @(negedge clk);
       for (int ch = 40; ch < 46; ch++) open_range(ch, 0, 64'(ch * 10), 64'(ch * 10 + 4));
       for (int n = 0; n < 6; n++) begin
