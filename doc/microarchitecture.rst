@@ -540,7 +540,8 @@ as long as it exists, so hfh_gap can keep its timers by slot.
 
 The gap unit also takes ``fec_busy`` (64, a block of the channel is in flight in
 hfh_syn) and ``fec_fail_valid`` with ``fec_fail_channel`` (hfh_fix could not rebuild a
-packet of the channel), after which the channel's ranges stop waiting for FEC.
+packet of the channel), after which the channel's ranges that are real, and those
+declared within 257 to 512 cycles, stop waiting for FEC (see the gap unit's Policy).
 
 Sessions and held channels (hfh_arb and hfh_hold)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
