@@ -21,8 +21,14 @@ as a range release, is asked of the arbiter on the candidate port.
        failures per handle.
    * - ``hfh_hold_slots``
      - One register per source for its packet whose check is open or not yet placed.
+   * - ``hfh_hold_requests``
+     - Placements and frees of the source registers and the admission queues, one of each
+       per cycle.
    * - ``hfh_hold_admit``
-     - Admission queues, 4 direct packets per source that wait for their lane's report.
+     - Admission queues, 4 direct packets per source that wait for their lane's report,
+       and the withheld ready handles.
+   * - ``hfh_hold_slot_offer``
+     - Offer of a source register's held packet at or before E, its fields and withdrawal.
    * - ``hfh_hold_place``
      - Placement queue, the merge of hold lane diversions into it, the shadow table and
        the session store, the start offer beside the source register offers, wake-ups.
@@ -100,7 +106,28 @@ its line's next kept decision. The direct packet then moves from the register to
 source's admission queue (4 entries), with its check known because a line's check comes
 before its next header. Reports go to the oldest queued packet of the source first, and a
 queued packet is placed or freed as it would be from the register, ahead of the
-registers. ``hfh_hold_chk`` asserts that a queue never overflows (``a_admit_room``).
+registers. A direct packet whose report has come but whose placement or free still waits
+behind the queue at the next kept decision moves to the queue as well, with its report.
+
+We have no bound on how many reports a lane can owe. Lane 4 waits for buffer space
+instead of diverting (see the message unit's lane buffer), so under output backpressure its
+reports can be late without limit, and for lanes 0 to 3 no bound has been worked out. Hold
+therefore withholds the ready handle of a source whose queue could take a fifth packet:
+
+* ``hold_hdl_valid`` of the source is low in every cycle that follows a cycle ending with
+  4 packets in its queue and a direct packet in its register that is neither placed nor
+  freed.
+* The arbiter then keeps nothing of the source. A line header is discarded and counted
+  ``HOLD_DROP``, and the channel's next kept packets bound a range over it as over any
+  other loss. A rebuilt packet waits, because ``fix_hdr_ready`` is low while
+  ``hold_hdl_valid[4]`` is low.
+* The handle is offered again in the cycle after the queue drops below 4 entries or the
+  register's packet is placed or freed.
+
+The withheld state only rises in the cycle after a kept decision of the source, so
+``hold_hdl_valid`` still falls only after a take. A queue never holds a fifth packet, and ``hfh_hold_chk``
+asserts this (``a_admit_room``) and that no handle is taken while withheld
+(``a_take_withheld``).
 
 A packet that its lane diverts whole behind an earlier diversion of the channel
 (``msg_admit_follow``) is reported with its skip as index, so hold treats it as any
@@ -176,6 +203,34 @@ is dropped when it is placed, or when it reaches the head of its segment if it w
 placed before the report. A head dropped this way is followed by a read of the next
 packet's descriptor, and the segment then starts at that packet's first undelivered
 sequence, so no message of the next packet is skipped by the forced release.
+
+With a short sequence field, a channel that holds behind a range for long could fall half
+the sequence space behind its held packets, and the arbiter's serial compare would then
+take later good copies for old ones. Hold forces a release well before that:
+
+* A placement whose packet ends a quarter of the sequence space or more ahead of E is
+  reported on ``rng_force_*``. With end e and a w-byte field this is
+  (e - E) mod 2^(8w) from 2^(8w-2) to 2^(8w-1) - 1. The width comes from the packet's
+  decision (``arb_dec_seqw``, where 0 and values above 8 mean 8), which is the width the
+  arbiter compares at, so no port is added. A packet dropped at placement counts too.
+* The force goes out with the last range event of the placement, so the gap unit has seen
+  any range that the placement made real. Every range of hold is real in the cycle after
+  it opens, so there is no tentative head range to wait for.
+* The gap unit releases the channel's oldest real range (``HFH_REL_OVERFLOW``), and hold
+  releases it and every range below it as for any ``gap_rel``. Each release counts
+  ``RANGES_RELEASED``. ``HOLD_OVERFLOW`` is not counted, because no packet is lost.
+* Every later placement that is still that far ahead forces again, so several ranges go
+  one after the other while packets keep arriving.
+
+For a 1-byte field the force starts at 64 messages ahead. E then stays less than half the
+space behind every held packet as long as the channel advances by less than a quarter of
+the space while one forced release goes through. A single packet that spans more than a
+quarter of the space is not covered.
+
+The difference e - E is formed in stage 2 of the placement pipeline beside the serial
+compares, from the same operands, and only two of its bits are kept, selected by the
+width. It is one more 64-bit subtract of the same depth as those compares, so stage 2 gets
+no deeper, and stage 3 only adds an OR into the force.
 
 Offers and releases
 -------------------
@@ -391,8 +446,11 @@ Verification
 ------------
 
 The checker ``dv/checkers/hfh_hold_chk.sv`` is bound to ``hfh_hold``. It asserts that a
-take uses the source's ready handle, that no handle is taken while live or freed twice,
-that live, ready and free handles add up to 1,024, that releases name live handles, that
+take uses the source's ready handle and never one that is withheld, that no handle is
+taken while live or freed twice, that live, ready and free handles add up to 1,024 (a
+withheld handle counts as ready), that a source register is free or holds a direct packet
+at the next kept decision, that an admission queue never takes a fifth packet, that
+releases name live handles, that
 the candidate holds its fields until taken and only one waits for its grant, that range
 events fit the reported state of their slot, that no range starts beyond its end, that
 no packet is offered beyond an open range of its channel, that a start offer has a passed

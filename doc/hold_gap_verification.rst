@@ -15,7 +15,8 @@ Gap unit testbench
 The testbench in ``dv/unit/gap`` plays the hold unit on ``rng_*`` and ``rng_force_*``,
 drives ``fec_busy`` and ``fec_fail_*``, and takes requests and releases with random
 backpressure on both ports. As the hold unit, it closes a released range and every open
-range below it 1 to 12 cycles after the release transfers.
+range below it (by the serial compare at the channel's sequence width) 1 to 12 cycles after
+the release transfers.
 
 The reference keeps every one of the 256 slots with its state, bounds, the cycle it became
 real, its age, its requests and its last request transfer. It does not predict the cycle of
@@ -38,7 +39,8 @@ error. A waiting release may fall only when its range closes.
 
 Where the specification leaves the outcome open the reference accepts both. The FEC wait
 is optional for a range whose channel changed ``fec_busy`` after it became real or had a
-FEC failure within 520 cycles before it. A force may or may not see events of its channel
+FEC failure after it or within 520 cycles before it. ``gap_fec_mark`` checks the marking
+of ranges by a failure report exactly. A force may or may not see events of its channel
 from the two cycles before it.
 
 .. list-table::
@@ -57,6 +59,11 @@ from the two cycles before it.
    * - ``gap_fec_fail``
      - A failure report ends a running FEC wait and makes a range still in skew skip it, and
        a range made real 600 cycles later waits again.
+   * - ``gap_fec_mark``
+     - A FEC failure report in the cycle of one range's ``HFH_RNG_REAL``, with a second range
+       real before it and a third one cycle after it, on a busy FEC channel with a
+       3,000-cycle skew window. The first two are requested at their declaration, and the
+       third waits for ``FEC_WAIT``.
    * - ``gap_timeouts``
      - ``GAP_TIMEOUT`` during the FEC wait, ``HOLD_TIMEOUT`` shorter than the skew window
        (release at the declaration), ``HOLD_TIMEOUT`` while requested.
@@ -65,6 +72,14 @@ from the two cycles before it.
        range, force with only a tentative range, force while the oldest range is released
        and not closed, a third force two cycles after that range closes, and a second force
        while the release port is held.
+   * - ``gap_force_span``
+     - Forces as hold sends them for a far placement, at 1-, 2- and 8-byte widths with ranges
+       that wrap the field. A force in the cycle of a younger range's ``HFH_RNG_REAL``
+       releases the older one, and a second force the range across the wrap. A force with
+       a tentative head range releases the real range above it, and the head is closed with
+       it. A force in the cycle of the channel's first ``HFH_RNG_REAL`` releases that range.
+       A force with only a tentative range changes nothing, and the range is requested once
+       it is real. Request counts masked to the width and cut to 65,535.
    * - ``gap_close``
      - A waiting request and a waiting release withdrawn by ``HFH_RNG_CLOSE``, the slot
        opened again in the next cycle with fresh timers, tentative and skew ranges closed.
@@ -92,7 +107,12 @@ suspect rows and source 4. It contains a model of the arbiter side that follows 
 ordering rules of the interface specification:
 
 * the line decision (direct, shadow of the pending winner, discard behind E, hold
-  otherwise) with the source's ready handle, and its beats every other cycle,
+  otherwise) with the source's ready handle, and its beats every other cycle. A line
+  follows its packet with 14 idle cycles (10 in the admission tests), so a frame check comes
+  at least 8 cycles before the line's next decision. A direct packet may queue behind
+  packets of its channel in its own line's lane,
+* a source without a ready handle, whose header is discarded as the arbiter does and
+  counted as lost (``HOLD_DROP``),
 * frame checks two cycles after the last beat, and lane admission reports three cycles
   after a direct decision (later where a test asks), with an optional diversion at a
   given message,
@@ -108,7 +128,15 @@ ordering rules of the interface specification:
   is answered ``HOLD``, as the arbiter does,
 * the hold lane, which pairs each decision with its released beats and reports its
   admission, with random ``hold_beat_ready``,
-* a gap unit that releases a real range a set time after it became real.
+* a gap unit that releases a real range a set time after it became real. In the span tests
+  it also answers each ``rng_force`` 5 cycles later with a release of the channel's oldest
+  range that was real by the force cycle, unless that range was released already.
+
+Every channel has a sequence width of 1 to 8 bytes and a field value for reference
+sequence 0. The reference counts sequences without wrapping and the ports carry the field,
+masked to the width. Sequences read from the ports (candidates, ranges, hold lane
+decisions and cancel ends) are taken as the reference sequence nearest to E, or to the
+offered packet's s, by the serial compare.
 
 The arbiter model applies the frame checks of every line before the decisions of the same
 cycle, as hfh_arb does, so a copy is never decided ``SHADOW`` in the cycle that its
@@ -136,6 +164,23 @@ passed, and checks:
 * the ranges reported on ``rng_*`` against the reference ranges at quiet points,
 * the delivered sequence of every channel, which must rise without repeats and may jump
   only with the gap flag,
+* at every line decision, the admission queue rule of ``doc/hold.rst``: with 5 direct
+  packets of the source waiting for their admission report and the newest of them in the
+  source register, ``hold_hdl_valid`` of the source must be low, and otherwise high.
+  Within 4 cycles of an admission report of the source either value is accepted. No more
+  than 5 direct packets of a source may wait,
+* at every placement of a held packet whose check passed, the span rule of
+  ``doc/hold.rst``: a force is expected when the packet's end lies a quarter of the
+  sequence space or more, and less than half, ahead of E. The directed span tests compare
+  the forces seen with those expected, and check at every force that each reference range of
+  the channel was already reported real,
+* in the admission and span tests, that every message skipped by a gap flag had no good
+  kept copy whose check passed 30 cycles or more before the release,
+* that a held packet is freed only as ``doc/hold.rst`` lists. A copy whose messages beyond
+  E are all held already may be freed at its placement or kept, because the other copy can
+  leave its segment before that placement, and both outcomes are accepted. In
+  ``hold_span_random`` the reference also drops a packet that touches none of the
+  channel's four segments,
 * that a held packet with undelivered messages is never freed, and at the end of every
   test that no range is open, ``hold_free_words`` is 8,192, and a sweep of direct packets
   on the four lines is handed every handle but the one kept ready for source 4,
@@ -226,11 +271,43 @@ passed, and checks:
      - 4 channels on two lines with losses, bad checks and a diversion in 30 % of direct
        packets, each E write 40 cycles after its report, and the hold lane ready 60 % of
        cycles. Direct packets decided in that window become follow diversions.
+   * - ``hold_admit_queue``
+     - Eight short direct packets back to back on one line, reported 400 cycles late. Five
+       wait (four queued and one in the register), the sixth to eighth find no ready
+       handle and are lost. Copies on another line are held while the lane lags and fill the
+       hole with no gap flag. On a second channel nothing refills the lost packets, and a
+       later packet is held beyond a range over them, released with one gap flag.
+   * - ``hold_admit_lines``
+     - All four lines at once with late reports of 150 to 330 cycles, nine packets each,
+       a diversion inside the queue (later packets of its channel follow it) and a bad
+       check on a queued packet. Every lost packet is sent again on another line, and every
+       channel is delivered with no gap flag.
+   * - ``hold_admit_random``, ``hold_admit_random_8``
+     - 6 channels on three lines with losses, bad checks, diversions in 10 % of direct
+       packets, admission reports 3 to 402 cycles late and the hold lane ready 70 % of
+       cycles, with seeds 44 and 8.
+   * - ``hold_span_force_1``, ``hold_span_force_2``, ``hold_span_force_8``
+     - One channel with a 1-, 2- or 8-byte sequence field that wraps 20 messages above the
+       first E. A packet whose end is one below a quarter of the space ahead of E forces
+       nothing, and one exactly a quarter ahead forces the release of the range below it.
+       A far packet above two ranges whose younger one is the head releases both. A second
+       far packet forces again. A far packet placed while the packet bounding the head range
+       is still arriving releases the range up to it. A far packet alone forces the release
+       of the range that its placement opened.
+   * - ``hold_span_random``
+     - 4 channels with 1-byte sequence fields on two lines with 25 % losses and 5 % bad checks,
+       ranges released by the gap model only after 6,000 cycles, so held spans reach a
+       quarter of the space and forces release them. The gap model answers every force.
+       The number of forces is printed but not compared with the reference, because E can
+       move between a check and the placement that follows it.
    * - ``hold_store_drop``
      - Held packets of one channel fill the store to 7 free pages. The head of another
        channel then finds no page and is dropped with ``HOLD_OVERFLOW`` and a forced
        release, and the next packet, which overlaps the dropped one, is delivered from its
        own first sequence after one gap flag.
+
+``hold_admit_random`` also passed with seeds 1, 2, 3, 5, 13, 77, 99 and 123, and
+``hold_span_random`` with seed 7, when run by hand.
 
 Top-level cases
 ---------------
@@ -331,7 +408,11 @@ In the unit testbenches:
 
 * The suspect row ports and the fix source (source 4) of ``hfh_hold``. The store's own
   smoke test covers them.
-* Sequence wrap in hold.
+* Sequence wrap in hold beyond the span tests. The arbiter model compares sequences
+  without wrapping, which is exact while every sequence lies within half the space of E,
+  and the other tests run with 8-byte sequences.
+* The admission queue of the fix source, and a span force from a packet that is dropped at
+  placement (a fifth range or a store failure) or from a diverted packet.
 * Diversion E writes at other delays than those of ``hold_follow`` (30 cycles) and
   ``hold_random_follow`` (40 cycles). The plusarg ``+write_delay`` of
   ``hold_random_follow`` sets another delay, which make does not run.

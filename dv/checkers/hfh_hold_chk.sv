@@ -64,7 +64,9 @@ module hfh_hold_chk #(
     input logic slot_place_shadow,
     input logic slot_place_session,
     input logic [4:0] admit_push,
-    input logic [4:0] admit_full
+    input logic [4:0] admit_full,
+    input logic [4:0] admit_withhold,
+    input logic [4:0] hdl_ready
 );
 
   localparam int HANDLES = 1024;
@@ -107,7 +109,7 @@ module hfh_hold_chk #(
       live_count += int'(live_q[h]);
     end
     for (int g = 0; g < 5; g++) begin
-      ready_count += int'(hold_hdl_valid[g]);
+      ready_count += int'(hdl_ready[g]);  // withheld handles included
     end
   end
 
@@ -129,16 +131,19 @@ module hfh_hold_chk #(
         end
         // A source register must be settled before its source's next kept packet. Only a
         // packet released with its check open may still be there, since its check goes to
-        // the release queue by handle, and a direct packet without its admission report,
-        // which moves to the admission queue.
+        // the release queue by handle, and a direct packet, which moves to the admission
+        // queue.
         a_slot_free :
         assert (!take_valid[g] || !slot_live[g] || slot_kind[g*2+:2] == 2'd3 ||
-                (slot_kind[g*2+:2] == 2'd2 && !slot_admit[g]))
+                slot_kind[g*2+:2] == 2'd2)
         else $error("%m: source %0d decided a kept packet while its register is busy (kind %0d, check %0d, admitted %0d)",
                     g, slot_kind[g*2+:2], slot_res[g], slot_admit[g]);
         a_admit_room :
         assert (!admit_push[g] || !admit_full[g])
         else $error("%m: admission queue of source %0d is full", g);
+        a_take_withheld :
+        assert (!take_valid[g] || !admit_withhold[g])
+        else $error("%m: source %0d took a handle while it was withheld for its admission queue", g);
         for (int r = g + 1; r < 5; r++) begin
           a_slot_unique :
           assert (!(slot_live[g] && slot_live[r] &&
@@ -383,5 +388,7 @@ bind hfh_hold hfh_hold_chk #(
     .slot_place_shadow(slot_place_shadow),
     .slot_place_session(u_place.slot_place_session),
     .admit_push       (u_slots.queue_push),
-    .admit_full       (u_slots.queue_full)
+    .admit_full       (u_slots.u_requests.queue_full),
+    .admit_withhold   (admit_withhold),
+    .hdl_ready        (hdl_ready)
 );

@@ -1,5 +1,7 @@
 rtl/hold/hfh_hold_handles.v
 rtl/hold/hfh_hold_admit.v
+rtl/hold/hfh_hold_requests.v
+rtl/hold/hfh_hold_slot_offer.v
 rtl/hold/hfh_hold_slots.v
 rtl/hold/hfh_hold_shadow.v
 rtl/hold/hfh_hold_update.v

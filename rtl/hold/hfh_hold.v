@@ -377,6 +377,11 @@ module hfh_hold (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [H_W:0] handles_free;  // read by the bound checker
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [S-1:0] hdl_ready;
+  wire [S-1:0] admit_withhold;
+
+  // A source whose admission queue could take a fifth packet gets no ready handle.
+  assign hold_hdl_valid = hdl_ready & ~admit_withhold;
 
   hfh_hold_handles u_handles (
       .clk           (clk),
@@ -384,7 +389,7 @@ module hfh_hold (
       .clear         (clear),
       .take_valid    (take_valid),
       .take_handle   (dec_handle),
-      .hdl_valid     (hold_hdl_valid),
+      .hdl_valid     (hdl_ready),
       .hdl_handle    (hold_hdl_handle),
       .free_valid    (free_valid),
       .free_ready    (free_ready),
@@ -516,6 +521,7 @@ module hfh_hold (
       .slot_kept         (slot_kept),
       .queue_kept        (queue_kept),
       .queue_kept_channel(queue_kept_channel),
+      .withhold          (admit_withhold),
       .slot_open         (slot_open),
       .slot_calc         (slot_calc),
       .slot_after        (slot_after),

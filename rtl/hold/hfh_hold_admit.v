@@ -7,11 +7,16 @@ module hfh_hold_admit (
     push_valid,
     push_data,
     push_bad,
+    push_reported,
+    push_divert,
+    push_index,
+    wait_next,
     admit_valid,
     admit_divert,
     admit_index,
     queued,
     full,
+    withhold,
     kept,
     kept_channel,
     place_valid,
@@ -45,6 +50,10 @@ module hfh_hold_admit (
   input wire [S-1:0] push_valid;
   input wire [S*DATA_W-1:0] push_data;
   input wire [S-1:0] push_bad;  // its check failed
+  input wire [S-1:0] push_reported;  // its report came while it waited in the register
+  input wire [S-1:0] push_divert;
+  input wire [S*HFH_CNT_W-1:0] push_index;
+  input wire [S-1:0] wait_next;  // the register holds a direct packet not yet placed or freed
 
   // ADMISSION REPORTS
   input wire [S-1:0] admit_valid;
@@ -52,6 +61,7 @@ module hfh_hold_admit (
   input wire [S*HFH_CNT_W-1:0] admit_index;
   output wire [S-1:0] queued;  // the report belongs to a queued packet
   output wire [S-1:0] full;
+  output reg [S-1:0] withhold;  // a fifth packet could arrive, keep the ready handle back
   output wire [S-1:0] kept;  // a diverted packet waits for its placement
   output wire [S*HFH_CH_W-1:0] kept_channel;
 
@@ -67,7 +77,8 @@ module hfh_hold_admit (
   // QUEUES
   // A line's frame check comes before its next header, so a packet is queued with its
   // check known. Reports of a lane come in packet order, so each goes to the oldest
-  // packet of its source without one. A report in the cycle of the push goes with it.
+  // packet of its source without one. A report in the cycle of the push goes with it. A
+  // reported packet that still waits behind the queue in its register is queued reported.
   reg [DATA_W-1:0] data_q[0:ENTRIES-1];
   reg [ENTRIES-1:0] bad_q;
   reg [ENTRIES-1:0] done_q;  // the report has come
@@ -147,7 +158,7 @@ module hfh_hold_admit (
       pop[g] = (head_place[g] && place_ready && place_src == g[SRC_W-1:0]) ||
           (head_free[g] && free_ready && free_src == g[SRC_W-1:0]);
       report[g] = admit_valid[g] && queued[g];
-      push_done[g] = admit_valid[g] && !queued[g] && push_valid[g];
+      push_done[g] = push_valid[g] && (push_reported[g] || (admit_valid[g] && !queued[g]));
     end
   end
 
@@ -164,6 +175,7 @@ module hfh_hold_admit (
       count_q <= {(S * (P_W + 1)) {1'b0}};
       unrep_q <= {(S * (P_W + 1)) {1'b0}};
       done_q <= {ENTRIES{1'b0}};
+      withhold <= {S{1'b0}};
     end else if (clear) begin
       wr_q <= {(S * P_W) {1'b0}};
       rd_q <= {(S * P_W) {1'b0}};
@@ -171,6 +183,7 @@ module hfh_hold_admit (
       count_q <= {(S * (P_W + 1)) {1'b0}};
       unrep_q <= {(S * (P_W + 1)) {1'b0}};
       done_q <= {ENTRIES{1'b0}};
+      withhold <= {S{1'b0}};
     end else begin
       for (g = 0; g < S; g = g + 1) begin
         count = count_q[g*(P_W+1)+:P_W+1];
@@ -196,19 +209,27 @@ module hfh_hold_admit (
         end
         count_q[g*(P_W+1)+:P_W+1] <= count;
         unrep_q[g*(P_W+1)+:P_W+1] <= unrep;
+
+        // The arbiter reads the ready handle a cycle before the decision reaches hold, so
+        // the handle is held back from the state at the end of this cycle. Both terms rise
+        // only with a kept decision, so a ready handle never falls without a take.
+        withhold[g] <= count == DEPTH[P_W:0] && wait_next[g];
       end
     end
   end
 
   always @(posedge clk) begin : b_data
     integer g;
+    reg [SRC_W+P_W-1:0] entry;
 
     for (g = 0; g < S; g = g + 1) begin
       if (push_valid[g]) begin
-        data_q[{g[SRC_W-1:0], wr_q[g*P_W+:P_W]}] <= push_data[g*DATA_W+:DATA_W];
-        bad_q[{g[SRC_W-1:0], wr_q[g*P_W+:P_W]}] <= push_bad[g];
-        divert_q[{g[SRC_W-1:0], wr_q[g*P_W+:P_W]}] <= admit_divert[g];
-        index_q[{g[SRC_W-1:0], wr_q[g*P_W+:P_W]}] <= admit_index[g*HFH_CNT_W+:HFH_CNT_W];
+        entry = {g[SRC_W-1:0], wr_q[g*P_W+:P_W]};
+        data_q[entry] <= push_data[g*DATA_W+:DATA_W];
+        bad_q[entry] <= push_bad[g];
+        divert_q[entry] <= push_reported[g] ? push_divert[g] : admit_divert[g];
+        index_q[entry] <= push_reported[g] ? push_index[g*HFH_CNT_W+:HFH_CNT_W] :
+            admit_index[g*HFH_CNT_W+:HFH_CNT_W];
       end
       if (report[g]) begin
         divert_q[{g[SRC_W-1:0], rep_q[g*P_W+:P_W]}] <= admit_divert[g];

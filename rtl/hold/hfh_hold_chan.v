@@ -190,6 +190,18 @@ module hfh_hold_chan (
     end
   endfunction
 
+  // A quarter or more ahead, and less than half
+  function far_at;
+    input [HFH_SEQ_W-1:0] a;
+    input [HFH_SEQ_W-1:0] b;
+    input [2:0] top;
+    reg [HFH_SEQ_W-1:0] diff;
+    begin
+      diff   = a - b;
+      far_at = ~diff[{top, 3'b111}] & diff[{top, 3'b110}];
+    end
+  endfunction
+
   function [HFH_SEQ_W-1:0] mask_of;
     input [2:0] top;
     begin
@@ -292,6 +304,7 @@ module hfh_hold_chan (
   reg [K-1:0] c3_exp_ge_end_q;
   reg c3_exp_ge_s_q;
   reg c3_exp_ge_e_q;
+  reg c3_far_q;  // placed end a quarter of the sequence space or more beyond E
   reg [S-1:0] c3_slot_set_q;
 
   // Segment fields of the stage 2 channel.
@@ -370,6 +383,7 @@ module hfh_hold_chan (
       end
       c3_exp_ge_s_q <= ge_at(expect_masked, c2_first_q, c2_top_q);
       c3_exp_ge_e_q <= ge_at(expect_masked, c2_end_q, c2_top_q);
+      c3_far_q <= c2_op_q == OP_PLACE && far_at(c2_end_q, expect_masked, c2_top_q);
       for (g = 0; g < S; g = g + 1) begin
         c3_slot_set_q[g] <= c2_op_q == OP_WAKE && slot_valid[g] &&
             slot_channel[g*HFH_CH_W+:HFH_CH_W] == c2_channel_q &&
@@ -497,7 +511,7 @@ module hfh_hold_chan (
       .in_update        (ev_update),
       .in_lower         (ev_lower),
       .in_first         (first),
-      .in_force         (c3_force),
+      .in_force         (c3_force || c3_far_q),
       .in_drop          (c3_drop),
       .in_link          (c3_link),
       .in_link_addr     (c3_link_addr),

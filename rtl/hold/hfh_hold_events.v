@@ -183,7 +183,9 @@ module hfh_hold_events (
         em_open_q   <= rem_open;
         em_real_q   <= rem_real;
         em_update_q <= rem_update;
-        if (em_force_q) begin
+        // The force goes with the last event, so the gap unit sees a range that this
+        // operation made real before it picks the oldest one.
+        if (em_force_q && !(|(rem_close | rem_open | rem_real | rem_update))) begin
           rng_force_valid <= 1'b1;
           overflow_event <= em_overflow_q;
           em_force_q <= 1'b0;

@@ -32,6 +32,7 @@ module hfh_hold_slots (
     slot_kept,
     queue_kept,
     queue_kept_channel,
+    withhold,
     slot_open,
     slot_calc,
     slot_after,
@@ -139,6 +140,7 @@ module hfh_hold_slots (
   output reg [S-1:0] slot_kept;  // held, shadow or diverted packet not yet settled
   output wire [S-1:0] queue_kept;  // a queued diverted packet waits for its placement
   output wire [S*HFH_CH_W-1:0] queue_kept_channel;
+  output wire [S-1:0] withhold;  // keep the source's ready handle back
   output reg [S-1:0] slot_open;  // new-session packet not yet in the session table
   output reg [S-1:0] slot_calc;  // new-session packet whose first is not yet known
   output reg [S-1:0] slot_after;  // new-session packet decided after its channel started
@@ -149,20 +151,20 @@ module hfh_hold_slots (
   input wire [S-1:0] slot_offer_set;  // its first is at or before E
 
   // OFFERS FROM THE SLOTS
-  output reg offer_valid;
-  output reg [SRC_W-1:0] offer_slot;
-  output reg [H_W-1:0] offer_handle;
-  output reg [HFH_CH_W-1:0] offer_channel;
-  output reg [HFH_SEQ_W-1:0] offer_first;
-  output reg [HFH_SEQ_W-1:0] offer_end;
-  output reg [HFH_CNT_W-1:0] offer_count;
-  output reg [HFH_PLEN_W-1:0] offer_plen;
-  output reg [HFH_POFF_W-1:0] offer_poff;
-  output reg [HFH_MOFF_W-1:0] offer_moff;
-  output reg [3:0] offer_lenfmt;
-  output reg [3:0] offer_seqw;
-  output reg [HFH_TS_W-1:0] offer_time;
-  output reg [2:0] offer_flags;
+  output wire offer_valid;
+  output wire [SRC_W-1:0] offer_slot;
+  output wire [H_W-1:0] offer_handle;
+  output wire [HFH_CH_W-1:0] offer_channel;
+  output wire [HFH_SEQ_W-1:0] offer_first;
+  output wire [HFH_SEQ_W-1:0] offer_end;
+  output wire [HFH_CNT_W-1:0] offer_count;
+  output wire [HFH_PLEN_W-1:0] offer_plen;
+  output wire [HFH_POFF_W-1:0] offer_poff;
+  output wire [HFH_MOFF_W-1:0] offer_moff;
+  output wire [3:0] offer_lenfmt;
+  output wire [3:0] offer_seqw;
+  output wire [HFH_TS_W-1:0] offer_time;
+  output wire [2:0] offer_flags;
   output wire offer_res;  // check of the offered packet known now
   output wire offer_bad;  // known, and it failed
   input wire offer_taken;  // the offer engine took the offer this cycle
@@ -200,7 +202,6 @@ module hfh_hold_slots (
   output wire [H_W-1:0] free_handle;
 
   // SLOT STATE
-  reg offer_held_q;  // the offer engine holds the offer until its grant
   reg [S-1:0] live_q;
   reg [S*KIND_W-1:0] kind_q;
   reg [S-1:0] res_q;  // check known
@@ -302,192 +303,164 @@ module hfh_hold_slots (
     end
   end
 
-  // SHARED REQUESTS
-  // One placement and one free are taken per cycle, lowest source first. A direct
-  // packet's free goes out at its admission, before its check.
-  reg [S-1:0] place_pick;
-  reg [S-1:0] free_pick;
-  reg [S-1:0] early_free;
+  // REQUESTS
+  // A direct packet's free goes out at its admission, before its check. A direct packet
+  // that is still in its register at the next kept decision moves to the admission queue,
+  // with its report when it has one, and its own request is dropped in that cycle.
+  reg  [S-1:0] early_free;
+  reg  [S-1:0] slot_shadow;
+  reg  [S-1:0] slot_pending;  // direct packet not yet placed or freed
+  reg  [S-1:0] queue_push;
+  reg  [S-1:0] queue_push_bad;
+  reg  [S-1:0] queue_wait_next;
+  reg  [S-1:0] request_place;
+  reg  [S-1:0] request_free;
+  reg  [S-1:0] request_early;
+  wire [S-1:0] queue_queued;
+  wire [S-1:0] place_taken;
+  wire [S-1:0] free_taken;
 
-  always @* begin : b_pick
+  always @* begin : b_requests
     integer g;
 
-    place_pick = {S{1'b0}};
-    free_pick  = {S{1'b0}};
     for (g = 0; g < S; g = g + 1) begin
       early_free[g] = live_q[g] && kind_q[g*KIND_W+:KIND_W] == KIND_DIRECT && admit_q[g] &&
           !divert_q[g] && !stored_q[g];
-    end
-    for (g = S - 1; g >= 0; g = g - 1) begin
-      if (want_place[g]) begin
-        place_pick = {S{1'b0}};
-        place_pick[g] = 1'b1;
-      end
-      if (want_free[g] || early_free[g]) begin
-        free_pick = {S{1'b0}};
-        free_pick[g] = 1'b1;
-      end
-    end
-  end
-
-  reg [SRC_W-1:0] place_index_src;
-  reg [SRC_W-1:0] free_index_src;
-
-  always @* begin : b_pick_index
-    integer g;
-
-    place_index_src = {SRC_W{1'b0}};
-    free_index_src  = {SRC_W{1'b0}};
-    for (g = 0; g < S; g = g + 1) begin
-      if (place_pick[g]) begin
-        place_index_src = g[SRC_W-1:0];
-      end
-      if (free_pick[g]) begin
-        free_index_src = g[SRC_W-1:0];
-      end
-    end
-  end
-
-  // ADMISSION QUEUES
-  // A direct packet whose lane has not reported when its source decides the next kept
-  // packet moves to its source's queue, because a lane that lags behind a packet of many
-  // short messages can report long after the packet's check.
-  localparam AQ_W = H_W + HFH_CH_W + 2 * HFH_SEQ_W + HFH_CNT_W + 3 + HFH_PLEN_W + HFH_POFF_W +
-      HFH_MOFF_W + 4 + 4 + HFH_TS_W + 1;
-
-  reg [S*AQ_W-1:0] queue_push_data;
-  reg [S-1:0] queue_push;
-  reg [S-1:0] queue_push_bad;
-  wire [S-1:0] queue_queued;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [S-1:0] queue_full;  // read by the bound checker
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire queue_place_valid;
-  wire [AQ_W-1:0] queue_place_data;
-  wire [HFH_CNT_W-1:0] queue_place_index;
-  wire queue_free_valid;
-  wire [H_W-1:0] queue_free_handle;
-
-  always @* begin : b_queue_push
-    integer g;
-
-    for (g = 0; g < S; g = g + 1) begin
+      slot_shadow[g] = kind_q[g*KIND_W+:KIND_W] == KIND_SHADOW;
+      slot_pending[g] = live_q[g] && kind_q[g*KIND_W+:KIND_W] == KIND_DIRECT && !stored_q[g];
       queue_push[g] = dec_valid[g] && dec_action[g*HFH_ACT_W+:HFH_ACT_W] != HFH_ACT_DISCARD &&
-          live_q[g] && kind_q[g*KIND_W+:KIND_W] == KIND_DIRECT && !admit_q[g];
+          slot_pending[g];
       queue_push_bad[g] = (res_q[g] && bad_q[g]) ||
           (res_valid[g] && res_handle[g*H_W+:H_W] == handle_q[g*H_W+:H_W] && res_bad[g]);
-      queue_push_data[g*AQ_W+:AQ_W] = {
-        handle_q[g*H_W+:H_W],
-        channel_q[g*HFH_CH_W+:HFH_CH_W],
-        first_q[g*HFH_SEQ_W+:HFH_SEQ_W],
-        end_q[g*HFH_SEQ_W+:HFH_SEQ_W],
-        count_q[g*HFH_CNT_W+:HFH_CNT_W],
-        top_w[g*3+:3],
-        plen_q[g*HFH_PLEN_W+:HFH_PLEN_W],
-        poff_q[g*HFH_POFF_W+:HFH_POFF_W],
-        moff_q[g*HFH_MOFF_W+:HFH_MOFF_W],
-        lenfmt_q[g*4+:4],
-        seqw_q[g*4+:4],
-        time_q[g*HFH_TS_W+:HFH_TS_W],
-        flags_q[g*3+2]
-      };
+      if (dec_valid[g] && dec_action[g*HFH_ACT_W+:HFH_ACT_W] != HFH_ACT_DISCARD) begin
+        queue_wait_next[g] = dec_action[g*HFH_ACT_W+:HFH_ACT_W] == HFH_ACT_DIRECT;
+      end else begin
+        queue_wait_next[g] = slot_pending[g];
+      end
+      request_place[g] = want_place[g] && !queue_push[g];
+      request_free[g]  = want_free[g] && !queue_push[g];
+      request_early[g] = early_free[g] && !queue_push[g];
     end
   end
 
-  hfh_hold_admit #(
-      .DATA_W(AQ_W)
-  ) u_admit (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (clear),
-      .push_valid  (queue_push),
-      .push_data   (queue_push_data),
-      .push_bad    (queue_push_bad),
-      .admit_valid (admit_valid),
-      .admit_divert(admit_divert),
-      .admit_index (admit_index),
-      .queued      (queue_queued),
-      .full        (queue_full),
-      .kept        (queue_kept),
-      .kept_channel(queue_kept_channel),
-      .place_valid (queue_place_valid),
-      .place_ready (place_ready),
-      .place_data  (queue_place_data),
-      .place_index (queue_place_index),
-      .free_valid  (queue_free_valid),
-      .free_ready  (free_ready),
-      .free_handle (queue_free_handle)
+  hfh_hold_requests u_requests (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .clear              (clear),
+      .want_place         (request_place),
+      .want_free          (request_free),
+      .early_free         (request_early),
+      .slot_shadow        (slot_shadow),
+      .slot_new           (new_q),
+      .slot_after         (after_q),
+      .slot_divert        (divert_q),
+      .slot_handle        (handle_q),
+      .slot_channel       (channel_q),
+      .slot_first         (first_q),
+      .slot_end           (end_q),
+      .slot_count         (count_q),
+      .slot_index         (index_q),
+      .slot_top           (top_w),
+      .slot_plen          (plen_q),
+      .slot_poff          (poff_q),
+      .slot_moff          (moff_q),
+      .slot_lenfmt        (lenfmt_q),
+      .slot_seqw          (seqw_q),
+      .slot_time          (time_q),
+      .slot_flags         (flags_q),
+      .slot_winner        (winner_q),
+      .queue_push         (queue_push),
+      .queue_push_bad     (queue_push_bad),
+      .queue_push_reported(admit_q),
+      .queue_wait_next    (queue_wait_next),
+      .admit_valid        (admit_valid),
+      .admit_divert       (admit_divert),
+      .admit_index        (admit_index),
+      .queue_queued       (queue_queued),
+      .queue_kept         (queue_kept),
+      .queue_kept_channel (queue_kept_channel),
+      .withhold           (withhold),
+      .place_taken        (place_taken),
+      .free_taken         (free_taken),
+      .place_valid        (place_valid),
+      .place_ready        (place_ready),
+      .place_handle       (place_handle),
+      .place_channel      (place_channel),
+      .place_first        (place_first),
+      .place_index        (place_index),
+      .place_end          (place_end),
+      .place_count        (place_count),
+      .place_top          (place_top),
+      .place_plen         (place_plen),
+      .place_poff         (place_poff),
+      .place_moff         (place_moff),
+      .place_lenfmt       (place_lenfmt),
+      .place_seqw         (place_seqw),
+      .place_time         (place_time),
+      .place_flags        (place_flags),
+      .place_shadow       (place_shadow),
+      .place_new          (place_new),
+      .place_after        (place_after),
+      .place_winner       (place_winner),
+      .shadow_ready       (shadow_ready),
+      .free_valid         (free_valid),
+      .free_ready         (free_ready),
+      .free_handle        (free_handle)
   );
 
-  wire [H_W-1:0] q_handle;
-  wire [HFH_CH_W-1:0] q_channel;
-  wire [HFH_SEQ_W-1:0] q_first;
-  wire [HFH_SEQ_W-1:0] q_end;
-  wire [HFH_CNT_W-1:0] q_count;
-  wire [2:0] q_top;
-  wire [HFH_PLEN_W-1:0] q_plen;
-  wire [HFH_POFF_W-1:0] q_poff;
-  wire [HFH_MOFF_W-1:0] q_moff;
-  wire [3:0] q_lenfmt;
-  wire [3:0] q_seqw;
-  wire [HFH_TS_W-1:0] q_time;
-  wire q_recovered;
-
-  assign {q_handle, q_channel, q_first, q_end, q_count, q_top, q_plen, q_poff, q_moff, q_lenfmt,
-          q_seqw, q_time, q_recovered} = queue_place_data;
-
-  // Queued packets are older than the registers of their sources and go first.
-  wire [SRC_W-1:0] p = place_index_src;
-
-  assign place_valid = queue_place_valid || (|place_pick);
-  assign place_handle = queue_place_valid ? q_handle : handle_q[p*H_W+:H_W];
-  assign place_channel = queue_place_valid ? q_channel : channel_q[p*HFH_CH_W+:HFH_CH_W];
-  assign place_first = queue_place_valid ? q_first : first_q[p*HFH_SEQ_W+:HFH_SEQ_W];
-  assign place_index = queue_place_valid ? queue_place_index :
-      divert_q[p] ? index_q[p*HFH_CNT_W+:HFH_CNT_W] : {HFH_CNT_W{1'b0}};
-  assign place_end = queue_place_valid ? q_end : end_q[p*HFH_SEQ_W+:HFH_SEQ_W];
-  assign place_count = queue_place_valid ? q_count : count_q[p*HFH_CNT_W+:HFH_CNT_W];
-  assign place_top = queue_place_valid ? q_top : top_w[p*3+:3];
-  assign place_plen = queue_place_valid ? q_plen : plen_q[p*HFH_PLEN_W+:HFH_PLEN_W];
-  assign place_poff = queue_place_valid ? q_poff : poff_q[p*HFH_POFF_W+:HFH_POFF_W];
-  assign place_moff = queue_place_valid ? q_moff : moff_q[p*HFH_MOFF_W+:HFH_MOFF_W];
-  assign place_lenfmt = queue_place_valid ? q_lenfmt : lenfmt_q[p*4+:4];
-  assign place_seqw = queue_place_valid ? q_seqw : seqw_q[p*4+:4];
-  assign place_time = queue_place_valid ? q_time : time_q[p*HFH_TS_W+:HFH_TS_W];
-  assign place_flags = queue_place_valid ? {q_recovered, 2'b00} : flags_q[p*3+:3];
-  assign place_shadow = !queue_place_valid && kind_q[p*KIND_W+:KIND_W] == KIND_SHADOW &&
-      shadow_ready;
-  assign place_winner = winner_q[p*H_W+:H_W];
-  assign place_new = !queue_place_valid && new_q[p];
-  assign place_after = after_q[p];
-  assign free_valid = queue_free_valid || (|free_pick);
-  assign free_handle = queue_free_valid ? queue_free_handle : handle_q[free_index_src*H_W+:H_W];
-
-  wire [S-1:0] place_taken = place_pick & {S{place_ready && !queue_place_valid}};
-  wire [S-1:0] free_taken = free_pick & {S{free_ready && !queue_free_valid}};
-
   // OFFERS
-  // The lowest source whose held packet is at or before E is offered, one at a time.
-  reg  [S-1:0] offer_pick;
+  reg [S-1:0] offer_eligible;
 
-  always @* begin : b_offer_pick
+  always @* begin : b_offer_eligible
     integer g;
 
-    offer_pick = {S{1'b0}};
-    for (g = S - 1; g >= 0; g = g - 1) begin
-      if (offer_q[g] && live_q[g] && !calc_q[g] && !res_q[g] && !new_q[g] &&
-          kind_q[g*KIND_W+:KIND_W] == KIND_HELD) begin
-        offer_pick = {S{1'b0}};
-        offer_pick[g] = 1'b1;
-      end
+    for (g = 0; g < S; g = g + 1) begin
+      offer_eligible[g] = offer_q[g] && live_q[g] && !calc_q[g] && !res_q[g] && !new_q[g] &&
+          kind_q[g*KIND_W+:KIND_W] == KIND_HELD;
     end
   end
 
-  assign offer_res = res_q[offer_slot] ||
-      (res_valid[offer_slot] && res_handle[offer_slot*H_W+:H_W] == offer_handle);
-  assign offer_bad = (res_q[offer_slot] && bad_q[offer_slot]) ||
-      (res_valid[offer_slot] && res_handle[offer_slot*H_W+:H_W] == offer_handle &&
-       res_bad[offer_slot]);
+  hfh_hold_slot_offer u_offer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear),
+      .eligible     (offer_eligible),
+      .slot_res     (res_q),
+      .slot_bad     (bad_q),
+      .slot_handle  (handle_q),
+      .slot_channel (channel_q),
+      .slot_first   (first_q),
+      .slot_end     (end_q),
+      .slot_count   (count_q),
+      .slot_plen    (plen_q),
+      .slot_poff    (poff_q),
+      .slot_moff    (moff_q),
+      .slot_lenfmt  (lenfmt_q),
+      .slot_seqw    (seqw_q),
+      .slot_time    (time_q),
+      .slot_flags   (flags_q),
+      .res_valid    (res_valid),
+      .res_bad      (res_bad),
+      .res_handle   (res_handle),
+      .offer_valid  (offer_valid),
+      .offer_slot   (offer_slot),
+      .offer_handle (offer_handle),
+      .offer_channel(offer_channel),
+      .offer_first  (offer_first),
+      .offer_end    (offer_end),
+      .offer_count  (offer_count),
+      .offer_plen   (offer_plen),
+      .offer_poff   (offer_poff),
+      .offer_moff   (offer_moff),
+      .offer_lenfmt (offer_lenfmt),
+      .offer_seqw   (offer_seqw),
+      .offer_time   (offer_time),
+      .offer_flags  (offer_flags),
+      .offer_res    (offer_res),
+      .offer_bad    (offer_bad),
+      .offer_taken  (offer_taken),
+      .grant_valid  (grant_valid)
+  );
 
   // NEXT STATE
   always @(posedge clk or negedge rst_n) begin : b_state
@@ -507,8 +480,6 @@ module hfh_hold_slots (
       stored_q <= {S{1'b0}};
       new_q <= {S{1'b0}};
       after_q <= {S{1'b0}};
-      offer_valid <= 1'b0;
-      offer_held_q <= 1'b0;
       wake_valid <= 1'b0;
     end else if (clear) begin
       live_q <= {S{1'b0}};
@@ -520,8 +491,6 @@ module hfh_hold_slots (
       stored_q <= {S{1'b0}};
       new_q <= {S{1'b0}};
       after_q <= {S{1'b0}};
-      offer_valid <= 1'b0;
-      offer_held_q <= 1'b0;
       wake_valid <= 1'b0;
     end else begin
       wake_valid <= 1'b0;
@@ -633,21 +602,6 @@ module hfh_hold_slots (
           endcase
         end
       end
-
-      // OFFER REGISTER
-      // An offer not yet taken is withdrawn when its check arrives, so the source register
-      // settles without waiting for the offer engine.
-      if (offer_taken) begin
-        offer_held_q <= 1'b1;
-      end
-      if (grant_valid) begin
-        offer_valid  <= 1'b0;
-        offer_held_q <= 1'b0;
-      end else if (offer_valid && !offer_held_q && !offer_taken && offer_res) begin
-        offer_valid <= 1'b0;
-      end else if (!offer_valid && |offer_pick) begin
-        offer_valid <= 1'b1;
-      end
     end
   end
 
@@ -673,23 +627,6 @@ module hfh_hold_slots (
       end
       if (grant_valid && grant_slot == g[SRC_W-1:0] && grant_action == HFH_ACT_SHADOW) begin
         winner_q[g*H_W+:H_W] <= grant_winner;
-      end
-    end
-    for (g = S - 1; g >= 0; g = g - 1) begin
-      if (offer_pick[g] && !offer_valid) begin
-        offer_slot <= g[SRC_W-1:0];
-        offer_handle <= handle_q[g*H_W+:H_W];
-        offer_channel <= channel_q[g*HFH_CH_W+:HFH_CH_W];
-        offer_first <= first_q[g*HFH_SEQ_W+:HFH_SEQ_W];
-        offer_end <= end_q[g*HFH_SEQ_W+:HFH_SEQ_W];
-        offer_count <= count_q[g*HFH_CNT_W+:HFH_CNT_W];
-        offer_plen <= plen_q[g*HFH_PLEN_W+:HFH_PLEN_W];
-        offer_poff <= poff_q[g*HFH_POFF_W+:HFH_POFF_W];
-        offer_moff <= moff_q[g*HFH_MOFF_W+:HFH_MOFF_W];
-        offer_lenfmt <= lenfmt_q[g*4+:4];
-        offer_seqw <= seqw_q[g*4+:4];
-        offer_time <= time_q[g*HFH_TS_W+:HFH_TS_W];
-        offer_flags <= flags_q[g*3+:3];
       end
     end
   end

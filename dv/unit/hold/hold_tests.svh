@@ -588,25 +588,236 @@
     expect_delivered(40, fill_seq);
   endtask
 
+  // ADMISSION QUEUE
+  // Direct packets that wait for a late admission report fill their source's queue (4) and
+  // register (1). A sixth direct decision of the source finds no ready handle and is lost,
+  // counted HOLD_DROP by the arbiter, and the channel then sees a range over it.
+
+  // Eight short direct packets back to back on line 0, reported 400 cycles late. The sixth
+  // to eighth are lost. Copies on line 1 arrive while the lane is behind, are held, and fill
+  // the hole once the reports come, so nothing is skipped.
+  task automatic test_admit_queue();
+    int ids[$];
+    int copies[$];
+    auto_release = 0;
+    loss_check = 1;
+    line_gap = 10;
+    start_channel(32, 3200);
+    for (int k = 0; k < 8; k++) begin
+      ids.push_back(copy(0, 32, 3200 + 2 * k, 2, 0, -1, 3));
+      pk[ids[k]].admit_delay = 400;
+    end
+    while (line_q[0].size() > 0 || line_cur[0] >= 0) tick();
+    checks++;
+    foreach (ids[k])
+      if ((k < 5) != pk[ids[k]].kept)
+        fail($sformatf("ch 32: direct packet %0d of the burst kept %0d, expected %0d", k, pk[ids[k]].kept,
+                       k < 5));
+    if (hold_drops != 3) fail($sformatf("%0d packets found no ready handle, expected 3", hold_drops));
+    for (int k = 5; k < 8; k++) copies.push_back(copy(1, 32, 3200 + 2 * k, 2, 0, -1, 3));
+    quiet();
+    checks++;
+    foreach (copies[k])
+      if (pk[copies[k]].action != DIRECT || pk[copies[k]].was_direct)
+        fail($sformatf("ch 32: copy of [%0d,%0d) was not held and released", pk[copies[k]].s,
+                       pk[copies[k]].s + pk[copies[k]].c));
+    expect_delivered(32, 3216);
+    checks++;
+    if (gaps_seen != 0) fail($sformatf("%0d gap flags, expected 0", gaps_seen));
+
+    // Nothing refills the lost packets of channel 33. A later packet is held beyond the
+    // range over them, which the gap model releases with one gap flag.
+    auto_release = 100;
+    start_channel(33, 3300);
+    ids.delete();
+    for (int k = 0; k < 7; k++) begin
+      ids.push_back(copy(2, 33, 3300 + k, 1, 0, -1, 3));
+      pk[ids[k]].admit_delay = 300;
+    end
+    quiet_lines();
+    void'(copy(2, 33, 3307, 2, 0, -1, 3));
+    quiet();
+    idle(500);
+    quiet();
+    expect_delivered(33, 3309);
+    checks++;
+    if (hold_drops != 5) fail($sformatf("%0d packets found no ready handle, expected 5", hold_drops));
+    if (gaps_seen != 1) fail($sformatf("%0d gap flags, expected 1", gaps_seen));
+    if (skipped_messages != 2) fail($sformatf("%0d messages skipped, expected 2", skipped_messages));
+  endtask
+
+  // Every line at once, each with a burst of its own channel, late reports of several
+  // lengths, a diversion inside the queue (later packets of its channel follow it) and a bad
+  // check on a queued packet. The lost packets are sent again later.
+  task automatic test_admit_lines();
+    int lost[$];
+    auto_release = 0;
+    loss_check = 1;
+    line_gap = 10;
+    for (int l = 0; l < L; l++) start_channel(34 + l, 3400 + 100 * l);
+    for (int k = 0; k < 9; k++)
+      for (int l = 0; l < L; l++) begin
+        int id;
+        int ch;
+        ch = 34 + l;
+        id = copy(l, ch, 3400 + 100 * l + 2 * k, 2, (l == 1 && k == 2), (l == 2 && k == 1) ? 1 : -1, 3);
+        pk[id].admit_delay = 150 + 60 * l;
+      end
+    quiet_lines();
+    quiet();
+    checks++;
+    if (hold_drops == 0) fail("no direct packet found the queue full");
+    foreach (pk[i])
+      if (pk[i].channel >= 34 && pk[i].channel < 34 + L && !pk[i].kept) lost.push_back(i);
+    $display("%0d direct packets lost for want of a handle, %0d to send again", hold_drops, lost.size());
+    foreach (lost[k])
+      void'(copy((pk[lost[k]].line + 1) % L, pk[lost[k]].channel, pk[lost[k]].s, pk[lost[k]].c, 0, -1, 3));
+    quiet();
+
+    // the bad packet of line 1
+    void'(copy(3, 35, 3504, 2, 0, -1, 3));
+    quiet();
+    for (int l = 0; l < L; l++) expect_delivered(34 + l, 3400 + 100 * l + 18);
+    checks++;
+    if (gaps_seen != 0) fail($sformatf("%0d gap flags, expected 0", gaps_seen));
+  endtask
+
+  // SPAN FORCE
+  // A held packet placed with its end a quarter of the sequence space or more ahead of E
+  // forces a release of the oldest real range, so a short sequence field never aliases.
+  // The channel's field wraps 20 messages above the first E.
+  task automatic test_span_force(int w);
+    int ch;
+    longint quarter;
+    longint e0;
+    longint e1;
+    longint e2;
+    int far_id;
+    int open_id;
+    ch = 40 + w;
+    quarter = longint'(64'd1 << (8 * w - 2));
+    auto_release = 0;
+    force_release = 1;
+    span_check = 1;
+    loss_check = 1;
+    rng_watch = ch;
+    seq_w[ch] = w;
+    // An 8-byte reference would pass 2^63 after three quarters, so it starts below zero.
+    e0 = (w == 8) ? -quarter - 1000 : 1000;
+    seq_base[ch] = -20 - e0;
+    start_channel(ch, e0);
+
+    // one below the threshold
+    void'(copy(0, ch, e0 + quarter - 2, 1, 0, -1, 3));
+    quiet();
+    check_ranges(ch);
+    checks++;
+    if (forces_seen[ch] != 0) fail($sformatf("ch %0d: force with the end one below a quarter ahead", ch));
+
+    // exactly at the threshold, joined to the packet above
+    void'(copy(1, ch, e0 + quarter - 1, 1, 0, -1, 3));
+    quiet();
+    idle(50);
+    quiet();
+    checks++;
+    if (forces_seen[ch] != 1 || force_due[ch] != 1)
+      fail($sformatf("ch %0d: %0d forces, %0d expected, after an end exactly a quarter ahead", ch,
+                     forces_seen[ch], force_due[ch]));
+    expect_delivered(ch, e0 + quarter);
+    check_ranges(ch);
+
+    // The younger of two ranges is the head, so the force releases the range above it and,
+    // with it, the head.
+    e1 = e0 + quarter;
+    void'(copy(0, ch, e1 + 20, 2, 0, -1, 3));
+    quiet();
+    void'(copy(1, ch, e1 + 10, 2, 0, -1, 3));
+    quiet();
+    check_ranges(ch);
+    void'(copy(2, ch, e1 + quarter - 1, 1, 0, -1, 3));
+    quiet();
+    idle(50);
+    quiet();
+    checks++;
+    if (forces_seen[ch] != 2 || force_due[ch] != 2)
+      fail($sformatf("ch %0d: %0d forces, %0d expected, after a far packet above two ranges", ch,
+                     forces_seen[ch], force_due[ch]));
+    expect_delivered(ch, e1 + 22);
+    check_ranges(ch);
+
+    // each further far placement forces again, one range at a time
+    e2 = e1 + 22;
+    void'(copy(3, ch, e2 + quarter + 4, 1, 0, -1, 3));
+    quiet();
+    idle(50);
+    quiet();
+    checks++;
+    if (forces_seen[ch] != 3 || force_due[ch] != 3)
+      fail($sformatf("ch %0d: %0d forces, %0d expected, after a second far packet", ch, forces_seen[ch],
+                     force_due[ch]));
+    expect_delivered(ch, e1 + quarter);
+    release_head(ch);
+    quiet();
+    expect_delivered(ch, e2 + quarter + 5);
+
+    // A far packet placed while the packet that bounds the head range still arrives. Hold
+    // does not place a packet before its check, so the range runs to the far packet.
+    e2 = e2 + quarter + 5;
+    rebase(ch, e2 - 1000);
+    e2 = 1000;
+    open_id = copy(1, ch, e2 + 5, 2, 0, -1, 60);
+    idle(30);
+    far_id = copy(0, ch, e2 + quarter + 1, 1, 0, -1, 3);
+    quiet();
+    idle(50);
+    quiet();
+    checks++;
+    if (forces_seen[ch] != 4 || force_due[ch] != 4)
+      fail($sformatf("ch %0d: %0d forces, %0d expected, with the head range bounded by an open check",
+                     ch, forces_seen[ch], force_due[ch]));
+    if (pk[open_id].checked_at < pk[far_id].checked_at)
+      fail($sformatf("ch %0d: the bounding packet passed its check before the far packet", ch));
+    expect_delivered(ch, e2 + quarter + 2);
+    check_ranges(ch);
+
+    // A far packet that opens the channel's only range. The force must follow that range's
+    // HFH_RNG_REAL, or the gap unit finds no range to release.
+    rebase(ch, e2 + quarter + 2 - 1000);
+    e2 = 1000;
+    void'(copy(2, ch, e2 + quarter, 1, 0, -1, 3));
+    quiet();
+    idle(50);
+    quiet();
+    checks++;
+    if (forces_seen[ch] != 5 || force_due[ch] != 5)
+      fail($sformatf("ch %0d: %0d forces, %0d expected, after a far packet alone", ch, forces_seen[ch],
+                     force_due[ch]));
+    expect_delivered(ch, e2 + quarter + 1);
+    rng_watch = -1;
+  endtask
+
   // RANDOM
   // Two or three lines carry the same feed of several channels with losses and bad checks.
   task automatic random_feed(int channels, int packets, int lose_pct, int bad_pct, int lines,
-                             int divert_pct = 0);
+                             int divert_pct = 0, int admit_late = 0, int release_after = 0);
     longint next_seq[CH];
     for (int c = 0; c < channels; c++) begin
       start_channel(c, 1000 * (c + 1));
       next_seq[c] = 1000 * (c + 1);
     end
-    auto_release = 400 + urand(400);
+    auto_release = (release_after > 0) ? release_after : 400 + urand(400);
     for (int n = 0; n < packets; n++) begin
       int c;
       int cnt;
       c = urand(channels);
       cnt = 1 + urand(3);
       for (int l = 0; l < lines; l++) begin
-        if (urand(100) >= lose_pct)
-          void'(copy(l, c, next_seq[c], cnt, urand(100) < bad_pct,
-                     urand(100) < divert_pct ? int'(urand(cnt)) : -1));
+        if (urand(100) >= lose_pct) begin
+          int id;
+          id = copy(l, c, next_seq[c], cnt, urand(100) < bad_pct,
+                    urand(100) < divert_pct ? int'(urand(cnt)) : -1, admit_late > 0 ? 3 : 0);
+          if (admit_late > 0) pk[id].admit_delay = 3 + int'(urand(admit_late));
+        end
       end
       next_seq[c] += cnt;
       if (n % 8 == 7) begin
@@ -619,7 +830,7 @@
       end
     end
     quiet(200000);
-    idle(1500);
+    idle(auto_release + 1100);
     quiet(200000);
     for (int c = 0; c < channels; c++) begin
       check_ranges(c);
@@ -653,11 +864,41 @@
       "hold_session_many": test_session_many();
       "hold_session_third": test_session_third();
       "hold_store_drop": test_store_drop();
+      "hold_admit_queue": test_admit_queue();
+      "hold_admit_lines": test_admit_lines();
+      "hold_span_force_1": test_span_force(1);
+      "hold_span_force_2": test_span_force(2);
+      "hold_span_force_8": test_span_force(8);
       "hold_random_1": random_feed(8, 300, 15, 5, 2);
       "hold_random_2": begin
         beat_ready_pct = 40;
         cand_ready_pct = 50;
         random_feed(16, 400, 20, 5, 3);
+      end
+      "hold_admit_random", "hold_admit_random_8": begin
+        loss_check = 1;
+        line_gap = 10;
+        beat_ready_pct = 70;
+        random_feed(6, 500, 10, 5, 3, 10, 400);
+        checks++;
+        if (hold_drops == 0) fail("no direct packet found the queue full");
+        $display("%0d packets found no ready handle, %0d messages skipped", hold_drops, skipped_messages);
+      end
+      "hold_span_random": begin
+        // One-byte sequences held long enough to reach a quarter of the space
+        loss_check = 1;
+        force_release = 1;
+        segment_limit = 1;
+        for (int c = 0; c < 4; c++) begin
+          seq_w[c] = 1;
+          seq_base[c] = 200 * c;
+        end
+        random_feed(4, 700, 25, 5, 2, 0, 0, 6000);
+        checks++;
+        if (forces == 0) fail("no far placement forced a release");
+        for (int c = 0; c < 4; c++)
+          $display("ch %0d: %0d forces seen, %0d expected from the placements", c, forces_seen[c],
+                   force_due[c]);
       end
       "hold_random_follow": begin
         if (!$value$plusargs("write_delay=%d", write_delay)) write_delay = 40;

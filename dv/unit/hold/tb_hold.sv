@@ -286,6 +286,8 @@ module tb_hold;
     int session;
     bit new_session;  // held with the new-session flag, kept apart until the start
     bit freed_shadow;  // a shadow of a winner that passed, which hold may still offer
+    bit kept;  // took a handle at its decision
+    bit dup_copy;  // a second copy of held data, which hold may free at placement
   } pkt_t;
   pkt_t pk[$];
 
@@ -295,6 +297,7 @@ module tb_hold;
   int pw_id[CH];
   longint pw_d[CH];
   int in_lanes[CH];
+  int lane_of[CH];  // lane of the channel's packets while in_lanes is not 0
   bit gap_next[CH];
   bit wake_next[CH];
   longint exp_next;
@@ -321,7 +324,32 @@ module tb_hold;
   int session_starts;
   longint busy_due[CH];
 
+  // Sequence field of each channel: width in bytes and the field value of reference
+  // sequence 0. The reference counts without wrapping, and the ports carry the field.
+  int seq_w[CH];
+  longint seq_base[CH];
+
+  // Admission queues: direct packets of each source whose admission report has not come,
+  // oldest first, and the newest kept packet of the source (the one in its register).
+  int unreported[S][$];
+  int newest_kept[S];
+  longint last_admit_at[S];
+  int hold_drops;  // line decisions discarded for want of a ready handle
+
+  // Span force: forces expected from far placements and those seen, per channel
+  int force_due[CH];
+  int forces_seen[CH];
+  bit span_check;
+  bit segment_limit;  // the reference drops a packet that needs a fifth segment
+  bit force_release;  // the gap model answers a force with the oldest real range
+  int force_q[$];
+  longint force_at[$];
+
   // SINK, per channel
+  bit loss_check;
+  longint gap_set_at[CH];
+  int skipped_messages;
+  int line_gap;  // idle cycles after each packet on a line
   longint sink_next[CH];
   int delivered[CH];
   longint cancels;
@@ -404,6 +432,41 @@ module tb_hold;
     return rnd() % n;
   endfunction
 
+  // SEQUENCE FIELD
+  function automatic bit [63:0] seq_mask(int ch);
+    return (seq_w[ch] >= 8) ? 64'hFFFF_FFFF_FFFF_FFFF : (64'd1 << (8 * seq_w[ch])) - 64'd1;
+  endfunction
+
+  function automatic bit [63:0] field(int ch, longint value);
+    return (64'(value) + 64'(seq_base[ch])) & seq_mask(ch);
+  endfunction
+
+  // The reference sequence nearest to near whose field is value, by the serial compare.
+  function automatic longint unfield(int ch, bit [63:0] value, longint near);
+    bit [63:0] diff;
+    diff = (value - field(ch, near)) & seq_mask(ch);
+    if (seq_w[ch] < 8 && diff >= (64'd1 << (8 * seq_w[ch] - 1))) diff = diff - (64'd1 << (8 * seq_w[ch]));
+    return near + longint'(diff);
+  endfunction
+
+  // Moves the reference sequences of a quiet channel down by k, with the same fields on the
+  // ports, so an 8-byte reference can walk more than half its space.
+  function automatic void rebase(int ch, longint k);
+    expect_seq[ch] -= k;
+    sink_next[ch] -= k;
+    pw_d[ch] -= k;
+    seq_base[ch] += k;
+    for (int i = 0; i < pk.size(); i++)
+      if (pk[i].channel == ch) begin
+        pk[i].s -= k;
+        pk[i].first -= k;
+      end
+    for (int i = ch * 4; i < ch * 4 + 4; i++) begin
+      slot_first[i] -= k;
+      slot_end[i] -= k;
+    end
+  endfunction
+
   function automatic void fail(string msg);
     errors++;
     if (errors <= 30) $display("ERROR cycle %0d: %s", cycle, msg);
@@ -425,7 +488,14 @@ module tb_hold;
       if (pk[i].live && pk[i].channel == ch && pk[i].action != DIRECT && pk[i].action != SHADOW &&
           pk[i].checked && !pk[i].check_bad && !pk[i].new_session)
         order.push_back(i);
-    order.sort() with (pk[item].first);
+    // Sorted by hand, because Verilator compared the longint key of sort() with as 32 bits.
+    for (int a = 1; a < order.size(); a++)
+      for (int b = a; b > 0 && pk[order[b]].first < pk[order[b-1]].first; b--) begin
+        int keep;
+        keep = order[b];
+        order[b] = order[b-1];
+        order[b-1] = keep;
+      end
     cur = expect_seq[ch];
     foreach (order[k]) begin
       int i;
@@ -462,12 +532,25 @@ module tb_hold;
   function automatic void deliver(int ch, longint seq, longint last_end, bit gap, bit session = 0);
     checks++;
     if (session) sink_next[ch] = seq;
+    if (loss_check && gap && seq > sink_next[ch]) account_gap(ch, sink_next[ch], seq);
     if (seq != sink_next[ch] && !(gap && seq > sink_next[ch]))
       fail($sformatf("ch %0d: delivery from %0d, sink expects %0d (gap flag %0d)", ch, seq, sink_next[ch], gap));
     if (seq < sink_next[ch]) fail($sformatf("ch %0d: messages from %0d delivered twice", ch, seq));
     if (gap) gaps_seen++;
     delivered[ch] += int'(last_end - seq);
     sink_next[ch] = last_end;
+  endfunction
+
+  // Messages skipped by a gap release must have had no good kept copy whose check passed well
+  // before the release. Anything else is a loss that no counter shows.
+  function automatic void account_gap(int ch, longint first, longint last_end);
+    checks++;
+    skipped_messages += int'(last_end - first);
+    for (int i = 0; i < pk.size(); i++)
+      if (pk[i].channel == ch && pk[i].kept && pk[i].checked && !pk[i].check_bad && !pk[i].expect_drop &&
+          pk[i].checked_at + 30 < gap_set_at[ch] && pk[i].s < last_end && pk[i].s + pk[i].c > first)
+        fail($sformatf("ch %0d: gap over [%0d,%0d) skips the good kept copy [%0d,%0d), checked at %0d",
+                       ch, first, last_end, pk[i].s, pk[i].s + pk[i].c, pk[i].checked_at));
   endfunction
 
   // A kept packet of the current session: a held packet with its check open or messages
@@ -500,7 +583,7 @@ module tb_hold;
     for (int i = 0; i < pk.size(); i++)
       if (pk[i].live && pk[i].handle == handle) begin
         if (pk[i].s + pk[i].c > expect_seq[pk[i].channel] && pk[i].checked && !pk[i].check_bad &&
-            !pk[i].in_lane)
+            !pk[i].in_lane && !pk[i].dup_copy)
           fail($sformatf("ch %0d: held packet [%0d,%0d) freed before delivery (E %0d)", pk[i].channel,
                          pk[i].s, pk[i].s + pk[i].c, expect_seq[pk[i].channel]));
         pk[i].live = 0;
@@ -508,6 +591,8 @@ module tb_hold;
   endfunction
 
   // ARBITER: LINE DECISION
+  bit same_lane;  // a line may queue direct packets behind its own lane's packets of the channel
+
   function automatic bit [1:0] decide(int id, ref int winner);
     int ch;
     longint s;
@@ -526,7 +611,8 @@ module tb_hold;
       pk[id].new_session = 1;
       return HOLD;
     end
-    if (s <= expect_seq[ch] && expect_seq[ch] < e && !pw[ch] && in_lanes[ch] == 0) begin
+    if (s <= expect_seq[ch] && expect_seq[ch] < e && !pw[ch] &&
+        (in_lanes[ch] == 0 || (same_lane && lane_of[ch] == pk[id].line))) begin
       // Until a diversion's E write only its own lane takes direct packets of the channel.
       if (write_pending[ch] && pk[write_id[ch]].line != pk[id].line) return HOLD;
       return DIRECT;
@@ -573,6 +659,12 @@ module tb_hold;
           arb_res_bad[l] = pk[id].bad;
           arb_res_handle[l*10+:10] = 10'(pk[id].handle);
         end
+        if (!pk[id].was_direct && !pk[id].bad && pk[id].live && pk[id].action == HOLD &&
+            !pk[id].new_session) begin
+          if (held_copy(id)) pk[id].dup_copy = 1;
+          else if (segment_limit && fifth_segment(id)) pk[id].expect_drop = 1;
+          far_placement(id);
+        end
         if (pk[id].was_direct) check_winner(id);
         else if (pk[id].bad && pk[id].live) pk[id].live = 0;
         else if (pk[id].expect_drop) pk[id].live = 0;
@@ -585,6 +677,13 @@ module tb_hold;
       if (admit_q[l].size() > 0 && admit_q[l][0].at <= cycle) begin
         int id;
         id = admit_q[l].pop_front().id;
+        if (unreported[l].size() == 0 || unreported[l][0] != id)
+          fail($sformatf("line %0d: admission report out of order", l));
+        else void'(unreported[l].pop_front());
+        last_admit_at[l] = cycle;
+        if (trace)
+          $display("%0d: lane %0d reports ch %0d [%0d,%0d)", cycle, l, pk[id].channel, pk[id].s,
+                   pk[id].s + pk[id].c);
         msg_admit_valid[l] = 1;
         msg_admit_channel[l*6+:6] = 6'(pk[id].channel);
         if (mark_valid[l][pk[id].channel] && mark_epoch[l][pk[id].channel] == pk[id].epoch) begin
@@ -635,21 +734,47 @@ module tb_hold;
           t.id = id;
           res_q[l].push_back(t);
           line_cur[l] = -1;
-          line_wait[l] = 14;
+          line_wait[l] = line_gap;
         end
       end
     end
   endtask
 
+  // A source keeps 4 direct packets without their admission report in its queue and one in
+  // its register. With all five waiting, hold lowers the ready handle of the source.
+  function automatic bit admit_room(int l);
+    return !(unreported[l].size() >= 5 && newest_kept[l] == unreported[l][$]);
+  endfunction
+
   task automatic line_decide(int l, int id);
     int winner;
     bit [1:0] action;
+    bit room;
+    bit settling;
+    longint half;
     int ch;
     ch = pk[id].channel;
-    action = decide(id, winner);
-    if (action != DISCARD && !hold_hdl_valid[l]) begin
-      fail($sformatf("line %0d: no ready handle", l));
+    half = longint'(1) << (8 * seq_w[ch] - 1);
+    if (seq_w[ch] < 8 && (pk[id].s + pk[id].c - expect_seq[ch] >= half || expect_seq[ch] - pk[id].s > half))
+      fail($sformatf("ch %0d: [%0d,%0d) lies half the sequence space or more from E %0d", ch, pk[id].s,
+                     pk[id].s + pk[id].c, expect_seq[ch]));
+    room = admit_room(l);
+    settling = cycle - last_admit_at[l] <= 4;
+    checks++;
+    if (!room && hold_hdl_valid[l] === 1'b1 && !settling)
+      fail($sformatf("line %0d: ready handle with %0d direct packets waiting for their reports", l,
+                     unreported[l].size()));
+    if (unreported[l].size() > 5)
+      fail($sformatf("line %0d: %0d direct packets waiting for their reports", l, unreported[l].size()));
+    winner = 0;
+    if (hold_hdl_valid[l] === 1'b1) begin
+      action = decide(id, winner);
+    end else begin
       action = DISCARD;
+      if (room && !settling) fail($sformatf("line %0d: no ready handle", l));
+      hold_drops++;
+      if (trace) $display("%0d: line %0d has no ready handle, ch %0d [%0d,%0d) lost", cycle, l, ch,
+                          pk[id].s, pk[id].s + pk[id].c);
     end
     pk[id].action = action;
     pk[id].first = pk[id].s;
@@ -661,14 +786,14 @@ module tb_hold;
     arb_dec_action[l*2+:2] = action;
     arb_dec_handle[l*10+:10] = hold_hdl_handle[l*10+:10];
     arb_dec_channel[l*6+:6] = 6'(ch);
-    arb_dec_seq[l*64+:64] = pk[id].s;
+    arb_dec_seq[l*64+:64] = field(ch, pk[id].s);
     arb_dec_skip[l*16+:16] = 0;
     arb_dec_count[l*16+:16] = 16'(pk[id].c);
     arb_dec_plen[l*11+:11] = 11'(pk[id].beats * 8);
     arb_dec_poff[l*3+:3] = 0;
     arb_dec_moff[l*8+:8] = 20;
     arb_dec_lenfmt[l*4+:4] = 4'd2;
-    arb_dec_seqw[l*4+:4] = 4'd8;
+    arb_dec_seqw[l*4+:4] = 4'(seq_w[ch]);
     arb_dec_time[l*64+:64] = pk[id].stamp;
     arb_dec_flags[l*3+:3] = {l == 3, pk[id].new_session && action == HOLD, 1'b0};
     arb_dec_winner[l*10+:10] = 10'(winner);
@@ -677,12 +802,14 @@ module tb_hold;
       retire_handle(hold_hdl_handle[l*10+:10]);
       pk[id].handle = hold_hdl_handle[l*10+:10];
       pk[id].live = 1;
+      newest_kept[l] = id;
+      pk[id].kept = 1;
     end
     if (action == DIRECT) begin
       timed_t t;
       longint e;
       e = pk[id].s + pk[id].c;
-      arb_dec_seq[l*64+:64] = expect_seq[ch];
+      arb_dec_seq[l*64+:64] = field(ch, expect_seq[ch]);
       arb_dec_skip[l*16+:16] = 16'(expect_seq[ch] - pk[id].s);
       arb_dec_flags[l*3+:3] = {l == 3, 1'b0, gap_next[ch]};
       pk[id].skip = int'(expect_seq[ch] - pk[id].s);
@@ -695,12 +822,14 @@ module tb_hold;
       pw_d[ch] = expect_seq[ch];
       expect_seq[ch] = e;
       in_lanes[ch]++;
+      lane_of[ch] = l;
       pk[id].in_lane = 1;
       pk[id].was_direct = 1;
       wake(ch);
       t.at = cycle + pk[id].admit_delay;
       t.id = id;
       admit_q[l].push_back(t);
+      unreported[l].push_back(id);
     end
   endtask
 
@@ -709,6 +838,93 @@ module tb_hold;
       pk[id].in_lane = 0;
       in_lanes[pk[id].channel]--;
       wake(pk[id].channel);
+    end
+  endfunction
+
+  // A held packet whose messages beyond E are all held already is a second copy of held data,
+  // which hold frees at placement. The other copy can leave its segment before that placement,
+  // so hold may also keep it, and the model accepts both.
+  function automatic bit held_copy(int id);
+    int ch;
+    longint cur;
+    longint last_end;
+    bit grew;
+    ch = pk[id].channel;
+    cur = (pk[id].first > expect_seq[ch]) ? pk[id].first : expect_seq[ch];
+    last_end = pk[id].s + pk[id].c;
+    grew = 1;
+    while (cur < last_end && grew) begin
+      grew = 0;
+      for (int i = 0; i < pk.size(); i++)
+        if (i != id && pk[i].live && pk[i].channel == ch && pk[i].action == HOLD && pk[i].checked &&
+            !pk[i].check_bad && !pk[i].new_session && pk[i].first <= cur && pk[i].s + pk[i].c > cur) begin
+          cur = pk[i].s + pk[i].c;
+          grew = 1;
+          // Which of two copies placed close together hold keeps depends on its pipeline.
+          if (cycle - pk[i].checked_at <= 8 && cur >= last_end) pk[i].dup_copy = 1;
+        end
+    end
+    if (cur >= last_end && last_end > expect_seq[ch] && trace)
+      $display("%0d: ch %0d [%0d,%0d) is held already, freed at placement", cycle, ch, pk[id].s, last_end);
+    return cur >= last_end && last_end > expect_seq[ch];
+  endfunction
+
+  // A held packet that touches none of the channel's four segments would need a fifth, so
+  // hold drops it at placement. Segments are the runs of held packets with no hole between.
+  function automatic bit fifth_segment(int id);
+    int ch;
+    int order[$];
+    int runs;
+    longint run_first;
+    longint run_end;
+    bit touched;
+    ch = pk[id].channel;
+    for (int i = 0; i < pk.size(); i++)
+      if (i != id && pk[i].live && pk[i].channel == ch && pk[i].action == HOLD && pk[i].checked &&
+          !pk[i].check_bad && !pk[i].new_session && pk[i].s + pk[i].c > expect_seq[ch])
+        order.push_back(i);
+    for (int a = 1; a < order.size(); a++)
+      for (int b = a; b > 0 && pk[order[b]].first < pk[order[b-1]].first; b--) begin
+        int keep;
+        keep = order[b];
+        order[b] = order[b-1];
+        order[b-1] = keep;
+      end
+    runs = 0;
+    touched = 0;
+    foreach (order[k]) begin
+      int i;
+      i = order[k];
+      if (k == 0 || pk[i].first > run_end) begin
+        if (k > 0 && pk[id].first <= run_end && pk[id].s + pk[id].c >= run_first) touched = 1;
+        runs++;
+        run_first = pk[i].first;
+        run_end = pk[i].s + pk[i].c;
+      end else if (pk[i].s + pk[i].c > run_end) begin
+        run_end = pk[i].s + pk[i].c;
+      end
+    end
+    if (runs > 0 && pk[id].first <= run_end && pk[id].s + pk[id].c >= run_first) touched = 1;
+    if (!touched && runs >= 4 && trace)
+      $display("%0d: ch %0d [%0d,%0d) needs a fifth segment, drop expected", cycle, ch, pk[id].s,
+               pk[id].s + pk[id].c);
+    return !touched && runs >= 4;
+  endfunction
+
+  // A held packet placed with its end a quarter of the sequence space or more ahead of E (and
+  // less than half) forces a release of the channel's oldest real range.
+  function automatic void far_placement(int id);
+    int ch;
+    bit [63:0] ahead;
+    bit [63:0] quarter;
+    ch = pk[id].channel;
+    ahead = field(ch, pk[id].s + pk[id].c) - field(ch, expect_seq[ch]);
+    ahead = ahead & seq_mask(ch);
+    quarter = 64'd1 << (8 * seq_w[ch] - 2);
+    if (ahead >= quarter && ahead < 2 * quarter) begin
+      force_due[ch]++;
+      if (trace) $display("%0d: ch %0d [%0d,%0d) placed %0d ahead of E %0d, force expected", cycle, ch,
+                          pk[id].s, pk[id].s + pk[id].c, ahead, expect_seq[ch]);
     end
   endfunction
 
@@ -820,7 +1036,7 @@ module tb_hold;
       arb_grant_valid = 1;
       arb_grant_action = grant_action;
       arb_grant_handle = 10'(grant_release ? 0 : pk[grant_id].handle);
-      arb_grant_seq = grant_seq;
+      arb_grant_seq = field(grant_ch, grant_seq);
       arb_grant_skip = 16'(grant_skip);
       arb_grant_flags = 3'(grant_flags);
       arb_grant_winner = (grant_action == SHADOW) ? 10'(pk[pw_id[grant_ch]].handle) : 10'd0;
@@ -868,17 +1084,20 @@ module tb_hold;
     if (hold_cand_release) begin
       longint firsts[$];
       longint ends[$];
+      longint range_end;
+      range_end = unfield(ch, hold_cand_seq, expect_seq[ch]);
       ranges_of(ch, firsts, ends);
-      if (firsts.size() == 0 || firsts[0] != expect_seq[ch] || ends[0] != hold_cand_seq)
-        fail($sformatf("ch %0d: release to %0d, reference head range %s", ch, hold_cand_seq,
+      if (firsts.size() == 0 || firsts[0] != expect_seq[ch] || ends[0] != range_end)
+        fail($sformatf("ch %0d: release to %0d, reference head range %s", ch, range_end,
                        firsts.size() ? $sformatf("[%0d,%0d)", firsts[0], ends[0]) : "none"));
       if (pw[ch] || in_lanes[ch] > 0) begin
         grant_action = HOLD;
       end else begin
         grant_action = DIRECT;
-        if (hold_cand_seq > expect_seq[ch]) begin
-          expect_seq[ch] = hold_cand_seq;
+        if (range_end > expect_seq[ch]) begin
+          expect_seq[ch] = range_end;
           gap_next[ch] = 1;
+          gap_set_at[ch] = cycle;
         end
         wake(ch);
       end
@@ -924,7 +1143,7 @@ module tb_hold;
         grant_action = DISCARD;
         return;
       end
-      s = hold_cand_seq;
+      s = unfield(ch, hold_cand_seq, pk[id].s);
       e = pk[id].s + pk[id].c;
       if (hold_cand_channel != pk[id].channel || s != pk[id].first || hold_cand_count != e - s ||
           hold_cand_index != s - pk[id].s ||
@@ -935,7 +1154,7 @@ module tb_hold;
                        ch, s, hold_cand_count, hold_cand_index, hold_cand_good, pk[id].s, e,
                        pk[id].first, pk[id].checked));
       if (hold_cand_start === 1'b1) begin
-        start_offer(id);
+        start_offer(id, s);
         return;
       end
       if (!hold_cand_good && pk[id].checked) begin
@@ -947,7 +1166,7 @@ module tb_hold;
       if (s > expect_seq[ch] && cycle - rollback_at[ch] > 8) fail($sformatf("ch %0d: packet at %0d offered beyond E %0d", ch, s, expect_seq[ch]));
       for (int i = 0; i < pk.size(); i++)
         if (i != id && pk[i].live && pk[i].channel == ch && pk[i].action == HOLD && pk[i].checked &&
-            !pk[i].check_bad && pk[i].first < s && pk[i].s + pk[i].c > expect_seq[ch] &&
+            !pk[i].check_bad && !pk[i].dup_copy && pk[i].first < s && pk[i].s + pk[i].c > expect_seq[ch] &&
             cycle - pk[i].checked_at > 8 && cycle - rollback_at[ch] > 8)
           fail($sformatf("ch %0d: packet at %0d offered before held packet at %0d", ch, s, pk[i].first));
       if (s <= expect_seq[ch] && expect_seq[ch] < e && !pw[ch] && in_lanes[ch] == 0) begin
@@ -965,6 +1184,7 @@ module tb_hold;
         end
         expect_seq[ch] = e;
         in_lanes[ch]++;
+        lane_of[ch] = 5;
         wake(ch);
         pk[id].action = DIRECT;
         pk[id].was_direct = !pk[id].checked;
@@ -993,7 +1213,7 @@ module tb_hold;
   // A start offer must be the lowest passed packet of the new session with no open one
   // below it, and comes only once no old packet is held. The arbiter releases it with the
   // session flag when no winner is pending and no packet of the channel is in the lanes.
-  function automatic void start_offer(int id);
+  function automatic void start_offer(int id, longint first);
     int ch;
     rel_t r;
     ch = pk[id].channel;
@@ -1017,10 +1237,10 @@ module tb_hold;
       return;
     end
     grant_action = DIRECT;
-    grant_seq = hold_cand_seq;
+    grant_seq = first;
     grant_skip = int'(hold_cand_index);
     grant_flags = {pk[id].line == 3, 1'b1, 1'b0};
-    deliver(ch, hold_cand_seq, pk[id].s + pk[id].c, 0, 1);
+    deliver(ch, first, pk[id].s + pk[id].c, 0, 1);
     gap_next[ch] = 0;
     expect_seq[ch] = pk[id].s + pk[id].c;
     draining[ch] = 0;
@@ -1028,6 +1248,7 @@ module tb_hold;
     for (int i = 0; i < pk.size(); i++)
       if (pk[i].live && pk[i].channel == ch && pk[i].new_session) pk[i].new_session = 0;
     in_lanes[ch]++;
+    lane_of[ch] = 5;
     wake(ch);
     pk[id].action = DIRECT;
     pk[id].was_direct = 0;
@@ -1066,7 +1287,7 @@ module tb_hold;
         r = rel_q.pop_front();
         id = r.id;
         if (hold_dec_action !== DIRECT || hold_dec_channel !== 6'(pk[id].channel) ||
-            hold_dec_seq !== r.seq || hold_dec_skip !== 16'(r.skip) || hold_dec_flags !== 3'(r.flags) ||
+            hold_dec_seq !== field(pk[id].channel, r.seq) || hold_dec_skip !== 16'(r.skip) || hold_dec_flags !== 3'(r.flags) ||
             hold_dec_count !== 16'(pk[id].c) || hold_dec_time !== pk[id].stamp ||
             hold_dec_plen !== 11'(pk[id].beats * 8))
           fail($sformatf("hold lane decision ch %0d seq %0d skip %0d flags %0d count %0d, expected ch %0d seq %0d skip %0d flags %0d count %0d",
@@ -1088,8 +1309,9 @@ module tb_hold;
         if (hold_chk_bad !== pk[id].bad || hold_chk_channel !== 6'(pk[id].channel))
           fail($sformatf("hold lane check bad %0d ch %0d, expected %0d ch %0d", hold_chk_bad,
                          hold_chk_channel, pk[id].bad, pk[id].channel));
-        if (pk[id].bad && (hold_chk_end !== pk[id].s + pk[id].c))
-          fail($sformatf("hold lane cancel end %0d, expected %0d", hold_chk_end, pk[id].s + pk[id].c));
+        if (pk[id].bad && (hold_chk_end !== field(pk[id].channel, pk[id].s + pk[id].c)))
+          fail($sformatf("hold lane cancel end %0d, expected %0d", hold_chk_end,
+                         field(pk[id].channel, pk[id].s + pk[id].c)));
       end
     end
     if (hold_beat_valid === 1'b1 && hold_beat_ready) begin
@@ -1131,28 +1353,32 @@ module tb_hold;
   function automatic void observe_ranges();
     if (rng_valid === 1'b1) begin
       int i;
+      longint first;
+      longint last_end;
       i = {rng_channel, rng_slot};
-      if (trace) $display("%0d: range event %0d ch %0d slot %0d [%0d,%0d)", cycle, rng_kind, rng_channel, rng_slot, rng_first, rng_end);
+      first = unfield(rng_channel, rng_first, expect_seq[rng_channel]);
+      last_end = unfield(rng_channel, rng_end, expect_seq[rng_channel]);
+      if (trace) $display("%0d: range event %0d ch %0d slot %0d [%0d,%0d)", cycle, rng_kind, rng_channel, rng_slot, first, last_end);
       case (rng_kind)
         HFH_RNG_OPEN: begin
           if (slot_used[i]) fail($sformatf("open of used slot %0d", i));
           slot_used[i] = 1;
           slot_real[i] = 0;
           slot_rel_sent[i] = 0;
-          slot_first[i] = rng_first;
-          slot_end[i] = rng_end;
+          slot_first[i] = first;
+          slot_end[i] = last_end;
         end
         HFH_RNG_REAL: begin
           if (!slot_used[i]) fail($sformatf("real of free slot %0d", i));
           if (!slot_real[i]) slot_real_at[i] = cycle;
           slot_real[i] = 1;
-          slot_first[i] = rng_first;
-          slot_end[i] = rng_end;
+          slot_first[i] = first;
+          slot_end[i] = last_end;
         end
         HFH_RNG_UPDATE: begin
           if (!slot_used[i]) fail($sformatf("update of free slot %0d", i));
-          slot_first[i] = rng_first;
-          slot_end[i] = rng_end;
+          slot_first[i] = first;
+          slot_end[i] = last_end;
         end
         default: begin
           slot_used[i] = 0;
@@ -1160,7 +1386,15 @@ module tb_hold;
         end
       endcase
     end
-    if (rng_force_valid === 1'b1) forces++;
+    if (rng_force_valid === 1'b1) begin
+      forces++;
+      forces_seen[rng_force_channel]++;
+      if (force_release) begin
+        force_q.push_back(int'(rng_force_channel));
+        force_at.push_back(cycle);
+        if (span_check) force_order(rng_force_channel);
+      end
+    end
     if (trace && rng_force_valid === 1'b1) $display("%0d: force ch %0d", cycle, rng_force_channel);
     if (trace && hold_cand_valid === 1'b1 && hold_cand_ready)
       $display("%0d: candidate release %0d ch %0d handle %0d seq %0d count %0d recovered %0d", cycle,
@@ -1175,27 +1409,59 @@ module tb_hold;
   function automatic void check_range_event(int i);
     longint firsts[$];
     longint ends[$];
+    longint first;
+    longint last_end;
     int ch;
     bit found;
     ch = i / 4;
+    first = unfield(ch, rng_first, expect_seq[ch]);
+    last_end = unfield(ch, rng_end, expect_seq[ch]);
     checks++;
     if (rng_kind == HFH_RNG_CLOSE) begin
       if (!slot_used[i]) fail($sformatf("ch %0d: close of free slot %0d", ch, i % 4));
       return;
     end
     ranges_of(ch, firsts, ends);
-    found = 0;
-    foreach (firsts[r]) if (firsts[r] == rng_first && ends[r] == rng_end) found = 1;
+    found = rng_kind != HFH_RNG_OPEN && slot_used[i] && slot_first[i] == first && slot_end[i] == last_end;
+    foreach (firsts[r]) if (firsts[r] == first && ends[r] == last_end) found = 1;
     if (!found)
       fail($sformatf("ch %0d slot %0d: range event %0d [%0d,%0d) is not a range of the reference", ch,
-                     i % 4, rng_kind, rng_first, rng_end));
+                     i % 4, rng_kind, first, last_end));
     if (rng_kind == HFH_RNG_OPEN) begin
       for (int k = 0; k < 4; k++)
-        if (ch * 4 + k != i && slot_used[ch*4+k] && slot_end[ch*4+k] == rng_end)
-          fail($sformatf("ch %0d: range to %0d opened in slot %0d, already in slot %0d", ch, rng_end,
+        if (ch * 4 + k != i && slot_used[ch*4+k] && slot_end[ch*4+k] == last_end)
+          fail($sformatf("ch %0d: range to %0d opened in slot %0d, already in slot %0d", ch, last_end,
                          i % 4, k));
-    end else if (slot_used[i] && slot_end[i] != rng_end) begin
-      fail($sformatf("ch %0d slot %0d: range end moved from %0d to %0d", ch, i % 4, slot_end[i], rng_end));
+    end else if (slot_used[i] && slot_end[i] != last_end) begin
+      fail($sformatf("ch %0d slot %0d: range end moved from %0d to %0d", ch, i % 4, slot_end[i], last_end));
+    end
+  endfunction
+
+  // The oldest range of a channel that was real by the given cycle, released or not, or -1.
+  function automatic int oldest_real(int ch, longint by);
+    int best;
+    best = -1;
+    for (int k = 0; k < 4; k++)
+      if (slot_used[ch*4+k] && slot_real[ch*4+k] && slot_real_at[ch*4+k] <= by &&
+          (best < 0 || slot_real_at[ch*4+k] < slot_real_at[best]))
+        best = ch * 4 + k;
+    return best;
+  endfunction
+
+  // A force follows the range events of the placement that caused it, so the gap unit, which
+  // applies a force after the events up to its own cycle, sees every range of the channel.
+  function automatic void force_order(int ch);
+    longint firsts[$];
+    longint ends[$];
+    checks++;
+    ranges_of(ch, firsts, ends);
+    foreach (firsts[r]) begin
+      bit found;
+      found = 0;
+      for (int k = 0; k < 4; k++)
+        if (slot_real[ch*4+k] && slot_first[ch*4+k] == firsts[r] && slot_end[ch*4+k] == ends[r]) found = 1;
+      if (!found)
+        fail($sformatf("ch %0d: force before the range [%0d,%0d) was reported real", ch, firsts[r], ends[r]));
     end
   endfunction
 
@@ -1207,6 +1473,22 @@ module tb_hold;
       gap_rel_slot = 2'(gap_rel_req % 4);
       slot_rel_sent[gap_rel_req] = 1;
       return;
+    end
+
+    // A force releases the channel's oldest real range unless that one was released already.
+    if (force_q.size() > 0 && force_at[0] + 5 <= cycle) begin
+      int i;
+      i = oldest_real(force_q[0], force_at[0]);
+      void'(force_q.pop_front());
+      void'(force_at.pop_front());
+      if (i >= 0 && !slot_rel_sent[i]) begin
+        slot_rel_sent[i] = 1;
+        if (trace) $display("%0d: forced release ch %0d slot %0d [%0d,%0d)", cycle, i / 4, i % 4, slot_first[i], slot_end[i]);
+        gap_rel_valid = 1;
+        gap_rel_channel = 6'(i / 4);
+        gap_rel_slot = 2'(i % 4);
+        return;
+      end
     end
     if (auto_release == 0) return;
     for (int i = 0; i < CH * 4; i++) begin
@@ -1233,7 +1515,7 @@ module tb_hold;
       arb_wake[c] = wake_next[c];
       wake_next[c] = 0;
     end
-    arb_exp_value = expect_seq[exp_channel_q];
+    arb_exp_value = field(exp_channel_q, expect_seq[exp_channel_q]);
     arb_chan_clear_valid = 0;
     if (chan_clear_next >= 0) begin
       arb_chan_clear_valid = 1;
@@ -1329,6 +1611,8 @@ module tb_hold;
     p.session = (session < 0) ? sess_cur[ch] : session;
     p.new_session = 0;
     p.freed_shadow = 0;
+    p.kept = 0;
+    p.dup_copy = 0;
     pk.push_back(p);
     line_q[line].push_back(p.id);
     return p.id;
@@ -1460,6 +1744,12 @@ module tb_hold;
       line_cur[l] = -1;
       line_wait[l] = 0;
     end
+    for (int g = 0; g < S; g++) begin
+      unreported[g].delete();
+      newest_kept[g] = -1;
+    end
+    force_q.delete();
+    force_at.delete();
     rel_q.delete();
     lane_dec_q.delete();
     lane_beats.delete();
@@ -1526,7 +1816,24 @@ module tb_hold;
         mark_valid[l][c] = 0;
         lead_id[l][c] = -1;
       end
+      seq_w[c] = 8;
+      seq_base[c] = 0;
+      gap_set_at[c] = 0;
+      force_due[c] = 0;
+      forces_seen[c] = 0;
     end
+    for (int g = 0; g < S; g++) begin
+      newest_kept[g] = -1;
+      last_admit_at[g] = -100;
+    end
+    hold_drops = 0;
+    same_lane = 1;
+    span_check = 0;
+    segment_limit = 0;
+    force_release = 0;
+    loss_check = 0;
+    skipped_messages = 0;
+    line_gap = 14;
     session_starts = 0;
     write_delay = 0;
     for (int i = 0; i < CH * 4; i++) begin

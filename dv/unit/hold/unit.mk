@@ -3,7 +3,9 @@ HOLD_TESTS := hold_gap_release hold_fill hold_bad_held hold_open_check hold_five
               hold_random_1 hold_random_2 hold_shadow_head hold_span hold_shadow_full \
               hold_chan_reset_open hold_reset hold_session_switch hold_session_fail \
               hold_rank_order hold_follow hold_session_many hold_session_third hold_store_drop \
-              hold_random_follow hold_open_check_grant
+              hold_random_follow hold_open_check_grant hold_admit_queue hold_admit_lines \
+              hold_admit_random hold_admit_random_8 hold_span_force_1 hold_span_force_2 \
+              hold_span_force_8 hold_span_random
 TESTS += $(HOLD_TESTS)
 
 HOLD_BUILD := $(BUILD)/hold
@@ -17,6 +19,9 @@ HOLD_BIN   := $(HOLD_BUILD)/obj/Vtb_hold
 hold_seed_hold_random_1 := 11
 hold_seed_hold_random_2 := 22
 hold_seed_hold_random_follow := 33
+hold_seed_hold_admit_random := 44
+hold_seed_hold_admit_random_8 := 8
+hold_seed_hold_span_random := 55
 
 # The build never fails make: its status is read by every test rule.
 $(HOLD_BUILD)/build.status: $(HOLD_RTL) $(HOLD_DV) dv/unit/hold/hold_tests.svh rtl/include/hfh_defs.vh \
