@@ -19,7 +19,7 @@ The unit is split into these modules:
      - The instances below and their connections, no logic of its own.
    * - ``hfh_arb_stage1``
      - Slot 0 sharing, stage 1 registers, frame-check match, record handles, the
-       heartbeat hold check, and the admission queue pushes with the write slot's hold-off.
+       heartbeat hold check, and the admission queue pushes.
    * - ``hfh_arb_fields``
      - Stage 0 profile lookup, sequence mask, s + c, own-check detection, session compares
        between the cycle's headers, and the recovery-line filter bit.
@@ -433,24 +433,27 @@ These ports join the arbiter to hfh_hold. Sources are numbered A 0, B 1, R 2, re
 Candidates share slot 0 with rebuilt headers. When both wait in a free cycle, the rebuilt
 header goes first, and the candidate goes first in the next free cycle in which both
 wait, so neither can starve the other. A candidate of a channel without state or in
-channel reset is answered ``DISCARD``. Otherwise, with E the channel's E as a line header
-would see it:
+channel reset is answered ``DISCARD``. Any other candidate of a channel with a diversion or
+follow in flight (see `Diversions`_) is answered ``HOLD``, because the diversion can still
+move E back. Hold offers it again after the ``arb_wake`` that the last one raises when it
+leaves. Otherwise, with E the channel's E as a line header would see it:
 
 .. list-table::
    :header-rows: 1
 
    * - Candidate
      - Answer
-   * - Release, no winner, E before the range end
+   * - Release, E before the range end, no winner, no packet of the channel in lanes 0 to 3
      - ``DIRECT``. E becomes the range end and gap pending is set. Grant sequence is the
        range end, skip 0.
-   * - Release with a winner pending
+   * - Release, E before the range end, with a winner pending or a packet of the channel in
+       lanes 0 to 3
      - ``HOLD``.
    * - Release, range end at or behind E
      - ``DISCARD``.
    * - Offer without messages (held heartbeat), s beyond E
-     - ``DISCARD``, and E becomes s with gap pending when no winner is pending, or
-       ``HOLD`` with one.
+     - ``DISCARD``, and E becomes s with gap pending, under the same conditions as a
+       release. ``HOLD`` otherwise.
    * - Offer without messages, s at or behind E
      - ``DISCARD``.
    * - Offer with ``hold_cand_start``
@@ -466,6 +469,12 @@ would see it:
        flags {recovered, 0, gap pending}. E becomes seq + count.
    * - Any other offer
      - ``HOLD``.
+
+A packet of the channel in lanes 0 to 3 means a lane count above zero while the
+channel's last direct packet went to one of those lanes, read in stage 1 as for a line
+header. Such a packet can still be diverted, and a release granted before that would be
+undone by the diversion's E write. The released span would then open again as a range and
+be requested and released a second time.
 
 A direct grant of an offer with ``hold_cand_good`` 0 makes the packet the channel's
 pending winner on the record of the line it came on, found by handle among the lines'
@@ -504,21 +513,33 @@ its own report when nothing older of the lane is waiting. A report with
 
 A report with ``msg_admit_divert`` 1 and ``msg_admit_follow`` 0 is a leading diversion.
 When it retires, E' = s + ``msg_admit_index`` is worked out at the profile's width, and the
-diversion waits for the write slot. The slot applies one diversion per cycle, taken from
-the lowest lane that has one waiting, and a lane keeps one waiting diversion, so its later
-entries retire behind it. A report in cycle t is applied at the end of cycle t + 2 at the
-earliest. The slot is held back while a header or candidate of the channel is in stage 0
-or stage 1, or a frame check (of any tag) is in stage 1 on a line whose pending-winner
-record names the channel. The check of a held packet has no record and does not delay it.
-An applied diversion therefore never meets another writer of E, no stage 0 compare needs
-E', and every header of the channel is decided either before the write or after it.
+diversion waits for the write slot. A lane keeps one waiting diversion, so its later
+entries retire behind it. A diversion is due from the second cycle after its report, or
+from the cycle after it retires when it retires later. A due diversion is blocked in a
+cycle in which a header or candidate of its channel is in stage 0 or stage 1 (a line
+header counts even while ``quiesce`` drops it), or a frame check (of any tag) is in
+stage 1 on a line whose pending-winner record names the channel.
+The check of a held packet has no record and does not block it. In every cycle the slot
+applies the diversion of the lowest lane that is due and not blocked, so a busy channel
+delays only the diversions of its own lane. A report in cycle t is therefore applied at
+the end of cycle t + 2 at the earliest. An applied diversion never meets another writer
+of E, no stage 0 compare needs E', and every header of the channel is decided either
+before the write or after it.
 
-An applied diversion writes E' into E. When the diverted packet is the channel's pending
-winner, its record's end moves to E' too, so a later bad check cancels only what the lane
-delivered. A diversion is ignored, and writes nothing, when the packet's own check failed
-with its header or when its record's bad check is applied before the write.
+An applied diversion writes E' into E and sets gap pending to the gap flag of the
+diverted packet's own decision when ``msg_admit_index`` equals the packet's skip (the
+lane delivered none of its messages), and clears it otherwise. The held rest continues
+exactly where the lane stopped, so it carries the gap flag only when the packet's first
+message was to carry it. A heartbeat that moved E forward after the packet's decision is
+undone by the write, and so is its gap flag. The span it skipped opens as a range again
+once a packet beyond it is held. When the diverted packet is the channel's pending winner, its record's end moves to
+E' too, so a later bad check cancels only what the lane delivered. A diversion is ignored,
+and writes nothing, when the packet's own check failed with its header or when its
+record's bad check is applied before the write.
 
-The lane may send ``msg_done`` of the diverted packet before E' is written. To keep other
+The lane may send ``msg_done`` of the diverted packet before E' is written, but never
+before the packet's admission report, and we rely on that: the lane count covers the
+packet until its report, and the diversion count from the report on. To keep other
 lanes from delivering the channel's next messages with the old E, a header or candidate
 in stage 1 in cycle t treats its channel as having a packet in the lane of its last
 direct packet while a diversion or follow of the channel is in flight: reported in t, or
@@ -559,7 +580,10 @@ A report with ``msg_admit_follow`` 1 carries the packet's skip as index. It is a
 when the packet was decided before the write of an earlier leading diversion of its
 channel that was reported on the same lane and not ignored. A follow writes no E and does
 not toggle. When its packet is still the channel's pending winner, it passes the write
-slot and moves the record's end to s + index.
+slot and moves the record's end to s + index. This is judged in every cycle until the
+follow retires: it needs the slot in a cycle in which its packet's record is open (a good
+check applied in that cycle still counts, a bad one does not), and otherwise retires
+without it.
 
 Any other follow report is applied as a leading diversion with its skip as index, so E
 goes back to where the packet started. This covers a lane mark that outlives its epoch
@@ -567,11 +591,12 @@ goes back to where the packet started. This covers a lane mark that outlives its
 and a follow of an ignored diversion. Without the E write such a packet's messages would
 be lost, because the lane delivered none of them and hold offers them behind E.
 
-When a leading diversion of a channel from lane l writes E and line l's record holds
-another pending winner of the channel, that packet was decided before the write and
-follows the diversion. Its record is marked, and a bad check of a marked record restores
-neither E nor the gap-pending bit. E must stay at E' because hold still keeps the rest of
-the diverted packet. The lane and hold still get the bad result.
+When a leading diversion writes E and a record on any line holds another pending winner
+of the channel, that packet was decided after the diverted one and before the write. It is
+a packet that follows the diversion on its lane, or a heartbeat beyond E. Its record is
+marked, and a bad check of a marked record restores neither E nor the gap-pending bit. E
+must stay at E' because hold still keeps the rest of the diverted packet. The lane and
+hold still get the bad result.
 
 A diversion or follow of a channel whose ``arb_chan_clear_valid`` comes before its write
 slot is dropped, with no E write and no toggle.
@@ -581,9 +606,9 @@ Status
 
 The hold ports and the diversion rules above are built. These limits are known:
 
-* A range release granted while a diversion of its channel waits for the write slot
-  moves E forward, and the diversion then moves it back. We expect the released span to
-  open again as a range once the held rest is delivered, but this case is not simulated.
+* The first packet after a reset that its lane diverts at its first message loses the
+  session flag. The rest is granted with flags {recovered, 0, gap pending}, and the lane
+  sets no pending session bit for a diverted packet.
 
 Verification
 ------------
@@ -621,6 +646,9 @@ follow is a diversion and that lanes 4 and 5 never divert, that an E write or to
 meets a header or check of its channel in flight, that every E write toggles, and that a
 packet decided before the E write of a diversion of its channel from its own lane is
 reported as a follow (``a_follow_order``), which is the ordering the epochs exist for.
+It also asserts that a range release is never granted while a diversion or follow of its
+channel is in flight (``a_release_divert``) or a packet of the channel is in lanes 0 to 3
+(``a_release_lane``).
 
 The ``DUPLICATE`` rule for shadows is covered by the random tests only. No unit test has a
 shadow whose own check fails after its winner's good check.
@@ -696,6 +724,19 @@ shadow whose own check fails after its winner's good check.
    * - ``arb_divert_busy``
      - While a diversion waits for its slot after its lane is done, a packet of the channel
        on another line is held and one on the same line follows.
+   * - ``arb_divert_heartbeat``
+     - A heartbeat beyond E while a diversion of its channel waits is held with count 0,
+       the rest is granted without the gap flag, the span up to the heartbeat is released
+       as a range and the held heartbeat's offer is discarded.
+   * - ``arb_divert_gap``
+     - A heartbeat decided before the diversion's report moves E with gap pending, the
+       write clears the bit and the heartbeat's later bad or good check restores nothing,
+       and a packet diverted at its first message keeps its decision's gap flag on the
+       rest.
+   * - ``arb_release_divert``
+     - A release and a held heartbeat's offer answered ``HOLD`` while a packet of the
+       channel is in lane A, and a release, a held heartbeat and a held packet answered
+       ``HOLD`` while a diversion waits for the slot after its lane is done.
    * - ``arb_session_read``
      - ``sess_rd_session`` returns the old session from the commit until the start grant.
    * - ``arb_fix_alternate``
@@ -723,6 +764,9 @@ shadow whose own check fails after its winner's good check.
    * - ``arb_random_skew``
      - The same with every line leading some packets and long lane stalls.
 
+Each random test also fails when no range release met a diversion of its channel in
+flight.
+
 ``make test TESTS=arb_smoke`` runs the designer smoke test in ``dv/unit/arb_smoke``, with
 small hold and message unit models in the testbench. It is not the unit testbench of
 hfh_arb. It checks, on one channel with an 8-byte sequence: a held packet offered and
@@ -744,12 +788,16 @@ for formal runs at a small size, where channel numbers must stay below it. With
 ``FORMAL`` defined the checker leaves out its X checks, and every other property is one
 boolean expression per clock.
 
-``make formal`` runs a bounded model check (SymbiYosys, smtbmc with yices, depth 22) of
+``make formal`` runs a bounded model check (SymbiYosys, ``abc bmc3``, depth 22) of
 ``formal/arb/fv_top.sv``: two lines, ``CHANNELS`` = 2 and one-byte sequences. The hold side
 is tied off (every source has a handle, nothing is offered). Lanes 0 and 1 report their
 direct packets in order, divert any of them at a message it was to deliver, and mark and
-follow as the message unit does. One run was made. It failed ``a_follow_order`` at step 9,
-where a leading diversion of a channel that was reset still counted as waiting and made a
-packet of the fresh channel look like a follow. That is fixed, but the run has not been
-repeated, and no run has reached depth 22 (step 9 alone took about ten minutes), so the
-check is not passed.
+follow as the message unit does. A lane sends ``msg_done`` of a packet only once its
+admission report has come, as the message unit does. A ``msg_done`` before the report
+would free the channel for another lane while the report can still move E back. The
+script flattens the design and turns undefined values into free inputs (``setundef
+-anyseq``) before the AIG is written, so an out-of-range read can take any value in the
+proof. smtbmc with yices checked only up to step 11 in an hour on the same harness.
+The last ``abc bmc3`` run on the current design found no counterexample up to step 16
+(2,417 s) and was stopped in step 17. The time per step about doubles, so depth 22 has
+not been reached and the check is not passed.

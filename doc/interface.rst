@@ -422,8 +422,15 @@ Ranges:
   and it may be released while it is still arriving. It is then the channel's pending
   winner.
 * Only a real range is declared, requested or released. Only the head range is
-  released, and not while the channel has a pending winner. A release sets E to the
-  range end and flags the next message as a gap.
+  released, and not while the channel has a pending winner or a packet in the lane of
+  line A, B, R or recovery, because that lane can still divert the packet and move E
+  back. The same holds for E moving to the s of a held heartbeat or end-of-session
+  packet. A release sets E to the range end and flags the next message as a gap.
+* When a held packet is placed whose end lies a quarter of the sequence space or more
+  ahead of E (from 2^(8w-2) to 2^(8w-1) - 1 messages for a w-byte sequence field), the
+  channel's oldest real range is released at once, as if its time had run out. E then
+  never falls half the sequence space behind a held packet, unless a single packet spans
+  more than a quarter of it.
 * Hold offers a packet only when no range lies before it.
 * A heartbeat or end-of-session packet whose s is beyond E while the channel holds packets
   is held like a packet without messages. It bounds a range, and when hold offers it, E
@@ -477,6 +484,10 @@ Packets of the channel that lanes 0 to 3 already hold behind a diverted packet a
 diverted whole, from their first message not skipped, so hold delivers them after the
 diverted messages. Such a packet sends nothing, not even a cancel record when its check
 fails, and counts as ``MSG_OVERFLOW``.
+
+The rest of a diverted packet continues where its lane stopped. Its first message
+carries the gap flag only when the lane delivered none of the packet's messages and the
+packet's first message was to carry it.
 
 Message output
 --------------
@@ -1018,7 +1029,10 @@ is lost.
      - Messages sent with the gap flag.
    * - 6
      - ``HOLD_DROP``
-     - Packets dropped because they could not be held.
+     - Packets dropped because they could not be held. This includes every packet of a
+       line that arrives while five direct packets of that line wait in hold for their
+       lane's admission report, four of them reported late. Such a drop opens a range
+       like any other loss.
    * - 7
      - ``MSG_OVERFLOW``
      - Packets cut because a message did not fit its lane buffer, or because 12 input beats waited behind a message start (messages under 4 bytes at line rate).

@@ -75,7 +75,14 @@ module hfh_arb_chk #(
     input logic [5:0] admit_order_error,
     input logic divert_apply,
     input logic divert_toggle,
-    input logic divert_block
+    input logic [5:0] divert_channel,
+    input logic [3:0] divert_busy,
+    input logic [3:0] stage0_valid,
+    input logic [4*6-1:0] stage0_channel,
+    input logic [3:0] stage1_valid,
+    input logic [4*6-1:0] stage1_channel,
+    input logic stage1_cand,
+    input logic [3:0] check_valid
 );
 
   localparam int LINES = 4;
@@ -299,12 +306,43 @@ module hfh_arb_chk #(
 
     // An E write or epoch toggle never meets a header or check of its channel in flight, so
     // every decision's E and epoch agree.
+    logic divert_block;
+
+    always_comb begin
+      divert_block = 1'b0;
+      for (int l = 0; l < LINES; l++) begin
+        if ((check_valid[l] && rec_valid[l] && rec_channel[l*6+:6] == divert_channel) ||
+            (stage1_valid[l] && stage1_channel[l*6+:6] == divert_channel) ||
+            (stage0_valid[l] && stage0_channel[l*6+:6] == divert_channel))
+          divert_block = 1'b1;
+      end
+    end
+
     a_divert_alone :
     assert property (@(posedge clk) disable iff (!rst_n || clear)
         !((divert_apply || divert_toggle) && divert_block));
 
     a_divert_toggles :
     assert property (@(posedge clk) disable iff (!rst_n || clear) divert_apply == divert_toggle);
+
+    // A range release moves E forward, so it is never granted while a diversion of its
+    // channel can still move E back: none in flight, and no packet of the channel in a lane
+    // that diverts.
+    logic release_flight_q;
+
+    always_ff @(posedge clk) release_flight_q <= stage1_cand && divert_busy[0];
+
+    a_release_divert :
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+        !(arb_grant_valid && cand_stage[1] && cand_release_q[1] &&
+          arb_grant_action == ACT_DIRECT && release_flight_q));
+
+    for (genvar m = 0; m < LINES; m++) begin : g_release_lane
+      a_release_lane :
+      assert property (@(posedge clk) disable iff (!rst_n || clear)
+          !(arb_grant_valid && cand_stage[1] && cand_release_q[1] &&
+            arb_grant_action == ACT_DIRECT && in_lane[m][grant_channel] != 8'd0));
+    end
 
     // A hold lane packet also needs its channel out of every other lane.
     for (genvar m = 0; m < LANES; m++) begin : g_hold_lane
@@ -558,5 +596,12 @@ bind hfh_arb hfh_arb_chk #(
     .admit_order_error     (admit_order_error),
     .divert_apply          (divert_apply),
     .divert_toggle         (divert_toggle),
-    .divert_block          (divert_block)
+    .divert_channel        (divert_channel),
+    .divert_busy           (divert_busy),
+    .stage0_valid          (in_valid),
+    .stage0_channel        (in_channel),
+    .stage1_valid          (h1_valid | h1_live),
+    .stage1_channel        (h1_channel),
+    .stage1_cand           (h1_cand),
+    .check_valid           (f1_valid)
 );

@@ -40,6 +40,7 @@ module fv_top (
   logic [1:0] open;
   logic [3:0] open_tag[2];
   logic [1:0] lane_count[2][2];
+  logic [1:0] reported[2][2];  // packets of a lane and channel reported and not yet done
   logic [8*HFH_PROF_W-1:0] prof;
   logic [HFH_PROF_W-1:0] prof0;
 
@@ -297,7 +298,10 @@ module fv_top (
       open <= '0;
       for (int l = 0; l < 2; l++) begin
         next_tag[l] <= '0;
-        for (int c = 0; c < 2; c++) lane_count[l][c] <= '0;
+        for (int c = 0; c < 2; c++) begin
+          lane_count[l][c] <= '0;
+          reported[l][c] <= '0;
+        end
       end
     end else begin
       for (int l = 0; l < 2; l++) begin
@@ -311,6 +315,8 @@ module fv_top (
         for (int c = 0; c < 2; c++) begin
           lane_count[l][c] <= lane_count[l][c] +
               2'(arb_dec_valid[l] && arb_dec_action[l*2+:2] == 2'd1 && arb_dec_channel[l*6+:6] == c) -
+              2'(done_valid[l] && done_channel[l] == c);
+          reported[l][c] <= reported[l][c] + 2'(admit_valid[l] && queue_channel[l][0] == c) -
               2'(done_valid[l] && done_channel[l] == c);
         end
       end
@@ -329,6 +335,11 @@ module fv_top (
       assume (!fc_valid[l] || (open[l] && fc_tag[l*4+:4] == open_tag[l]) ||
               (!open[l] && hdr_valid[l] && fc_tag[l*4+:4] == next_tag[l]));
       assume (!done_valid[l] || lane_count[l][done_channel[l]] != 2'd0);
+      // The message unit reports a packet's admission no later than its msg_done. A done
+      // before the report would free the channel for another lane while the report can
+      // still move E back, which the arbiter does not handle.
+      assume (!done_valid[l] || reported[l][done_channel[l]] != 2'd0 ||
+              (admit_valid[l] && queue_channel[l][0] == done_channel[l]));
       assume (lane_count[l][0] != 2'd3 && lane_count[l][1] != 2'd3);
     end
     assume (!rst_valid || !chan_rst_busy);

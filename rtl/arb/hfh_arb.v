@@ -463,6 +463,8 @@ module hfh_arb (
   wire divert_apply;
   wire [HFH_CH_W-1:0] divert_channel;
   wire [HFH_SEQ_W-1:0] divert_value;
+  wire divert_gap;
+  wire [L-1:0] push_gap;
   wire [L-1:0] divert_record;
   wire divert_toggle;
   wire [L-1:0] record_keep;
@@ -479,7 +481,6 @@ module hfh_arb (
   wire [HFH_LANES-1:0] push_cancel;
   wire [HFH_LANES-1:0] push_epoch;
   wire [HFH_LANES*HFH_CH_W-1:0] push_channel;
-  wire divert_block;
   wire [L-1:0] fc_bad_hit;
   wire cand_defer;
 
@@ -636,7 +637,6 @@ module hfh_arb (
       .f1_bad             (f1_bad),
       .f1_tag             (f1_tag),
       .rec_valid          (rec_valid),
-      .rec_channel        (rec_channel),
       .rec_tag            (rec_tag),
       .fc_hit             (fc_hit),
       .dec_direct         (dec_direct),
@@ -657,9 +657,7 @@ module hfh_arb (
       .push_cancel        (push_cancel),
       .push_epoch         (push_epoch),
       .push_channel       (push_channel),
-      .divert_block       (divert_block),
-      .fc_bad_hit         (fc_bad_hit),
-      .divert_channel     (divert_channel)
+      .fc_bad_hit         (fc_bad_hit)
   );
 
   // STAGE 1: HEADERS
@@ -686,6 +684,7 @@ module hfh_arb (
       .cand_open       (cand_open),
       .cand_index      (h1_cand_index),
       .cand_recovered  (h1_cand_recovered),
+      .cand_divert     (divert_busy[0]),
       .fwd_ge_seq      (fwd_ge_seq),
       .fwd_ge_end      (fwd_ge_end),
       .fwd_offset      (fwd_offset),
@@ -827,6 +826,7 @@ module hfh_arb (
       .divert_apply      (divert_apply),
       .divert_channel    (divert_channel),
       .divert_value      (divert_value),
+      .divert_gap        (divert_gap),
       .divert_record     (divert_record),
       .new_commit        (new_commit),
       .new_drop          (new_drop),
@@ -913,6 +913,13 @@ module hfh_arb (
   );
 
   // ADMISSION REPORTS
+  genvar gl;
+  generate
+    for (gl = 0; gl < L; gl = gl + 1) begin : g_push_gap
+      assign push_gap[gl] = dec_out_flags[gl*3];
+    end
+  endgenerate
+
   hfh_arb_admit #(
       .CHANNELS(CHANNELS)
   ) u_admit (
@@ -928,6 +935,8 @@ module hfh_arb (
       .push_cancel       (push_cancel),
       .push_epoch        (push_epoch),
       .push_channel      (push_channel),
+      .push_skip         (dec_out_skip),
+      .push_gap          (push_gap),
       .rec_valid         (rec_valid),
       .rec_channel       (rec_channel),
       .rec_tag           (rec_tag),
@@ -941,13 +950,17 @@ module hfh_arb (
       .msg_admit_follow  (msg_admit_follow),
       .chan_clear_valid  (arb_chan_clear_valid),
       .chan_clear_channel(arb_chan_clear_channel),
-      .block_channel     (divert_block),
+      .stage0_valid      (in_valid),
+      .stage0_channel    (in_channel),
+      .stage1_valid      (h1_valid | h1_live),
+      .check_valid       (f1_valid),
       .read_channel      (h1_channel),
       .divert_busy       (divert_busy),
       .divert_wake       (divert_wake),
       .divert_apply      (divert_apply),
       .divert_channel    (divert_channel),
       .divert_value      (divert_value),
+      .divert_gap        (divert_gap),
       .divert_record     (divert_record),
       .toggle_valid      (divert_toggle),
       .keep              (record_keep),

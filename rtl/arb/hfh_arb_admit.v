@@ -13,6 +13,8 @@ module hfh_arb_admit (
     push_cancel,
     push_epoch,
     push_channel,
+    push_skip,
+    push_gap,
     rec_valid,
     rec_channel,
     rec_tag,
@@ -26,13 +28,17 @@ module hfh_arb_admit (
     msg_admit_follow,
     chan_clear_valid,
     chan_clear_channel,
-    block_channel,
+    stage0_valid,
+    stage0_channel,
+    stage1_valid,
+    check_valid,
     read_channel,
     divert_busy,
     divert_wake,
     divert_apply,
     divert_channel,
     divert_value,
+    divert_gap,
     divert_record,
     toggle_valid,
     keep,
@@ -63,7 +69,9 @@ module hfh_arb_admit (
   localparam E_TAG = E_LINE + HFH_LINE_W;
   localparam E_CANCEL = E_TAG + HFH_TAG_W;
   localparam E_CHANNEL = E_CANCEL + 1;
-  localparam E_W = E_CHANNEL + HFH_CH_W;
+  localparam E_SKIP = E_CHANNEL + HFH_CH_W;
+  localparam E_GAP = E_SKIP + HFH_SKIP_W;
+  localparam E_W = E_GAP + 1;
 
   input wire clk;
   input wire rst_n;
@@ -82,6 +90,8 @@ module hfh_arb_admit (
   input wire [M-1:0] push_epoch;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [M*HFH_CH_W-1:0] push_channel;
+  input wire [L*HFH_SKIP_W-1:0] push_skip;  // skip of a line packet's decision
+  input wire [L-1:0] push_gap;  // gap flag of a line packet's decision
 
   // PENDING WINNERS
   input wire [L-1:0] rec_valid;
@@ -102,16 +112,22 @@ module hfh_arb_admit (
   input wire chan_clear_valid;
   input wire [HFH_CH_W-1:0] chan_clear_channel;
 
+  // HEADERS AND CHECKS IN FLIGHT
+  input wire [L-1:0] stage0_valid;
+  input wire [L*HFH_CH_W-1:0] stage0_channel;
+  input wire [L-1:0] stage1_valid;
+  input wire [L-1:0] check_valid;  // a frame check of line l is in stage 1
+
   // DIVERSIONS IN FLIGHT, READ FOR THE STAGE 1 HEADERS
   input wire [L*HFH_CH_W-1:0] read_channel;
   output reg [L-1:0] divert_busy;
   output reg [CHANNELS-1:0] divert_wake;  // the last diversion of the channel left last cycle
 
   // WRITE SLOT
-  input wire block_channel;  // a frame check or header of the slot's channel is in flight
   output wire divert_apply;  // E of divert_channel becomes divert_value
   output wire [HFH_CH_W-1:0] divert_channel;
   output wire [HFH_SEQ_W-1:0] divert_value;
+  output wire divert_gap;  // gap pending of divert_channel with the E write
   output reg [L-1:0] divert_record;  // record end of line l becomes divert_value
   output wire toggle_valid;  // the epoch of divert_channel toggles
   output reg [L-1:0] keep;  // a bad check of the record of line l restores nothing
@@ -124,33 +140,28 @@ module hfh_arb_admit (
 
   // WRITE SLOT REGISTERS
   // Every leading diversion and every follow that moves a record end passes one write slot
-  // per cycle. A lane keeps one waiting entry, and the slot takes the lowest waiting lane.
+  // per cycle. A lane keeps one waiting entry, and the slot takes the lowest lane whose
+  // entry is due and whose channel has nothing in flight, so a busy channel holds back
+  // only its own lane.
   reg [M-1:0] wait_q;
+  reg [M-1:0] wait_young_q;  // retired in the cycle of its report
   reg [M-1:0] wait_lead_q;  // a leading diversion, not a follow
   reg [M-1:0] wait_ignore_q;
   reg [M-1:0] wait_void_q;
+  reg [M-1:0] wait_gap_q;
   reg [M*HFH_SEQ_W-1:0] wait_value_q;
   reg [M*HFH_CH_W-1:0] wait_channel_q;
   reg [M-1:0] wait_record_q;
   reg [M*HFH_LINE_W-1:0] wait_line_q;
   reg [M*HFH_TAG_W-1:0] wait_tag_q;
 
-  reg apply_q;
-  reg apply_lead_q;
-  reg apply_ignore_q;
-  reg apply_void_q;
-  reg [HFH_SEQ_W-1:0] apply_value_q;
-  reg [HFH_CH_W-1:0] apply_channel_q;
-  reg apply_record_q;
-  reg [HFH_LINE_W-1:0] apply_line_q;
-  reg [HFH_TAG_W-1:0] apply_tag_q;
-  reg [HFH_LANE_W-1:0] apply_lane_q;
-
   // RETIRED ENTRIES PER LANE
   reg [M-1:0] retire;
   reg [M-1:0] retire_need;  // the retired entry takes the write slot
   reg [M-1:0] retire_lead;
   reg [M-1:0] retire_ignore;
+  reg [M-1:0] retire_gap;  // the lane delivered nothing, so the decision's gap flag stands
+  reg [M-1:0] retire_young;
   reg [M*HFH_SEQ_W-1:0] retire_value;
   reg [M*E_W-1:0] retire_entry;
 
@@ -159,8 +170,7 @@ module hfh_arb_admit (
 
   reg [M-1:0] pick;
   reg [HFH_LANE_W-1:0] pick_index;
-  wire apply_done;
-  wire apply_free;
+  wire [M-1:0] leave;  // the waiting entry leaves now, through the slot or dropped
   wire covering;  // the slot writes E now, so queued packets of its lane and channel follow it
 
   // A diversion of a pending winner whose bad check is applied must not write E, because
@@ -224,6 +234,8 @@ module hfh_arb_admit (
       wire push = push_valid[gm];
       wire report = msg_admit_valid[gm] && unreported_q != {(PTR_W + 1) {1'b0}};
       wire [E_W-1:0] push_entry = {
+        gm < L ? push_gap[gm%L] : 1'b0,
+        gm < L ? push_skip[(gm%L)*HFH_SKIP_W+:HFH_SKIP_W] : {HFH_SKIP_W{1'b0}},
         push_channel[gm*HFH_CH_W+:HFH_CH_W],
         push_cancel[gm],
         push_tag[gm*HFH_TAG_W+:HFH_TAG_W],
@@ -269,10 +281,8 @@ module hfh_arb_admit (
           head_index  = msg_admit_index[gm*HFH_CNT_W+:HFH_CNT_W];
         end
         head_void = void_q[rt_q] || (chan_clear_valid && chan_clear_channel == channel);
-        head_pending = (wait_q[gm] && wait_lead_q[gm] && !wait_ignore_q[gm] &&
-            !wait_void_q[gm] && wait_channel_q[gm*HFH_CH_W+:HFH_CH_W] == channel) ||
-            (apply_q && apply_lead_q && !apply_ignore_q && !apply_void_q && apply_lane_q == gm &&
-            apply_channel_q == channel);
+        head_pending = wait_q[gm] && wait_lead_q[gm] && !wait_ignore_q[gm] &&
+            !wait_void_q[gm] && wait_channel_q[gm*HFH_CH_W+:HFH_CH_W] == channel;
         head_legal = head_follow && (cover_q[rt_q] || head_pending);
         head_winner = winner(
           head[E_RECORD],
@@ -282,7 +292,7 @@ module hfh_arb_admit (
           rec_tag
         );
         head_mask = {HFH_SEQ_W{1'b1}} >> {3'd7 - head[E_TOP+:3], 3'b000};
-        slot_ready = !wait_q[gm] || (apply_free && pick[gm]);
+        slot_ready = !wait_q[gm] || leave[gm];
 
         retire_need[gm] = head_divert && !head_void && (!head_legal || head_winner);
         retire[gm] = head_ready && (!retire_need[gm] || slot_ready);
@@ -299,6 +309,8 @@ module hfh_arb_admit (
         );
         retire_value[gm*HFH_SEQ_W+:HFH_SEQ_W] = (head[E_SEQ+:HFH_SEQ_W] +
             {{(HFH_SEQ_W - HFH_CNT_W) {1'b0}}, head_index}) & head_mask;
+        retire_gap[gm] = head[E_GAP] && head_index == head[E_SKIP+:HFH_SKIP_W];
+        retire_young[gm] = !reported_q[rt_q];
         retire_entry[gm*E_W+:E_W] = head;
 
         // A pending winner is the newest direct packet of its lane, so only that entry can
@@ -324,8 +336,8 @@ module hfh_arb_admit (
         integer j;
 
         for (j = 0; j < DEPTH; j = j + 1) begin
-          cover_set[j] = covering && apply_lane_q == gm && live_q[j] &&
-              entry_q[j][E_CHANNEL+:HFH_CH_W] == apply_channel_q;
+          cover_set[j] = covering && pick[gm] && live_q[j] &&
+              entry_q[j][E_CHANNEL+:HFH_CH_W] == divert_channel;
           void_set[j] = chan_clear_valid && live_q[j] &&
               entry_q[j][E_CHANNEL+:HFH_CH_W] == chan_clear_channel;
         end
@@ -426,7 +438,7 @@ module hfh_arb_admit (
   // One decoder per writer gives a one-hot enable over the channels, computed once.
   reg [M*CHANNELS-1:0] open_up;
   reg [M*CHANNELS-1:0] open_down;
-  reg [  CHANNELS-1:0] open_slot;
+  reg [M*CHANNELS-1:0] open_slot;
 
   always @* begin : b_open_enables
     integer c;
@@ -438,8 +450,9 @@ module hfh_arb_admit (
             report_channel[m*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0];
         open_down[m*CHANNELS+c] = retire_open[m] &&
             retire_entry[m*E_W+E_CHANNEL+:HFH_CH_W] == c[HFH_CH_W-1:0];
+        open_slot[m*CHANNELS+c] = leave[m] &&
+            wait_channel_q[m*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0];
       end
-      open_slot[c] = apply_done && apply_channel_q == c[HFH_CH_W-1:0];
     end
   end
 
@@ -456,10 +469,11 @@ module hfh_arb_admit (
       divert_wake <= {CHANNELS{1'b0}};
     end else begin
       for (c = 0; c < CHANNELS; c = c + 1) begin
-        count = open_q[c*OPEN_W+:OPEN_W] - {{(OPEN_W - 1) {1'b0}}, open_slot[c]};
+        count = open_q[c*OPEN_W+:OPEN_W];
         for (m = 0; m < M; m = m + 1) begin
           count = count + {{(OPEN_W - 1) {1'b0}}, open_up[m*CHANNELS+c]} -
-              {{(OPEN_W - 1) {1'b0}}, open_down[m*CHANNELS+c]};
+              {{(OPEN_W - 1) {1'b0}}, open_down[m*CHANNELS+c]} -
+              {{(OPEN_W - 1) {1'b0}}, open_slot[m*CHANNELS+c]};
         end
         open_q[c*OPEN_W+:OPEN_W] <= count;
         divert_wake[c] <= open_busy[c] && count == {OPEN_W{1'b0}};
@@ -468,15 +482,19 @@ module hfh_arb_admit (
   end
 
   // WAITING ENTRIES
-  reg [M-1:0] wait_fail;
-  reg [M-1:0] wait_clear;
-  reg apply_fail;
-  reg apply_clear;
+  reg  [M-1:0] wait_fail;
+  reg  [M-1:0] wait_clear;
+  reg  [M-1:0] wait_block;  // a header, candidate or winner check of the channel is in flight
+  wire [M-1:0] wait_drop = wait_q & (wait_void_q | wait_clear);
+  wire [M-1:0] wait_due = wait_q & ~wait_young_q & ~wait_drop & ~wait_block;
 
   always @* begin : b_wait_checks
     integer m;
+    integer l;
+    reg [HFH_CH_W-1:0] channel;
 
     for (m = 0; m < M; m = m + 1) begin
+      channel = wait_channel_q[m*HFH_CH_W+:HFH_CH_W];
       wait_fail[m] = failed(
         wait_record_q[m],
         wait_line_q[m*HFH_LINE_W+:HFH_LINE_W],
@@ -485,11 +503,16 @@ module hfh_arb_admit (
         rec_valid,
         rec_tag
       );
-      wait_clear[m] = chan_clear_valid &&
-          wait_channel_q[m*HFH_CH_W+:HFH_CH_W] == chan_clear_channel;
+      wait_clear[m] = chan_clear_valid && channel == chan_clear_channel;
+      wait_block[m] = 1'b0;
+      for (l = 0; l < L; l = l + 1) begin
+        if ((check_valid[l] && rec_valid[l] && rec_channel[l*HFH_CH_W+:HFH_CH_W] == channel) ||
+            (stage1_valid[l] && read_channel[l*HFH_CH_W+:HFH_CH_W] == channel) ||
+            (stage0_valid[l] && stage0_channel[l*HFH_CH_W+:HFH_CH_W] == channel)) begin
+          wait_block[m] = 1'b1;
+        end
+      end
     end
-    apply_fail  = failed(apply_record_q, apply_line_q, apply_tag_q, fc_bad_hit, rec_valid, rec_tag);
-    apply_clear = chan_clear_valid && apply_channel_q == chan_clear_channel;
   end
 
   always @* begin : b_pick
@@ -498,7 +521,7 @@ module hfh_arb_admit (
     pick = {M{1'b0}};
     pick_index = {HFH_LANE_W{1'b0}};
     for (m = M - 1; m >= 0; m = m - 1) begin
-      if (wait_q[m]) begin
+      if (wait_due[m]) begin
         pick = {M{1'b0}};
         pick[m] = 1'b1;
         pick_index = m[HFH_LANE_W-1:0];
@@ -506,47 +529,50 @@ module hfh_arb_admit (
     end
   end
 
+  assign leave = pick | wait_drop;
+
   // WRITE SLOT
   // The slot waits while a header or frame check of its channel is in flight, so an E write
   // or a toggle never meets a header of the channel in stage 0 or 1. An entry of a reset
-  // channel does neither and leaves at once.
-  wire apply_ignore = apply_ignore_q || apply_fail;
-  wire apply_void = apply_void_q || apply_clear;
+  // channel does neither and leaves at once, without the slot.
+  wire apply_done = |wait_due;
+  wire apply_lead = wait_lead_q[pick_index];
+  wire apply_ignore = wait_ignore_q[pick_index] || wait_fail[pick_index];
+  wire apply_record = wait_record_q[pick_index];
+  wire [HFH_LINE_W-1:0] apply_line = wait_line_q[pick_index*HFH_LINE_W+:HFH_LINE_W];
+  wire [HFH_TAG_W-1:0] apply_tag = wait_tag_q[pick_index*HFH_TAG_W+:HFH_TAG_W];
 
-  assign apply_done = apply_q && (!block_channel || apply_void);
-  assign apply_free = !apply_q || apply_done;
-  assign divert_apply = apply_done && apply_lead_q && !apply_ignore && !apply_void;
+  assign divert_apply = apply_done && apply_lead && !apply_ignore;
   // Only an E write toggles. If an ignored diversion toggled too, a packet decided before
   // that toggle could follow it on the lane and be applied as a leading diversion later,
   // while a packet decided between the two writes would carry the new epoch and overtake it.
   assign toggle_valid = divert_apply;
   assign covering = divert_apply;
-  assign divert_channel = apply_channel_q;
-  assign divert_value = apply_value_q;
+  assign divert_channel = wait_channel_q[pick_index*HFH_CH_W+:HFH_CH_W];
+  assign divert_value = wait_value_q[pick_index*HFH_SEQ_W+:HFH_SEQ_W];
+  assign divert_gap = wait_gap_q[pick_index];
 
   always @* begin : b_record
     integer l;
 
     for (l = 0; l < L; l = l + 1) begin
-      divert_record[l] = apply_done && !apply_ignore && !apply_void && apply_record_q &&
-          rec_valid[l] && apply_line_q == l[HFH_LINE_W-1:0] &&
-          rec_tag[l*HFH_TAG_W+:HFH_TAG_W] == apply_tag_q;
+      divert_record[l] = apply_done && !apply_ignore && apply_record && rec_valid[l] &&
+          apply_line == l[HFH_LINE_W-1:0] && rec_tag[l*HFH_TAG_W+:HFH_TAG_W] == apply_tag;
     end
   end
 
   // MARKED RECORDS
-  // The pending winner of the channel on the diverting lane's line, other than the diverted
-  // packet, was decided before this E write and follows it. Its bad check must leave E at
-  // the diversion's value.
+  // Any other pending winner of the channel was decided after the diverted packet, so after
+  // this E write its bad check must leave E and gap pending as the diversion set them. It is
+  // a packet that follows on the diverting lane or a heartbeat that moved E.
   reg [L-1:0] keep_set;
 
   always @* begin : b_keep
     integer l;
 
     for (l = 0; l < L; l = l + 1) begin
-      keep_set[l] = covering && apply_lane_q == l[HFH_LANE_W-1:0] && rec_valid[l] &&
-          rec_deliver[l] && rec_channel[l*HFH_CH_W+:HFH_CH_W] == apply_channel_q &&
-          !divert_record[l];
+      keep_set[l] = covering && rec_valid[l] &&
+          rec_channel[l*HFH_CH_W+:HFH_CH_W] == divert_channel && !divert_record[l];
     end
   end
 
@@ -564,19 +590,18 @@ module hfh_arb_admit (
     integer m;
 
     if (!rst_n) begin
-      wait_q  <= {M{1'b0}};
-      apply_q <= 1'b0;
+      wait_q <= {M{1'b0}};
+      wait_young_q <= {M{1'b0}};
     end else if (clear) begin
-      wait_q  <= {M{1'b0}};
-      apply_q <= 1'b0;
+      wait_q <= {M{1'b0}};
+      wait_young_q <= {M{1'b0}};
     end else begin
-      if (apply_free) begin
-        apply_q <= |wait_q;
-        wait_q  <= wait_q & ~pick;
-      end
+      wait_q <= wait_q & ~leave;
+      wait_young_q <= {M{1'b0}};
       for (m = 0; m < M; m = m + 1) begin
         if (retire[m] && retire_need[m]) begin
           wait_q[m] <= 1'b1;
+          wait_young_q[m] <= retire_young[m];
         end
       end
     end
@@ -594,26 +619,13 @@ module hfh_arb_admit (
         wait_lead_q[m] <= retire_lead[m];
         wait_ignore_q[m] <= retire_lead[m] && retire_ignore[m];
         wait_void_q[m] <= 1'b0;
+        wait_gap_q[m] <= retire_gap[m];
         wait_value_q[m*HFH_SEQ_W+:HFH_SEQ_W] <= retire_value[m*HFH_SEQ_W+:HFH_SEQ_W];
         wait_channel_q[m*HFH_CH_W+:HFH_CH_W] <= entry[E_CHANNEL+:HFH_CH_W];
         wait_record_q[m] <= entry[E_RECORD];
         wait_line_q[m*HFH_LINE_W+:HFH_LINE_W] <= entry[E_LINE+:HFH_LINE_W];
         wait_tag_q[m*HFH_TAG_W+:HFH_TAG_W] <= entry[E_TAG+:HFH_TAG_W];
       end
-    end
-    apply_ignore_q <= apply_ignore;
-    apply_void_q   <= apply_void;
-    if (apply_free && |wait_q) begin
-      apply_lead_q <= wait_lead_q[pick_index];
-      apply_ignore_q <= (wait_ignore_q[pick_index] || wait_fail[pick_index]) &&
-          wait_lead_q[pick_index];
-      apply_void_q <= wait_void_q[pick_index] || wait_clear[pick_index];
-      apply_value_q <= wait_value_q[pick_index*HFH_SEQ_W+:HFH_SEQ_W];
-      apply_channel_q <= wait_channel_q[pick_index*HFH_CH_W+:HFH_CH_W];
-      apply_record_q <= wait_record_q[pick_index];
-      apply_line_q <= wait_line_q[pick_index*HFH_LINE_W+:HFH_LINE_W];
-      apply_tag_q <= wait_tag_q[pick_index*HFH_TAG_W+:HFH_TAG_W];
-      apply_lane_q <= pick_index;
     end
   end
 

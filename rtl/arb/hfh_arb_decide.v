@@ -23,6 +23,7 @@ module hfh_arb_decide (
     cand_open,
     cand_index,
     cand_recovered,
+    cand_divert,
     fwd_ge_seq,
     fwd_ge_end,
     fwd_offset,
@@ -140,6 +141,7 @@ module hfh_arb_decide (
   input wire cand_open;  // its check is open on its line, whose record is free
   input wire [HFH_CNT_W-1:0] cand_index;
   input wire cand_recovered;
+  input wire cand_divert;  // a diversion or follow of the candidate's channel is in flight
   input wire [L-1:0] fwd_ge_seq;
   input wire [L-1:0] fwd_ge_end;
   input wire [L*HFH_SKIP_W-1:0] fwd_offset;
@@ -415,6 +417,7 @@ module hfh_arb_decide (
           .cand_open       (cand_open),
           .cand_index      (cand_index),
           .cand_recovered  (cand_recovered),
+          .cand_divert     (cand_divert),
           .fwd_ge_seq      (fwd_ge_seq[gi]),
           .fwd_ge_end      (fwd_ge_end[gi]),
           .fwd_offset      (fwd_offset[gi*HFH_SKIP_W+:HFH_SKIP_W]),

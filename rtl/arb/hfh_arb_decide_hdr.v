@@ -21,6 +21,7 @@ module hfh_arb_decide_hdr (
     cand_open,
     cand_index,
     cand_recovered,
+    cand_divert,
     fwd_ge_seq,
     fwd_ge_end,
     fwd_offset,
@@ -152,6 +153,7 @@ module hfh_arb_decide_hdr (
   input wire cand_open;  // its check is open on its line, whose record is free
   input wire [HFH_CNT_W-1:0] cand_index;
   input wire cand_recovered;
+  input wire cand_divert;  // a diversion or follow of the candidate's channel is in flight
   input wire fwd_ge_seq;
   input wire fwd_ge_end;
   input wire [HFH_SKIP_W-1:0] fwd_offset;
@@ -261,6 +263,7 @@ module hfh_arb_decide_hdr (
   reg own_fail;
   reg [HFH_LANE_W-1:0] own_lane;
   reg can_direct;
+  reg line_busy;  // a packet of the channel is in lanes 0 to 3 and can still be diverted
   reg ge_seq;
   reg ge_end;
   reg d_ge_end;  // the pending winner's d is at or after s + c
@@ -373,6 +376,7 @@ module hfh_arb_decide_hdr (
       record_free = is_fix || hdr_record_free;
     end
     can_direct = !in_pending && !(in_busy && in_lane != own_lane) && record_free && !st_full;
+    line_busy = in_busy && in_lane < HFH_LANE_FIX;
     own_good = is_fix || (hdr_own && !hdr_own_bad);
     own_fail = hdr_own && hdr_own_bad;
     started = 1'b0;
@@ -384,13 +388,17 @@ module hfh_arb_decide_hdr (
 
     if (active && is_cand && in_valid) begin
       // Offers and range releases, decided like line headers. An offer without messages
-      // moves E like a heartbeat and is then discarded.
-      if (cand_start) begin
+      // moves E like a heartbeat and is then discarded. None is decided while a diversion
+      // may still move E back, and none moves E forward while a packet that its lane can
+      // still divert is in lanes 0 to 3.
+      if (cand_divert) begin
+        held = 1'b1;
+      end else if (cand_start) begin
         started = in_phase == PH_DRAIN && !in_pending && !in_busy;
         held = in_phase == PH_DRAIN && !started;
       end else if (cand_release || cand_empty) begin
-        advance = !in_pending && !ge_seq;
-        held = in_pending && !ge_seq;
+        advance = !in_pending && !line_busy && !ge_seq;
+        held = (in_pending || line_busy) && !ge_seq;
       end else if (ge_end) begin
         shadow = overlap;
         duplicate = !overlap;

@@ -102,7 +102,6 @@ module hfh_arb_stage1 (
     f1_bad,
     f1_tag,
     rec_valid,
-    rec_channel,
     rec_tag,
     fc_hit,
     dec_direct,
@@ -123,9 +122,7 @@ module hfh_arb_stage1 (
     push_cancel,
     push_epoch,
     push_channel,
-    divert_block,
-    fc_bad_hit,
-    divert_channel
+    fc_bad_hit
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -249,7 +246,6 @@ module hfh_arb_stage1 (
 
   // RECORDS AND DECISIONS OF STAGE 1
   input wire [L-1:0] rec_valid;
-  input wire [L*HFH_CH_W-1:0] rec_channel;
   input wire [L*HFH_TAG_W-1:0] rec_tag;
   output reg [L-1:0] fc_hit;
   input wire [L-1:0] dec_direct;
@@ -262,7 +258,7 @@ module hfh_arb_stage1 (
   output reg [L*H_W-1:0] record_handle;
   output reg [L-1:0] hold_near;
 
-  // ADMISSION QUEUE PUSHES AND THE WRITE SLOT'S CHANNEL
+  // ADMISSION QUEUE PUSHES
   output reg [HFH_LANES-1:0] push_valid;
   output reg [HFH_LANES*HFH_SEQ_W-1:0] push_seq;
   output reg [HFH_LANES*3-1:0] push_top;
@@ -272,9 +268,7 @@ module hfh_arb_stage1 (
   output reg [HFH_LANES-1:0] push_cancel;
   output reg [HFH_LANES-1:0] push_epoch;
   output reg [HFH_LANES*HFH_CH_W-1:0] push_channel;
-  output reg divert_block;
   output reg [L-1:0] fc_bad_hit;
-  input wire [HFH_CH_W-1:0] divert_channel;
 
   // SLOT 0 SHARING
   // A rebuilt packet's header and a hold candidate take slot 0 in a cycle with no line
@@ -523,17 +517,8 @@ module hfh_arb_stage1 (
     push_line[HFH_LANE_HOLD*HFH_LINE_W+:HFH_LINE_W] = cand_line;
     push_tag[HFH_LANE_HOLD*HFH_TAG_W+:HFH_TAG_W] = cand_tag;
 
-    // A diversion waits while a header or a frame check of its channel is in stage 0 or
-    // stage 1, so it never meets another writer of E and no stage 0 compare needs its E.
-    // The test uses registered fields only, because the stage 1 decisions come too late.
-    divert_block = 1'b0;
     for (l = 0; l < L; l = l + 1) begin
       fc_bad_hit[l] = fc_hit[l] && f1_bad[l];
-      if ((f1_valid[l] && rec_valid[l] && rec_channel[l*HFH_CH_W+:HFH_CH_W] == divert_channel) ||
-          (h1_live[l] && h1_channel[l*HFH_CH_W+:HFH_CH_W] == divert_channel) ||
-          (in_valid[l] && in_channel[l*HFH_CH_W+:HFH_CH_W] == divert_channel)) begin
-        divert_block = 1'b1;
-      end
     end
   end
 

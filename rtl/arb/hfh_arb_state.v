@@ -64,6 +64,7 @@ module hfh_arb_state (
     divert_apply,
     divert_channel,
     divert_value,
+    divert_gap,
     divert_record,
     new_commit,
     new_drop,
@@ -172,6 +173,7 @@ module hfh_arb_state (
   input wire divert_apply;
   input wire [HFH_CH_W-1:0] divert_channel;
   input wire [HFH_SEQ_W-1:0] divert_value;
+  input wire divert_gap;
   input wire [HFH_LINES-1:0] divert_record;  // record whose end moves with E
   input wire [HFH_LINES-1:0] new_commit;  // good check of line l's new-session packet
   input wire [HFH_LINES-1:0] new_drop;  // the channel's last open new-session packet failed
@@ -418,8 +420,11 @@ module hfh_arb_state (
       // DIVERSIONS
       // A diversion is applied only in a cycle without a frame check or header of its
       // channel in stage 1, so it never meets another writer of E.
+      // The lane stopped at divert_value, so nothing before it is skipped unless the lane
+      // delivered none of the packet and its decision carried the gap flag.
       if (divert_we[c]) begin
         expect_d[c*HFH_SEQ_W+:HFH_SEQ_W] = divert_value;
+        gap_d[c] = divert_gap;
       end
 
       // FRAME CHECKS

@@ -150,7 +150,8 @@ package arb_ref_pkg;
     int lane;
     bit follow;  // reported as following a diversion of its channel
     bit follow_ok;  // decided before the E write of an earlier diversion on its lane
-    int slot;  // a follow that needs the write slot: -1 not known yet, 0 no, 1 yes
+    int unsigned skip;  // first message the lane was to deliver
+    bit gap_flag;  // gap flag of the decision
     int unsigned index;  // first message not admitted, for a diversion
     longint unsigned from;  // first step that may write the diversion
   } lane_entry_t;
@@ -239,6 +240,13 @@ package arb_ref_pkg;
     bit valid_early[CHANNELS];
     bit [79:0] session_early[CHANNELS];  // the same for the session read port
 
+    bit trace;
+
+    // Candidates taken while a diversion of their channel is in flight
+    int flight_releases;
+    int flight_offers;
+    int lane_releases;  // releases answered HOLD for a packet in lanes 0 to 3 alone
+
     // Recovery-line filter
     bit [63:0] rec_open_req;
     bit unsolicited;
@@ -279,6 +287,10 @@ package arb_ref_pkg;
       rec_open_req = '1;
       unsolicited = 0;
       total_unmatched = 0;
+      flight_releases = 0;
+      flight_offers = 0;
+      lane_releases = 0;
+      trace = 0;
       hdl_next = 10'd1;
       busy_force = '0;
       for (int g = 0; g < SOURCES; g++) hdl_off[g] = 0;
@@ -468,10 +480,20 @@ package arb_ref_pkg;
       return v;
     endfunction
 
-    function bit in_lanes_seen(int ch);
-      if (in_lanes[ch] > 0 || report_next[ch]) return 1;
+    // A diversion or follow of the channel is reported in the stage 1 cycle or waits.
+    function bit divert_seen(int ch);
+      if (report_next[ch]) return 1;
       for (int l = 0; l < LANES; l++) foreach (divert_q[l][i]) if (divert_q[l][i].channel == ch) return 1;
       return 0;
+    endfunction
+
+    function bit in_lanes_seen(int ch);
+      return in_lanes[ch] > 0 || divert_seen(ch);
+    endfunction
+
+    // A packet of the channel in lanes 0 to 3 can still be diverted and move E back.
+    function bit in_line_lanes(int ch);
+      return in_lanes[ch] > 0 && last_lane[ch] < LINES;
     endfunction
 
     function void count_event(int ev);
@@ -488,7 +510,8 @@ package arb_ref_pkg;
     endfunction
 
     function void lanes_add(int ch, int lane, longint unsigned first, int unsigned count,
-                            bit recovered, bit [9:0] handle);
+                            bit recovered, bit [9:0] handle, int unsigned skip = 0,
+                            bit gap_flag = 0);
       lane_entry_t e;
       in_lanes[ch]++;
       last_lane[ch] = lane;
@@ -501,7 +524,8 @@ package arb_ref_pkg;
       e.lane = lane;
       e.follow = 0;
       e.follow_ok = 0;
-      e.slot = -1;
+      e.skip = skip;
+      e.gap_flag = gap_flag;
       e.index = 0;
       e.from = 0;
       lane_fifo[lane].push_back(e);
@@ -720,7 +744,7 @@ package arb_ref_pkg;
         count_event(h.kind == KIND_HEARTBEAT ? EV_HEARTBEAT : EV_EOS);
         if (valid[ch] && h.session == cur_session[ch] && rec_free && is_before(ch, e, s) &&
             !draining[ch]) begin
-          if (busy(ch, t + 1) || hold_in_flight(ch, t)) begin
+          if (busy(ch, t + 1) || hold_in_flight(ch, t) || divert_seen(ch)) begin
             if (keep_ok) hold = 1;
           end else if (!pending(ch) && src != FIX) take = 1;
         end
@@ -815,7 +839,7 @@ package arb_ref_pkg;
       end
 
       if (deliver) begin
-        lanes_add(ch, src, s, c, d.flags[2], d.handle);
+        lanes_add(ch, src, s, c, d.flags[2], d.handle, d.skip, d.flags[0]);
         if (src == FIX) begin
           // A rebuilt packet passed its CRC, so it commits at once.
           r.due = t + 3;
@@ -882,10 +906,18 @@ package arb_ref_pkg;
 
       if (!valid[ch] || (reset_active && reset_channel == ch)) begin
         g.action = ACT_DISCARD;
+      end else if (divert_seen(ch)) begin
+        // The diversion will move E back, so nothing of the channel is decided on the old E.
+        g.action = ACT_HOLD;
+        if (k.is_release) flight_releases++;
+        else flight_offers++;
       end else if (k.is_release) begin
         // A range that a copy filled first is answered DISCARD, winner or not.
         if (!is_before(ch, e, s)) g.action = ACT_DISCARD;
-        else if (pending(ch)) g.action = ACT_HOLD;
+        else if (pending(ch) || in_line_lanes(ch)) begin
+          g.action = ACT_HOLD;
+          if (!pending(ch)) lane_releases++;
+        end
         else begin
           g.action = ACT_DIRECT;
           g.seq = s;
@@ -907,7 +939,7 @@ package arb_ref_pkg;
           foreach (kept[j]) if (kept[j].channel == ch) kept[j].new_session = 0;
         end else g.action = ACT_HOLD;
       end else if (k.count == 0) begin
-        if (is_before(ch, e, s) && pending(ch)) g.action = ACT_HOLD;
+        if (is_before(ch, e, s) && (pending(ch) || in_line_lanes(ch))) g.action = ACT_HOLD;
         else if (is_before(ch, e, s)) begin
           expect_seq[ch] = s;
           gap_pending[ch] = 1;
@@ -1020,6 +1052,10 @@ package arb_ref_pkg;
       if (lane < 0) return;
       p = divert_q[lane].pop_front();
       ch = p.channel;
+      if (trace)
+        $display("%0d: model slot lane %0d ch%0d %s index %0d%s", t, lane, ch,
+                 p.follow ? (p.follow_ok ? "follow" : "follow as leading") : "leading", p.index,
+                 p.failed ? " ignored" : "");
 
       // A follow moves only its record end. One whose packet was decided after the last
       // write of its lane counts as a leading diversion from its skip.
@@ -1032,9 +1068,12 @@ package arb_ref_pkg;
       epoch[ch] = !epoch[ch];
       back = (p.first + p.index) & mask(ch);
       expect_seq[ch] = back;
+      // The rest carries the gap flag only when the lane delivered none of the packet.
+      gap_pending[ch] = (p.index == p.skip) ? p.gap_flag : 1'b0;
       wake_write[ch] = 1'b1;
+      // Any other pending winner of the channel was decided on an E that no longer holds.
       owner = winner_line(ch);
-      if (owner == p.lane && !(rec_role[owner] != ROLE_BEAT && rec_handle[owner] == p.handle))
+      if (owner >= 0 && !(rec_role[owner] != ROLE_BEAT && rec_handle[owner] == p.handle))
         rec_keep_e[owner] = 1'b1;
       if (p.lane < LINES) begin
         foreach (lane_fifo[p.lane][i]) if (lane_fifo[p.lane][i].channel == ch) lane_fifo[p.lane][i].follow_ok = 1;
@@ -1045,22 +1084,18 @@ package arb_ref_pkg;
     endfunction
 
     // A follow whose packet is no longer the pending winner retires without the slot, at the
-    // head of its lane or right behind the leading diversion it follows. Whether it needs the
-    // slot is judged once, on the records before the stage 1 writes of the cycle, so a record
-    // whose check the previous step applied still counts.
+    // head of its lane or right behind the leading diversion it follows. Its need of the slot
+    // is judged again in every cycle on the records before the stage 1 writes of that cycle,
+    // so a record whose check the previous step applied still counts.
     function bit follow_retires(int l, int i, bit is_follow);
       lane_entry_t p;
       p = divert_q[l][i];
       if (!p.follow || !is_follow) return 0;
-      if (p.slot < 0) begin
-        p.slot = 0;
-        for (int r = 0; r < LINES; r++) begin
-          if (rec_open[r] && rec_role[r] != ROLE_BEAT && rec_handle[r] == p.handle) p.slot = 1;
-          if (rec_closed_step[r] + 1 == now && rec_closed_handle[r] == p.handle) p.slot = 1;
-        end
-        divert_q[l][i].slot = p.slot;
+      for (int r = 0; r < LINES; r++) begin
+        if (rec_open[r] && rec_role[r] != ROLE_BEAT && rec_handle[r] == p.handle) return 0;
+        if (rec_closed_step[r] + 1 == now && rec_closed_handle[r] == p.handle) return 0;
       end
-      return p.slot == 0;
+      return 1;
     endfunction
 
     function void retire_follows();
@@ -1071,6 +1106,7 @@ package arb_ref_pkg;
           head = divert_q[l][0];
           if (follow_retires(l, 0, head.follow_ok)) begin
             void'(divert_q[l].pop_front());
+            if (trace) $display("%0d: model follow retires lane %0d ch%0d", now, l, head.channel);
             if (!head.failed) divert_rest(head, head.index, now + 2);
             continue;
           end
@@ -1079,6 +1115,7 @@ package arb_ref_pkg;
           lead_waits = !head.failed && head.channel == next.channel && !(head.follow && head.follow_ok);
           if (!follow_retires(l, 1, next.follow_ok || lead_waits)) break;
           divert_q[l].delete(1);
+          if (trace) $display("%0d: model follow retires lane %0d ch%0d", now, l, next.channel);
           if (!next.failed) divert_rest(next, next.index, now + 2);
         end
       end

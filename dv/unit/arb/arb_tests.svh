@@ -653,6 +653,7 @@ typedef struct {
   int count;
   bit [2:0] kind;
   longint unsigned ready;
+  bit lost;  // on every line, so only a release closes its range
 } venue_t;
 
 task automatic test_random(int n_packets, bit with_resets, bit skew = 0);
@@ -673,6 +674,8 @@ task automatic test_random(int n_packets, bit with_resets, bit skew = 0);
   stall_pct = 2;
   cand_auto = 1;
   divert_pct = 3;
+  release_wait = 24;
+  admit_wait = 40;
   for (int i = 0; i < 12; i++) begin
     int ch;
     ch = 30 + i;
@@ -710,6 +713,7 @@ task automatic test_random(int n_packets, bit with_resets, bit skew = 0);
     end
     if (v.kind == KIND_DATA) next_seq[ch] = (next_seq[ch] + v.count) & model.mask(ch);
     v.ready = start + 4 * n;
+    v.lost = urand(100) < 2;
     venue.push_back(v);
   end
 
@@ -774,7 +778,7 @@ task automatic test_random(int n_packets, bit with_resets, bit skew = 0);
         int corrupt;
         v = venue[index[l]];
         index[l]++;
-        if (urand(100) < drop_pct[l]) continue;
+        if (urand(100) < drop_pct[l] || v.lost) continue;
         bad = urand(100) < 5;
         if (bad) begin
           corrupt = urand(6);
@@ -798,6 +802,8 @@ task automatic test_random(int n_packets, bit with_resets, bit skew = 0);
   cand_auto = 0;
   drain();
   for (int i = 0; i < channels.size(); i++) check_stat(channels[i]);
+  checks++;
+  if (model.flight_releases == 0) fail("no range release met a diversion in flight");
 endtask
 
 // Recovery-line filter and the session read port.
@@ -1321,8 +1327,9 @@ task automatic test_divert_busy();
   lat_max = 8;
 endtask
 
-// A heartbeat beyond E moves E while a diversion waits for its slot, and the diversion then
-// moves it back. The skipped span is left to hold as a range before the next packet.
+// A heartbeat beyond E while a diversion of its channel waits for the slot is held with
+// count 0. The rest of the diverted packet goes on from where its lane stopped, so it carries
+// no gap flag, and the span up to the heartbeat is left to hold as a range.
 task automatic test_divert_heartbeat();
   data(LA, 58, S1, 90, 10);
   idle(15);
@@ -1335,7 +1342,7 @@ task automatic test_divert_heartbeat();
     begin
       idle(4);
       void'(send(LB, KIND_HEARTBEAT, 58, S1, 110, 0, 0, 0));
-      expect_dec(LB, ACT_DISCARD);
+      expect_dec(LB, ACT_HOLD, 110, 0, 3'b000);
     end
   join
   idle(6);
@@ -1347,9 +1354,140 @@ task automatic test_divert_heartbeat();
   expect_dec(LA, ACT_HOLD, 110, 0, 3'b000, 1);
   idle(15);
   release_expect(58, 110, ACT_DIRECT);
+  offer_kept(58, 110, ACT_DISCARD, 0, -1, -1, 0, 0);
   offer_kept(58, 110, ACT_DIRECT, 110, 0, 3'b001);
   idle(15);
   check_stat(58, 1, 112);
+endtask
+
+// The gap-pending bit at a diversion's write of E. A heartbeat decided before the report moved
+// E with gap pending. The write clears the bit because the lane delivered part of the packet,
+// and the heartbeat's later bad check restores neither E nor the bit. A packet diverted before
+// its first message keeps the gap flag its decision carried.
+task automatic test_divert_gap();
+  bit [3:0] tag;
+  data(LA, 57, S1, 90, 10);
+  idle(15);
+  plan_divert(LA, 57, 2);
+  data(LA, 57, S1, 100, 5, 0, 0);
+  expect_dec(LA, ACT_DIRECT, 100, 0, 3'b000, 0);
+  tick();
+  tag = send(LB, KIND_HEARTBEAT, 57, S1, 120, 0, 0, -1);
+  expect_dec(LB, ACT_DISCARD);
+  idle(15);
+  check_stat(57, 1, 102);
+  check_line(LB, tag, 1);
+  idle(4);
+  check_stat(57, 1, 102);
+  offer_kept(57, 102, ACT_DIRECT, 102, 2, 3'b000);
+  idle(15);
+  check_stat(57, 1, 105);
+
+  // the same heartbeat with a good check
+  plan_divert(LA, 57, 3);
+  data(LA, 57, S1, 105, 5, 0, 0);
+  expect_dec(LA, ACT_DIRECT, 105, 0, 3'b000, 1);
+  tick();
+  tag = send(LB, KIND_HEARTBEAT, 57, S1, 120, 0, 0, -1);
+  expect_dec(LB, ACT_DISCARD);
+  idle(15);
+  check_stat(57, 1, 108);
+  check_line(LB, tag, 0);
+  idle(4);
+  check_stat(57, 1, 108);
+  offer_kept(57, 108, ACT_DIRECT, 108, 3, 3'b000);
+  idle(15);
+  check_stat(57, 1, 110);
+
+  // diverted at its first message not skipped, after a heartbeat moved E
+  void'(send(LB, KIND_HEARTBEAT, 57, S1, 120, 0, 0, 0));
+  expect_dec(LB, ACT_DISCARD);
+  idle(15);
+  check_stat(57, 1, 120);
+  plan_divert(LA, 57, 2);
+  data(LA, 57, S1, 118, 5, 0, 0);
+  expect_dec(LA, ACT_DIRECT, 120, 2, 3'b001, 0);
+  idle(15);
+  check_stat(57, 1, 120);
+  offer_kept(57, 120, ACT_DIRECT, 120, 2, 3'b001);
+  idle(15);
+  check_stat(57, 1, 123);
+endtask
+
+// Line headers of the channel every other cycle keep it in stage 0 or 1, so a waiting
+// diversion takes no write slot while the cycles between stay free for candidates.
+task automatic hold_slot_sparse(int ch, int cycles);
+  for (int n = 0; n < cycles; n++) begin
+    if (n % 2 == 0) void'(send((n % 4 == 0) ? LR : LREC, KIND_HEARTBEAT, ch, S1, 1, 0, 0, 0));
+    tick();
+  end
+endtask
+
+// Candidates of a channel whose packet may still move E back. A release and a held heartbeat
+// are answered HOLD while a packet of the channel is in a line lane, and every candidate is
+// answered HOLD while a diversion of the channel waits for its slot. The released span opens
+// again once the rest of the diverted packet is delivered.
+task automatic test_release_divert();
+  data(LA, 59, S1, 90, 10);
+  idle(15);
+  data(LB, 59, S1, 110, 2);
+  expect_dec(LB, ACT_HOLD, 110, 0, 3'b000);
+  idle(4);
+  void'(send(LR, KIND_HEARTBEAT, 59, S1, 115, 0, 0, 0));
+  expect_dec(LR, ACT_HOLD, 115, 0, 3'b000);
+  idle(15);
+
+  // a packet in lane A, reported and not diverted
+  lat_min = 40;
+  lat_max = 40;
+  data(LA, 59, S1, 100, 5, 0, 0);
+  expect_dec(LA, ACT_DIRECT, 100, 0, 3'b000, 0);
+  idle(8);
+  release_expect(59, 110, ACT_HOLD);
+  offer_kept(59, 115, ACT_HOLD, 0, -1, -1, 0, 0);
+  check_stat(59, 1, 105, 1);
+  idle(40);
+  lat_min = 3;
+  lat_max = 8;
+  check_stat(59, 1, 105, 0);
+  release_expect(59, 110, ACT_DIRECT);
+  offer_kept(59, 110, ACT_DIRECT, 110, 0, 3'b001);
+  idle(15);
+  check_stat(59, 1, 112);
+
+  // a diversion waiting for its slot after its lane is done
+  data(LB, 59, S1, 120, 2);
+  expect_dec(LB, ACT_HOLD, 120, 0, 3'b000);
+  idle(15);
+  lat_min = 1;
+  lat_max = 1;
+  plan_divert(LA, 59, 2);
+  data(LA, 59, S1, 112, 5, 0, 0);
+  expect_dec(LA, ACT_DIRECT, 112, 0, 3'b000, 0);
+  tick();
+  fork
+    hold_slot_sparse(59, 44);
+    begin
+      idle(7);
+      checks++;
+      if (model.in_lanes[59] != 0) fail("diverted packet not done before the candidates");
+      release_expect(59, 120, ACT_HOLD);
+      offer_kept(59, 115, ACT_HOLD, 0, -1, -1, 0, 0);
+      offer_kept(59, 120, ACT_HOLD);
+    end
+  join
+  lat_min = 3;
+  lat_max = 8;
+  idle(6);
+  check_stat(59, 1, 114);
+  offer_kept(59, 114, ACT_DIRECT, 114, 2, 3'b000);
+  idle(15);
+  check_stat(59, 1, 117);
+  offer_kept(59, 115, ACT_DISCARD, 0, -1, -1, 0, 0);
+  release_expect(59, 120, ACT_DIRECT);
+  offer_kept(59, 120, ACT_DIRECT, 120, 0, 3'b001);
+  idle(15);
+  check_stat(59, 1, 122);
 endtask
 
 // A shadow offered with its check open counts DUPLICATE once both checks are good.
@@ -1694,6 +1832,8 @@ task automatic run_test(string name);
     "arb_divert_busy": test_divert_busy();
     "arb_shadow_count": test_shadow_count();
     "arb_divert_heartbeat": test_divert_heartbeat();
+    "arb_divert_gap": test_divert_gap();
+    "arb_release_divert": test_release_divert();
     "arb_session_read": test_session_read();
     "arb_random_1": test_random(3000, 0);
     "arb_random_2": test_random(3000, 0);

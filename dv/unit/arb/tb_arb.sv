@@ -376,6 +376,7 @@ module tb_arb;
   int lat_min;
   int lat_max;
   int divert_pct;
+  int admit_wait;  // longest extra delay of an admission report
   int stall_pct;
   int dec_seen;
   int chk_seen;
@@ -759,7 +760,7 @@ module tb_arb;
     p.finish = cycle + lat_min + urand(lat_max - lat_min + 1) + ((urand(100) < stall_pct) ? 40 : 0);
     if (p.finish <= lane_finish[l]) p.finish = lane_finish[l] + 1;
     lane_finish[l] = p.finish;
-    p.admit_at = cycle + 1 + urand(2);
+    p.admit_at = cycle + 1 + urand(admit_wait + 1);
     p.admitted = 0;
     p.admit_cycle = 0;
     p.checked = checked;
@@ -809,6 +810,9 @@ module tb_arb;
         k = cand_inflight.pop_front();
         if (arb_grant_action == ACT_DIRECT && !k.is_release)
           lane_push(HOLD_LANE, k.channel, k.handle, k.index + k.count, arb_grant_skip, k.good);
+        // Hold asks again only after the channel changes. A release asked every other cycle
+        // would keep the channel in stage 0 or 1 and hold its diversion back for good.
+        if (arb_grant_action == ACT_HOLD && k.is_release) release_at[k.channel] = cycle + 20;
       end
     end
 
@@ -847,6 +851,15 @@ module tb_arb;
     lanes_plan(cycle + 1);
   endtask
 
+  // Hold keeps a packet of the channel beyond E.
+  function automatic bit range_open(bit [5:0] ch);
+    foreach (model.kept[i])
+      if (model.kept[i].channel == ch && !model.kept[i].shadow && !model.kept[i].new_session &&
+          model.is_before(ch, model.expect_seq[ch], model.kept[i].first))
+        return 1;
+    return 0;
+  endfunction
+
   // A line lane diverts the rest of a packet when its buffer fills, and then every later
   // packet of the channel with the same epoch whole. Lanes 4 and 5 wait instead.
   function automatic void lanes_plan(longint unsigned at);
@@ -879,8 +892,10 @@ module tb_arb;
                 next_admit[l].divert = 1;
                 next_admit[l].index = d.index;
                 diverted++;
-              end else if (l < L && urand(100) < divert_pct && p.count > p.skip) begin
-                // a full lane buffer at a random message the lane was to deliver
+              end else if (l < L && p.count > p.skip && (urand(100) < divert_pct ||
+                           divert_pct > 0 && range_open(p.channel))) begin
+                // A full lane buffer at a random message the lane was to deliver. Packets of a
+                // channel with a range open are diverted more often, so releases meet them.
                 next_admit[l].divert = 1;
                 next_admit[l].index = p.skip + urand(p.count - p.skip);
                 diverted++;
@@ -918,6 +933,10 @@ module tb_arb;
   // once its check has passed, channels in round-robin order. A drained switch starts with
   // the lowest packet of the new session.
   int cand_next_channel;
+  int release_wait;  // longest wait before a range is released, 0 for at once
+  longint unsigned range_start_seen[64];
+  longint unsigned range_end_seen[64];
+  longint unsigned release_at[64];
 
   function automatic bit hold_offer_channel(int ch, int low_old, int low_new);
     cand_t c;
@@ -942,8 +961,16 @@ module tb_arb;
     c.seq = k.first;
     c.is_release = 0;
     if (model.valid[ch] && model.is_before(ch, model.expect_seq[ch], k.first)) begin
-      // a range lies before it
+      // a range lies before it, released after a random wait as the skew window would
       if (!c.good) return 0;
+      if (release_wait > 0) begin
+        if (range_start_seen[ch] != model.expect_seq[ch] || range_end_seen[ch] != k.first) begin
+          range_start_seen[ch] = model.expect_seq[ch];
+          range_end_seen[ch] = k.first;
+          release_at[ch] = cycle + urand(release_wait + 1);
+        end
+      end
+      if (cycle < release_at[ch]) return 0;
       c.is_release = 1;
       c.handle = 0;
       c.count = 0;
@@ -973,6 +1000,9 @@ module tb_arb;
         low_old[c] = i;
       end
     end
+    // A channel with a diversion in flight goes first, so releases and offers meet it.
+    for (int c = 0; c < 64; c++)
+      if (model.divert_seen(c) && hold_offer_channel(c, low_old[c], low_new[c])) return;
     for (int n = 0; n < 64; n++) begin
       int c;
       c = (cand_next_channel + n) % 64;
@@ -1454,6 +1484,8 @@ module tb_arb;
              model.total_grants[2], model.total_grants[3]);
     $display("arb_res %0d, diversions %0d, follows %0d, E reads %0d, session reads %0d, wake cycles %0d, kept packets left %0d",
              res_seen, diverted, followed, exp_reads, session_reads, wakes_seen, model.kept.size());
+    $display("candidates while a diversion was in flight: releases %0d, offers %0d; releases held for a line lane %0d",
+             model.flight_releases, model.flight_offers, model.lane_releases);
     $display("%s: %s (%0d checks, %0d decisions, %0d direct, %0d check results, %0d grants, %0d cycles)",
              test_name, verdict, checks, dec_seen, direct_seen, chk_seen, grant_seen, cycle);
     if (res_path != "") begin
@@ -1472,16 +1504,19 @@ module tb_arb;
   localparam int LR = 2;
   localparam int LREC = 3;
 
-  function automatic int kept_index(int ch, longint unsigned first);
-    foreach (model.kept[i]) if (model.kept[i].channel == ch && model.kept[i].first == first) return i;
+  function automatic int kept_index(int ch, longint unsigned first, int count = -1);
+    foreach (model.kept[i])
+      if (model.kept[i].channel == ch && model.kept[i].first == first &&
+          (count < 0 || model.kept[i].count == count))
+        return i;
     return -1;
   endfunction
 
   // Offers a kept packet from its first undelivered sequence and expects the answer.
   task automatic offer_kept(int ch, longint unsigned first, bit [1:0] action, longint unsigned seq = 0,
-                            int skip = -1, int flags = -1, bit start = 0);
+                            int skip = -1, int flags = -1, bit start = 0, int count = -1);
     int i;
-    i = kept_index(ch, first);
+    i = kept_index(ch, first, count);
     if (i < 0) begin
       fail($sformatf("channel %0d: no kept packet at %0d to offer", ch, first));
       return;
@@ -1536,9 +1571,16 @@ module tb_arb;
     lat_max = 8;
     stall_pct = 0;
     divert_pct = 0;
+    admit_wait = 1;
     max_cycles = 200000;
     cand_auto = 0;
     cand_next_channel = 0;
+    release_wait = 0;
+    for (int c = 0; c < 64; c++) begin
+      range_start_seen[c] = '1;
+      range_end_seen[c] = '1;
+      release_at[c] = 0;
+    end
     cand_idle_until = 0;
     fix_taken = 0;
     contended_fix = 0;
@@ -1552,6 +1594,7 @@ module tb_arb;
     if (!$value$plusargs("res=%s", res_path)) res_path = "";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     trace = $test$plusargs("trace");
+    model.trace = trace;
     rng_state = 32'h9E37_79B9 ^ (seed * 32'h85EB_CA6B);
     if (rng_state == 0) rng_state = 1;
     for (int l = 0; l < L; l++) begin
