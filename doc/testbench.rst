@@ -371,6 +371,19 @@ from the output and the model, these come from the probes and the final register
        the E from before the diversion.
    * - ``diverted_head_not_stored``
      - Direct packets diverted by their lane whose store write ended with ``ok`` 0.
+   * - ``release_during_diversion``
+     - Range releases of a channel taken by the arbiter from one cycle before to two
+       cycles after a diversion report of the channel on lanes 0 to 3. The diversion then
+       still waits for its E write when the release is decided. The report names the
+       grant.
+   * - ``release_before_diversion``
+     - Range releases of a channel taken after a direct decision of the channel on lanes 0
+       to 3 and earlier than that, where the packet's lane later diverted it.
+   * - ``release_near_diversion``
+     - Such releases taken from 8 cycles before the diversion report to two cycles after.
+   * - ``admit_pending_max``
+     - The largest number of direct decisions of one of lanes 0 to 3 whose admission
+       report had not yet come, at any cycle.
    * - ``session_third_after_start``
      - A header of a session not seen before a start grant, arriving after the grant while
        a packet of the started session, decided before the grant, still has its check
@@ -383,6 +396,30 @@ from the output and the model, these come from the probes and the final register
    * - ``shadows_open_at_winner_check``
      - With ``duplicate_shadows``, copies decided while their winner's check was open whose
        own check was still open at the winner's good check.
+
+The model adds ``range_span_before_declaration``, the largest number of messages that
+arrived beyond a released range before its skew window could have passed. With a 1-byte
+sequence a value past 128 means that the range would have aliased without the forced
+release of the hold unit.
+
+Sequences are unrolled per channel and session in header order, so the checker follows
+each message's position even when a 1-byte sequence wraps several times in a run. A
+message whose position is not one beyond the channel's last delivered one fails unless
+it carries the gap or session flag or follows a cancel record, and a position at or
+below the last one always fails.
+
+With the hold rules the checker excuses a release with the gap flag before the skew
+window has passed only for a reason the interface specification gives: a fifth range, a
+full store, a session switch, or a held packet that ends a quarter of the sequence space
+or more beyond the first undelivered message (within 16 messages, for those still in the
+lanes). A good copy that arrived before its range could be declared, or before such a
+forced release, must be delivered. The exceptions are a copy that met a nearly full store
+and a copy whose line had five direct packets whose last message had not yet left the
+output (four in the hold admission queue and one in the source register). Every copy
+excused the second way must be counted, so ``HOLD_DROP`` must read at least their number,
+and it may read more than 0 only when such a header exists or the store could be full. A
+good copy that lay half the sequence space beyond the last delivered message is never
+excused.
 
 Two checks go beyond the comparison with the model:
 

@@ -949,11 +949,16 @@ def check_registers_hold(apb_log, rx, checker, packets, events, items, clear, fe
         malformed = sum(1 for p in maybe if p.malformed or p.truncated)
         exact["MSG_MALFORMED"] = (0, malformed)
         overflow = any(checker.overflow_possible(p.beat_cycles[-1]) for p in maybe)
-        exact["HOLD_DROP"] = (0, data_high if overflow else 0)
+        # Every frame lost while its source had no handle counts, and only headers that
+        # met a lagging lane may.
+        blocked = checker.admit_full_headers()
+        exact["HOLD_DROP"] = (len(checker.admit_lost),
+                              data_high if overflow else len(blocked))
         for name in ("OLD_SESSION", "MSG_OVERFLOW", "CHAN_RESET_DROP"):
             exact[name] = (0, data_high)
         exact["OLD_SESSION"] = (len(checker.verdicts), data_high)
-        exact["DUPLICATE"] = (0 if overflow else checker.duplicates_sure, data_high)
+        exact["DUPLICATE"] = (0 if overflow or blocked else checker.duplicates_sure,
+                              data_high)
     else:
         overflow = True
     for i, name in enumerate(spec.BLOCK_COUNTERS):

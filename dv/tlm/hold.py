@@ -23,6 +23,15 @@ RANGES_PER_CHANNEL = 4
 # Messages of a channel that may be inside the lanes, ahead of what the output has shown.
 ALIAS_SLACK = 32
 
+# A held frame whose end lies this close to a quarter of the sequence space beyond the
+# first undelivered message may have forced a release, because E can be ahead of the
+# output by the messages in the lanes.
+QUARTER_SLACK = 16
+
+# Direct frames of one source that may wait for their lane's admission report: four in
+# the admission queue and one in the source register. A header beyond them is dropped.
+ADMIT_DEPTH = 5
+
 
 def span(first, end, modulus):
     return (end - first) % modulus
@@ -63,6 +72,8 @@ class HoldCheck:
         self.verdicts = {}
         self.maybe_dropped = set()
         self.session_waits = 0
+        self.admit_lost = set()
+        self.lane_done_cache = None
 
     def hit(self, name, amount=1):
         self.cover[name] = self.cover.get(name, 0) + amount
@@ -274,10 +285,6 @@ class HoldCheck:
         return out
 
     # RELEASE RULES
-    def good_copies(self, ch, session, position):
-        """Header cycles of the frames with a good check that hold this message."""
-        return sorted(h for p, h, _, _ in self.messages_of(ch, session) if p == position)
-
     def range_opened(self, ch, session, position):
         """Earliest header of a frame beyond this position, which opens its range."""
         cycles = []
@@ -383,25 +390,29 @@ class HoldCheck:
 
         Its range cannot be declared before the skew window has passed since the range
         opened, and a good copy that arrived before then must have filled it. A fifth
-        range, a full store or a session switch forces an earlier release, and a copy
-        that found the store full was dropped. Timers may fire late, so only the
-        earliest cycle is checked.
+        range, a full store, a session switch or a held packet a quarter of the sequence
+        space beyond E forces an earlier release. A copy that found the store full, or
+        its source without a handle while its lane lagged, was dropped. Timers may fire
+        late, so only the earliest cycle is checked.
         """
         session = state["session"]
         opened = self.range_opened(ch, session, position)
         if opened is None or self.heartbeat_jump(ch, session, position, released_by):
             return None
         earliest = opened + self.settings.get("SKEW_WINDOW", 0) - DECIDE_MARGIN
-        early = [c for c in self.good_copies(ch, session, position) if c < earliest]
-        lost = [c for c in early if not self.overflow_possible(c)]
+        forced = self.quarter_force(ch, session, state["last"], released_by, state["modulus"])
+        limit = earliest if forced is None else min(earliest, forced + DECIDE_MARGIN)
+        early = [(c, p) for c, p in self.good_copy_packets(ch, session, position) if c < limit]
+        lost = [(c, p) for c, p in early if not self.overflow_possible(c)]
         if early and not lost:
             self.hit("copy_lost_to_overflow")
-        aliased = [c for c in lost if self.aliased(ch, session, position, c, state["modulus"])]
-        if aliased:
-            # The copy lay half the sequence space beyond E, so the serial compare took it
-            # for an old copy, as the specification's compare does.
-            self.hit("copy_beyond_half_sequence")
-            lost = [c for c in lost if c not in aliased]
+        queued = [(c, p) for c, p in lost if self.admit_full_possible(p)]
+        if queued:
+            self.hit("copy_lost_to_admit_queue")
+            self.admit_lost.update(p.key for _, p in queued)
+            lost = [entry for entry in lost if entry not in queued]
+        aliased = [c for c, _ in lost if self.aliased(ch, session, position, c,
+                                                      state["modulus"])]
         premature = released_by < earliest
         if not premature and not lost:
             return None
@@ -414,13 +425,75 @@ class HoldCheck:
         if premature and not lost and self.overflow_possible(released_by):
             self.hit("release_with_overflow")
             return None
+        if premature and not lost and forced is not None:
+            self.hit("release_quarter_space")
+            return None
+        if aliased:
+            # The held span must never reach half the sequence space, so a copy beyond
+            # it that the serial compare took for an old one is a loss.
+            self.hit("copy_beyond_half_sequence")
+            return ("ch %d: message %d was released with the gap flag by cycle %d, and its "
+                    "good copy of cycle %d lay half the sequence space beyond the last "
+                    "delivered message (aliased as a duplicate)" % (
+                        ch, seq, released_by, aliased[0]))
         if lost:
             return ("ch %d: message %d was released with the gap flag by cycle %d, but a "
                     "good copy arrived at %d, before its range could be declared at %d" % (
-                        ch, seq, released_by, lost[0], earliest))
+                        ch, seq, released_by, lost[0][0], min(earliest, limit)))
         return ("ch %d: message %d was released with the gap flag by cycle %d, before its "
                 "range, opened at %d, could be declared at %d" % (
                     ch, seq, released_by, opened, earliest))
+
+    def good_copy_packets(self, ch, session, position):
+        """(header cycle, frame) of the frames with a good check that hold this message."""
+        return sorted(((h, pkt) for p, h, _, pkt in self.messages_of(ch, session)
+                       if p == position), key=lambda entry: entry[0])
+
+    def quarter_force(self, ch, session, last, cycle, modulus):
+        """First cycle, before this one, at which a good held frame of the channel ended a
+        quarter of the sequence space or more beyond the first undelivered message, so
+        hold forced the release of the head range. None if there was none."""
+        if last is None:
+            return None
+        quarter = modulus // 4
+        cycles = []
+        for pkt in self.decided(ch):
+            if pkt.bad_check or pkt.cut or self.session_of(pkt) != session:
+                continue
+            end = self.absolute[pkt.key] + (pkt.count if pkt.kind == "data" else 0)
+            if end - (last + 1) >= quarter - QUARTER_SLACK and pkt.beat_cycles[-1] < cycle:
+                cycles.append(pkt.beat_cycles[-1])
+        return min(cycles) if cycles else None
+
+    def lane_done(self):
+        """Per frame that its line's lane delivered at least in part, the cycle of its
+        last message there. Its admission report came no later. Frames that their lane
+        diverted before any message are not counted, so this is no bound for them."""
+        if self.lane_done_cache is not None:
+            return self.lane_done_cache
+        done = {}
+        for (key, tid), delivery in self.deliveries.items():
+            if tid == delivery.pkt.line and tid < len(spec.LINES) and delivery.items:
+                done[key] = delivery.items[-1].last_cycle
+        self.lane_done_cache = done
+        return done
+
+    def admit_full_possible(self, pkt):
+        """The frame's source may have had no ready handle at its header, because its lane
+        had not yet reported ADMIT_DEPTH earlier frames of the line."""
+        if pkt.line >= len(spec.LINES):
+            return False
+        done = self.lane_done()
+        header = pkt.beat_cycles[pkt.decision_beat]
+        waiting = sum(1 for other in self.packets.values()
+                      if other.line == pkt.line and other.key in done
+                      and other.beat_cycles[other.decision_beat] < header
+                      and done[other.key] > header - DECIDE_MARGIN)
+        return waiting >= ADMIT_DEPTH
+
+    def admit_full_headers(self):
+        return [p for p in self.packets.values() if p.state == "parsed" and p.drop is None
+                and p.channel is not None and self.admit_full_possible(p)]
 
     def aliased(self, ch, session, position, cycle, modulus):
         """The message lay so far beyond the delivered sequence at this cycle that it may
@@ -603,8 +676,19 @@ class HoldCheck:
                 state["last"] = None
                 state["session_owed"] = False
                 state["gap_owed"] = False
+            elif state["last"] is not None and position <= state["last"]:
+                # The raw sequence check cannot see this when a short sequence wraps.
+                self.fail("ch %d seq %d at cycle %d: message %d of frame %s comes after "
+                          "message %d of the session" % (
+                              ch, item.seq, item.first_cycle, position, pkt.key,
+                              state["last"]))
             elif item.gap:
                 self.gap_message(ch, state, item, position)
+            elif state["last"] is not None and position > state["last"] + 1:
+                self.fail("ch %d seq %d at cycle %d: message %d of frame %s follows message "
+                          "%d of the session without the gap flag" % (
+                              ch, item.seq, item.first_cycle, position, pkt.key,
+                              state["last"]))
             elif state["gap_owed"] and not state["gap_free"]:
                 self.fail("ch %d seq %d at cycle %d: the gap flag owed after a cancelled "
                           "flagged message is missing" % (ch, item.seq, item.first_cycle))
@@ -672,6 +756,7 @@ class HoldCheck:
             self.releases.append((ch, last + 1, position, item.first_cycle))
         if hole > 4096:
             self.hit("gap_release_long")
+        self.span_cover(ch, state["session"], last + 1, position)
         holes = self.holes_at(ch, state["session"], last, item.first_cycle)
         modulus = state["modulus"]
         for missing in range(last + 1, last + 1 + min(hole, 4096)):
@@ -680,6 +765,18 @@ class HoldCheck:
             if reason:
                 self.fail(reason)
                 break
+
+    def span_cover(self, ch, session, first, end):
+        """Largest number of messages that arrived beyond a released range before its
+        skew window could have passed, as range_span_before_declaration."""
+        opened = self.range_opened(ch, session, first)
+        if opened is None:
+            return
+        limit = opened + self.settings.get("SKEW_WINDOW", 0)
+        beyond = {p for p, header, _, _ in self.messages_of(ch, session)
+                  if p >= end and header < limit}
+        name = "range_span_before_declaration"
+        self.cover[name] = max(self.cover.get(name, 0), len(beyond))
 
     def old_session_tail(self, ch, state, new_pkt):
         """Held packets of the old session drain before the new session's first message.

@@ -3,6 +3,7 @@ import os
 import spec
 
 DIRECT = 1
+ACTIONS = ("DISCARD", "DIRECT", "HOLD", "SHADOW")
 
 # A diversion's E is written at the end of the second cycle after its report at the
 # earliest, and later while a header of the channel is in the arbiter's first stages, so a
@@ -11,6 +12,13 @@ FOLLOW_WINDOW = 4
 
 # A store write result names the handle of a decision no later than this.
 STORE_WINDOW = 6000
+
+# A diversion reported in cycle t is applied at the end of t + 2 at the earliest, and not
+# while a candidate of its channel is in stage 0 or 1, so a range release of the channel
+# taken from t - 1 to t + 2 is decided while the diversion waits for its E write.
+RACE_BEFORE = 1
+RACE_AFTER = 2
+RACE_NEAR = 8
 
 
 class ProbeError(Exception):
@@ -94,6 +102,48 @@ def diversion_cover(rows, hit, report):
     return pairs, races
 
 
+def release_race_cover(rows, hit, report):
+    """Range releases of a channel taken while a direct packet of the channel was in its
+    lane and later diverted: before its report (release_before_diversion), or while the
+    diversion waits for its E write (release_during_diversion)."""
+    grants = {r[0]: r for r in rows if r[1] == "G"}
+    pairs = pair_reports(rows, [])
+    diverted = [(decision, admit) for entries in pairs.values()
+                for decision, admit in entries if admit is not None and admit[4]]
+    for row in rows:
+        if row[1] != "C" or not row[3]:
+            continue
+        grant = grants.get(row[0] + 2)
+        action = ACTIONS[grant[2]] if grant else "none"
+        for decision, admit in diverted:
+            if decision[3] != row[2] or not decision[0] < row[0] <= admit[0] + RACE_AFTER:
+                continue
+            hit("release_during_diversion" if row[0] >= admit[0] - RACE_BEFORE
+                else "release_before_diversion")
+            if row[0] >= admit[0] - RACE_NEAR:
+                hit("release_near_diversion")
+            report.append("probe: ch %d release taken at cycle %d, grant %s, packet decided "
+                          "direct at %d on lane %d and diverted at index %d at %d" % (
+                              row[2], row[0], action, decision[0], admit[2], admit[5],
+                              admit[0]))
+            break
+
+
+def admit_pending_cover(rows, hit):
+    """Largest number of direct decisions of one of lanes 0 to 3 still waiting for their
+    admission report, as admit_pending_max."""
+    largest = 0
+    for lane in range(4):
+        waiting = 0
+        events = [(r[0], 1 if r[1] == "A" else 0) for r in rows
+                  if r[2] == lane and (r[1] == "A" or r[1] == "D" and r[4] == DIRECT)]
+        # A report and a decision in one cycle: the report is taken first.
+        for cycle, is_report in sorted(events, key=lambda e: (e[0], -e[1])):
+            waiting += -1 if is_report else 1
+            largest = max(largest, waiting)
+    hit("admit_pending_max", largest)
+
+
 def store_cover(pairs, store_rows, hit):
     """Direct packets diverted part way whose store copy could not be kept."""
     if store_rows is None:
@@ -169,6 +219,8 @@ def run(directory, packets, apb_log, hit, report, margin):
         report.append("probe: no arb_probe.txt, so the probe cover points are 0")
         return problems
     pairs, _ = diversion_cover(rows, hit, report)
+    release_race_cover(rows, hit, report)
+    admit_pending_cover(rows, hit)
     store_cover(pairs, store_rows, hit)
     third_session_cover(start_grants(rows), packets, hit, margin)
     return problems
