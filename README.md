@@ -46,7 +46,8 @@ one clock, with a 360 MHz target on ASAP7, and is configured over APB.
   on the same lane.
 - Gap handling (`hfh_gap`): a skew window before a range is declared, waiting for FEC on
   FEC-enabled channels, retransmission requests with retries, and release with the gap
-  flag on retry exhaustion, timeout, overflow or a fifth range.
+  flag on retry exhaustion, timeout, overflow, a fifth range, or a held packet a quarter
+  of the sequence space ahead of the channel's next expected sequence.
 - Retransmission (`hfh_req`): Ethernet, IPv4 and UDP request frames with a pipelined
   header checksum, a rate limit, a table of outstanding requests, and replies on the
   recovery line matched by channel.
@@ -81,7 +82,7 @@ one clock, with a 360 MHz target on ASAP7, and is configured over APB.
 ## Use
 
 ```
-make lint elab test       # what CI runs, with make mutants
+make lint elab test       # what CI runs, with make formal and make mutants
 make latency              # 12-cycle in-order latency measurement
 make request-latency      # request frame after the gap unit's decision, top level
 make req-latency          # the same on the gap and request units
@@ -90,12 +91,13 @@ make model                # rumur models of the ordering protocol (outside CI)
 make mutants              # mutant table rows of units whose tests pass
 make unit-timing UNIT=m   # one unit synthesized alone, slow-corner timing before placement
 make synth timing         # OpenROAD synthesis of the whole design and its timing
-make formal               # bounded proof of the arbiter's checker properties (outside CI)
+make formal               # bounded proof of the arbiter's checker properties
 ```
 
 `.ci/run` installs the Python packages (scapy, reedsolo, PyYAML, pytest) and tshark,
-then runs `make lint`, `make elab`, `make mutants` and `make test`. The tools used are
-Verilator 5.052, slang, Yosys with `read_slang`, eqy, OpenROAD and rumur.
+then runs `make lint` and `make elab`, and `make mutants` and `make test` while `make formal`
+runs beside them. The tools used are Verilator 5.052, slang, Yosys with `read_slang`,
+SymbiYosys, eqy, OpenROAD and rumur.
 
 ## Measured results
 
@@ -139,8 +141,8 @@ load or placement is included, so every figure below is optimistic by the wiring
 | --- | --- | --- | --- | --- |
 | `hfh_rx` | 24,454 | 2,953 | +697.9 ps | `make unit-timing UNIT=hfh_rx` |
 | `hfh_msg` | 204,758 | 31,532 | +72.0 ps | `make unit-timing UNIT=hfh_msg` |
-| `hfh_csr` | 93,489 | 13,803 | +1,341.8 ps | `make unit-timing UNIT=hfh_csr` |
-| `hfh_gap` | 24,297 | 3,288 | +513.6 ps | `make unit-timing UNIT=hfh_gap` |
+| `hfh_csr` | 93,551 | 13,813 | +1,281.9 ps | `make unit-timing UNIT=hfh_csr` |
+| `hfh_gap` | 25,369 | 3,495 | +534.3 ps | `make unit-timing UNIT=hfh_gap` |
 | `hfh_req` | 8,893 | 1,277 | +1,070.5 ps | `make unit-timing UNIT=hfh_req` |
 | `hfh_hold_store` | 66,784 | 9,445 | +987.1 ps | `make unit-timing UNIT=hfh_hold_store` |
 | `hfh_era` | 30,794 | 4,060 | +1,437.6 ps | `make unit-timing UNIT=hfh_era` |
@@ -148,8 +150,9 @@ load or placement is included, so every figure below is optimistic by the wiring
 | `hfh_fix` | 61,316 | 8,415 | +519.8 ps | `make unit-timing UNIT=hfh_fix` |
 | `hfh_syn` | 255,974 | 37,497 | +232.2 ps | `make unit-timing UNIT=hfh_syn` |
 
-`hfh_hold` and `hfh_arb` have no figure (see Known issues). Their `make unit-timing` runs
-were started and stopped unfinished to free the machine.
+`hfh_hold` and `hfh_arb` have no figure (see Known issues). `make unit-timing UNIT=hfh_hold`
+stopped at its 1,200-second synthesis limit in ABC mapping, and the run for `hfh_arb` was
+stopped unfinished to free the machine.
 
 `make synth` of the whole design does not finish on this machine. Its last run was stopped
 after 54 minutes, when ABC on `hfh_arb_state` (the arbiter before its stage 1 rework)
@@ -170,19 +173,18 @@ been rewritten. No timing of the whole design exists.
   the hold and message units, `hfh_msg`'s diversion marks against its Python model, and
   `hfh_csr` against every register of the map. The other tests of `hfh_req`, `hfh_rx` and
   `hfh_msg`, and the smoke tests in `dv/unit/*_smoke`, are their designers' own.
-- Top-level scenarios (`dv/tests/cases/`, 76 cases) run through the line, APB, sink,
+- Top-level scenarios (`dv/tests/cases/`, 79 cases) run through the line, APB, sink,
   recovery server and request bus-functional models and are checked against the Python
   transaction-level model (`dv/tlm/`) under the ordering rules with the hold store:
   sequence order, duplicates, gap flags, session switches, shadows, ranges, releases,
   requests and replies, every counter read back, and tshark checks of every request
   frame. The FEC cases bind every rebuilt message to a packet decoded by the reference.
-- `make formal` runs a bounded proof (depth 22) of the arbiter's checker properties with
-  two lines, two channels and one-byte sequences. Its harness plays the hold side with
-  every source holding a handle and lanes 0 and 1 reporting admissions, diversions and
-  follows the way the message unit does. Its one run on the current arbiter failed
-  `a_follow_order` at step 9. The cause (a diversion of a channel under reset still
-  counted as waiting) was fixed in the RTL, and the proof has not been run again. It is
-  not in CI.
+- `make formal` runs a bounded proof (depth 16, engine abc bmc3) of the arbiter's checker
+  properties with two lines, two channels and one-byte sequences. Its harness plays the
+  hold side with every source holding a handle and lanes 0 and 1 reporting admissions,
+  diversions and follows the way the message unit does, with a lane's `msg_done` never
+  ahead of its admission report. On the arbiter of this tree it passes (no counterexample in
+  steps 0 to 15, 13 minutes on one core). CI runs it.
 - `make mutants` runs the mutant table (`dv/mutants/mutants.tsv`, deliberate test bugs
   applied to copies) for the units listed in the Makefile. Rows are never removed unless
   their line is gone, and a row whose line moved keeps its id and text. Rows proven
@@ -195,14 +197,19 @@ been rewritten. No timing of the whole design exists.
 Tests that fail are kept in the suite and listed in `dv/known_issues.txt` with their
 reason. Open items:
 
-- `arb_divert_heartbeat` fails: its hand-written grant flags expect no gap flag on the
-  held rest of a diverted packet after a heartbeat beyond E arrived while the diversion
-  waited. The design and `arb_ref_pkg` both keep gap pending there, and which is intended
-  was not settled.
-- `arb_random_skew` fails with two `arb_wake` differences: a diversion's E write comes two
-  cycles later than the model expects while a follow of another channel waits for the
-  write slot. Not analysed.
-
+- `arb_random_1` fails its own coverage check, which requires at least one range release
+  to meet a diversion in flight. With seed 11 none does.
+- `arb_random_skew` (seed 55) applies no diversion after about cycle 9,972, and held
+  packets stay in hold to the end, while the design and `arb_ref_pkg` agree on every
+  output. Whether the testbench's hold model (a release answered `HOLD` is asked again
+  after 20 cycles, not at `arb_wake`) or the design causes it is not settled, so a hang of
+  the arbiter's diversion write slot is not ruled out.
+- `top_admit_queue_full` fails on its cover point. Hold withholds a source's ready handle
+  while its lane owes five admission reports, so further packets of that line are dropped
+  and counted `HOLD_DROP` (doc/hold.rst, Source registers). The hold unit tests reach this,
+  but lanes 0 to 3 divert once 12 input beats wait, and no stimulus from the ports was
+  found that makes a line owe more than two reports. The rebuilt-packet source, whose lane
+  waits instead of diverting, is not driven there at the top either.
 - Timing of the arbiter is not known at 64 channels. Its stage 1 was reworked: stage 0
   compare results and channel compares are registered, each header is decided from the
   state left by the earlier headers of its channel with one select per link, the header
@@ -213,7 +220,9 @@ reason. Open items:
   (admission report to a record end). At 64 channels the path from `quiesce` through the
   slot 0 select to the E read is expected to fail by about 110 ps, which is worked out,
   not measured. Before the rework a synthesis of the arbiter alone with the stock flow
-  gave -765 ps on stage 1. `hfh_hold` has no figure either.
+  gave -765 ps on stage 1. `hfh_hold` has no figure
+  either, because its synthesis does not finish within the 1,200-second limit of
+  `make unit-timing`.
 - `make synth` of the whole design does not finish here (see Synthesis and timing). No
   whole-design cell count, area or slack exists. The unit figures leave out wiring, and
   `hfh_msg` has the least margin of the units that pass (+72.0 ps, from `quiesce` through
@@ -221,19 +230,17 @@ reason. Open items:
 - Coverage is not measured and not in CI. A Verilator line-coverage build of `hfh_gap`
   alone took 11 minutes of C++ compilation, so a covered build of the whole design does
   not fit the CI time.
-- `make formal` failed at step 9 on the current arbiter before a fix and was not run
-  again (see Verification). It is not in CI.
+- `make formal` is bounded at depth 16, because each step takes about twice as long as
+  the one before. Proofs of unbounded depth and of the other units do not exist.
 - A first packet after a reset and a heartbeat that moved E take no shadows while their
   check is open, so copies behind them are dropped as duplicates.
-- A range release granted while a diversion of its channel waits for the arbiter's write
-  slot moves E forward before the diversion moves it back. This case is not simulated.
-- Each hold source queues at most four direct packets whose admission report is late.
-  A fifth is caught only by the assertion `a_admit_room`, not handled.
-- With a 1-byte sequence, a channel that holds behind a range for about 8,000 cycles can
-  fall more than 128 messages behind, and the serial compare then drops later good
-  copies as duplicates (seen in `top_heartbeat_eos_wrap`, accepted by the checker as the
-  specified compare). A forced release as the held span nears half the sequence space
-  would avoid it.
+- A first packet after a reset that its lane diverts at its first message loses its
+  session flag. This is found by reasoning and not simulated.
+- A line heartbeat beyond E can move E while a packet of the channel is in a lane. The
+  diversion's E write undoes it, and the skipped span opens again as a range.
+- Hold forces the release of a channel's oldest real range when a placed packet ends a
+  quarter of the sequence space or more beyond E. A single packet that spans more than a
+  quarter of the space is not covered.
 - The request target holds for up to five requests decided in consecutive cycles, or
   eight channels on one slot. A larger burst misses 32 cycles, because each 62-byte
   frame takes 8 cycles on the port. This is worked out, not simulated beyond four.
@@ -245,18 +252,15 @@ reason. Open items:
 - `hfh_syn` places neighbour copies by 32 sequence bits without the session, does not
   watch the recovery line, and gets at most 16 suspect rows per slot and 8 ring records
   per line. Its single engine falls behind when three lines add at line rate.
-- `hfh_gap` lets a FEC failure affect a channel's ranges for 256 to 512 cycles.
-- `hfh_arb.v` (1,009 lines without blanks and comments), `hfh_hold.v` (1,140) and
-  `hfh_top.v` (967) are instances and connections with a few lines of glue. `hfh_gap.v`
-  (629), `hfh_csr.v` (622) and `hfh_hold_slots.v` (622) are past the 600-line guideline.
-- Mutant M42 (hfh_fix, the read-ahead generation bit) survives every test, so hfh_fix is
-  not in the CI mutant run. `dv/mutants/eqy/fix_sched.eqy` proves 10,080 of its 10,081
-  partitions from reset. The read-ahead flush partition fails on cut points that the
-  design cannot drive that way. `dv/mutants/eqy/fix_gen.sby` (run by
-  `bash dv/mutants/eqy/prove.sh dv/mutants/eqy/fix_gen.sby M42 build/sby`) proves with abc
-  pdr, on the design and on the mutant, that the generation compare never decides a flush
-  on its own, but that is not an eqy proof of the row. Mutant M22 (arbiter) is listed as equivalent
-  from a proof on the arbiter before its split, its hold ports and the stage 1 rework.
-- Four top cases (`counters_hold`, `dp_reset_request`, `chan_reset_inflight`,
-  `hw_reset_request`) are tuned to the present request timing, and their cover points
-  fail if it moves.
+- A FEC failure report names only its channel, so `hfh_gap` also requests at once the
+  ranges of the channel's other blocks that are real at the report or declared within 257
+  to 512 cycles after it, and a range that became real after the report and is declared
+  later still waits for FEC. Only request timing is affected.
+- `hfh_arb.v` (1,021 lines without blanks and comments), `hfh_hold.v` (1,144) and
+  `hfh_top.v` (967) are instances and connections with a few lines of glue. Every other
+  RTL file is below 600 such lines.
+- Mutant M22 (arbiter) is listed as equivalent from an eqy proof of the arbiter before
+  its split, its hold ports and the stage 1 rework.
+- Five top cases (`counters_hold`, `dp_reset_request`, `chan_reset_inflight`,
+  `hw_reset_request`, `release_divert_race`) are tuned to the present request, release or
+  diversion timing, and their cover points fail if it moves.
