@@ -199,11 +199,12 @@ reason. Open items:
 
 - `arb_random_1` fails its own coverage check, which requires at least one range release
   to meet a diversion in flight. With seed 11 none does.
-- `arb_random_skew` (seed 55) applies no diversion after about cycle 9,972, and held
-  packets stay in hold to the end, while the design and `arb_ref_pkg` agree on every
-  output. Whether the testbench's hold model (a release answered `HOLD` is asked again
-  after 20 cycles, not at `arb_wake`) or the design causes it is not settled, so a hang of
-  the arbiter's diversion write slot is not ruled out.
+- `arb_random_skew` (seed 55) stops draining its held packets, while the design and
+  `arb_ref_pkg` agree on every output. The testbench's hold model keeps more than 1,024
+  packets under this load and then binds store handles that are still in use, which
+  hold never does (doc/hold.rst, Handles), so check results and offers reach the wrong
+  kept packet. The model must withhold the handle instead, so that the arbiter counts
+  `HOLD_DROP`. No diversion was waiting when the drain stopped.
 - `top_admit_queue_full` fails on its cover point. Hold withholds a source's ready handle
   while its lane owes five admission reports, so further packets of that line are dropped
   and counted `HOLD_DROP` (doc/hold.rst, Source registers). The hold unit tests reach this,
