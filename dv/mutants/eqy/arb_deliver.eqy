@@ -9,7 +9,8 @@ read_verilog gate/hfh_arb_cmp.v gate/hfh_arb_fields.v gate/hfh_arb_forward.v gat
 # The proof starts from reset, because the two designs differ in a reset value that is
 # never read, and from any other state they do differ. The wrapper holds reset in the
 # first cycle, and its start bit stays unmatched so that every partition keeps it.
-# CHANNELS is 2 to keep the partitions small.
+# CHANNELS is 2 to keep the partitions small. It reaches every per-channel table (state,
+# header write stage, admission and epochs), and only port-wide lookups stay at 64.
 [script]
 read_verilog -sv <<EOT
 module arb_start (
@@ -387,15 +388,28 @@ endmodule
 EOT
 prep -flatten -top arb_start
 
-# The deliver bit is read only through the frame check hit, which needs the record's valid
-# bit. All three stay unmatched and are proved together in the partitions that read them.
-# So does the inner reset, or it would be a free input that never starts the flops in reset.
+# Admission queue words become named flops, so each is matched like any other register.
+memory_map
+opt_clean
+
+# The deliver bit is read only together with the record's valid bit, directly or through
+# the frame check hit. All three stay unmatched and are proved together in the partitions
+# that read them. So does the inner reset, or it would be a free input that never starts
+# the flops in reset.
 [match arb_start]
 gold-nomatch started
 gold-nomatch u_arb.*rst_n
 gold-nomatch *fc_hit*
 gold-nomatch *rec_valid*
 gold-nomatch *rec_deliver*
+
+# One fragment per net, not per bit. Bit by bit the flattened arbiter gives about 120,000
+# fragments, most of them in the prefix adders of the 30 stage 0 compares, and the
+# partition step, whose table grows with their square, did not finish in 80 minutes. The
+# compare nets stay matched, because a result of all 30 compares proved whole is a SAT
+# problem of millions of clauses.
+[collect arb_start]
+join *
 
 [strategy sat]
 use sat

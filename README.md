@@ -260,8 +260,6 @@ reason. Open items:
 - `hfh_arb.v` (1,021 lines without blanks and comments), `hfh_hold.v` (1,144) and
   `hfh_top.v` (967) are instances and connections with a few lines of glue. Every other
   RTL file is below 600 such lines.
-- Mutant M22 (arbiter) is listed as equivalent from an eqy proof of the arbiter before
-  its split, its hold ports and the stage 1 rework.
 - Five top cases (`counters_hold`, `dp_reset_request`, `chan_reset_inflight`,
   `hw_reset_request`, `release_divert_race`) are tuned to the present request, release or
   diversion timing, and their cover points fail if it moves.
