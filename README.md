@@ -221,9 +221,8 @@ reason. Open items:
   (admission report to a record end). At 64 channels the path from `quiesce` through the
   slot 0 select to the E read is expected to fail by about 110 ps, which is worked out,
   not measured. Before the rework a synthesis of the arbiter alone with the stock flow
-  gave -765 ps on stage 1. `hfh_hold` has no figure
-  either, because its synthesis does not finish within the 1,200-second limit of
-  `make unit-timing`.
+  gave -765 ps on stage 1. `hfh_hold` has no figure either, because its synthesis does
+  not finish within the 1,200-second limit of `make unit-timing`.
 - `make synth` of the whole design does not finish here (see Synthesis and timing). No
   whole-design cell count, area or slack exists. The unit figures leave out wiring, and
   `hfh_msg` has the least margin of the units that pass (+72.0 ps, from `quiesce` through
