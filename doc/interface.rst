@@ -337,12 +337,14 @@ and a session switch, needs no pending winner and no packet of the channel in an
 line's lane. Otherwise the packet is held.
 
 A heartbeat or end-of-session packet delivers nothing. It never gives a channel state
-and never switches its session. In the current session, with no pending winner, one
-whose s is beyond E moves E to s and is the channel's pending winner until its frame
-check, whose failure returns E to its earlier value. The channel's next delivered message
-then carries the gap flag. While the channel holds packets it is held instead (see
-`Ordering with the hold store`_). Otherwise it changes nothing. Heartbeat and end-of-session
-packets are counted only by ``HEARTBEAT`` and ``EOS``, never by the outcome counters
+and never switches its session. In the current session, with no pending winner and no
+packet of the channel in the lane of line A, B, R or recovery, one whose s is beyond E
+moves E to s and is the channel's pending winner until its frame check, whose failure
+returns E to its earlier value. Its span as a winner is [E before it, s). The channel's
+next delivered message then carries the gap flag. While the channel holds packets, or
+while a packet of the channel is in one of those lanes, it is held instead (see
+`Ordering with the hold store`_), because that lane can still divert its packet and move
+E back. Otherwise it changes nothing. Heartbeat and end-of-session packets are counted only by ``HEARTBEAT`` and ``EOS``, never by the outcome counters
 (``DIRECT``, ``DUPLICATE``, ``OLD_SESSION``, ``HOLD_DROP``).
 
 Decision order
@@ -398,8 +400,11 @@ Decisions:
 
 * A packet with s + c <= E that overlaps the pending winner's [d, s + c) is kept in hold
   as its shadow. This applies to a copy arriving on a line and to a held copy that hold
-  offers. Any other packet with s + c <= E is dropped. Every other packet of the current
-  session that cannot go direct is held.
+  offers, and to every kind of pending winner: a packet delivered direct, a packet
+  released from hold, the first packet after a reset (d = s) and a heartbeat or
+  end-of-session packet that moved E (span [E before it, s)). Any other packet with
+  s + c <= E is dropped. Every other packet of the current session that cannot go direct
+  is held.
 * The pending-winner record keeps d, s + c, the line, and the gap and session flags its
   first message carried. A bad check restores those flags with E, so a replacement copy
   carries them again.
@@ -447,7 +452,13 @@ Sessions:
   session may wait in its place.
 * The first packet after a reset is decided as in the table of `Ordering and delivery`_.
   It goes direct when no packet of the channel is in another lane, and a bad check
-  returns the channel to no state.
+  returns the channel to no state. If it has shadows whose check is open or good, they
+  become held packets of the channel, and the channel's other held packets stay held
+  behind them. Hold offers the lowest of them, and its grant is decided as the first
+  packet after a reset: it is delivered from its first message with the session flag and
+  without the gap flag, d = its s, and E becomes its s + c. A promoted shadow that fails
+  before its grant gives way to the next. With no shadow left, the channel's held packets
+  are freed and the next packet from any line is again a first packet.
 * On that good check, the current session becomes the previous one and the old
   session's ranges are released. The old session's held packets then drain in order,
   and all new-session packets are held while they do.
