@@ -76,8 +76,8 @@ Every channel keeps its state in flops:
      - Slot numbers of the current and previous session, and whether a previous one exists.
    * - phase, waiting slot
      - 2 + 2
-     - Session switch in progress (normal, waiting, draining) and the slot of the waiting
-       session.
+     - Session switch in progress (normal, waiting, draining) or promotion (see
+       `Promotion`_), and the slot of the waiting session.
    * - gap pending
      - 1
      - E moved without a delivery (a heartbeat beyond E, a range release, an offer
@@ -216,8 +216,12 @@ follows, after the session rules below.
 
    * - Condition
      - Action
-   * - s + c <= E, overlaps the pending winner's [d, s + c)
+   * - s + c <= E, overlaps the pending winner's [d, s + c), the winner is a data
+       packet (direct, released from hold, or the first packet after a reset)
      - ``SHADOW``, with the winner's handle on ``arb_dec_winner``.
+   * - s + c <= E, overlaps the span [d, s) of a pending heartbeat or end-of-session
+       winner
+     - ``HOLD``, sequence s, skip 0 (see `Shadows of a heartbeat`_).
    * - s + c <= E otherwise
      - ``DISCARD``, ``DUPLICATE``.
    * - s <= E < s + c, no winner, no packet of the channel in another lane, fewer than
@@ -240,22 +244,25 @@ We decided the following cases that the interface specification leaves open.
 * Frame checks are applied before the headers of their cycle. A copy decided in the
   cycle its winner's check is applied sees no pending winner, so a ``SHADOW`` decision
   always leaves before its winner's ``arb_res``.
-* A copy that overlaps a pending first packet of a channel is dropped as a duplicate,
-  not kept as its shadow, because a held packet of a channel without state is discarded.
-  A heartbeat that moved E is not a winner with a handle, so it has no shadows either.
+* A copy that overlaps a pending first packet is its ``SHADOW`` like the copy of any
+  other data winner. A bad check of the first packet with shadows starts a promotion (see
+  `Promotion`_) instead of returning the channel to no state.
 * A heartbeat or end-of-session packet beyond E is held with count 0 when
-  ``hold_chan_busy`` of its channel is set, a diversion of the channel is in flight (see
-  `Diversions`_), or a ``HOLD`` without the new-session flag of the channel leaves stage 2
-  in its stage 1 cycle or is decided earlier in the same cycle.
+  ``hold_chan_busy`` of its channel is set, a packet of the channel is in lanes 0 to 3
+  (read in stage 1 as for a range release, see `Hold ports`_), a diversion of the
+  channel is in flight (see `Diversions`_), or a ``HOLD`` without the new-session flag of
+  the channel leaves stage 2 in its stage 1 cycle or is decided earlier in the same cycle.
   Otherwise it only moves E forward, and only in the current session with no pending
   winner. Its move is tentative like a direct packet: it takes its line's record without
-  a lane, and a bad frame check restores E and gap pending. It sends no check result. On a
-  channel without state, in another session, or while a switch drains, it changes nothing.
+  a lane or handle, d is the E before it, and a bad frame check restores E and gap
+  pending. It sends no check result. On a channel without state, in another session,
+  while a switch drains or during a promotion, it changes nothing.
 * A header whose line still has an open record or kept packet (the receiver broke its
   order) is discarded and counted as ``HOLD_DROP``.
 * The first packet after a reset records d = s and is direct when nothing is in the way.
-  A bad check returns the channel to no state, its session phase included, so the next
-  packet is again a first packet with the session flag. If it cannot go direct, it is discarded as ``HOLD_DROP``.
+  A bad check without shadows returns the channel to no state, its session phase
+  included, so the next packet is again a first packet with the session flag. If it
+  cannot go direct, it is discarded as ``HOLD_DROP``.
 * Every direct decision needs no pending winner, no packet of the channel in another
   lane, fewer than 255 packets of the channel in the lanes and a free record on its line.
   The lane count is read in stage 1 and never wraps.
@@ -294,6 +301,74 @@ channels"). We keep the step in the channel's phase.
   to normal. Otherwise it is answered ``HOLD``, and ``DISCARD`` when no switch drains. While the phase is draining, ``sess_rd_session``
   returns the previous (old) session, so a request for an old-session range carries the
   session of that range.
+
+Shadows of a heartbeat
+----------------------
+
+A heartbeat or end-of-session packet that moved E is a pending winner without a store
+handle, so hold has nothing to tie a shadow to. We keep the tie in the arbiter. A data
+header (line or rebuilt) with s + c <= E that overlaps the heartbeat's span [d, s) is
+decided ``HOLD``, sequence s, skip 0, and hold keeps it as a held packet behind E. It
+needs the source's ready handle like any kept packet. An offer that overlaps the span is
+answered ``HOLD``, whatever its check, and no ``SHADOW`` names the heartbeat.
+
+The heartbeat's check clears its record and raises ``arb_wake``, so hold offers the copy
+again. After a good check it lies behind E with no winner and is answered ``DISCARD``,
+which counts it ``DUPLICATE``. After a bad check E is back at d, and the copy is decided
+like any other offer. A copy whose own check fails is freed by hold and never counted.
+
+Promotion
+---------
+
+A promotion makes a held packet of the channel the first packet after a reset. It starts
+in two cases:
+
+* A bad check of the first packet after a reset while it has a shadow: a shadow of its
+  record whose check passed, or a kept shadow whose check is open and does not fail in
+  the same cycle. The shadows become held packets in hold (``arb_res`` bad of the
+  winner's handle, as for any winner).
+* A leading diversion of the first packet after a reset at its first message
+  (``msg_admit_index`` equal to its skip), applied while the phase is normal. E is
+  written to s as for any diversion.
+
+The channel keeps its state and its session slots, the phase becomes promotion and gap
+pending is cleared. A bad check does not restore E, so every shadow lies at or behind E
+and hold offers it with no range before it. During a promotion:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Header or candidate
+     - Answer
+   * - Offer with messages and ``hold_cand_good`` 1, no winner pending, no packet of the
+       channel in any lane, no promoted shadow with its check open
+     - ``DIRECT`` on the hold lane: grant sequence ``hold_cand_seq``, skip
+       ``hold_cand_index``, flags {recovered, 1, 0}. E becomes ``hold_cand_seq +
+       hold_cand_count`` and the phase returns to normal. No record is taken.
+   * - Any other offer, and any range release
+     - ``HOLD``, and ``DISCARD`` for an offer with ``hold_cand_start``.
+   * - Data header (line or rebuilt) of the current session
+     - ``HOLD``, sequence s, skip 0, or ``DISCARD`` and ``HOLD_DROP`` without a handle.
+   * - Data header of any other session
+     - ``DISCARD``, ``OLD_SESSION``.
+   * - Heartbeat or end-of-session packet
+     - ``DISCARD``, no change.
+
+Hold offers its lowest packet first, so the lowest promoted shadow is granted. A
+promoted shadow whose check is still open holds the grant back until its check, because
+it may be lower than the packet offered. When the check is good hold places the packet,
+which offers the channel again. When it fails, ``arb_wake`` of the channel rises in the
+next cycle.
+
+At the bad check the open shadows of the winner are marked promoted, and tentative when
+no shadow of the winner had passed. A good check of a promoted shadow clears the
+tentative marks of its channel. When a tentative shadow fails and no other tentative
+shadow of its channel is open, no shadow is left: the channel returns to no state in the
+cycle that check is applied, the next data packet from any line is again a first packet,
+and the packets that hold still keeps for the channel are answered ``DISCARD`` when
+offered.
+
+A channel reset and ``clear`` end a promotion like any other state.
 
 Request unit ports
 ------------------
@@ -433,7 +508,8 @@ These ports join the arbiter to hfh_hold. Sources are numbered A 0, B 1, R 2, re
 Candidates share slot 0 with rebuilt headers. When both wait in a free cycle, the rebuilt
 header goes first, and the candidate goes first in the next free cycle in which both
 wait, so neither can starve the other. A candidate of a channel without state or in
-channel reset is answered ``DISCARD``. Any other candidate of a channel with a diversion or
+channel reset is answered ``DISCARD``. A candidate of a channel in promotion is answered
+as in `Promotion`_. Any other candidate of a channel with a diversion or
 follow in flight (see `Diversions`_) is answered ``HOLD``, because the diversion can still
 move E back. Hold offers it again after the ``arb_wake`` that the last one raises when it
 leaves. Otherwise, with E the channel's E as a line header would see it:
@@ -458,9 +534,12 @@ leaves. Otherwise, with E the channel's E as a line header would see it:
      - ``DISCARD``.
    * - Offer with ``hold_cand_start``
      - See `Sessions`_.
-   * - Offer behind E, overlapping the pending winner, ``hold_cand_good`` 1 or its check
-       still open
+   * - Offer behind E, overlapping the pending data winner, ``hold_cand_good`` 1 or its
+       check still open
      - ``SHADOW`` with ``arb_grant_winner``.
+   * - Offer behind E, overlapping the span of a pending heartbeat or end-of-session
+       winner
+     - ``HOLD``.
    * - Offer behind E otherwise
      - ``DISCARD``, ``DUPLICATE``.
    * - Offer with seq <= E < seq + count, no winner, no packet of the channel in lanes 0
@@ -530,9 +609,11 @@ An applied diversion writes E' into E and sets gap pending to the gap flag of th
 diverted packet's own decision when ``msg_admit_index`` equals the packet's skip (the
 lane delivered none of its messages), and clears it otherwise. The held rest continues
 exactly where the lane stopped, so it carries the gap flag only when the packet's first
-message was to carry it. A heartbeat that moved E forward after the packet's decision is
-undone by the write, and so is its gap flag. The span it skipped opens as a range again
-once a packet beyond it is held. When the diverted packet is the channel's pending winner, its record's end moves to
+message was to carry it. The diversion of the first packet after a reset at its first
+message also starts a promotion (see `Promotion`_), so the rest carries the session flag.
+No heartbeat can have moved E since the packet's decision, because a heartbeat beyond E
+is held while a packet of the channel is in lanes 0 to 3 and while a diversion of the
+channel is in flight. When the diverted packet is the channel's pending winner, its record's end moves to
 E' too, so a later bad check cancels only what the lane delivered. A diversion is ignored,
 and writes nothing, when the packet's own check failed with its header or when its
 record's bad check is applied before the write.
@@ -593,7 +674,7 @@ be lost, because the lane delivered none of them and hold offers them behind E.
 
 When a leading diversion writes E and a record on any line holds another pending winner
 of the channel, that packet was decided after the diverted one and before the write. It is
-a packet that follows the diversion on its lane, or a heartbeat beyond E. Its record is
+a packet that follows the diversion on its lane. Its record is
 marked, and a bad check of a marked record restores neither E nor the gap-pending bit. E
 must stay at E' because hold still keeps the rest of the diverted packet. The lane and
 hold still get the bad result.
@@ -604,11 +685,18 @@ slot is dropped, with no E write and no toggle.
 Status
 ------
 
-The hold ports and the diversion rules above are built. These limits are known:
+The hold ports, the diversion rules, the shadows of every pending winner and the
+promotion above are built. These limits are known:
 
-* The first packet after a reset that its lane diverts at its first message loses the
-  session flag. The rest is granted with flags {recovered, 0, gap pending}, and the lane
-  sets no pending session bit for a diverted packet.
+* A first packet after a reset that its lane diverts at its first message starts no
+  promotion when the diversion is applied while a session waits or drains. The rest is
+  then granted with flags {recovered, 0, gap pending}, without the session flag.
+* A promoted shadow that passes its check is placed by hold a few cycles later. If
+  ``arb_wake`` of the channel rises in between (a lane count or E write), hold can offer
+  a higher packet first, which is then granted as the first packet, and the lower one is
+  decided behind it.
+* A promotion whose shadows hold could not keep (a fifth segment, or no free page) ends
+  only when a later held packet of the channel is granted as the first packet.
 
 Verification
 ------------

@@ -155,6 +155,17 @@ has 4 entries. A good shadow that finds it full goes to the placement queue at o
 is then a held packet at or below E, so its offers are answered ``SHADOW`` until the
 winner's check wakes the channel, and the next offer is discarded or released.
 
+A shadow of the first packet after a reset is handled as any shadow. When that packet
+fails, the arbiter does not restore E and starts a promotion (``doc/arb.rst``,
+"Promotion"), so the former shadows become held packets at or behind E, are placed with no
+range before them and are offered lowest first. The arbiter grants the first such offer
+whose check passed as the channel's first packet, with the session flag, and answers
+every other candidate of the channel ``HOLD`` until then. A heartbeat or end-of-session
+winner has no handle, so a copy that overlaps its span comes as a ``HOLD`` decision, not
+as a shadow, and is placed behind E. Its offers are answered ``HOLD`` until the
+heartbeat's check wakes the channel, and then ``DISCARD`` or as any offer. Hold needs no
+rule of its own for either case.
+
 A ``HOLD`` decision with the new-session flag (``arb_dec_flags[1]``) marks a packet of a
 new session. It is never offered from its register. The register also notes whether the
 decision came after the start grant of its channel's switch. Once its check passes, the

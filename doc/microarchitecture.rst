@@ -595,8 +595,17 @@ A switch runs in three steps:
   then placed in its segments against the new E.
 
 A heartbeat or end-of-session header beyond E is held with count 0 when
-``hold_chan_busy`` is set or a ``HOLD`` of the channel is in stages 1 and 2, and moves E
-with gap pending otherwise.
+``hold_chan_busy`` is set, a ``HOLD`` of the channel is in stages 1 and 2, or a packet
+of the channel is in lanes 0 to 3 or diverted and not yet written back, and moves E with
+gap pending otherwise. Held this way, it cannot move E past a packet that its lane then
+diverts.
+
+A first packet after a reset that fails with shadows, or that its lane diverts at its
+first message, puts the channel into a promotion instead of back to no state. E stays
+where the packet left it, hold places the former shadows (or the rest) at or behind E,
+and the arbiter grants the lowest one that hold offers with a passed check as the first
+packet, with the session flag. Copies of the span of a heartbeat winner, which has no
+handle, are held behind E and offered again once its check wakes the channel.
 
 Rebuilt packets
 ~~~~~~~~~~~~~~~
