@@ -249,7 +249,7 @@ deadline is never mistaken for one in the past while it is armed.
 Implementation
 --------------
 
-The unit is split over six modules. Its constants and the slot state tests shared by the
+The unit is split over seven modules. Its constants and the slot state tests shared by the
 modules are in ``rtl/include/hfh_gap_defs.vh``, and ``rtl/gap/hfh_gap.f`` lists the files
 in compile order.
 
@@ -268,6 +268,9 @@ in compile order.
      - Deadline RAMs, scan pipeline and the decision for the scanned slot.
    * - ``hfh_gap_force``
      - Force pipeline and the search for the channel's oldest real slot.
+   * - ``hfh_gap_delay``
+     - Three-stage delay of a force or a FEC failure report, cleared by ``clear``. The
+       force and the failure mark each use one.
    * - ``hfh_gap_port``
      - Request and release ports with the bounds RAM.
    * - ``hfh_gap_pick``

@@ -390,30 +390,18 @@ module hfh_gap (
   // A report also marks every range of its channel that is real when it arrives, so a
   // range still in a long skew window skips FEC wait at its declaration. The report is
   // delayed three cycles like a force, so it sees every HFH_RNG_REAL given up to its cycle.
-  reg                fail_valid_f1;
-  reg [HFH_CH_W-1:0] fail_channel_f1;
-  reg                fail_valid_f2;
-  reg [HFH_CH_W-1:0] fail_channel_f2;
-  reg                fail_valid_f3;
-  reg [HFH_CH_W-1:0] fail_channel_f3;
+  wire                fail_valid_f3;
+  wire [HFH_CH_W-1:0] fail_channel_f3;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fail_valid_f1   <= 1'b0;
-      fail_channel_f1 <= {HFH_CH_W{1'b0}};
-      fail_valid_f2   <= 1'b0;
-      fail_channel_f2 <= {HFH_CH_W{1'b0}};
-      fail_valid_f3   <= 1'b0;
-      fail_channel_f3 <= {HFH_CH_W{1'b0}};
-    end else begin
-      fail_valid_f1   <= fec_fail_valid & ~clear;
-      fail_channel_f1 <= fec_fail_channel;
-      fail_valid_f2   <= fail_valid_f1 & ~clear;
-      fail_channel_f2 <= fail_channel_f1;
-      fail_valid_f3   <= fail_valid_f2 & ~clear;
-      fail_channel_f3 <= fail_channel_f2;
-    end
-  end
+  hfh_gap_delay u_fail_delay (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .in_valid      (fec_fail_valid),
+      .in_channel    (fec_fail_channel),
+      .out_valid_f3  (fail_valid_f3),
+      .out_channel_f3(fail_channel_f3)
+  );
 
   generate
     for (gi = 0; gi < HFH_GAP_RANGES; gi = gi + 1) begin : g_mark

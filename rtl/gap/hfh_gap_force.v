@@ -43,30 +43,18 @@ module hfh_gap_force (
   // A force runs through three stages like an event, so it meets the event of its own
   // cycle in stage 3 and sees that event's effect on the slot state and age order. The
   // oldest real slot of the channel is the one no other real slot is older than.
-  reg                force_valid_f1;
-  reg [HFH_CH_W-1:0] force_channel_f1;
-  reg                force_valid_f2;
-  reg [HFH_CH_W-1:0] force_channel_f2;
-  reg                force_valid_f3;
-  reg [HFH_CH_W-1:0] force_channel_f3;
+  wire                force_valid_f3;
+  wire [HFH_CH_W-1:0] force_channel_f3;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      force_valid_f1   <= 1'b0;
-      force_channel_f1 <= {HFH_CH_W{1'b0}};
-      force_valid_f2   <= 1'b0;
-      force_channel_f2 <= {HFH_CH_W{1'b0}};
-      force_valid_f3   <= 1'b0;
-      force_channel_f3 <= {HFH_CH_W{1'b0}};
-    end else begin
-      force_valid_f1   <= rng_force_valid & ~clear;
-      force_channel_f1 <= rng_force_channel;
-      force_valid_f2   <= force_valid_f1 & ~clear;
-      force_channel_f2 <= force_channel_f1;
-      force_valid_f3   <= force_valid_f2 & ~clear;
-      force_channel_f3 <= force_channel_f2;
-    end
-  end
+  hfh_gap_delay u_delay (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .in_valid      (rng_force_valid),
+      .in_channel    (rng_force_channel),
+      .out_valid_f3  (force_valid_f3),
+      .out_channel_f3(force_channel_f3)
+  );
 
   // OLDEST REAL SLOT
   // Event of stage 3 on the forced channel

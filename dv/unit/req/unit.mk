@@ -4,7 +4,8 @@ REQ_DIR   := $(BUILD)/req
 REQ_BIN   := $(REQ_DIR)/obj/Vtb_req
 REQ_RTL   := rtl/common/hfh_fifo.v rtl/common/hfh_ram_1r1w.v rtl/gap/hfh_gap_pick.v \
              rtl/gap/hfh_gap_port.v rtl/gap/hfh_gap_event.v rtl/gap/hfh_gap_scan.v \
-             rtl/gap/hfh_gap_force.v rtl/gap/hfh_gap.v rtl/req/hfh_req_table.v rtl/req/hfh_req.v
+             rtl/gap/hfh_gap_delay.v rtl/gap/hfh_gap_force.v \
+             rtl/gap/hfh_gap.v rtl/req/hfh_req_table.v rtl/req/hfh_req.v
 REQ_DV    := dv/checkers/hfh_axis_chk.sv dv/checkers/hfh_fifo_chk.sv dv/checkers/hfh_ram_chk.sv \
              dv/checkers/hfh_gap_chk.sv \
              dv/checkers/hfh_req_chk.sv dv/unit/req/tb_req.sv
