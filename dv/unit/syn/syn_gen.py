@@ -38,6 +38,8 @@ class Stimulus:
         self.clears = []
         self.datapath_clears = []
         self.quiet = []            # [first, last] cycles in which fec_busy must read 0
+        self.ring_beats = {A: 0, B: 0, R: 0}
+        self.overrun = None        # overrun tests: blocks whose jobs are checked from the report
 
     # BLOCKS
     def new_block(self, channel, number, n, k, first_seq, sizes=None):
@@ -88,6 +90,9 @@ class Stimulus:
         cycles = []
         for j in range(beats):
             cycles.append(-(-(start_units + j * UNITS_PER_BEAT) // UNITS_PER_CYCLE))
+        copy.ring_first = self.ring_beats[line]
+        copy.beat_cycles = cycles[first_beat:]
+        self.ring_beats[line] += beats - first_beat
         for j in range(first_beat, beats):
             word = int.from_bytes(raw[8 * j:8 * j + 8], "little")
             keep = 0xFF if j < beats - 1 else (1 << (frame_bytes - 8 * j)) - 1
@@ -112,6 +117,36 @@ class Stimulus:
         self.lines.append((copy.check_cycle, line, "C %d %d %d" % (line, int(copy.bad), tag)))
         last_units = start_units + (beats - 1) * UNITS_PER_BEAT + 36 * (frame_bytes - 8 * (beats - 1))
         self.units[line] = last_units + GAP_UNITS
+
+    def _write_overrun(self, out):
+        """Rows, copies and ring beat times of the overrun blocks, for the checker."""
+        blocks = []
+        for case in self.overrun["blocks"]:
+            copies = []
+            for copy in self.copies:
+                if copy.channel != case.channel:
+                    continue
+                if copy.kind == "data" and copy.line != R:
+                    position = next(p for p in range(case.k) if case.seqs[p][0] == copy.seq)
+                else:
+                    position = copy.fec[1]
+                copies.append({"line": copy.line, "position": position,
+                               "burst": copy in self.overrun["burst"],
+                               "measure": copy in self.overrun["measure"],
+                               "ring_first": copy.ring_first, "beats": len(copy.beat_cycles),
+                               "first_cycle": copy.beat_cycles[0],
+                               "last_cycle": copy.beat_cycles[-1],
+                               "check_cycle": copy.check_cycle})
+            blocks.append({"channel": case.channel, "block": case.number, "n": case.n,
+                           "k": case.k, "b": case.b, "rows": [row.hex() for row in case.rows],
+                           "copies": copies})
+        ring = {line: [] for line in (A, B, R)}
+        for copy in self.copies:
+            ring[copy.line].append((copy.ring_first, copy.beat_cycles))
+        cycles = {str(line): [c for _, beats in sorted(entries) for c in beats]
+                  for line, entries in ring.items()}
+        (out / "overrun.json").write_text(json.dumps({
+            "blocks": blocks, "ring_cycles": cycles, "mid_copy": self.overrun["mid_copy"]}))
 
     def chan_clear(self, cycle, channel):
         self.clears.append((cycle, channel))
@@ -200,11 +235,15 @@ class Stimulus:
                                              for p in job["sus_pos"]},
                                     "hold": (job["channel"], job["block"]) in self.hold_done})
         (out / "hold.txt").write_text("".join("%d %d\n" % key for key in sorted(self.hold_done)))
+        if self.overrun is not None:
+            self._write_overrun(out)
         chan_fec = sum(1 << c for c in self.fec_channels)
         plus = " ".join("+%s=%d" % item for item in self.settings.items())
         last = max([c for c, _, _ in self.lines] + [c for c, _ in model.fails] +
                    [job["cycle"] for job in model.jobs])
-        plus += " +chan_fec=%x +jobs=%d +min_cycles=%d" % (chan_fec, len(model.jobs), last + 2000)
+        # Overruns decide which blocks get a job, so the run ends on time alone.
+        job_count = 0 if self.overrun is not None else len(model.jobs)
+        plus += " +chan_fec=%x +jobs=%d +min_cycles=%d" % (chan_fec, job_count, last + 2000)
         (out / "plusargs.txt").write_text(plus + "\n")
         (out / "expect.json").write_text(json.dumps({
             "jobs": expected_jobs, "events": model.events, "quiet": self.quiet,
@@ -435,6 +474,67 @@ def t_syn_clear_place(stim):
 def t_syn_reset_place(stim):
     # The same with a 3-cycle hardware reset in place of the clear.
     _late_header_rounds(stim, stim.reset, 40, range(1, 10))
+
+
+def _overrun(stim, bursts, stagger, mid_copy):
+    # Three blocks of maximum-size copies (n = 64, k = 48), one per line: X on A, Y on B and
+    # Z on R. R's position 0 of X and Y sets their trackers. Two copies on each line, sent
+    # together and left to drain, measure the engine. The lines then send burst copies back
+    # to back, which the engine cannot add at 1.3 beats per cycle, so rings are overrun. After
+    # a quiet spell the rest of each block comes one copy at a time, so nothing else of the
+    # block is adding when it freezes. Z never sends 44 and 46.
+    stim.settings.update(timeout=0xFFFFFF, max_cycles=300000)
+    sizes = [radio.PAYLOAD_COLUMNS] * 48
+    x = stim.new_block(50, 0, 64, 48, 1000, sizes=sizes)
+    y = stim.new_block(51, 0, 64, 48, 400000, sizes=sizes)
+    z = stim.new_block(52, 0, 64, 48, 800000, sizes=sizes)
+    stim.send(R, x, 0)
+    stim.send(R, y, 0)
+    order = {A: (x, iter(range(1, 48))), B: (y, iter(range(1, 48))),
+             R: (z, iter(p for p in range(48) if p not in (44, 46)))}
+
+    def align(cycle):
+        for line in (A, B, R):
+            stim.units[line] = cycle * UNITS_PER_CYCLE
+
+    align(stim.now(R) + 200)
+    measure = []
+    for _ in range(2):
+        for line in (A, B, R):
+            case, positions = order[line]
+            measure.append(stim.send(line, case, next(positions)))
+    start = max(stim.now(line) for line in (A, B, R)) + 2000
+    for line in (A, B, R):
+        stim.units[line] = (start + stagger[line]) * UNITS_PER_CYCLE
+    burst = []
+    for index in range(max(bursts.values())):
+        for line in (A, B, R):
+            if index < bursts[line]:
+                case, positions = order[line]
+                burst.append(stim.send(line, case, next(positions)))
+    align(max(stim.now(line) for line in (A, B, R)) + 3000)
+    spacing = 300
+    for line in (A, B, R):
+        case, positions = order[line]
+        for p in positions:
+            stim.send(line, case, p)
+            stim.gap(line, spacing)
+    for case in (z, x, y):
+        for p in range(48, 64):
+            stim.send(R, case, p)
+            stim.gap(R, spacing)
+    stim.overrun = {"blocks": [x, y, z], "burst": burst, "measure": measure,
+                    "mid_copy": mid_copy}
+
+
+def t_syn_overrun(stim):
+    _overrun(stim, {A: 16, B: 16, R: 16}, {A: 0, B: 0, R: 0}, mid_copy=False)
+
+
+def t_syn_overrun_mid(stim):
+    # B and R stop while A is overrun, so once their rings drain the engine adds A's copy at
+    # the cursor alone until A writes over it.
+    _overrun(stim, {A: 20, B: 12, R: 12}, {A: 100, B: 150, R: 300}, mid_copy=True)
 
 
 TESTS = {name[2:]: fn for name, fn in globals().items() if name.startswith("t_syn_")}

@@ -1,7 +1,8 @@
 # SYNDROME UNIT TESTS
 
 SYN_TESTS   := syn_once syn_suspect syn_radio_lead syn_ab_lead syn_ab_lead_blocks syn_late_parity syn_no_slot \
-               syn_slow syn_four_freeze syn_chan_clear syn_clear syn_clear_place syn_reset_place
+               syn_slow syn_four_freeze syn_chan_clear syn_clear syn_clear_place syn_reset_place \
+               syn_overrun syn_overrun_mid
 SYN_BUILD   := $(BUILD)/syn
 SYN_DIR     := dv/unit/syn
 SYN_SRC     := $(shell cat rtl/common/hfh_common.f) $(sort $(wildcard rtl/fec/hfh_syn*.v))
