@@ -61,12 +61,30 @@ leaves once its frame check is known, an added copy when its add is done and its
 known, and a suspect copy when its row has been written.
 
 The engine has priority on the ring read port, and the suspect copier takes the other
-cycles. If the line writes over the first beat of a record still held, that record is
-dropped. An add that was in progress stops, so its position stays adding and is never
-in. A row that was being copied is finished with zero beats and is not used. A packet
-that finds all eight records in use gets none and is not placed. We do not expect either
-case at line rate, because the engine takes a beat per cycle and the lines bring one
-added copy of each position between them.
+cycles. The engine adds one column beat per cycle, so a copy of maximum size (185 raw
+beats in 187 steps) goes in at 0.99 raw beats per cycle. A ring holds 384 beats, which is
+885 cycles of input at the full line rate of 0.434 beats per cycle, or 917 cycles on A
+and B and about 930 cycles on R with maximum-size frames and their gaps. Three lines
+that all bring added copies of maximum size deliver 1.25 raw beats per cycle, so the
+engine falls behind and rings can be overrun.
+
+If the line writes over the first beat of a record still held, that record is dropped.
+An add that was in progress stops, so its position stays adding and is never in. A row
+that was being copied is finished with zero beats and is not used. A packet that finds
+all eight records in use gets none and is not placed.
+
+``make test`` targets ``syn_overrun`` and ``syn_overrun_mid`` measured the engine at
+0.975 raw beats per cycle or more (six maximum-size copies sent together on the three
+lines, from the first beat to the last ``syn_fix_skip`` bit). Added copies were held for
+up to 376 ring beats, and copies were dropped only after their first beat had been
+overwritten. Both tests fail, because the words that a dropped copy added before the
+overwrite stay in the slot while the job erases its position. In ``syn_overrun`` 11
+copies on A were dropped after 68 to 178 of their 185 words, and in ``syn_overrun_mid`` a
+copy on R was dropped after its whole add. The erased position absorbs these words, so
+the rebuilt positions still decode to their true rows, but the slot no longer holds the
+syndromes of the positions that came in. Note also that once a line is a full ring
+behind, each of its later copies is dropped part-way through its add until the line
+pauses.
 
 Columns
 -------
@@ -436,5 +454,5 @@ Limits
   lost unless a neighbour places them.
 * Only 16 suspects of a slot get rows.
 * The recovery line is not watched, so a retransmitted copy never enters the syndromes.
-* With three lines adding at line rate the engine falls behind (see Latency), and a ring
-  can be overrun, which costs the positions whose records are dropped.
+* With three lines adding at line rate the engine falls behind (see Staging rings), and a
+  ring can be overrun, which costs the positions whose records are dropped.
