@@ -53,8 +53,9 @@ Staging rings
 -------------
 
 Each line has a ring of 384 raw beats (two radio frames of 1,536 bytes) in an
-``hfh_ram_1r1w``. A line beat is written in the cycle it arrives and is never stalled.
-Every packet gets one of eight records at its first beat. Headers and frame checks are
+``hfh_ram_1r1w``. A line beat is written in the cycle it arrives and is never stalled,
+and only a beat that would write over the first beat of the copy being added is
+discarded (see below). Every packet gets one of eight records at its first beat. Headers and frame checks are
 paired with the records in line order, and a header that comes before its packet's first
 beat waits for it. A record stays until nothing needs its beats: a copy that is not added
 leaves once its frame check is known, an added copy when its add is done and its check is
@@ -68,23 +69,23 @@ and B and about 930 cycles on R with maximum-size frames and their gaps. Three l
 that all bring added copies of maximum size deliver 1.25 raw beats per cycle, so the
 engine falls behind and rings can be overrun.
 
-If the line writes over the first beat of a record still held, that record is dropped.
-An add that was in progress stops, so its position stays adding and is never in. A row
-that was being copied is finished with zero beats and is not used. A packet that finds
-all eight records in use gets none and is not placed.
+A copy enters the syndromes whole or not at all. The engine begins an add only when the
+copy can be finished before its line reaches its first beat (see Accumulation), and from
+the first step to the last the line never writes over that beat. A beat that would do so
+is discarded and the record of its packet is dropped. The admission is sized for line
+rate, so the discard mainly guards against faster input.
+
+A held record whose first beat is written over before its add begins is dropped whole.
+Its position stays adding and is erased by the job, and it is never rebuilt. A record
+written over after its last step keeps its add, and its event resolves with its frame
+check as usual. A row that was being copied is finished with zero beats and is not used.
+A packet that finds all eight records in use gets none and is not placed.
 
 ``make test`` targets ``syn_overrun`` and ``syn_overrun_mid`` measured the engine at
-0.975 raw beats per cycle or more (six maximum-size copies sent together on the three
-lines, from the first beat to the last ``syn_fix_skip`` bit). Added copies were held for
-up to 376 ring beats, and copies were dropped only after their first beat had been
-overwritten. Both tests fail, because the words that a dropped copy added before the
-overwrite stay in the slot while the job erases its position. In ``syn_overrun`` 11
-copies on A were dropped after 68 to 178 of their 185 words, and in ``syn_overrun_mid`` a
-copy on R was dropped after its whole add. The erased position absorbs these words, so
-the rebuilt positions still decode to their true rows, but the slot no longer holds the
-syndromes of the positions that came in. Note also that once a line is a full ring
-behind, each of its later copies is dropped part-way through its add until the line
-pauses.
+0.974 raw beats per cycle (six maximum-size copies sent together on the three lines, from
+the first beat to the last ``syn_fix_skip`` bit). Added copies were held for up to 370
+ring beats. Every copy that was lost was dropped before its add began, and each slot
+held the syndromes of exactly the positions reported in.
 
 Columns
 -------
@@ -191,10 +192,29 @@ slot. The 16 powers are computed once per copy, after its placement.
 A copy of R raw beats takes R + 1 steps (the first only loads the realigner), plus one
 for the trailer of a data packet. The engine serves first the copy with the fewest raw
 beats still to arrive, and among equals it stays with the line it served last, so the
-copy that completes a block has little left to add when its last beat comes. A beat is not picked while another beat of the same
-slot word is in stages 1 or 2, so a read never meets a write of the same word. A slot
-word that has not been written since the slot was taken reads as zero, through one valid
-bit per word, so a freed slot is ready again at once.
+copy that completes a block has little left to add when its last beat comes. A beat is
+not picked while another beat of the same slot word is in stages 1 or 2, so a read never
+meets a write of the same word. A slot word that has not been written since the slot was
+taken reads as zero, through one valid bit per word, so a freed slot is ready again at
+once.
+
+An add begins only when the new copy and every running add can still finish before their
+lines reach their first beats. For each record the ring registers its room (the beats
+its line can write before it reaches the record's first beat) and the steps left. With
+L the steps of the new copy and W the steps left of the running adds whose raw beats are
+all in, the new copy and every running add must have::
+
+   room >= ceil(7/16 x (W + L + 4)) + 6
+
+where 7/16 beat per cycle is just above line rate, 4 steps cover the pipeline to the done
+report, and 6 beats cover the age of the plan, the spacing of line beats and rounding. A
+running copy that is still arriving is left out of W, because the engine serves complete
+copies first. The plan is two cycles old, so no add begins while a first step is in
+stage 1 or 2. When every line with a record at its cursor has a room of at least 254
+beats, enough for three adds of 187 steps, the add begins without the test and without
+that wait, so the plan's age adds no latency while the rings are nearly empty. A record
+that fails the test waits at the cursor, and is dropped whole if its line writes over its
+first beat first.
 
 Each slot is an ``hfh_ram_1r1w`` of 185 words of 1,024 bits, which maps to 32
 ``fakeregfile_128x64`` macros (two rows of 16 side by side). The read and write ports
@@ -386,9 +406,11 @@ Assertions
 ----------
 
 ``hfh_syn_chk`` is bound to hfh_syn. The invariant that every position enters the
-syndromes exactly once is checked in two parts: a position starts adding only when it is
-empty in an accumulating slot, and every column beat written to a slot belongs to a
-position in state adding whose adding line is the beat's line. It also checks that no
+syndromes exactly once is checked in three parts: a position starts adding only when it
+is empty in an accumulating slot, every column beat written to a slot belongs to a
+position in state adding whose adding line is the beat's line, and a copy whose add wrote
+a word of its slot is never reported as not received while the slot accumulates
+(``a_whole_copy``). It also checks that no
 header, frame check or copy request is lost to a full queue, that a slot is taken only
 when free, that a slot gets one job until ``fix_slot_done``, the rules for the slot
 ports above, and the ``sus_wr`` handshake.
@@ -456,3 +478,8 @@ Limits
 * The recovery line is not watched, so a retransmitted copy never enters the syndromes.
 * With three lines adding at line rate the engine falls behind (see Staging rings), and a
   ring can be overrun, which costs the positions whose records are dropped.
+* A dropped copy's position stays adding until the job, so a copy of the same position on
+  another line is not added.
+* The admission leaves out running copies that are still arriving. A copy that the engine
+  starves while it arrives can run short of room after its end, and its line then
+  discards the beats of the next packet instead.

@@ -24,6 +24,10 @@ module hfh_syn_chk #(
     input logic [1:0] engine_add_line,
     input logic [1:0] engine_add_slot,
     input logic [5:0] engine_add_pos,
+    input logic [2:0] evt_valid,
+    input logic [5:0] evt_slot,
+    input logic [17:0] evt_pos,
+    input logic [2:0] evt_resolve,
     input logic syn_job_valid,
     input logic [1:0] syn_job_slot,
     input logic fix_slot_done_valid,
@@ -50,20 +54,34 @@ module hfh_syn_chk #(
     return pos_state[(int'(slot)*POSITIONS+int'(pos))*2+:2];
   endfunction
 
-  // SHADOW OF THE ADDING LINES AND THE JOBS
+  // SHADOW OF THE ADDING LINES, THEIR WRITES AND THE JOBS
   logic [1:0] adder[SLOTS][POSITIONS];
+  logic written[SLOTS][POSITIONS];
   logic [SLOTS-1:0] job_open;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_open <= '0;
       for (int s = 0; s < SLOTS; s++) begin
-        for (int p = 0; p < POSITIONS; p++) adder[s][p] <= '0;
+        for (int p = 0; p < POSITIONS; p++) begin
+          adder[s][p]   <= '0;
+          written[s][p] <= 1'b0;
+        end
       end
     end else if (clear) begin
       job_open <= '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        for (int p = 0; p < POSITIONS; p++) written[s][p] <= 1'b0;
+      end
     end else begin
-      if (add_valid) adder[add_slot][add_pos] <= add_line;
+      if (engine_add_valid) written[engine_add_slot][engine_add_pos] <= 1'b1;
+      if (take_valid) begin
+        for (int p = 0; p < POSITIONS; p++) written[take_slot][p] <= 1'b0;
+      end
+      if (add_valid) begin
+        adder[add_slot][add_pos]   <= add_line;
+        written[add_slot][add_pos] <= 1'b0;
+      end
       if (syn_job_valid) job_open[syn_job_slot] <= 1'b1;
       if (fix_slot_done_valid) job_open[fix_slot_done_slot] <= 1'b0;
     end
@@ -94,6 +112,29 @@ module hfh_syn_chk #(
         engine_add_pos,
         engine_add_slot
     );
+
+  // WHOLE COPIES
+  // A copy whose add wrote a word of its slot is never reported as not received while the
+  // slot accumulates. Only a freeze or close stops an add part-way.
+  for (genvar l = 0; l < 3; l++) begin : g_whole
+    logic [1:0] slot;
+    logic [5:0] pos;
+    assign slot = evt_slot[2*l+:2];
+    assign pos  = evt_pos[6*l+:6];
+
+    a_whole_copy :
+    assert property (@(posedge clk) disable iff (!rst_n || clear) evt_valid[l] && !evt_resolve[l] &&
+                     state_of(
+        slot, pos
+    ) == POS_ADDING && adder[slot][pos] == 2'(l) && written[slot][pos] |-> !slot_accum[slot])
+    else
+      $error(
+          "%m: copy of line %0d at position %0d of slot %0d dropped after its add wrote to the slot",
+          l,
+          pos,
+          slot
+      );
+  end
 
   // QUEUES THAT MUST NOT FILL
   a_hdr_queue :
@@ -177,6 +218,10 @@ bind hfh_syn hfh_syn_chk u_hfh_syn_chk (
     .engine_add_line(engine_add_line),
     .engine_add_slot(engine_add_slot),
     .engine_add_pos(engine_add_pos),
+    .evt_valid(evt_valid),
+    .evt_slot(evt_slot),
+    .evt_pos(evt_pos),
+    .evt_resolve(evt_resolve),
     .syn_job_valid(syn_job_valid),
     .syn_job_slot(syn_job_slot),
     .fix_slot_done_valid(fix_slot_done_valid),

@@ -162,6 +162,12 @@ module hfh_syn (
   wire [EPOCH_W-1:0] res_epoch;
   wire [LINES*EPOCH_W-1:0] step_epoch;
   wire [LINES*BEATS_W-1:0] step_remaining;
+  wire [LINES-1:0] plan_valid;
+  wire [LINES*ENTRY_W-1:0] plan_entry;
+  wire [LINES-1:0] plan_running;
+  wire [LINES-1:0] plan_complete;
+  wire [LINES*RING_ADDR_W-1:0] plan_room;
+  wire [LINES*BEATS_W-1:0] plan_left;
   wire [HFH_SLOTS*EPOCH_W-1:0] slot_epoch;
 
   wire [LINES-1:0] step_valid;
@@ -280,6 +286,12 @@ module hfh_syn (
           .step_parity      (step_parity[gl]),
           .step_epoch       (step_epoch[gl*EPOCH_W+:EPOCH_W]),
           .step_remaining   (step_remaining[gl*BEATS_W+:BEATS_W]),
+          .plan_valid       (plan_valid[gl]),
+          .plan_entry       (plan_entry[gl*ENTRY_W+:ENTRY_W]),
+          .plan_running     (plan_running[gl]),
+          .plan_complete    (plan_complete[gl]),
+          .plan_room        (plan_room[gl*RING_ADDR_W+:RING_ADDR_W]),
+          .plan_left        (plan_left[gl*BEATS_W+:BEATS_W]),
           .done_valid       (done_valid[gl]),
           .done_entry       (done_entry[gl*ENTRY_W+:ENTRY_W]),
           .done_ok          (done_ok[gl]),
@@ -529,6 +541,12 @@ module hfh_syn (
       .step_parity     (step_parity),
       .step_epoch      (step_epoch),
       .step_remaining  (step_remaining),
+      .plan_valid      (plan_valid),
+      .plan_entry      (plan_entry),
+      .plan_running    (plan_running),
+      .plan_complete   (plan_complete),
+      .plan_room       (plan_room),
+      .plan_left       (plan_left),
       .ring_data       (ring_data),
       .done_valid      (done_valid),
       .done_entry      (done_entry),

@@ -19,6 +19,12 @@ module hfh_syn_engine (
     step_parity,
     step_epoch,
     step_remaining,
+    plan_valid,
+    plan_entry,
+    plan_running,
+    plan_complete,
+    plan_room,
+    plan_left,
     ring_data,
     done_valid,
     done_entry,
@@ -61,6 +67,12 @@ module hfh_syn_engine (
   localparam TRAILER_W = 48;
   localparam EPOCH_W = 4;
   localparam BEATS_W = 8;
+  localparam ROOM_W = 9;
+  localparam WORK_W = 10;
+  localparam NEED_W = WORK_W + 3;
+  localparam [WORK_W-1:0] DONE_STEPS = 10'd4;  // last step to its done report
+  localparam [NEED_W-1:0] ROOM_MARGIN = 13'd6;  // plan age, line beat jitter, rounding
+  localparam [ROOM_W-1:0] FULL_ROOM = 9'd254;  // the test passed for three copies of 187 steps
   localparam COLS = 8;
   localparam SYNDROMES = HFH_SYN_PER_COL;
   localparam STEP_KIND_W = 2;
@@ -86,6 +98,12 @@ module hfh_syn_engine (
   input wire [LINES-1:0] step_parity;
   input wire [LINES*EPOCH_W-1:0] step_epoch;
   input wire [LINES*BEATS_W-1:0] step_remaining;
+  input wire [LINES-1:0] plan_valid;
+  input wire [LINES*ENTRY_W-1:0] plan_entry;
+  input wire [LINES-1:0] plan_running;
+  input wire [LINES-1:0] plan_complete;
+  input wire [LINES*ROOM_W-1:0] plan_room;
+  input wire [LINES*BEATS_W-1:0] plan_left;
   input wire [LINES*HFH_DATA_W-1:0] ring_data;
 
   output reg [LINES-1:0] done_valid;
@@ -118,6 +136,52 @@ module hfh_syn_engine (
   input wire [SYN_W-1:0] kes_syn_wr_data;
 
 
+  // ADMISSION
+  // An add begins only when it and every running add can finish before their lines reach
+  // their first beats, with the lines at 7/16 beat per cycle (above line rate) and the
+  // remaining steps of the complete running adds done first. A copy still arriving is
+  // served after those, so only complete adds are counted. The plan is two cycles old, so
+  // a line does not begin while a first step is in stage 1 or 2. When every line with a
+  // record at its cursor has the room for three adds of maximum size, the test passes
+  // whatever begins, which keeps the plan's age off the common case.
+  reg [LINES-1:0] admit;
+  reg [LINES-1:0] admit_full;
+  reg [LINES-1:0] roomy;
+  reg [LINES-1:0] full_next;
+  reg [LINES*ENTRY_W-1:0] admit_entry;
+  reg [WORK_W-1:0] run_work;
+  reg [WORK_W-1:0] line_work;
+  reg [NEED_W-1:0] line_need;
+  reg [ROOM_W-1:0] run_room;
+  reg [LINES-1:0] admit_next;
+
+  always @* begin : admission
+    integer l;
+    run_work = {WORK_W{1'b0}};
+    run_room = {ROOM_W{1'b1}};
+    for (l = 0; l < LINES; l = l + 1) begin
+      if (plan_valid[l] & plan_running[l]) begin
+        if (plan_complete[l]) begin
+          run_work = run_work + {{(WORK_W - BEATS_W) {1'b0}}, plan_left[l*BEATS_W+:BEATS_W]};
+        end
+        if (plan_room[l*ROOM_W+:ROOM_W] < run_room) begin
+          run_room = plan_room[l*ROOM_W+:ROOM_W];
+        end
+      end
+    end
+    for (l = 0; l < LINES; l = l + 1) begin
+      line_work = run_work + DONE_STEPS +
+          {{(WORK_W - BEATS_W) {1'b0}}, plan_left[l*BEATS_W+:BEATS_W]};
+      line_need = ((({3'b000, line_work} << 3) - {3'b000, line_work} + 13'd15) >> 4) + ROOM_MARGIN;
+      admit_next[l] = plan_valid[l] & ~plan_running[l] &
+          ({4'd0, plan_room[l*ROOM_W+:ROOM_W]} >= line_need) & ({4'd0, run_room} >= line_need);
+      roomy[l] = plan_room[l*ROOM_W+:ROOM_W] >= FULL_ROOM;
+    end
+    for (l = 0; l < LINES; l = l + 1) begin
+      full_next[l] = ~plan_running[l] & roomy[l] & ((plan_valid & ~roomy) == {LINES{1'b0}});
+    end
+  end
+
   // STAGE 0: PICK A LINE
   // A beat waits while a beat of the same slot word is in stage 1 or 2, because its read
   // would come before that beat's write. Among the others, the copy with the fewest raw
@@ -126,11 +190,13 @@ module hfh_syn_engine (
   // which finishes one copy before the next instead of interleaving them.
   reg s1_valid;
   reg s1_emit;
+  reg s1_first;
   reg [LINE_W-1:0] s1_line;
   reg [SLOT_W-1:0] s1_slot;
   reg [WORD_W-1:0] s1_word;
   reg s2_valid;
   reg s2_emit;
+  reg s2_first;
   reg [LINE_W-1:0] s2_line;
   reg [SLOT_W-1:0] s2_slot;
   reg [WORD_W-1:0] s2_word;
@@ -144,12 +210,24 @@ module hfh_syn_engine (
   reg step_emit;
   reg [BEATS_W-1:0] least;
   reg [LINES-1:0] first_class;
+  reg [LINES-1:0] begin_ok;
+  wire begin_recent;
+
+  assign begin_recent = (s1_valid & s1_first) | (s2_valid & s2_first);
+
+  always @* begin : begin_check
+    integer l;
+    for (l = 0; l < LINES; l = l + 1) begin
+      begin_ok[l] = (admit_entry[l*ENTRY_W+:ENTRY_W] == step_entry[l*ENTRY_W+:ENTRY_W]) &
+          (admit_full[l] | (admit[l] & ~begin_recent));
+    end
+  end
 
   always @* begin : pick_line
     integer l;
     for (l = 0; l < LINES; l = l + 1) begin
       step_emit = ~step_first[l] | (step_kind[l*STEP_KIND_W+:STEP_KIND_W] == STEP_TRAILER);
-      eligible[l] = step_valid[l] & ~(step_emit & (
+      eligible[l] = step_valid[l] & (~step_first[l] | begin_ok[l]) & ~(step_emit & (
           (s1_valid & s1_emit & (s1_slot == step_slot[l*SLOT_W+:SLOT_W]) &
            (s1_word == step_word[l*WORD_W+:WORD_W])) |
           (s2_valid & s2_emit & (s2_slot == step_slot[l*SLOT_W+:SLOT_W]) &
@@ -184,7 +262,6 @@ module hfh_syn_engine (
   // STAGE 1: RING WORD REGISTER
   reg [STEP_KIND_W-1:0] s1_kind;
   reg [ENTRY_W-1:0] s1_entry;
-  reg s1_first;
   reg s1_last;
   reg [POS_W-1:0] s1_pos;
   reg [POWERS_W-1:0] s1_powers;
@@ -197,7 +274,6 @@ module hfh_syn_engine (
   // STAGE 2: ALIGN, CRC, TRAILER, SLOT READ
   reg [STEP_KIND_W-1:0] s2_kind;
   reg [ENTRY_W-1:0] s2_entry;
-  reg s2_first;
   reg s2_last;
   reg [POS_W-1:0] s2_pos;
   reg [POWERS_W-1:0] s2_powers;
@@ -377,6 +453,9 @@ module hfh_syn_engine (
     if (!rst_n) begin
       rr_next <= {LINE_W{1'b0}};
       last_pick <= {LINE_W{1'b0}};
+      admit <= {LINES{1'b0}};
+      admit_full <= {LINES{1'b0}};
+      admit_entry <= {(LINES * ENTRY_W) {1'b0}};
       s1_valid <= 1'b0;
       s1_emit <= 1'b0;
       s1_line <= {LINE_W{1'b0}};
@@ -457,6 +536,8 @@ module hfh_syn_engine (
     end else if (clear) begin
       rr_next <= {LINE_W{1'b0}};
       last_pick <= {LINE_W{1'b0}};
+      admit <= {LINES{1'b0}};
+      admit_full <= {LINES{1'b0}};
       s1_valid <= 1'b0;
       s2_valid <= 1'b0;
       s3_valid <= 1'b0;
@@ -469,6 +550,11 @@ module hfh_syn_engine (
       fix_rd_q <= 1'b0;
       kes_rd_q <= 1'b0;
     end else begin
+
+      // Admission
+      admit <= admit_next;
+      admit_full <= full_next;
+      admit_entry <= plan_entry;
 
       // Stage 0 to 1
       s1_valid <= pick_valid;

@@ -52,6 +52,12 @@ module hfh_syn_ring (
     step_parity,
     step_epoch,
     step_remaining,
+    plan_valid,
+    plan_entry,
+    plan_running,
+    plan_complete,
+    plan_room,
+    plan_left,
     done_valid,
     done_entry,
     done_ok,
@@ -167,6 +173,13 @@ module hfh_syn_ring (
   output wire [EPOCH_W-1:0] step_epoch;
   output wire [BEATS_W-1:0] step_remaining;  // raw beats of the copy still to arrive
 
+  output reg plan_valid;
+  output reg [ENTRY_W-1:0] plan_entry;
+  output reg plan_running;
+  output reg plan_complete;  // every raw beat that the add reads is in
+  output reg [RING_ADDR_W-1:0] plan_room;  // beats the line can write before the first beat
+  output reg [BEATS_W-1:0] plan_left;  // steps left
+
   input wire done_valid;
   input wire [ENTRY_W-1:0] done_entry;
   input wire done_ok;
@@ -213,6 +226,7 @@ module hfh_syn_ring (
   reg [ENTRIES-1:0] e_added;
   reg [ENTRIES-1:0] e_done;
   reg [ENTRIES-1:0] e_stopped;
+  reg [ENTRIES-1:0] e_began;  // the first step was taken
   reg [ENTRIES-1:0] e_dead;
   reg [ENTRIES-1:0] e_evt;
   reg [ENTRIES-1:0] e_cur;  // the cursor has passed the record
@@ -257,12 +271,14 @@ module hfh_syn_ring (
   wire copy_read;
   wire [RING_ADDR_W-1:0] copy_addr;
 
+  wire ring_we;
+
   hfh_ram_1r1w #(
       .WIDTH(HFH_DATA_W),
       .DEPTH(RING_DEPTH)
   ) u_ring (
       .clk  (clk),
-      .we   (beat_valid),
+      .we   (ring_we),
       .waddr(wr_ptr),
       .wdata(beat_data),
       .re   (ring_re),
@@ -376,9 +392,18 @@ module hfh_syn_ring (
   assign step_remaining = (e_ended[cur_ptr] | (e_count[cur_ptr] >= e_need[cur_ptr])) ?
       {BEATS_W{1'b0}} : e_need[cur_ptr] - e_count[cur_ptr];
 
-  // A run that loses its slot or its beats stops, and its position stays adding.
+  // A run that loses its slot stops, and its position stays adding.
   wire cur_stop;
   assign cur_stop = cur_run & cur_ready & ~cur_live;
+
+  // ADMISSION PLAN
+  // Room and steps left of the cursor record, registered for the engine's admission.
+  wire [  RING_ADDR_W:0] room_diff;
+  wire [RING_ADDR_W-1:0] room_now;
+
+  assign room_diff = {1'b0, e_start[cur_ptr]} - {1'b0, wr_ptr};
+  assign room_now = room_diff[RING_ADDR_W] ?
+      room_diff[RING_ADDR_W-1:0] + RING_DEPTH_W1[RING_ADDR_W-1:0] : room_diff[RING_ADDR_W-1:0];
 
   // READ PORT
   // The engine has priority. A read of the word being written is dropped, because the
@@ -411,12 +436,14 @@ module hfh_syn_ring (
   wire evt_ready;
   assign evt_ready = e_valid[evt_ptr] & ~e_evt[evt_ptr] & e_hdr[evt_ptr] & e_decided[evt_ptr] &
       e_fc[evt_ptr] &
-      (~e_added[evt_ptr] | e_done[evt_ptr] | e_stopped[evt_ptr] | e_dead[evt_ptr]) &
+      (~e_added[evt_ptr] | e_done[evt_ptr] | e_stopped[evt_ptr] |
+       (e_dead[evt_ptr] & ~e_began[evt_ptr])) &
       ~(cur_run & (cur_ptr == evt_ptr));
 
+  // An add that has begun always ends in a done or stopped report, and a record whose first
+  // beat is written over after its last step still resolves.
   wire evt_resolve_now;
-  assign evt_resolve_now = e_added[evt_ptr] & e_done[evt_ptr] & ~e_stopped[evt_ptr] &
-      ~e_dead[evt_ptr];
+  assign evt_resolve_now = e_added[evt_ptr] & e_done[evt_ptr] & ~e_stopped[evt_ptr];
 
   // The event goes out in the cycle the record is ready, to keep the freeze close to the
   // last beat.
@@ -433,14 +460,26 @@ module hfh_syn_ring (
   assign rel_ready = e_valid[rel_ptr] & e_evt[rel_ptr] & ~e_sus[rel_ptr] &
       ~(copy_busy & (copy_entry == rel_ptr)) & ~(cur_run & (cur_ptr == rel_ptr));
 
-  // Overrun of a held record
+  // OVERRUN
+  // The writer never reaches the first beat of a running add. Such a beat is discarded
+  // instead and the packet it belongs to is dropped, so an add that has begun always
+  // finishes. Elsewhere a held record whose first beat is written over is dropped.
+  reg [ENTRIES-1:0] at_start;
   reg [ENTRIES-1:0] hit;
+  wire guard;
+  wire guard_other;
+
   always @* begin : overrun_hits
     integer i;
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      hit[i] = beat_valid & e_valid[i] & ~e_dead[i] & (e_start[i] == wr_ptr);
+      at_start[i] = e_start[i] == wr_ptr;
+      hit[i] = beat_valid & ~guard & e_valid[i] & ~e_dead[i] & at_start[i];
     end
   end
+
+  assign guard = beat_valid & cur_run & at_start[cur_ptr];
+  assign guard_other = guard & cur_tracked & (cur_entry != cur_ptr);
+  assign ring_we = beat_valid & ~guard;
 
   wire table_full;
   assign table_full = e_valid[alloc_ptr];
@@ -458,6 +497,7 @@ module hfh_syn_ring (
       e_added <= {ENTRIES{1'b0}};
       e_done <= {ENTRIES{1'b0}};
       e_stopped <= {ENTRIES{1'b0}};
+      e_began <= {ENTRIES{1'b0}};
       e_dead <= {ENTRIES{1'b0}};
       e_evt <= {ENTRIES{1'b0}};
       e_cur <= {ENTRIES{1'b0}};
@@ -492,6 +532,12 @@ module hfh_syn_ring (
       cur_entry <= {ENTRY_W{1'b0}};
       cur_run <= 1'b0;
       cur_t <= {BEATS_W{1'b0}};
+      plan_valid <= 1'b0;
+      plan_entry <= {ENTRY_W{1'b0}};
+      plan_running <= 1'b0;
+      plan_complete <= 1'b0;
+      plan_room <= {RING_ADDR_W{1'b0}};
+      plan_left <= {BEATS_W{1'b0}};
     end else if (clear) begin
       e_valid <= {ENTRIES{1'b0}};
       e_hdr <= {ENTRIES{1'b0}};
@@ -500,6 +546,7 @@ module hfh_syn_ring (
       e_added <= {ENTRIES{1'b0}};
       e_done <= {ENTRIES{1'b0}};
       e_stopped <= {ENTRIES{1'b0}};
+      e_began <= {ENTRIES{1'b0}};
       e_dead <= {ENTRIES{1'b0}};
       e_evt <= {ENTRIES{1'b0}};
       e_cur <= {ENTRIES{1'b0}};
@@ -519,12 +566,24 @@ module hfh_syn_ring (
       cur_tracked <= 1'b0;
       cur_run <= 1'b0;
       cur_t <= {BEATS_W{1'b0}};
+      plan_valid <= 1'b0;
+      plan_running <= 1'b0;
     end else begin
+
+      // Admission plan
+      plan_valid <= cur_ready & cur_live;
+      plan_entry <= cur_ptr;
+      plan_running <= cur_run;
+      plan_complete <= (step_remaining == {BEATS_W{1'b0}});
+      plan_room <= room_now;
+      plan_left <= cur_last_t + 8'd1 - cur_t;
 
       // Writer
       e_dead <= e_dead | hit;
-      if (beat_valid) begin
+      if (ring_we) begin
         wr_ptr <= (wr_ptr == RING_DEPTH - 1) ? {RING_ADDR_W{1'b0}} : wr_ptr + 9'd1;
+      end
+      if (beat_valid) begin
         if (beat_first) begin
           pkt_serial <= pkt_serial + 4'd1;
           cur_entry  <= alloc_ptr;
@@ -543,7 +602,8 @@ module hfh_syn_ring (
             e_added[alloc_ptr] <= 1'b0;
             e_done[alloc_ptr] <= 1'b0;
             e_stopped[alloc_ptr] <= 1'b0;
-            e_dead[alloc_ptr] <= 1'b0;
+            e_began[alloc_ptr] <= 1'b0;
+            e_dead[alloc_ptr] <= guard;
             e_evt[alloc_ptr] <= 1'b0;
             e_cur[alloc_ptr] <= 1'b0;
             e_sus[alloc_ptr] <= 1'b0;
@@ -557,6 +617,9 @@ module hfh_syn_ring (
           end
           if (beat_last) begin
             e_ended[cur_entry] <= 1'b1;
+          end
+          if (guard_other) begin
+            e_dead[cur_entry] <= 1'b1;
           end
         end
       end
@@ -615,6 +678,9 @@ module hfh_syn_ring (
         e_cur[cur_ptr] <= 1'b1;
         e_stopped[cur_ptr] <= 1'b1;
       end else if (step_valid & step_take) begin
+        if (step_first) begin
+          e_began[cur_ptr] <= 1'b1;
+        end
         if (step_last) begin
           cur_run <= 1'b0;
           cur_t <= {BEATS_W{1'b0}};
