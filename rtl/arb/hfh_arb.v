@@ -464,7 +464,9 @@ module hfh_arb (
   wire [HFH_CH_W-1:0] divert_channel;
   wire [HFH_SEQ_W-1:0] divert_value;
   wire divert_gap;
+  wire divert_first;
   wire [L-1:0] push_gap;
+  wire [L-1:0] push_first;
   wire [L-1:0] divert_record;
   wire divert_toggle;
   wire [L-1:0] record_keep;
@@ -827,6 +829,7 @@ module hfh_arb (
       .divert_channel    (divert_channel),
       .divert_value      (divert_value),
       .divert_gap        (divert_gap),
+      .divert_first      (divert_first),
       .divert_record     (divert_record),
       .new_commit        (new_commit),
       .new_drop          (new_drop),
@@ -916,7 +919,8 @@ module hfh_arb (
   genvar gl;
   generate
     for (gl = 0; gl < L; gl = gl + 1) begin : g_push_gap
-      assign push_gap[gl] = dec_out_flags[gl*3];
+      assign push_gap[gl]   = dec_out_flags[gl*3];
+      assign push_first[gl] = dec_out_flags[gl*3+1];
     end
   endgenerate
 
@@ -937,6 +941,7 @@ module hfh_arb (
       .push_channel      (push_channel),
       .push_skip         (dec_out_skip),
       .push_gap          (push_gap),
+      .push_first        (push_first),
       .rec_valid         (rec_valid),
       .rec_channel       (rec_channel),
       .rec_tag           (rec_tag),
@@ -961,6 +966,7 @@ module hfh_arb (
       .divert_channel    (divert_channel),
       .divert_value      (divert_value),
       .divert_gap        (divert_gap),
+      .divert_first      (divert_first),
       .divert_record     (divert_record),
       .toggle_valid      (divert_toggle),
       .keep              (record_keep),

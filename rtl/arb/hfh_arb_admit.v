@@ -15,6 +15,7 @@ module hfh_arb_admit (
     push_channel,
     push_skip,
     push_gap,
+    push_first,
     rec_valid,
     rec_channel,
     rec_tag,
@@ -39,6 +40,7 @@ module hfh_arb_admit (
     divert_channel,
     divert_value,
     divert_gap,
+    divert_first,
     divert_record,
     toggle_valid,
     keep,
@@ -71,7 +73,8 @@ module hfh_arb_admit (
   localparam E_CHANNEL = E_CANCEL + 1;
   localparam E_SKIP = E_CHANNEL + HFH_CH_W;
   localparam E_GAP = E_SKIP + HFH_SKIP_W;
-  localparam E_W = E_GAP + 1;
+  localparam E_FIRST = E_GAP + 1;
+  localparam E_W = E_FIRST + 1;
 
   input wire clk;
   input wire rst_n;
@@ -92,6 +95,7 @@ module hfh_arb_admit (
   input wire [M*HFH_CH_W-1:0] push_channel;
   input wire [L*HFH_SKIP_W-1:0] push_skip;  // skip of a line packet's decision
   input wire [L-1:0] push_gap;  // gap flag of a line packet's decision
+  input wire [L-1:0] push_first;  // a line packet is the first after a reset
 
   // PENDING WINNERS
   input wire [L-1:0] rec_valid;
@@ -128,6 +132,7 @@ module hfh_arb_admit (
   output wire [HFH_CH_W-1:0] divert_channel;
   output wire [HFH_SEQ_W-1:0] divert_value;
   output wire divert_gap;  // gap pending of divert_channel with the E write
+  output wire divert_first;  // a first packet diverted at its first message
   output reg [L-1:0] divert_record;  // record end of line l becomes divert_value
   output wire toggle_valid;  // the epoch of divert_channel toggles
   output reg [L-1:0] keep;  // a bad check of the record of line l restores nothing
@@ -149,6 +154,7 @@ module hfh_arb_admit (
   reg [M-1:0] wait_ignore_q;
   reg [M-1:0] wait_void_q;
   reg [M-1:0] wait_gap_q;
+  reg [M-1:0] wait_first_q;
   reg [M*HFH_SEQ_W-1:0] wait_value_q;
   reg [M*HFH_CH_W-1:0] wait_channel_q;
   reg [M-1:0] wait_record_q;
@@ -161,6 +167,7 @@ module hfh_arb_admit (
   reg [M-1:0] retire_lead;
   reg [M-1:0] retire_ignore;
   reg [M-1:0] retire_gap;  // the lane delivered nothing, so the decision's gap flag stands
+  reg [M-1:0] retire_first;  // the lane delivered nothing of a first packet
   reg [M-1:0] retire_young;
   reg [M*HFH_SEQ_W-1:0] retire_value;
   reg [M*E_W-1:0] retire_entry;
@@ -234,6 +241,7 @@ module hfh_arb_admit (
       wire push = push_valid[gm];
       wire report = msg_admit_valid[gm] && unreported_q != {(PTR_W + 1) {1'b0}};
       wire [E_W-1:0] push_entry = {
+        gm < L ? push_first[gm%L] : 1'b0,
         gm < L ? push_gap[gm%L] : 1'b0,
         gm < L ? push_skip[(gm%L)*HFH_SKIP_W+:HFH_SKIP_W] : {HFH_SKIP_W{1'b0}},
         push_channel[gm*HFH_CH_W+:HFH_CH_W],
@@ -310,6 +318,7 @@ module hfh_arb_admit (
         retire_value[gm*HFH_SEQ_W+:HFH_SEQ_W] = (head[E_SEQ+:HFH_SEQ_W] +
             {{(HFH_SEQ_W - HFH_CNT_W) {1'b0}}, head_index}) & head_mask;
         retire_gap[gm] = head[E_GAP] && head_index == head[E_SKIP+:HFH_SKIP_W];
+        retire_first[gm] = head[E_FIRST] && head_index == head[E_SKIP+:HFH_SKIP_W];
         retire_young[gm] = !reported_q[rt_q];
         retire_entry[gm*E_W+:E_W] = head;
 
@@ -551,6 +560,7 @@ module hfh_arb_admit (
   assign divert_channel = wait_channel_q[pick_index*HFH_CH_W+:HFH_CH_W];
   assign divert_value = wait_value_q[pick_index*HFH_SEQ_W+:HFH_SEQ_W];
   assign divert_gap = wait_gap_q[pick_index];
+  assign divert_first = wait_first_q[pick_index];
 
   always @* begin : b_record
     integer l;
@@ -620,6 +630,7 @@ module hfh_arb_admit (
         wait_ignore_q[m] <= retire_lead[m] && retire_ignore[m];
         wait_void_q[m] <= 1'b0;
         wait_gap_q[m] <= retire_gap[m];
+        wait_first_q[m] <= retire_first[m];
         wait_value_q[m*HFH_SEQ_W+:HFH_SEQ_W] <= retire_value[m*HFH_SEQ_W+:HFH_SEQ_W];
         wait_channel_q[m*HFH_CH_W+:HFH_CH_W] <= entry[E_CHANNEL+:HFH_CH_W];
         wait_record_q[m] <= entry[E_RECORD];

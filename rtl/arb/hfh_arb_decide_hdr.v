@@ -131,6 +131,7 @@ module hfh_arb_decide_hdr (
   localparam [PH_W-1:0] PH_NORMAL = 2'd0;
   localparam [PH_W-1:0] PH_WAIT = 2'd1;  // a new session is held in the spare slot
   localparam [PH_W-1:0] PH_DRAIN = 2'd2;  // switched, E still counts the old session
+  localparam [PH_W-1:0] PH_PROMOTE = 2'd3;  // a held packet becomes the first packet
 
   // HEADER
   input wire hdr_live;  // valid and not quiesced
@@ -275,6 +276,7 @@ module hfh_arb_decide_hdr (
   reg is_data;
   reg is_beat;
   reg active;
+  reg promote;
 
   always @* begin
     direct = 1'b0;
@@ -380,6 +382,7 @@ module hfh_arb_decide_hdr (
     own_good = is_fix || (hdr_own && !hdr_own_bad);
     own_fail = hdr_own && hdr_own_bad;
     started = 1'b0;
+    promote = in_phase == PH_PROMOTE;
 
     reset_drop = hdr_live && !is_cand && st_resetting && (is_data || is_beat);
 
@@ -396,6 +399,10 @@ module hfh_arb_decide_hdr (
       end else if (cand_start) begin
         started = in_phase == PH_DRAIN && !in_pending && !in_busy;
         held = in_phase == PH_DRAIN && !started;
+      end else if (promote) begin
+        // The first offer with messages whose check passed is granted as a first packet.
+        started = cand_good && !cand_release && !cand_empty && !in_pending && !in_busy;
+        held = !started;
       end else if (cand_release || cand_empty) begin
         advance = !in_pending && !line_busy && !ge_seq;
         held = (in_pending || line_busy) && !ge_seq;
@@ -413,9 +420,13 @@ module hfh_arb_decide_hdr (
       end else if (!in_valid) begin
         first = can_direct && hdr_keep_ok;
         hold_drop = !first;
-      end else if ((in_phase == PH_DRAIN && !eq_cur) || (in_phase == PH_WAIT && !eq_cur && !eq_wait)) begin
+      end else if ((in_phase == PH_DRAIN && !eq_cur) || (in_phase == PH_WAIT && !eq_cur && !eq_wait) ||
+                   (promote && !eq_cur)) begin
         // A third session while a switch runs.
         old_session = 1'b1;
+      end else if (promote) begin
+        held = hdr_keep_ok;
+        hold_drop = !hdr_keep_ok;
       end else if (in_phase == PH_DRAIN || !eq_cur) begin
         held_new  = hdr_keep_ok;
         hold_drop = !hdr_keep_ok;
@@ -436,7 +447,7 @@ module hfh_arb_decide_hdr (
     if (active && is_beat) begin
       heartbeat = hdr_kind == HFH_KIND_HEARTBEAT;
       end_of_session = hdr_kind == HFH_KIND_EOS;
-      if (in_valid && eq_cur && !eq_prev && in_phase != PH_DRAIN && !ge_seq) begin
+      if (in_valid && eq_cur && !eq_prev && in_phase != PH_DRAIN && !promote && !ge_seq) begin
         held_empty = in_near && hdr_keep_ok;
         advance = !in_near && !in_pending && record_free;
       end

@@ -65,6 +65,7 @@ module hfh_arb_state (
     divert_channel,
     divert_value,
     divert_gap,
+    divert_first,
     divert_record,
     new_commit,
     new_drop,
@@ -100,6 +101,7 @@ module hfh_arb_state (
   localparam [PH_W-1:0] PH_NORMAL = 2'd0;
   localparam [PH_W-1:0] PH_WAIT = 2'd1;
   localparam [PH_W-1:0] PH_DRAIN = 2'd2;
+  localparam [PH_W-1:0] PH_PROMOTE = 2'd3;  // a held packet becomes the first packet
   localparam PKT_W = 8;  // packets of one channel in the lanes
   localparam [PKT_W-1:0] PKT_SAT = 8'd7;
   localparam [PKT_W-1:0] PKT_FULL = 8'd255;
@@ -174,6 +176,7 @@ module hfh_arb_state (
   input wire [HFH_CH_W-1:0] divert_channel;
   input wire [HFH_SEQ_W-1:0] divert_value;
   input wire divert_gap;
+  input wire divert_first;  // the diversion starts a promotion
   input wire [HFH_LINES-1:0] divert_record;  // record whose end moves with E
   input wire [HFH_LINES-1:0] new_commit;  // good check of line l's new-session packet
   input wire [HFH_LINES-1:0] new_drop;  // the channel's last open new-session packet failed
@@ -425,6 +428,10 @@ module hfh_arb_state (
       if (divert_we[c]) begin
         expect_d[c*HFH_SEQ_W+:HFH_SEQ_W] = divert_value;
         gap_d[c] = divert_gap;
+        // The lane delivered nothing of a first packet, so its rest is granted as one.
+        if (divert_first && phase_w[c*PH_W+:PH_W] == PH_NORMAL) begin
+          phase_d[c*PH_W+:PH_W] = PH_PROMOTE;
+        end
       end
 
       // FRAME CHECKS
