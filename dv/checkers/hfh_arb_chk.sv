@@ -82,7 +82,8 @@ module hfh_arb_chk #(
     input logic [3:0] stage1_valid,
     input logic [4*6-1:0] stage1_channel,
     input logic stage1_cand,
-    input logic [3:0] check_valid
+    input logic [3:0] check_valid,
+    input logic [3:0] beat_advance
 );
 
   localparam int LINES = 4;
@@ -453,6 +454,20 @@ module hfh_arb_chk #(
       arb_grant_valid == cand_stage[1] &&
       (!arb_grant_valid || arb_grant_handle == cand_handle_q[19:10]));
 
+  // HEARTBEATS
+  // A heartbeat moves E only with no packet of its channel in a line lane, whose diversion
+  // would move E back under it.
+  function automatic logic line_lanes_busy(logic [5:0] c);
+    for (int m = 0; m < LINES; m++) if (in_lane[m][c] != 8'd0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  for (genvar gl = 0; gl < LINES; gl++) begin : g_beat
+    a_beat_line_lane :
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+        !beat_advance[gl] || !line_lanes_busy(stage1_channel[gl*6+:6]));
+  end
+
   // CHANNEL RESET
   // Busy falls only with nothing of the channel in flight, and with the clear pulse.
   logic reset_fall;
@@ -603,5 +618,6 @@ bind hfh_arb hfh_arb_chk #(
     .stage1_valid          (h1_valid | h1_live),
     .stage1_channel        (h1_channel),
     .stage1_cand           (h1_cand),
-    .check_valid           (f1_valid)
+    .check_valid           (f1_valid),
+    .beat_advance          (dec_advance & (dec_heartbeat | dec_eos))
 );

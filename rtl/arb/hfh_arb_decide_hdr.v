@@ -443,13 +443,14 @@ module hfh_arb_decide_hdr (
     end
 
     // A heartbeat beyond E is held without messages while hold keeps packets of the
-    // channel, so it cannot move E past them.
+    // channel, so it cannot move E past them, and while a line lane has a packet of the
+    // channel, whose diversion would move E back under it.
     if (active && is_beat) begin
       heartbeat = hdr_kind == HFH_KIND_HEARTBEAT;
       end_of_session = hdr_kind == HFH_KIND_EOS;
       if (in_valid && eq_cur && !eq_prev && in_phase != PH_DRAIN && !promote && !ge_seq) begin
-        held_empty = in_near && hdr_keep_ok;
-        advance = !in_near && !in_pending && record_free;
+        held_empty = (in_near || line_busy) && hdr_keep_ok;
+        advance = !in_near && !line_busy && !in_pending && record_free;
       end
     end
 
