@@ -105,23 +105,52 @@ see every write of the previous cycle. The model carries the bypass explicitly
 The departure count from hfh_msg is used as read one cycle late without a
 bypass, and the model checks that this can only make the count read high.
 
-The feed is three packets, the middle one of one or two messages, starting at
-sequence 6. Hold has two entries. The model checks order, duplicates and
-cancels at the sink as the message model does, that at most one packet of the
-channel is inside hfh_msg, and that the channel drains consistently.
+The model starts from one of three feeds, all at sequence 6, with hold keeping
+two entries:
+
+* Feed 0 is three data packets, the middle one of one or two messages, on a
+  channel in its session.
+* Feed 1 is two data packets of one message and a heartbeat that line A sends
+  after them, whose s is the end of the feed. hfh_msg may divert the packet it
+  holds from a line lane before its first message. The rest goes to hold, and
+  the diversion's E write waits for a cycle with nothing in the decide stage.
+  Until then the channel counts as busy for direct decisions, offers and
+  releases.
+* Feed 2 is three data packets of one message on a channel without state. The
+  first packet goes direct with d = s and takes shadows. Its bad check with a
+  shadow starts a promotion, and without one returns the channel to no state.
+
+The model checks order, duplicates and cancels at the sink as the message model
+does, that at most one packet of the channel is inside hfh_msg, and that the
+channel drains consistently. The sink also checks that a session starts at the
+first message of a packet, without the gap flag, and that no message comes
+before a session start. A diversion's E write asserts that no heartbeat moved E
+after the diverted packet was admitted (``HB_HOLD``, the heartbeat rule below).
 
 Left out of the pipeline model: sessions, corrupted fields, other channels,
 payload beats and the fixed delay that matches them. It does not check
 progress, because a hold offer that changes nothing leaves a two-state cycle
 that deadlock detection cannot see. Progress is covered by the message model.
+To stay within five minutes, feed 1 diverts only before a packet's first
+message and never a hold lane packet, feed 2 has no diversion (so the
+promotion that a diversion of the first packet starts is not modeled), and
+only feed 0 has a packet of two messages. Hold offers its entries in any order,
+not lowest first, so a promotion may grant a higher shadow first and the sink's
+order check then covers the lower one. The message model has no heartbeats,
+diversions or resets, so these rules are checked in the pipeline model only.
 
 Results
 -------
 
 Both models pass. The runs used rumur 2025.02.02 on an 8-thread host that was
-shared with other builds (load average 13 to 16), so the times are an upper
-guide. The table gives the two runs of ``make model`` we made with the final
-models.
+shared with other builds, so the times are an upper guide. The ordering row
+gives the two runs of ``make model`` we made with that model (load average 13
+to 16). The arb_pipe row is the run of the current model with heartbeats,
+diversions and the reset feed, which we ran with the commands of
+``scripts/model.sh`` and a longer time limit, at a load average of 25 to 28. It
+took 1,238 s of processor time over 8 threads, so it exceeds the five-minute
+limit of ``make model`` on a host that busy, and fits it only on a host with
+its threads free.
 
 .. list-table::
    :header-rows: 1
@@ -138,15 +167,20 @@ models.
      - 114, 124
    * - arb_pipe
      - pass
-     - 2,040,154
-     - 12,273,350
-     - 32, 74
+     - 3,738,064
+     - 23,143,026
+     - 879
 
-We also ran two probes that are not part of ``make model``:
+We also ran three probes that are not part of ``make model``:
 
 * arb_pipe with ``FORWARD`` false fails within three cycles. A line's frame
   check is decided on the state read before its own header was admitted, so
   the winner record is lost and the count of packets in hfh_msg goes wrong.
+* arb_pipe with ``HB_HOLD`` false fails in feed 1 (208,312 states, 34 s). B's
+  copy of the first packet goes direct, A loses the next one and sends the
+  heartbeat while B's lane still holds the packet, so the heartbeat moves E. The
+  lane then diverts the packet before its first message, and the diversion's E
+  write moves E back under the heartbeat.
 * ordering with the session switched as soon as a copy of an unseen session
   arrives (and kept after its bad check) fails at once. A copy of session 0
   whose session field reads 2 moves the channel to session 2, and the real
@@ -213,6 +247,19 @@ header decision and the frame check of a copy.
      - The range [100,110) stays open after A's failure and becomes real with
        B's check. After the release, 110 to 119 once with the gap flag on 110.
        The channel does not stall.
+   * - CE4, heartbeat undone by a diversion (pipeline model, ``HB_HOLD`` off)
+     - E = 100. B: [100,101) hdr, fcs good (direct on lane B). Both lines lose
+       [101,102). A: heartbeat with s = 102 while lane B still holds
+       [100,101), then lane B diverts [100,101) before its first message.
+     - The heartbeat is held with count 0. 100 from hold without a flag, then
+       the range [101,102) is real and, once released, the heartbeat's offer is
+       discarded. Before the fix the heartbeat moved E to 102 and the
+       diversion's E write moved it back to 100.
+   * - CE5, shadow of a failed first packet (pipeline model, reset feed)
+     - Channel without state. A: [100,101) hdr (first packet, direct). B:
+       [100,101) hdr, fcs good (shadow). A: fcs bad.
+     - 100 from A with the session flag, a cancel from 100, then 100 from B's
+       copy through hold with the session flag and without the gap flag.
 
 Ordering rules
 --------------
@@ -248,6 +295,16 @@ Pending winner and cancel
   the winner. The receiver discards exactly those messages. The winner's
   s + c is never used, because its count may be corrupted.
 * A frame check for a copy that was dropped is ignored.
+* The first packet after a reset has d = s and takes shadows like any winner.
+  Its bad check with a shadow leaves E where it is and starts a promotion: the
+  former shadows are held, every other packet is held, and the first offer of a
+  held packet whose check passed is delivered from its first message with the
+  session flag. When the last promoted shadow fails, the channel has no state.
+* A heartbeat beyond E with no pending winner moves E and is the pending winner
+  of the span it skipped. A copy of that span is held, not shadowed, and offered
+  again after the heartbeat's check. While the channel holds packets, or a line
+  lane has a packet of the channel or its diversion is not yet written, the
+  heartbeat is held instead, because that diversion would move E back under it.
 
 Ranges
 
