@@ -255,7 +255,7 @@ header decision and the frame check of a copy.
        the range [101,102) is real and, once released, the heartbeat's offer is
        discarded. Before the fix the heartbeat moved E to 102 and the
        diversion's E write moved it back to 100.
-   * - CE5, shadow of a failed first packet (pipeline model, reset feed)
+   * - Reset case, shadow of a failed first packet (pipeline model, feed 2)
      - Channel without state. A: [100,101) hdr (first packet, direct). B:
        [100,101) hdr, fcs good (shadow). A: fcs bad.
      - 100 from A with the session flag, a cancel from 100, then 100 from B's
