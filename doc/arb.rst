@@ -246,7 +246,11 @@ We decided the following cases that the interface specification leaves open.
   always leaves before its winner's ``arb_res``.
 * A copy that overlaps a pending first packet is its ``SHADOW`` like the copy of any
   other data winner. A bad check of the first packet with shadows starts a promotion (see
-  `Promotion`_) instead of returning the channel to no state.
+  `Promotion`_) instead of returning the channel to no state. The first packet's d is its
+  s, which no stage 0 compare sees before the record is stored. A header with s + c <= E
+  decided in the cycle of the first packet's decision or in the next one is therefore
+  kept as its shadow even when it lies wholly below s. Such a copy is freed and counted
+  ``DUPLICATE`` at the first packet's good check, as a dropped one would have been.
 * A heartbeat or end-of-session packet beyond E is held with count 0 when
   ``hold_chan_busy`` of its channel is set, a packet of the channel is in lanes 0 to 3
   (read in stage 1 as for a range release, see `Hold ports`_), a diversion of the
@@ -737,6 +741,11 @@ reported as a follow (``a_follow_order``), which is the ordering the epochs exis
 It also asserts that a range release is never granted while a diversion or follow of its
 channel is in flight (``a_release_divert``) or a packet of the channel is in lanes 0 to 3
 (``a_release_lane``).
+In the same way a heartbeat or end-of-session packet never moves E while the checker
+counts a packet of its channel in lanes 0 to 3 (``a_beat_line_lane``), and a grant with
+the session flag is ``DIRECT`` and answers an offer whose check passed
+(``a_session_grant_good``), which covers the start of a switched session and the end of
+a promotion.
 
 The ``DUPLICATE`` rule for shadows is covered by the random tests only. No unit test has a
 shadow whose own check fails after its winner's good check.

@@ -64,6 +64,7 @@ module hfh_arb_chk #(
     input logic arb_grant_valid,
     input logic [1:0] arb_grant_action,
     input logic [9:0] arb_grant_handle,
+    input logic [2:0] arb_grant_flags,
     input logic [5:0] msg_admit_valid,
     input logic [5:0] msg_admit_divert,
     input logic [5:0] msg_admit_follow,
@@ -98,6 +99,7 @@ module hfh_arb_chk #(
   logic cand_xfer;
   logic [1:0] cand_stage;
   logic [1:0] cand_release_q;
+  logic [1:0] cand_good_q;
   logic [11:0] cand_channel_q;
   logic [19:0] cand_handle_q;
   logic grant_packet;
@@ -119,6 +121,7 @@ module hfh_arb_chk #(
 
   always_ff @(posedge clk) begin
     cand_release_q <= {cand_release_q[0], hold_cand_release};
+    cand_good_q    <= {cand_good_q[0], hold_cand_good};
     cand_channel_q <= {cand_channel_q[5:0], hold_cand_channel};
     cand_handle_q  <= {cand_handle_q[9:0], hold_cand_handle};
   end
@@ -454,6 +457,13 @@ module hfh_arb_chk #(
       arb_grant_valid == cand_stage[1] &&
       (!arb_grant_valid || arb_grant_handle == cand_handle_q[19:10]));
 
+  // A grant with the session flag starts a session or ends a promotion, and both take only
+  // a packet whose check passed.
+  a_session_grant_good :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      !(arb_grant_valid && arb_grant_flags[1]) ||
+      (arb_grant_action == ACT_DIRECT && cand_good_q[1] && !cand_release_q[1]));
+
   // HEARTBEATS
   // A heartbeat moves E only with no packet of its channel in a line lane, whose diversion
   // would move E back under it.
@@ -600,6 +610,7 @@ bind hfh_arb hfh_arb_chk #(
     .arb_grant_valid       (arb_grant_valid),
     .arb_grant_action      (arb_grant_action),
     .arb_grant_handle      (arb_grant_handle),
+    .arb_grant_flags       (arb_grant_flags),
     .msg_admit_valid       (msg_admit_valid),
     .msg_admit_divert      (msg_admit_divert),
     .msg_admit_follow      (msg_admit_follow),

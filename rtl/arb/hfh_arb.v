@@ -436,7 +436,6 @@ module hfh_arb (
   wire [L-1:0] dec_heartbeat;
   wire [L-1:0] dec_eos;
   wire [L*SRC_W-1:0] dec_source;
-  wire [L*HFH_SEQ_W-1:0] dec_expect_before;
   wire [L*HFH_SEQ_W-1:0] dec_out_seq;
   wire [L*HFH_SKIP_W-1:0] dec_out_skip;
   wire [L*3-1:0] dec_out_flags;
@@ -499,6 +498,11 @@ module hfh_arb (
   wire [L-1:0] restore_ge_end;
   wire [L*HFH_SKIP_W-1:0] restore_offset;
   wire [L*HFH_SEQ_W-1:0] restore_expect;
+  wire [L-1:0] restore_stored;
+  wire [L-1:0] rec_shadowed;
+  wire [L-1:0] promote_open;
+  wire [L-1:0] promote_drop;
+  wire [L-1:0] promote_fail;
   wire [L*PAIRS-1:0] pair_ge_seq;
   wire [L*PAIRS-1:0] pair_ge_end;
   wire [L*PAIRS*HFH_SKIP_W-1:0] pair_offset;
@@ -531,6 +535,7 @@ module hfh_arb (
       .restore_ge_end(restore_ge_end),
       .restore_offset(restore_offset),
       .restore_expect(restore_expect),
+      .restore_stored(restore_stored),
       .pair_ge_seq   (pair_ge_seq),
       .pair_ge_end   (pair_ge_end),
       .pair_offset   (pair_offset)
@@ -695,6 +700,7 @@ module hfh_arb (
       .restore_ge_end  (restore_ge_end),
       .restore_offset  (restore_offset),
       .restore_expect  (restore_expect),
+      .restore_stored  (restore_stored),
       .pair_ge_seq     (h1_pair_ge_seq),
       .pair_ge_end     (h1_pair_ge_end),
       .pair_offset     (h1_pair_offset),
@@ -723,6 +729,9 @@ module hfh_arb (
       .new_drop        (new_drop),
       .new_open        (new_open),
       .kept_channel    (kept_channel),
+      .rec_shadowed    (rec_shadowed),
+      .promote_open    (promote_open),
+      .promote_drop    (promote_drop),
       .direct          (dec_direct),
       .first           (dec_first),
       .in_order        (dec_in_order),
@@ -747,7 +756,6 @@ module hfh_arb (
       .heartbeat       (dec_heartbeat),
       .end_of_session  (dec_eos),
       .source          (dec_source),
-      .expect_before   (dec_expect_before),
       .out_seq         (dec_out_seq),
       .out_skip        (dec_out_skip),
       .out_flags       (dec_out_flags),
@@ -819,7 +827,7 @@ module hfh_arb (
       .wr_tag            (h1_tag),
       .wr_time           (h1_time),
       .wr_cancel_first   (dec_cancel_first),
-      .wr_restore        (dec_expect_before),
+      .wr_restore        (dec_cancel_first),
       .wr_gap            (dec_save_gap),
       .wr_handle         (record_handle),
       .wr_cand           (h1_cand),
@@ -830,6 +838,9 @@ module hfh_arb (
       .divert_value      (divert_value),
       .divert_gap        (divert_gap),
       .divert_first      (divert_first),
+      .rec_shadowed      (rec_shadowed),
+      .promote_drop      (promote_drop),
+      .promote_fail      (promote_fail),
       .divert_record     (divert_record),
       .new_commit        (new_commit),
       .new_drop          (new_drop),
@@ -890,6 +901,7 @@ module hfh_arb (
       .f1_tag         (f1_tag),
       .rec_valid      (rec_valid),
       .rec_handle     (rec_handle),
+      .rec_first      (rec_first),
       .rec_set        ((dec_set_record & ~cand_slot) | cand_record_line),
       .fc_hit         (fc_hit),
       .dec_keep       (dec_keep),
@@ -908,6 +920,10 @@ module hfh_arb (
       .kept_channel   (kept_channel),
       .kept_open      (kept_open),
       .shadow_dup     (shadow_dup),
+      .rec_shadowed   (rec_shadowed),
+      .promote_open   (promote_open),
+      .promote_drop   (promote_drop),
+      .promote_fail   (promote_fail),
       .arb_dec_handle (arb_dec_handle),
       .fix_dec_handle (fix_dec_handle),
       .arb_res_valid  (arb_res_valid),

@@ -32,6 +32,7 @@ module hfh_arb_decide (
     restore_ge_end,
     restore_offset,
     restore_expect,
+    restore_stored,
     pair_ge_seq,
     pair_ge_end,
     pair_offset,
@@ -60,6 +61,9 @@ module hfh_arb_decide (
     new_drop,
     new_open,
     kept_channel,
+    rec_shadowed,
+    promote_open,
+    promote_drop,
     direct,
     first,
     in_order,
@@ -84,7 +88,6 @@ module hfh_arb_decide (
     heartbeat,
     end_of_session,
     source,
-    expect_before,
     out_seq,
     out_skip,
     out_flags,
@@ -115,6 +118,7 @@ module hfh_arb_decide (
   localparam [PH_W-1:0] PH_NORMAL = 2'd0;
   localparam [PH_W-1:0] PH_WAIT = 2'd1;  // a new session is held in the spare slot
   localparam [PH_W-1:0] PH_DRAIN = 2'd2;  // switched, E still counts the old session
+  localparam [PH_W-1:0] PH_PROMOTE = 2'd3;  // a held packet becomes the first packet
 
   input wire [L-1:0] hdr_live;  // valid and not quiesced
   input wire [L*HFH_KIND_W-1:0] hdr_kind;
@@ -150,6 +154,7 @@ module hfh_arb_decide (
   input wire [L-1:0] restore_ge_end;
   input wire [L*HFH_SKIP_W-1:0] restore_offset;
   input wire [L*HFH_SEQ_W-1:0] restore_expect;
+  input wire [L-1:0] restore_stored;  // the restore compare is of a stored record
   input wire [L*PAIRS-1:0] pair_ge_seq;  // [i*3+k] end of header k against header i
   input wire [L*PAIRS-1:0] pair_ge_end;
   input wire [L*PAIRS*HFH_SKIP_W-1:0] pair_offset;
@@ -178,6 +183,9 @@ module hfh_arb_decide (
   input wire [L-1:0] new_drop;  // the channel's last open new-session packet failed
   input wire [L-1:0] new_open;  // line l keeps an open new-session packet after this cycle
   input wire [L*HFH_CH_W-1:0] kept_channel;
+  input wire [L-1:0] rec_shadowed;  // the winner in record l keeps a shadow
+  input wire [L-1:0] promote_open;  // line l keeps a promoted shadow whose check is open
+  input wire [L-1:0] promote_drop;  // the channel's last tentative shadow failed
   output wire [L-1:0] direct;
   output wire [L-1:0] first;
   output wire [L-1:0] in_order;
@@ -202,7 +210,6 @@ module hfh_arb_decide (
   output wire [L-1:0] heartbeat;
   output wire [L-1:0] end_of_session;
   output wire [L*SRC_W-1:0] source;
-  output wire [L*HFH_SEQ_W-1:0] expect_before;
   output wire [L*HFH_SEQ_W-1:0] out_seq;
   output wire [L*HFH_SKIP_W-1:0] out_skip;
   output wire [L*3-1:0] out_flags;
@@ -226,7 +233,8 @@ module hfh_arb_decide (
   reg [L-1:0] base_new_open;
   reg [L-1:0] base_pending;
   reg [L-1:0] base_win_data;
-  reg [L-1:0] base_win_first;
+  reg [L-1:0] base_win_first;  // a first packet whose d has no compare yet
+  reg [L-1:0] base_promote_wait;
   reg [L*H_W-1:0] base_win_handle;
   reg [L*HFH_LINE_W-1:0] base_win_line;
   reg [L*SRC_W-1:0] base_source;
@@ -251,6 +259,7 @@ module hfh_arb_decide (
       base_pending[i] = 1'b0;
       base_win_data[i] = 1'b0;
       base_win_first[i] = 1'b0;
+      base_promote_wait[i] = 1'b0;
       base_win_handle[i*H_W+:H_W] = {H_W{1'b0}};
       base_win_line[i*HFH_LINE_W+:HFH_LINE_W] = {HFH_LINE_W{1'b0}};
       base_source[i*SRC_W+:SRC_W] = SRC_FWD;
@@ -264,13 +273,17 @@ module hfh_arb_decide (
           if (!fc_hit[l]) begin
             base_pending[i] = 1'b1;
             base_win_data[i] = rec_deliver[l] || rec_hold[l];
-            base_win_first[i] = rec_first[l];
+            base_win_first[i] = rec_first[l] && !restore_stored[i];
             base_win_handle[i*H_W+:H_W] = rec_handle[l*H_W+:H_W];
             base_win_line[i*HFH_LINE_W+:HFH_LINE_W] = l[HFH_LINE_W-1:0];
           end else if (fc_bad[l]) begin
             base_gap[i] = rec_gap[l];
-            if (rec_first[l]) begin
+            if (rec_first[l] && rec_shadowed[l]) begin
+              base_gap[i] = 1'b0;
+              base_phase[i*PH_W+:PH_W] = PH_PROMOTE;
+            end else if (rec_first[l]) begin
               base_valid[i] = 1'b0;
+              base_phase[i*PH_W+:PH_W] = PH_NORMAL;
             end else begin
               base_source[i*SRC_W+:SRC_W] = SRC_RESTORE;
             end
@@ -280,6 +293,11 @@ module hfh_arb_decide (
           fc_commit = fc_commit || new_commit[l];
           fc_drop = fc_drop || new_drop[l];
           base_new_open[i] = base_new_open[i] || new_open[l];
+          base_promote_wait[i] = base_promote_wait[i] || promote_open[l];
+          if (promote_drop[l] && st_phase[i*PH_W+:PH_W] == PH_PROMOTE) begin
+            base_valid[i] = 1'b0;
+            base_phase[i*PH_W+:PH_W] = PH_NORMAL;
+          end
         end
       end
 
@@ -418,6 +436,7 @@ module hfh_arb_decide (
           .cand_index      (cand_index),
           .cand_recovered  (cand_recovered),
           .cand_divert     (cand_divert),
+          .cand_wait       (base_promote_wait[0]),
           .fwd_ge_seq      (fwd_ge_seq[gi]),
           .fwd_ge_end      (fwd_ge_end[gi]),
           .fwd_offset      (fwd_offset[gi*HFH_SKIP_W+:HFH_SKIP_W]),
@@ -494,7 +513,6 @@ module hfh_arb_decide (
           .heartbeat       (heartbeat[gi]),
           .end_of_session  (end_of_session[gi]),
           .source          (source[gi*SRC_W+:SRC_W]),
-          .expect_before   (expect_before[gi*HFH_SEQ_W+:HFH_SEQ_W]),
           .out_seq         (out_seq[gi*HFH_SEQ_W+:HFH_SEQ_W]),
           .out_skip        (out_skip[gi*HFH_SKIP_W+:HFH_SKIP_W]),
           .out_flags       (out_flags[gi*3+:3]),

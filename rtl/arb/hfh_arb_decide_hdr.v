@@ -22,6 +22,7 @@ module hfh_arb_decide_hdr (
     cand_index,
     cand_recovered,
     cand_divert,
+    cand_wait,
     fwd_ge_seq,
     fwd_ge_end,
     fwd_offset,
@@ -98,7 +99,6 @@ module hfh_arb_decide_hdr (
     heartbeat,
     end_of_session,
     source,
-    expect_before,
     out_seq,
     out_skip,
     out_flags,
@@ -155,6 +155,7 @@ module hfh_arb_decide_hdr (
   input wire [HFH_CNT_W-1:0] cand_index;
   input wire cand_recovered;
   input wire cand_divert;  // a diversion or follow of the candidate's channel is in flight
+  input wire cand_wait;  // a promoted shadow of the channel has its check open
   input wire fwd_ge_seq;
   input wire fwd_ge_end;
   input wire [HFH_SKIP_W-1:0] fwd_offset;
@@ -184,7 +185,7 @@ module hfh_arb_decide_hdr (
   input wire in_new_open;
   input wire in_pending;
   input wire in_win_data;  // the pending winner is a data packet with a handle
-  input wire in_win_first;
+  input wire in_win_first;  // a first packet whose d has no compare yet
   input wire [H_W-1:0] in_win_handle;
   input wire [HFH_LINE_W-1:0] in_win_line;
   input wire [SRC_W-1:0] in_win_source;  // compare source of the winner's d
@@ -237,7 +238,6 @@ module hfh_arb_decide_hdr (
   output reg heartbeat;
   output reg end_of_session;
   output reg [SRC_W-1:0] source;
-  output reg [HFH_SEQ_W-1:0] expect_before;
   output reg [HFH_SEQ_W-1:0] out_seq;
   output reg [HFH_SKIP_W-1:0] out_skip;
   output reg [2:0] out_flags;
@@ -268,7 +268,8 @@ module hfh_arb_decide_hdr (
   reg ge_seq;
   reg ge_end;
   reg d_ge_end;  // the pending winner's d is at or after s + c
-  reg overlap;
+  reg overlap;  // with a data winner, kept as its shadow
+  reg beat_overlap;  // with the span of a heartbeat winner, held
   reg started;
   reg [HFH_SKIP_W-1:0] offset;
   reg [HFH_SEQ_W-1:0] e_before;
@@ -354,7 +355,10 @@ module hfh_arb_decide_hdr (
         d_ge_end = pair_ge_end[pair];
       end
     end
-    overlap = in_pending && in_win_data && !in_win_first && !d_ge_end;
+    // A first packet's d is its s, which no stage 0 compare sees until its record is stored,
+    // so a copy behind it is kept as its shadow until then.
+    overlap = in_pending && in_win_data && (in_win_first || !d_ge_end);
+    beat_overlap = in_pending && !in_win_data && !d_ge_end;
 
     if (in_cur != 2'd0 && !(in_prev_ok && in_prev == 2'd0)) begin
       free_slot = 2'd0;
@@ -401,14 +405,16 @@ module hfh_arb_decide_hdr (
         held = in_phase == PH_DRAIN && !started;
       end else if (promote) begin
         // The first offer with messages whose check passed is granted as a first packet.
-        started = cand_good && !cand_release && !cand_empty && !in_pending && !in_busy;
+        started = cand_good && !cand_release && !cand_empty && !in_pending && !in_busy &&
+            !cand_wait;
         held = !started;
       end else if (cand_release || cand_empty) begin
         advance = !in_pending && !line_busy && !ge_seq;
         held = (in_pending || line_busy) && !ge_seq;
       end else if (ge_end) begin
         shadow = overlap;
-        duplicate = !overlap;
+        held = beat_overlap;
+        duplicate = !overlap && !beat_overlap;
       end else if (ge_seq && can_direct) begin
         in_order = 1'b1;
       end else begin
@@ -431,9 +437,12 @@ module hfh_arb_decide_hdr (
         held_new  = hdr_keep_ok;
         hold_drop = !hdr_keep_ok;
       end else if (ge_end) begin
+        // A heartbeat winner has no handle, so a copy of its span is held behind E and
+        // offered again after the heartbeat's check.
         shadow = overlap && hdr_keep_ok;
-        duplicate = !overlap;
-        hold_drop = overlap && !hdr_keep_ok;
+        held = beat_overlap && hdr_keep_ok;
+        duplicate = !overlap && !beat_overlap;
+        hold_drop = (overlap || beat_overlap) && !hdr_keep_ok;
       end else if (ge_seq && can_direct && hdr_keep_ok) begin
         in_order = 1'b1;
       end else begin
@@ -505,8 +514,7 @@ module hfh_arb_decide_hdr (
 
     // OUTPUTS
     // A hold candidate's skip counts from message 0 of its packet, so its index is added.
-    source = in_source;
-    expect_before = e_before;
+    source  = in_source;
     out_seq = in_order ? e_before : hdr_seq;
     if (started) begin
       out_skip = cand_index;

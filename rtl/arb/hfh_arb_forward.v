@@ -28,6 +28,7 @@ module hfh_arb_forward (
     restore_ge_end,
     restore_offset,
     restore_expect,
+    restore_stored,
     pair_ge_seq,
     pair_ge_end,
     pair_offset
@@ -69,6 +70,7 @@ module hfh_arb_forward (
   output reg [L-1:0] restore_ge_end;
   output reg [L*HFH_SKIP_W-1:0] restore_offset;
   output reg [L*HFH_SEQ_W-1:0] restore_expect;
+  output reg [L-1:0] restore_stored;  // no record of the channel was written last cycle
   output reg [L*PAIRS-1:0] pair_ge_seq;  // stage 0, [i*3+k] end of header k against header i
   output reg [L*PAIRS-1:0] pair_ge_end;
   output reg [L*PAIRS*HFH_SKIP_W-1:0] pair_offset;
@@ -251,9 +253,11 @@ module hfh_arb_forward (
       sel_expect[i*SRC_W+:SRC_W] = sel;
 
       sel = 3'd1;
+      restore_stored[i] = 1'b1;
       for (k = 0; k < L; k = k + 1) begin
         if (set_record_q[k] && match_q[i*L+k]) begin
           sel = source_q[k*SRC_W+:SRC_W];
+          restore_stored[i] = 1'b0;
         end
       end
       sel_restore[i*SRC_W+:SRC_W] = sel;

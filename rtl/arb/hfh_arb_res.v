@@ -25,6 +25,7 @@ module hfh_arb_res (
     rec_valid,
     rec_handle,
     rec_set,
+    rec_first,
     fc_hit,
     dec_keep,
     dec_new,
@@ -42,6 +43,10 @@ module hfh_arb_res (
     kept_channel,
     kept_open,
     shadow_dup,
+    rec_shadowed,
+    promote_open,
+    promote_drop,
+    promote_fail,
     arb_dec_handle,
     fix_dec_handle,
     arb_res_valid,
@@ -85,6 +90,7 @@ module hfh_arb_res (
   input wire [L-1:0] rec_valid;
   input wire [L*H_W-1:0] rec_handle;
   input wire [L-1:0] rec_set;  // a new pending winner takes the record of line l
+  input wire [L-1:0] rec_first;  // the record of line l is a first packet after a reset
   input wire [L-1:0] fc_hit;  // the check of line l resolves its record
   input wire [L-1:0] dec_keep;  // decision of slot i is not a discard
   input wire [L-1:0] dec_new;  // held packet of a new session
@@ -104,6 +110,12 @@ module hfh_arb_res (
   output wire [L*HFH_CH_W-1:0] kept_channel;
   output wire [L-1:0] kept_open;  // line l keeps a packet whose check is open
   output reg [HFH_EV_CNT_W-1:0] shadow_dup;  // shadows freed by their winner's good check
+
+  // PROMOTIONS
+  output reg [L-1:0] rec_shadowed;  // the winner in record l keeps a shadow past this cycle
+  output reg [L-1:0] promote_open;  // line l keeps a promoted shadow whose check is open
+  output reg [L-1:0] promote_drop;  // the last tentative shadow of the channel failed
+  output reg [L-1:0] promote_fail;  // a promoted shadow of line l failed
 
   // TO THE HOLD UNIT
   output reg [L*H_W-1:0] arb_dec_handle;
@@ -128,6 +140,8 @@ module hfh_arb_res (
   reg [L*H_W-1:0] winner_q;
   reg [L*3-1:0] shadows_q;  // shadows of the winner in record l with a good check, saturating
   reg [L-1:0] freed_q;  // the kept packet is a shadow whose winner passed
+  reg [L-1:0] promoted_q;  // a shadow of a first packet that failed
+  reg [L-1:0] tentative_q;  // promoted while no shadow of that winner had passed
 
   // HANDLES
   // Hold takes a handle in the cycle it sees the decision, and clears its valid bit one
@@ -275,6 +289,96 @@ module hfh_arb_res (
       shadows_d[r*3+:3] = (sum > 4'd7) ? 3'd7 : sum[2:0];
     end
     shadow_dup = (dup_sum > 5'd7) ? {HFH_EV_CNT_W{1'b1}} : dup_sum[HFH_EV_CNT_W-1:0];
+  end
+
+  // PROMOTIONS
+  // A first packet that fails with a shadow hands the channel to a promotion. Its open
+  // shadows are marked promoted, and tentative while none of its shadows has passed, so
+  // the failure of the last tentative one ends the promotion.
+  reg [L-1:0] promote_set;
+  reg [L-1:0] tentative_set;
+  reg [L-1:0] tentative_clear;
+
+  always @* begin : b_promote
+    integer r;
+    integer m;
+    integer k;
+    reg shadow_of;
+    reg good_seen;
+    reg others;
+
+    promote_set   = {L{1'b0}};
+    tentative_set = {L{1'b0}};
+    for (r = 0; r < L; r = r + 1) begin
+      rec_shadowed[r] = shadows_q[r*3+:3] != 3'd0;
+      good_seen = shadows_q[r*3+:3] != 3'd0;
+      for (m = 0; m < L; m = m + 1) begin
+        shadow_of = open_q[m] && shadow_q[m] && !freed_q[m] && rec_valid[r] &&
+            winner_line_q[m*HFH_LINE_W+:HFH_LINE_W] == r[HFH_LINE_W-1:0] &&
+            winner_q[m*H_W+:H_W] == rec_handle[r*H_W+:H_W];
+        if (shadow_of && !(hit[m] && f1_bad[m])) begin
+          rec_shadowed[r] = 1'b1;
+        end
+        if (shadow_of && hit[m] && !f1_bad[m]) begin
+          good_seen = 1'b1;
+        end
+      end
+      for (m = 0; m < L; m = m + 1) begin
+        shadow_of = open_q[m] && shadow_q[m] && !freed_q[m] && rec_valid[r] &&
+            winner_line_q[m*HFH_LINE_W+:HFH_LINE_W] == r[HFH_LINE_W-1:0] &&
+            winner_q[m*H_W+:H_W] == rec_handle[r*H_W+:H_W];
+        if (shadow_of && !hit[m] && fc_hit[r] && f1_bad[r] && rec_first[r]) begin
+          promote_set[m]   = 1'b1;
+          tentative_set[m] = !good_seen;
+        end
+      end
+    end
+
+    for (m = 0; m < L; m = m + 1) begin
+      promote_open[m] = open_q[m] && promoted_q[m] && !hit[m];
+      promote_fail[m] = hit[m] && f1_bad[m] && promoted_q[m];
+    end
+    for (m = 0; m < L; m = m + 1) begin
+      others = 1'b0;
+      tentative_clear[m] = 1'b0;
+      for (k = 0; k < L; k = k + 1) begin
+        if (channel_q[k*HFH_CH_W+:HFH_CH_W] == channel_q[m*HFH_CH_W+:HFH_CH_W]) begin
+          if (k != m && open_q[k] && tentative_q[k] && !hit[k]) begin
+            others = 1'b1;
+          end
+          if (hit[k] && !f1_bad[k] && promoted_q[k]) begin
+            others = 1'b1;
+            tentative_clear[m] = 1'b1;
+          end
+        end
+      end
+      promote_drop[m] = hit[m] && f1_bad[m] && tentative_q[m] && !others;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin : b_promote_regs
+    integer l;
+
+    if (!rst_n) begin
+      promoted_q  <= {L{1'b0}};
+      tentative_q <= {L{1'b0}};
+    end else if (clear) begin
+      promoted_q  <= {L{1'b0}};
+      tentative_q <= {L{1'b0}};
+    end else begin
+      for (l = 0; l < L; l = l + 1) begin
+        if (hit[l] || line_keep[l] || tentative_clear[l]) begin
+          tentative_q[l] <= 1'b0;
+        end
+        if (hit[l] || line_keep[l]) begin
+          promoted_q[l] <= 1'b0;
+        end
+        if (promote_set[l]) begin
+          promoted_q[l]  <= 1'b1;
+          tentative_q[l] <= tentative_set[l];
+        end
+      end
+    end
   end
 
   // RECORDS

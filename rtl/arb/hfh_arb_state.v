@@ -66,6 +66,9 @@ module hfh_arb_state (
     divert_value,
     divert_gap,
     divert_first,
+    rec_shadowed,
+    promote_drop,
+    promote_fail,
     divert_record,
     new_commit,
     new_drop,
@@ -177,6 +180,9 @@ module hfh_arb_state (
   input wire [HFH_SEQ_W-1:0] divert_value;
   input wire divert_gap;
   input wire divert_first;  // the diversion starts a promotion
+  input wire [HFH_LINES-1:0] rec_shadowed;  // the winner in record l keeps a shadow
+  input wire [HFH_LINES-1:0] promote_drop;  // the last tentative shadow of line l's channel failed
+  input wire [HFH_LINES-1:0] promote_fail;  // a promoted shadow of line l failed
   input wire [HFH_LINES-1:0] divert_record;  // record whose end moves with E
   input wire [HFH_LINES-1:0] new_commit;  // good check of line l's new-session packet
   input wire [HFH_LINES-1:0] new_drop;  // the channel's last open new-session packet failed
@@ -438,8 +444,14 @@ module hfh_arb_state (
       for (l = 0; l < HFH_LINES; l = l + 1) begin
         if (fc_we[l*CHANNELS+c]) begin
           gap_d[c] = rec_gap[l];
-          if (rec_first[l]) begin
+          // A first packet with a shadow leaves E where it is, so every shadow is offered
+          // at or behind E.
+          if (rec_first[l] && rec_shadowed[l]) begin
+            gap_d[c] = 1'b0;
+            phase_d[c*PH_W+:PH_W] = PH_PROMOTE;
+          end else if (rec_first[l]) begin
             valid_d[c] = 1'b0;
+            phase_d[c*PH_W+:PH_W] = PH_NORMAL;
           end else begin
             expect_d[c*HFH_SEQ_W+:HFH_SEQ_W] = rec_restore[l*HFH_SEQ_W+:HFH_SEQ_W];
           end
@@ -451,6 +463,10 @@ module hfh_arb_state (
       phase_now = phase_w[c*PH_W+:PH_W];
       for (l = 0; l < HFH_LINES; l = l + 1) begin
         if (new_we[l*CHANNELS+c] && new_drop[l] && phase_now == PH_WAIT) begin
+          phase_d[c*PH_W+:PH_W] = PH_NORMAL;
+        end
+        if (new_we[l*CHANNELS+c] && promote_drop[l] && phase_now == PH_PROMOTE) begin
+          valid_d[c] = 1'b0;
           phase_d[c*PH_W+:PH_W] = PH_NORMAL;
         end
       end
@@ -611,7 +627,7 @@ module hfh_arb_state (
   // E READ AND WAKE-UPS
   // The writers of a cycle are registered with their channels and decoded in the next
   // cycle, so the wake-up is not behind the stage 1 next-state logic.
-  localparam WAKERS = 2 * HFH_LINES + HFH_LANES + 1;
+  localparam WAKERS = 3 * HFH_LINES + HFH_LANES + 1;
 
   reg [WAKERS-1:0] waker_q;
   reg [WAKERS*HFH_CH_W-1:0] waker_channel_q;
@@ -632,6 +648,7 @@ module hfh_arb_state (
         waker_q[HFH_LINES+l] <= fc_hit[l];
       end
       waker_q[2*HFH_LINES+:HFH_LANES] <= msg_done_valid;
+      waker_q[2*HFH_LINES+HFH_LANES+:HFH_LINES] <= promote_fail;
       waker_q[WAKERS-1] <= divert_apply;
       exp_value <= expect_w[exp_channel*HFH_SEQ_W+:HFH_SEQ_W];
     end
@@ -641,7 +658,7 @@ module hfh_arb_state (
     if (!rst_n) begin
       waker_channel_q <= {(WAKERS * HFH_CH_W) {1'b0}};
     end else begin
-      waker_channel_q <= {divert_channel, msg_done_channel, rec_channel, wr_channel};
+      waker_channel_q <= {divert_channel, kept_channel, msg_done_channel, rec_channel, wr_channel};
     end
   end
 
