@@ -123,7 +123,19 @@ Stimulus files
 A scenario can also build a packet message by message (``shape``, groups of message
 count and body length in order), send a packet on one line joined to the packet before
 it so that the two overlap (``overlap``), and put every channel of the case on a line
-(``channels: all``).
+(``channels: all``). A line can add Ethernet padding after a packet's UDP payload (``pad``,
+packet index to frame length), which moves its frame check later without changing its
+header, and the recovery server can leave packets out of its stock (``missing``, channel
+to packet indexes), so that a range is never answered.
+
+A race whose timing the specification leaves open is swept rather than tuned. With
+``sweep`` (``copies``, ``channel_step``, ``offset_step``, ``reset_step``, ``skew_step``) the generator
+copies every channel of the case. Copy r adds r times ``channel_step`` to the channel
+numbers, r times ``offset_step`` to the feed offsets and r times ``reset_step`` to the
+offset of every reset, and adds r times the given cycles to a line's piecewise skew entry
+of a channel (line, channel, first packet of the entry).
+The line options, stalls, resets and the server follow the copies, and the cover
+minimums are those of all copies together.
 
 ``case.json``
    Everything the checker needs that is not in the capture: profiles, channel tables,
@@ -328,9 +340,11 @@ Capture files
    Written by two read-only modules that ``dv/top/bfm`` binds to ``hfh_arb`` and
    ``hfh_hold_store`` by their documented port names. The arbiter log has one line per
    event: ``<cycle> D <lane> <channel> <action> <seq_hex> <skip> <handle>`` for every lane
-   0 to 3 decision other than ``DISCARD``, ``<cycle> A <lane> <channel> <divert> <index>``
-   for every admission report, ``<cycle> C <channel> <release> <start> <seq_hex>`` for
-   every candidate transfer and ``<cycle> G <action> <flags>`` for every grant. The store
+   0 to 4 decision other than ``DISCARD`` (lane 4 from ``fix_dec_*``), ``<cycle> A <lane>
+   <channel> <divert> <index>`` for every admission report, ``<cycle> C <channel>
+   <release> <start> <seq_hex>`` for every candidate transfer, ``<cycle> G <action>
+   <flags>`` for every grant and ``<cycle> H <mask_hex>`` whenever ``hold_hdl_valid``
+   changes. The store
    log has ``<cycle> S <handle> <ok>`` for every ``st_done``. The checker uses them only for
    cover points, because the order of a report and a decision, or the store result of a
    direct packet, shows at no port of ``hfh_top``. Like the gap unit probe, they are the
@@ -381,9 +395,13 @@ from the output and the model, these come from the probes and the final register
        to 3 and earlier than that, where the packet's lane later diverted it.
    * - ``release_near_diversion``
      - Such releases taken from 8 cycles before the diversion report to two cycles after.
-   * - ``admit_pending_max``
-     - The largest number of direct decisions of one of lanes 0 to 3 whose admission
-       report had not yet come, at any cycle.
+   * - ``admit_pending_max``, ``admit_pending_max_fix``
+     - The largest number of direct decisions of one of lanes 0 to 3, or of the fix lane,
+       whose admission report had not yet come, at any cycle.
+   * - ``handle_low_line``, ``handle_low_fix``
+     - Falls of a ready handle of a line source or of the fix source after it was high.
+       Hold lowers it while the source owes four reports and holds a fifth direct packet,
+       or when no handle is free.
    * - ``session_third_after_start``
      - A header of a session not seen before a start grant, arriving after the grant while
        a packet of the started session, decided before the grant, still has its check
@@ -393,6 +411,13 @@ from the output and the model, these come from the probes and the final register
    * - ``req_old_session_after_switch``
      - Requests whose range lies in a session that a later session had already replaced
        at the line when the request left.
+   * - ``heartbeat_in_lane``
+     - Heartbeats or ends of session beyond E decided while an earlier direct packet of
+       their channel, its check applied, was still in its line's lane (its last message
+       there came more than 4 cycles later, or its diversion report came later).
+   * - ``heartbeat_in_lane_held``, ``heartbeat_in_lane_divert``
+     - Such heartbeats decided ``HOLD``, and such heartbeats after which that lane reported
+       a diversion of a packet of the channel.
    * - ``shadows_open_at_winner_check``
      - With ``duplicate_shadows``, copies decided while their winner's check was open whose
        own check was still open at the winner's good check.

@@ -180,7 +180,8 @@ We also made these readings of the specification, and a design that differs fail
   only if its sequence is ahead of E.
 * ``OVERSIZE`` by IPv4 total length is decided after the IPv4 header checks and before
   the UDP checks.
-* A heartbeat ahead of E that is dropped as ``HOLD_DROP`` leaves E where it was.
+* A heartbeat ahead of E that is dropped as ``HOLD_DROP`` leaves E where it was. It is
+  dropped while a packet of its channel is in any line's lane, its own line's included.
 * ``FCS_BAD`` counts every frame with a bad verdict, whatever else it counts, and
   ``ACCEPTED`` counts packets that reach arbitration (not parity, not oversize).
 * The sink's last delivered sequence after a cancel record is d - 1, except when the
@@ -249,10 +250,25 @@ channel and per reset epoch:
   header and the events around it, and an optional header or a channel reset in progress
   suspends them until the next reset. A new session may not start above a good packet of
   its own that was decided before the starting packet's check.
-* A heartbeat or end of session beyond E decided while the channel holds packets is held
-  and bounds a range, so it excuses no early release. The checker takes the channel as
-  holding when a packet decided before the heartbeat leaves on the hold lane more than
-  16 cycles after it. A hole that a heartbeat moved E over is not a released range.
+* A heartbeat or end of session beyond E is held and bounds a range, so it excuses no
+  early release, when it is decided while the channel holds packets, has a pending winner
+  or has a packet in the lane of line A, B, R or recovery. The checker takes this to be
+  so when a packet decided more than 16 cycles before the heartbeat leaves on the hold
+  lane more than 16 cycles after it, ends its check more than 16 cycles after it, or
+  leaves its line's lane more than 16 cycles after it. A hole that a heartbeat moved E
+  over is not a released range.
+* A copy decided while a heartbeat that moved E had its check open is the heartbeat's
+  shadow. When the heartbeat fails, the copy fills the span again, so its messages must
+  be delivered and a release of them fails as for any good copy.
+* When the first packet after a reset fails its check after delivering, its good copies
+  decided while its check was open (more than 16 cycles from its header and its check),
+  inside its end and overlapping it, are promoted. The channel must start again at the
+  lowest of them, with the session flag and without the gap flag, and a run that ends
+  without it fails.
+* A request fails when a good copy on line A, B or R of its first message arrived before
+  its range could be declared, because that copy must have been held. Copies that a
+  nearly full store or a withheld handle may have dropped, sequences of 1 or 2 bytes, and
+  copies within a channel reset are left out.
 * With a 1- or 2-byte sequence a channel that holds for long can fall half the sequence
   space behind, and the serial compare of the specification then takes a later good copy
   for an old one. A lost copy that lay at least half the sequence space less 32 beyond
@@ -444,7 +460,7 @@ Tests
      - Random shadows, bad checks, losses, requests with lost answers, heartbeats and session changes on four channels with backpressure. ``HOLD_FREE`` reads 0x2000 again once traffic ends.
      - R2
    * - ``chan_reset_inflight``
-     - A channel reset written while a reply is being delivered and the FEC rebuild of the same range is in progress. The reply finishes, the rebuilt packet is dropped, the held packets are discarded, and the channel starts again with the session flag.
+     - A channel reset written while a reply is being delivered and the FEC rebuild of the same range is in progress. The reply finishes, the rebuilt packet is dropped, the held packets are discarded, and the channel starts again with the session flag. Seven copies write the reset 20 cycles apart across the reply, and the cover points require the reply in flight at every reset.
      - R4 (hold part)
    * - ``hold_soak_stall``
      - A second random mix on three lines with corrupted fields, skews of both signs, a server that loses and doubles answers, two session changes in a row, and 2,000-cycle sink stalls.
@@ -465,10 +481,10 @@ Tests
      - A loss burst on eight channels. Requests are spaced by ``REQ_RATE`` and answered, in the second case with ``m_req_tready`` high one cycle in ten.
      - 
    * - ``dp_reset_request``
-     - A datapath reset written while a request frame is partly sent on ``m_req`` ready three cycles in a hundred. The reset waits for the frame to end.
+     - Datapath resets written while request frames are partly sent on ``m_req`` ready three cycles in a hundred. The reset waits for the frame to end. Five resets on three channels 130 cycles apart sweep 300 to 1,100 cycles after each loss.
      - 
    * - ``hw_reset_request``
-     - A hardware reset while a request frame is partly sent on ``m_req`` ready three cycles in a hundred. The frame is cut with the block and left out of the checks, and the next loss is requested in a whole frame.
+     - Hardware resets while request frames are partly sent on ``m_req`` ready three cycles in a hundred. A cut frame is left out of the checks, and the next loss is requested in a whole frame. Five resets on three channels sweep as in ``dp_reset_request``.
      - 
    * - ``stale_irq``
      - A channel stops, its ``CHAN_STALE_LO`` bit and ``IRQ_STATUS.STALE`` rise and ``irq`` follows. The other channel stays clear.
@@ -480,7 +496,21 @@ Tests
      - The same losses on four channels at once, so requests are declared close together, with ``m_req`` always ready and ``REQ_RATE`` 8. Every request leaves within 32 cycles of the gap unit's decision (``make request-latency``).
      - 
    * - ``counters_hold``
-     - Every counter read back after requests, lost and doubled answers, releases, duplicates and cancel records.
+     - Every counter read back after requests, lost and doubled answers, releases, duplicates and cancel records. The server has no copy of one lost packet, so its range is released after ``RETRY_LIMIT`` requests whichever requests are lost.
+   * - ``release_divert_race``
+     - A range release asked while the late packet before it is in its lane, diverted after its check passed. Nine fills put the diversion 1 to 31 cycles after the check, in two copies, and a release must be taken within a few cycles of a diversion report.
+   * - ``admit_queue_full``
+     - Lanes that report late behind runs of one-byte messages. The case asks for a line owing five admission reports and fails, because lanes 0 to 3 divert once 12 input beats wait, so a line owes at most two (the reasoning is in the case file).
+   * - ``fix_admit_queue``
+     - Every data packet of a block lost on all lines and rebuilt while the output is stalled, so the fix lane, which waits for room, owes its reports. The case asks for five owed reports on the fix lane and a withheld fix handle, under which a rebuilt packet waits and nothing is dropped. It fails: the rebuilt source presented each header only after the fix lane had reported the one before, so the fix lane owed at most one report.
+   * - ``first_shadow_chan_reset``, ``first_shadow_dp_reset``
+     - The first packet after the power-on, a channel or a datapath reset wins on A and fails after its messages went out. B's copy, decided while the check was open, is promoted and delivered from hold with the session flag and without the gap flag.
+   * - ``heartbeat_shadow``
+     - A heartbeat that moved E over a packet lost on A fails its check, which Ethernet padding puts 400 cycles after its header. B's copy of the skipped packet arrives in between and is delivered from hold without the gap flag.
+   * - ``first_packet_divert``
+     - The first packet after the power-on and a channel reset meets a full lane buffer under a stalled output and is diverted at its first message. Hold delivers it with the session flag.
+   * - ``heartbeat_lane_divert``
+     - A line heartbeat beyond E arrives while a packet of the channel is in lane A under a stalled output. It is held, the next packet goes direct and is diverted, and E moves in order with no gap flag and no request. Six copies place the heartbeat 40 to 340 cycles after the packet.
      - 
 
 Cover points
@@ -523,6 +553,18 @@ The checker counts these in every run. A case lists the minimums it needs in ``c
      - Released ranges seen in the output, those released early and excused by a fifth range, a full store or a session switch, those below a heartbeat, and good copies that found the store full.
    * - ``session_switch_in_output``
      - Session changes seen by the sink.
+   * - ``first_shadow_promoted``, ``first_shadow_from_hold``, ``first_packet_from_hold``
+     - Restarts after a failed first packet at one of its shadows (and those on the hold
+       lane), and first packets after a reset delivered only on the hold lane, which their
+       lane diverted at their first message.
+   * - ``heartbeat_shadow_promoted``, ``heartbeat_behind_lane``
+     - Copies decided while a heartbeat beyond them had its check open, delivered from hold
+       after it failed, and heartbeats taken as held because a packet of the channel was
+       still in a line's lane.
+   * - ``chan_reset_reply_open``, ``chan_reset_after_parity``
+     - Channel resets written after the header of a delivered recovery-line packet of the
+       channel and before its last beat or message, and within 300 cycles after a radio
+       parity frame of the channel ended.
    * - ``req_requests``, ``req_retries``, ``req_request_ranges``, ``req_frame_across_dp_reset``, ``req_frames_cut_by_hw_reset``
      - Request frames, repeats of a range, distinct ranges, a frame in progress when a datapath reset was written, and frames cut by a hardware reset.
    * - ``stale_reads``

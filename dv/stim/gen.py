@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import copy
 import json
 import os
 import random
@@ -332,6 +333,11 @@ class Generator:
                 fec_head = flip_field(self.rng, fec_head, 0, 14)
             payload = fec_head + payload
         frame = self.encapsulate(line, ch, payload, options, i)
+        pad = options.get("pad", {}).get(i)
+        if pad:
+            # Ethernet padding after the UDP payload puts the frame check this far out.
+            frame = frame + bytes(max(0, pad - len(frame)))
+            meta["padded"] = len(frame)
         if pick(self.rng, options.get("truncate", []), i) and packet["count"]:
             last_body = len(packet["bodies"][-1])
             cut = self.rng.randint(1, max(1, last_body))
@@ -730,8 +736,9 @@ class Generator:
         for ch in server["channels"]:
             profile = self.profile_of(ch)
             slot = self.profile_slots[self.channels[ch]["profile"]]
+            missing = set(server.get("missing", {}).get(ch, []))
             for packet in self.feeds[ch]:
-                if packet["kind"] != "data":
+                if packet["kind"] != "data" or packet["index"] in missing:
                     continue
                 frame = self.encapsulate(rec, ch, packet["payload"], {}, packet["index"])
                 session = packet["session"][:profile.session_width].ljust(10, b"\0")
@@ -742,6 +749,89 @@ class Generator:
                     server_address(slot), SERVER_PORT + slot, session.hex(), packet["seq"],
                     packet["count"], profile.seq_modulus - 1, frame.hex()))
         return lines
+
+
+# SWEEPS
+def shift_skew(skew, steps, amount):
+    """Adds amount times each step to the piecewise skew entry that starts at its index."""
+    if not isinstance(skew, list):
+        skew = [[0, skew or 0]]
+    skew = [list(entry) for entry in skew]
+    for index, step in steps.items():
+        entries = [entry for entry in skew if entry[0] == index]
+        if not entries:
+            raise ValueError("sweep: no skew entry starts at packet %d" % index)
+        entries[0][1] += amount * step
+    return skew
+
+
+def expand_sweep(case):
+    """Copies of every channel of a case, so that a timing can be swept across copies.
+
+    Copy r adds r channel_step to the channel numbers and r offset_step to the feed
+    offsets, r reset_step to the offset of every reset, and r times the cycles of
+    skew_step (line, template channel, first packet of a piecewise skew entry) to that
+    skew. Stalls, resets and the server follow the copies.
+    """
+    sweep = case.get("sweep")
+    if not sweep:
+        return case
+    case = copy.deepcopy(case)
+    copies = sweep["copies"]
+    step = sweep["channel_step"]
+    offset = sweep.get("offset_step", 0)
+
+    def mapped(ch, r):
+        moved = ch + r * step
+        if not 0 <= moved < 64:
+            raise ValueError("sweep: channel %d of copy %d is out of range" % (moved, r))
+        return moved
+
+    templates = list(case["channels"])
+    for r in range(1, copies):
+        for template in templates:
+            channel = copy.deepcopy(template)
+            channel["ch"] = mapped(template["ch"], r)
+            feed = channel.setdefault("feed", {})
+            feed["offset"] = feed.get("offset", 0) + r * offset
+            case["channels"].append(channel)
+    for name, options in case.get("lines", {}).items():
+        if options.get("channels") == "all":
+            continue
+        options["channels"] = [mapped(ch, r) for r in range(copies)
+                               for ch in options.get("channels", [])]
+        per_channel = options.setdefault("per_channel", {})
+        for ch in list(per_channel):
+            for r in range(1, copies):
+                per_channel[mapped(ch, r)] = copy.deepcopy(per_channel[ch])
+        for ch, steps in sweep.get("skew_step", {}).get(name, {}).items():
+            for r in range(1, copies):
+                entry = per_channel.setdefault(mapped(ch, r), {})
+                entry["skew"] = shift_skew(entry.get("skew", options.get("skew", 0)), steps, r)
+
+    def moved_point(point, r):
+        point = copy.deepcopy(point)
+        if "during" in point and "ch" in point["during"]:
+            point["during"]["ch"] = mapped(point["during"]["ch"], r)
+        if "until" in point:
+            point["until"] = moved_point(point["until"], r)
+        if "ch" in point:
+            point["ch"] = mapped(point["ch"], r)
+        return point
+
+    def moved_reset(entry, r):
+        entry = moved_point(entry, r)
+        entry["offset"] = entry.get("offset", 0) + r * sweep.get("reset_step", 0)
+        return entry
+
+    case["stalls"] = [moved_point(entry, r) for r in range(copies)
+                      for entry in case.get("stalls", [])]
+    case["resets"] = [moved_reset(entry, r) for r in range(copies)
+                      for entry in case.get("resets", [])]
+    if case.get("server"):
+        case["server"]["channels"] = [mapped(ch, r) for r in range(copies)
+                                      for ch in case["server"]["channels"]]
+    return case
 
 
 def write_outputs(generator, out):
@@ -781,7 +871,7 @@ def main():
     with open(args.case) as handle:
         case = yaml.safe_load(handle)
     case.setdefault("name", os.path.splitext(os.path.basename(args.case))[0])
-    write_outputs(Generator(case), args.out)
+    write_outputs(Generator(expand_sweep(case)), args.out)
 
 
 if __name__ == "__main__":

@@ -592,6 +592,17 @@ def check_hold(directory, case, beats_in, items, resets, enables, table_writes, 
         problems.extend(more)
         report.extend(more_report)
         checker.cover.update({"req_" + k: v for k, v in request_cover.items()})
+        # A span whose packet was received, kept and never missing is never requested.
+        for request in request_list:
+            if getattr(request, "channel", None) is None:
+                continue
+            since = max([end for end in epochs if end <= request.first_cycle]
+                        + [r["end"] for r in resets if r["kind"] == "chan"
+                           and r["ch"] == request.channel and r["end"] <= request.first_cycle]
+                        + [0])
+            reason = checker.needless_request(request, since)
+            if reason:
+                problems.append(reason)
 
     limit = checks.get("request_latency_max")
     if limit is not None or "gap" in features:
@@ -625,7 +636,8 @@ def check_hold(directory, case, beats_in, items, resets, enables, table_writes, 
     def hit(name, amount=1):
         cover[name] = cover.get(name, 0) + amount
 
-    problems.extend(probe.run(directory, packets, apb_log, hit, report, hold.DECIDE_MARGIN))
+    problems.extend(probe.run(directory, packets, apb_log, hit, report, hold.DECIDE_MARGIN,
+                              items))
     add_reset_cover(cover, resets)
     write_cover(directory, case, cover, problems)
 

@@ -361,15 +361,24 @@ class HoldCheck:
         return False
 
     def holding(self, ch, session, cycle):
-        """The channel had a packet in hold at this cycle: a packet decided before it went
-        out on the hold lane clearly after it."""
+        """A heartbeat decided at this cycle was held: a packet decided clearly before it
+        went out on the hold lane clearly after it, or was still the pending winner or in
+        the lane of line A, B, R or recovery (its check or its last message there came
+        clearly after it)."""
         for (key, tid), delivery in self.deliveries.items():
             pkt = delivery.pkt
-            if tid != 5 or not delivery.items or pkt.channel != ch or \
-                    self.session_of(pkt) != session:
+            if not delivery.items or pkt.channel != ch or tid == 4:
                 continue
-            if pkt.beat_cycles[pkt.decision_beat] < cycle - DECIDE_MARGIN and \
+            if pkt.beat_cycles[pkt.decision_beat] >= cycle - DECIDE_MARGIN:
+                continue
+            if tid == 5 and self.session_of(pkt) == session and \
                     delivery.items[0].first_cycle > cycle + DECIDE_MARGIN:
+                return True
+            if (tid < 4 or delivery.items[0].first_cycle < cycle) and \
+                    pkt.beat_cycles[-1] > cycle + DECIDE_MARGIN:
+                return True
+            if tid < 4 and delivery.items[-1].last_cycle > cycle + DECIDE_MARGIN:
+                self.hit("heartbeat_behind_lane")
                 return True
         return False
 
@@ -443,6 +452,41 @@ class HoldCheck:
         return ("ch %d: message %d was released with the gap flag by cycle %d, before its "
                 "range, opened at %d, could be declared at %d" % (
                     ch, seq, released_by, opened, earliest))
+
+    def needless_request(self, request, since):
+        """A request names a span whose first message had a good line copy that arrived
+        before the range could be declared, so that copy must have been held and no range
+        was there to request. Copies that a full store or a withheld handle may have
+        dropped, short sequences that may alias, and the recovery line are left out."""
+        ch = request.channel
+        skew = self.settings.get("SKEW_WINDOW", 0)
+        for pkt in self.decided(ch):
+            if pkt.kind != "data" or pkt.bad_check or pkt.cut or pkt.malformed \
+                    or pkt.line >= spec.LINE_REC or pkt.profile.modulus < 2**16:
+                continue
+            modulus = pkt.profile.modulus
+            if (request.first - pkt.seq) % modulus >= pkt.count:
+                continue
+            if pkt.session[:pkt.profile.session_width].ljust(10, b"\0") != request.session:
+                continue
+            decided = pkt.beat_cycles[pkt.decision_beat]
+            if decided < since or pkt.beat_cycles[-1] > request.first_cycle - DECIDE_MARGIN:
+                continue
+            if any(r["kind"] == "chan" and r["ch"] == ch
+                   and r["start"] - 4000 <= decided <= r["end"] + DECIDE_MARGIN
+                   for r in self.resets):
+                continue
+            position = self.position(pkt, request.first % modulus)
+            opened = self.range_opened(ch, self.session_of(pkt), position)
+            if opened is None or decided >= opened + skew - DECIDE_MARGIN:
+                continue
+            if self.overflow_possible(decided) or self.admit_full_possible(pkt):
+                continue
+            return ("request %d (cycle %d): ch %d from %d, but frame %s held that message "
+                    "and arrived at %d, before its range could be declared at %d" % (
+                        request.index, request.first_cycle, ch, request.first % modulus,
+                        pkt.key, decided, opened + skew))
+        return None
 
     def good_copy_packets(self, ch, session, position):
         """(header cycle, frame) of the frames with a good check that hold this message."""
@@ -652,7 +696,8 @@ class HoldCheck:
                 begin = max([e for e in epochs if e <= item.first_cycle] or [0])
                 state = {"epoch": epoch, "session": None, "last": None, "history": [],
                          "gap_owed": False, "gap_free": False, "session_owed": True,
-                         "begin": begin, "flagged": {}, "modulus": pkt.profile.modulus}
+                         "begin": begin, "flagged": {}, "modulus": pkt.profile.modulus,
+                         "started": False}
             if item.cancel:
                 self.retract(ch, state, item, pkt)
                 continue
@@ -665,6 +710,10 @@ class HoldCheck:
             if item.session and item.gap:
                 self.fail("ch %d seq %d: session and gap flags together" % (ch, item.seq))
             if new_session:
+                self.promotion(ch, state, item, position, pkt)
+                if not state["started"] and delivery.tid == 5 and pkt.line < len(spec.LINES) \
+                        and not self.lane_items(pkt):
+                    self.hit("first_packet_from_hold")
                 if state["session"] is not None:
                     self.old_session_tail(ch, state, pkt)
                     self.session_start(ch, pkt, position, item)
@@ -692,6 +741,7 @@ class HoldCheck:
             elif state["gap_owed"] and not state["gap_free"]:
                 self.fail("ch %d seq %d at cycle %d: the gap flag owed after a cancelled "
                           "flagged message is missing" % (ch, item.seq, item.first_cycle))
+            state["started"] = True
             state["gap_owed"] = False
             state["gap_free"] = False
             state["flagged"][position] = bool(item.gap)
@@ -729,6 +779,8 @@ class HoldCheck:
             session, last, gap_owed, _ = history.pop()
             state["session"], state["last"], state["gap_owed"] = session, last, gap_owed
             state["session_owed"] = session is None
+            if session is None:
+                state["promoted"] = self.promoted_shadows(ch, pkt)
             return
         flagged = [p for p, gap in state["flagged"].items() if start <= p < end and gap]
         state["last"] = start - 1
@@ -739,6 +791,45 @@ class HoldCheck:
         for position in list(state["flagged"]):
             if start <= position < end:
                 del state["flagged"][position]
+
+    def promoted_shadows(self, ch, winner):
+        """Good copies kept as shadows of a failed first packet after a reset: decided
+        while its check was open, inside its end and overlapping its span. Its bad check
+        promotes them, and the lowest is delivered next as a first packet."""
+        header = winner.beat_cycles[winner.decision_beat]
+        check = winner.beat_cycles[-1]
+        start = self.absolute[winner.key]
+        end = start + winner.count
+        out = []
+        for pkt in self.decided(ch):
+            if pkt.key == winner.key or pkt.kind != "data" or pkt.bad_check or pkt.cut \
+                    or not pkt.messages or self.session_of(pkt) != self.session_of(winner):
+                continue
+            decided = pkt.beat_cycles[pkt.decision_beat]
+            if not header + DECIDE_MARGIN < decided < check - DECIDE_MARGIN:
+                continue
+            first = self.absolute[pkt.key]
+            if first + pkt.count > end or first + pkt.count <= start or first >= end:
+                continue
+            if self.overflow_possible(decided) or self.admit_full_possible(pkt):
+                continue
+            out.append((first, pkt))
+        return sorted(out, key=lambda entry: entry[0])
+
+    def promotion(self, ch, state, item, position, pkt):
+        """The session start that follows a failed first packet is its lowest shadow."""
+        shadows = state.pop("promoted", None)
+        if not shadows:
+            return
+        lowest, shadow = shadows[0]
+        if position > lowest:
+            self.fail("ch %d: the first packet after a reset failed its check and frame %s "
+                      "was its shadow from seq %d, but the channel started again at seq %d "
+                      "(cycle %d)" % (ch, shadow.key, shadow.seq, item.seq, item.first_cycle))
+        elif any(other.key == pkt.key for _, other in shadows):
+            self.hit("first_shadow_promoted")
+            if item.tid == 5:
+                self.hit("first_shadow_from_hold")
 
     def gap_message(self, ch, state, item, position):
         last = state["last"]
@@ -797,9 +888,66 @@ class HoldCheck:
                               ch, position % state["modulus"], header, switch))
                 return
 
+    def heartbeat_shadow_cover(self, ch):
+        """Copies decided while a heartbeat or end of session beyond them had its check
+        open, delivered from hold after that check failed."""
+        for beat in self.decided(ch):
+            if beat.kind == "data" or not beat.bad_check or beat.cut:
+                continue
+            header = beat.beat_cycles[beat.decision_beat]
+            check = beat.beat_cycles[-1]
+            for (key, tid), delivery in self.deliveries.items():
+                pkt = delivery.pkt
+                if tid != 5 or not delivery.items or pkt.channel != ch or pkt.bad_check \
+                        or pkt.kind != "data" or self.session_of(pkt) != self.session_of(beat):
+                    continue
+                decided = pkt.beat_cycles[pkt.decision_beat]
+                if header + DECIDE_MARGIN < decided < check - DECIDE_MARGIN and \
+                        self.absolute[pkt.key] + pkt.count <= self.absolute[beat.key] and \
+                        delivery.items[0].first_cycle > check:
+                    self.hit("heartbeat_shadow_promoted")
+
+    def chan_reset_cover(self):
+        """Channel resets written after the header of a delivered recovery-line packet of
+        the channel and before its last beat or message (chan_reset_reply_open), and within
+        300 cycles after a radio
+        parity frame of the channel ended, while a rebuild of its block may run
+        (chan_reset_after_parity)."""
+        for reset in self.resets:
+            if reset["kind"] != "chan":
+                continue
+            ch, write = reset["ch"], reset["start"]
+            for pkt in self.packets.values():
+                if pkt.channel != ch or pkt.state != "parsed" or not pkt.beat_cycles:
+                    continue
+                if pkt.line == spec.LINE_R and pkt.drop == "PARITY" and \
+                        0 <= write - pkt.beat_cycles[-1] <= 300:
+                    self.hit("chan_reset_after_parity")
+                if pkt.line != spec.LINE_REC or pkt.drop is not None or pkt.kind != "data" \
+                        or pkt.beat_cycles[0] > write:
+                    continue
+                # The reply counts only when its header came before the write and it was
+                # delivered, so that it went out across the reset.
+                outputs = [d.items[-1].last_cycle for (key, _), d in self.deliveries.items()
+                           if key == pkt.key and d.items]
+                if outputs and pkt.beat_cycles[pkt.decision_beat] < write and \
+                        max(outputs + [pkt.beat_cycles[-1]]) >= write:
+                    self.hit("chan_reset_reply_open")
+
+    def lane_items(self, pkt):
+        """Messages of a frame delivered on its own line's lane."""
+        delivery = self.deliveries.get((pkt.key, pkt.line))
+        return delivery.items if delivery is not None else []
+
     def epoch_end(self, ch, state, end_of_run):
         """At the end of a run every held message of the current session has gone out."""
-        if not end_of_run or state["session"] is None:
+        if not end_of_run:
+            return
+        if state.get("promoted"):
+            _, shadow = state["promoted"][0]
+            self.fail("ch %d: the first packet after a reset failed its check and its shadow "
+                      "%s from seq %d was never delivered" % (ch, shadow.key, shadow.seq))
+        if state["session"] is None:
             return
         last = state["last"]
         for position, header, _, pkt in sorted(self.messages_of(ch, state["session"]),
@@ -905,5 +1053,7 @@ def run(case, packets, items, resets, settings, time_inc, time_epochs, events=()
         checker.check_cancels(ch, reset_near)
         checker.session_rules(ch, model.channel_events(events, resets, ch))
         checker.replay(ch, bound[ch], epochs, end_of_run=True)
+        checker.heartbeat_shadow_cover(ch)
     output_cover(checker, items)
+    checker.chan_reset_cover()
     return checker

@@ -143,12 +143,12 @@ class ChannelRun:
         branch.pointers = tuple(pointers)
 
     # LANE OCCUPANCY
-    def conflict(self, branch, line, cycle):
+    def conflict(self, branch, line, cycle, own_lane=False):
         if branch.pending is not None:
             return "yes"
         status = "no"
         for lane, _, last_output, checked in branch.lanes:
-            if lane == line or last_output is None:
+            if (lane == line and not own_lane) or last_output is None:
                 continue
             if last_output > cycle + DECIDE_LATE + DECIDE_EARLY:
                 return "yes"
@@ -284,7 +284,9 @@ class ChannelRun:
 
     def maybe_direct(self, branch, pkt, cycle, ahead, cut_ok):
         modulus = pkt.profile.modulus
-        conflict = self.conflict(branch, pkt.line, cycle)
+        # A heartbeat beyond E waits for every line's lane, its own included, because a
+        # lane can still divert its packet and move E back.
+        conflict = self.conflict(branch, pkt.line, cycle, own_lane=pkt.kind != "data")
         self.open_outcomes += conflict == "maybe"
         out = []
         if conflict in ("yes", "maybe"):

@@ -20,6 +20,9 @@ RACE_BEFORE = 1
 RACE_AFTER = 2
 RACE_NEAR = 8
 
+# Cycles a source's ready handle must stay low to count as withheld or missing.
+HANDLE_GAP = 8
+
 
 class ProbeError(Exception):
     pass
@@ -50,6 +53,8 @@ def read_probe(path):
                     rows.append((cycle, kind, int(fields[2]), int(fields[3])))
                 elif kind == "S":
                     rows.append((cycle, kind, int(fields[2]), int(fields[3])))
+                elif kind == "H":
+                    rows.append((cycle, kind, int(fields[2], 16)))
                 else:
                     raise ValueError
             except (ValueError, IndexError):
@@ -131,17 +136,37 @@ def release_race_cover(rows, hit, report):
 
 def admit_pending_cover(rows, hit):
     """Largest number of direct decisions of one of lanes 0 to 3 still waiting for their
-    admission report, as admit_pending_max."""
+    admission report, as admit_pending_max, and of the fix lane as admit_pending_max_fix.
+    A ready handle low for HANDLE_GAP cycles or more counts as handle_low_line (sources
+    0 to 3) or handle_low_fix."""
     largest = 0
-    for lane in range(4):
+    fix = 0
+    for lane in range(5):
         waiting = 0
         events = [(r[0], 1 if r[1] == "A" else 0) for r in rows
                   if r[2] == lane and (r[1] == "A" or r[1] == "D" and r[4] == DIRECT)]
         # A report and a decision in one cycle: the report is taken first.
         for cycle, is_report in sorted(events, key=lambda e: (e[0], -e[1])):
             waiting += -1 if is_report else 1
-            largest = max(largest, waiting)
+            if lane < 4:
+                largest = max(largest, waiting)
+            else:
+                fix = max(fix, waiting)
     hit("admit_pending_max", largest)
+    hit("admit_pending_max_fix", fix)
+    changes = sorted((r[0], r[2]) for r in rows if r[1] == "H")
+    for source in range(5):
+        fell = None
+        for cycle, mask in changes:
+            high = mask >> source & 1
+            if not high and fell is None:
+                fell = cycle
+            elif high and fell is not None:
+                # A taken handle is replaced within a few cycles, so only a longer gap
+                # is a withheld or missing handle.
+                if cycle - fell >= HANDLE_GAP:
+                    hit("handle_low_fix" if source == 4 else "handle_low_line")
+                fell = None
 
 
 def store_cover(pairs, store_rows, hit):
@@ -195,6 +220,79 @@ def third_session_cover(grants, packets, hit, margin):
                 return
 
 
+def decision_packet(row, packets):
+    """The frame of a lane decision: same line, channel and sequence, decision beat at or
+    shortly before the row."""
+    cycle, _, lane, channel, _, seq = row[:6]
+    best = None
+    for pkt in packets.values():
+        if lane >= 4 or pkt.line != lane or pkt.channel != channel \
+                or getattr(pkt, "state", None) != "parsed" \
+                or pkt.drop is not None or pkt.seq != seq % pkt.profile.modulus:
+            continue
+        beat = pkt.beat_cycles[pkt.decision_beat]
+        if cycle - 64 <= beat <= cycle and (best is None or beat > best[1]):
+            best = (pkt, beat)
+    return best
+
+
+def heartbeat_lane_cover(rows, packets, items, hit, report):
+    """A heartbeat or end of session beyond E decided while an earlier packet of its
+    channel, whose check had been applied, was still in the lane of line A, B, R or
+    recovery (heartbeat_in_lane), answered HOLD (heartbeat_in_lane_held), and followed by
+    a diversion on that lane of a packet of the channel (heartbeat_in_lane_divert).
+
+    A heartbeat that moves E leaves no lane decision, so its decision cycle is its decision
+    beat plus the delay that the logged decisions show."""
+    decisions = [r for r in rows if r[1] == "D"]
+    found = [(r, decision_packet(r, packets)) for r in decisions]
+    found = [(r, entry[0], r[0] - entry[1]) for r, entry in found if entry is not None]
+    if not found:
+        return
+    delay = min(d for _, _, d in found)
+    logged = {pkt.key: r for r, pkt, _ in found}
+    pairs = pair_reports(rows, [])
+    reports = [(decision, admit) for entries in pairs.values()
+               for decision, admit in entries if admit is not None and admit[4]]
+    beats = [p for p in packets.values() if p.kind != "data" and p.state == "parsed"
+             and p.drop is None and p.line < 4 and not p.bad_check]
+    for beat in beats:
+        channel = beat.channel
+        row = logged.get(beat.key)
+        cycle = row[0] if row else beat.beat_cycles[beat.decision_beat] + delay
+        action = ACTIONS[row[4]] if row else "none logged"
+        modulus = beat.profile.modulus
+        for other, pkt, _ in found:
+            if other[4] != DIRECT or pkt.kind != "data" or other[3] != channel \
+                    or other[0] >= cycle or pkt.beat_cycles[-1] + delay + 2 > cycle:
+                continue
+            ahead = (beat.seq - pkt.end) % modulus
+            if ahead == 0 or ahead >= modulus // 2:
+                continue
+            lane = other[2]
+            outputs = [i.last_cycle for i in items if i.tid == lane and i.channel == channel
+                       and not i.cancel and (i.seq - pkt.seq) % modulus < pkt.count]
+            diverted = [admit[0] for decision, admit in reports if decision is other]
+            earlier = [admit[0] for decision, admit in reports if decision[3] == channel
+                       and other[0] <= admit[0] <= cycle]
+            in_lane = (outputs and max(outputs) > cycle + FOLLOW_WINDOW) or \
+                (diverted and diverted[0] > cycle)
+            if not in_lane or earlier:
+                continue
+            hit("heartbeat_in_lane")
+            if action == "HOLD":
+                hit("heartbeat_in_lane_held")
+            later = [admit[0] for decision, admit in reports if decision[3] == channel
+                     and decision[2] == lane and admit[0] > cycle]
+            if later:
+                hit("heartbeat_in_lane_divert")
+            report.append("probe: ch %d heartbeat to %d decided %s at %d on lane %d while "
+                          "frame %s was in lane %d, %s" % (
+                              channel, beat.seq, action, cycle, beat.line, pkt.key, lane,
+                              "diverted at %d" % later[0] if later else "no diversion"))
+            break
+
+
 def counter_cover(apb_log, hit):
     """The last value read of every block and FEC counter, as read_<NAME>."""
     names = {spec.block_counter(n): n for n in spec.BLOCK_COUNTERS}
@@ -207,7 +305,7 @@ def counter_cover(apb_log, hit):
         hit("read_%s" % name, value)
 
 
-def run(directory, packets, apb_log, hit, report, margin):
+def run(directory, packets, apb_log, hit, report, margin, items=()):
     problems = []
     counter_cover(apb_log, hit)
     try:
@@ -223,4 +321,5 @@ def run(directory, packets, apb_log, hit, report, margin):
     admit_pending_cover(rows, hit)
     store_cover(pairs, store_rows, hit)
     third_session_cover(start_grants(rows), packets, hit, margin)
+    heartbeat_lane_cover(rows, packets, items, hit, report)
     return problems

@@ -9,6 +9,13 @@ module hfh_tb_arb_probe (
     input logic [255:0] arb_dec_seq,
     input logic [ 63:0] arb_dec_skip,
     input logic [ 39:0] arb_dec_handle,
+    input logic         fix_dec_valid,
+    input logic [  1:0] fix_dec_action,
+    input logic [  5:0] fix_dec_channel,
+    input logic [ 63:0] fix_dec_seq,
+    input logic [ 15:0] fix_dec_skip,
+    input logic [  9:0] fix_dec_handle,
+    input logic [  4:0] hold_hdl_valid,
     input logic [  5:0] msg_admit_valid,
     input logic [  5:0] msg_admit_divert,
     input logic [ 95:0] msg_admit_index,
@@ -27,6 +34,7 @@ module hfh_tb_arb_probe (
   localparam logic [1:0] ActDiscard = 2'd0;
 
   int fd;
+  logic [4:0] hdl_seen;  // ready handles as last logged
 
   initial begin
     #1;
@@ -35,10 +43,21 @@ module hfh_tb_arb_probe (
   end
 
   // DECISIONS AND REPORTS
-  // Lines: D lane channel action seq skip handle, A lane channel divert index,
-  // C channel release start seq (an offer taken), G action flags (its grant).
+  // Lines: D lane channel action seq skip handle (lane 4 for rebuilt packets), A lane
+  // channel divert index, C channel release start seq (an offer taken), G action flags
+  // (its grant), H mask (ready handles per source, when it changes).
   always @(posedge clk) begin
-    if (rst_n && fd != 0) begin
+    if (!rst_n) begin
+      hdl_seen <= 5'h1f;
+    end else if (fd != 0) begin
+      if (hold_hdl_valid !== hdl_seen) begin
+        $fdisplay(fd, "%0d H %h", tb_top.cycle, hold_hdl_valid);
+        hdl_seen <= hold_hdl_valid;
+      end
+      if (fix_dec_valid && fix_dec_action != ActDiscard) begin
+        $fdisplay(fd, "%0d D 4 %0d %0d %h %0d %0d", tb_top.cycle, fix_dec_channel,
+                  fix_dec_action, fix_dec_seq, fix_dec_skip, fix_dec_handle);
+      end
       for (int lane = 0; lane < 4; lane++) begin
         if (arb_dec_valid[lane] && arb_dec_action[lane*2+:2] != ActDiscard) begin
           $fdisplay(fd, "%0d D %0d %0d %0d %h %0d %0d", tb_top.cycle, lane,
@@ -75,6 +94,13 @@ bind hfh_arb hfh_tb_arb_probe u_tb_arb_probe (
     .arb_dec_seq      (arb_dec_seq),
     .arb_dec_skip     (arb_dec_skip),
     .arb_dec_handle   (arb_dec_handle),
+    .fix_dec_valid    (fix_dec_valid),
+    .fix_dec_action   (fix_dec_action),
+    .fix_dec_channel  (fix_dec_channel),
+    .fix_dec_seq      (fix_dec_seq),
+    .fix_dec_skip     (fix_dec_skip),
+    .fix_dec_handle   (fix_dec_handle),
+    .hold_hdl_valid   (hold_hdl_valid),
     .msg_admit_valid  (msg_admit_valid),
     .msg_admit_divert (msg_admit_divert),
     .msg_admit_index  (msg_admit_index),
