@@ -33,8 +33,10 @@ source the points below matter.
   it must not be high outside a free cycle. The header fields carry random values while
   valid is low.
 * The hold side of the testbench gives a new handle to the fix source two cycles after
-  each take. In the random tests it also offers the held packets and asks for range
-  releases, so held rebuilt packets reach the hold lane.
+  each take. It never binds a handle that a kept packet, a record, a lane entry or a ready
+  handle still holds, and while all 1,024 are in use it withholds the ready handle until
+  one is free, as hold does. In the random tests it also offers the held packets and asks
+  for range releases, so held rebuilt packets reach the hold lane.
 * A datapath clear or a hardware reset withdraws the offered header, as hfh_fix is
   cleared with the arbiter.
 * The message unit model never diverts on the fix lane, because lane 4 waits for buffer

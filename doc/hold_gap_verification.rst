@@ -123,6 +123,15 @@ ordering rules of the interface specification:
 * E, the pending winner with its d, cancels on a bad winner check, promotion of shadows
   whose check is open or good on a bad winner check, the gap flag after a range release,
   ``arb_wake`` on every change of E, pending winner or lane count, and ``arb_exp_value``,
+* the first packet of a channel, where a test asks for one. It carries the session flag,
+  and when it fails with shadows E stays at its end and the channel is promoted, as in the
+  arbiter notes (Promotion): every candidate is answered ``HOLD`` until a passed offer
+  comes with no promoted shadow still open, which is granted ``DIRECT`` from its own
+  sequence with the session flag, and E becomes its end,
+* a heartbeat winner, where a test moves E to a heartbeat's sequence and later applies its
+  check. A copy of its span [d, s) is decided ``HOLD`` behind E, candidates that overlap the
+  span are answered ``HOLD`` while the heartbeat is pending, and a bad check returns E and
+  the gap flag to their earlier values,
 * the answer to every candidate two cycles after it transfers, from the same rules.
   An offer with ``hold_cand_good`` 0 whose check arrived in its transfer cycle or earlier
   is answered ``HOLD``, as the arbiter does,
@@ -188,6 +197,8 @@ passed, and checks:
   decision, good for a packet whose check passed before its grant,
 * that a start offer names the lowest new-session packet whose check has passed, with no
   lower new-session packet still open, and comes only while no old packet is held,
+* that during a promotion no packet is offered beyond E, and the granted one is not above a
+  held packet whose check passed more than 8 cycles before,
 * that ``hold_chan_busy`` is high three cycles after a ``HOLD`` decision without the
   new-session flag while the packet is still kept, and equals the reference at every
   quiet point: a held packet with its check open or messages beyond E, a shadow of a
@@ -300,6 +311,15 @@ passed, and checks:
        quarter of the space and forces release them. The gap model answers every force.
        The number of forces is printed but not compared with the reference, because E can
        move between a check and the placement that follows it.
+   * - ``hold_first_promote``
+     - A first packet fails with one shadow that passed and one still open. Both are held at
+       or behind E with no range, the lower one is granted with the session flag once its
+       check passes, the other is freed, and a packet held during the promotion follows. Then a
+       single shadow granted from behind E.
+   * - ``hold_beat_copy``
+     - A copy of a heartbeat's span held behind E, offered and answered ``HOLD`` while the
+       heartbeat is pending, then delivered after a bad heartbeat check and discarded after
+       a good one, with the gap flag on the next message.
    * - ``hold_store_drop``
      - Held packets of one channel fill the store to 7 free pages. The head of another
        channel then finds no page and is dropped with ``HOLD_OVERFLOW`` and a forced
@@ -418,8 +438,11 @@ In the unit testbenches:
   ``hold_random_follow`` sets another delay, which make does not run.
 * Whether a packet that the store could not keep was placed before its store report.
   ``hold_store_drop`` checks only the outcome at the ports, which is the same either way.
-* The first packet after a reset of a channel without state. The hold testbench's model
-  always starts a channel with E set.
+* A channel without state. The hold testbench's model starts a channel with E set, marks
+  its first packet only where a test asks, and does not return a channel to no state when
+  every promoted shadow fails.
+* Heartbeats on the lines. The model moves E for a heartbeat by a test's call, so a
+  heartbeat held with count 0 is not driven at the hold unit.
 * Exact cycle counts. Both testbenches check documented windows only.
 * The gap unit's scan cancellation and its request bounds re-read after an update are
   seen only through the port windows.

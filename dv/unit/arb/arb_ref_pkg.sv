@@ -152,6 +152,7 @@ package arb_ref_pkg;
     bit follow_ok;  // decided before the E write of an earlier diversion on its lane
     int unsigned skip;  // first message the lane was to deliver
     bit gap_flag;  // gap flag of the decision
+    bit first_packet;  // the first packet after a reset
     int unsigned index;  // first message not admitted, for a diversion
     longint unsigned from;  // first step that may write the diversion
   } lane_entry_t;
@@ -168,6 +169,8 @@ package arb_ref_pkg;
     bit new_session;
     bit shadow;
     bit [9:0] winner;
+    bit promoted;  // a promoted shadow whose check is still open
+    bit orphan;  // a new-session packet whose switch the channel forgot
     longint unsigned visible;  // first cycle hold_chan_busy shows it
     longint unsigned retry;  // earliest cycle of the next offer
   } kept_t;
@@ -198,6 +201,10 @@ package arb_ref_pkg;
     bit draining[CHANNELS];  // switch committed, old session still held
     int new_open[CHANNELS];  // new-session packets whose check is open or good
     bit epoch[CHANNELS];  // diversion epoch
+    bit promo[CHANNELS];  // promotion after a failed or diverted first packet
+    bit promo_tentative[CHANNELS];  // no promoted shadow has passed yet
+    int promo_open[CHANNELS];  // promoted shadows whose check is open
+    bit wake_late[CHANNELS];  // arb_wake of a promoted shadow's bad check
 
     // Line records
     bit rec_open[LINES];
@@ -222,6 +229,9 @@ package arb_ref_pkg;
     longint unsigned hdl_last_take[SOURCES];
     bit [9:0] hdl_next;
     bit hdl_off[SOURCES];
+    bit hdl_starved[SOURCES];  // took its handle while none was free
+    int hdl_withheld;  // takes that left a source without a ready handle
+    int hdl_pool;  // handles the hold side binds, 1,024 unless a run asks for fewer
     kept_t kept[$];
     bit [63:0] busy_force;
     longint unsigned hold_decided[CHANNELS];  // cycle of the last HOLD decision's step
@@ -235,6 +245,11 @@ package arb_ref_pkg;
     int clear_shown;  // channel of arb_chan_clear_valid in this cycle, whose diversions are dropped
     bit [9:0] winners_good[$];  // winners whose good check was applied in this cycle
     bit [9:0] dup_wait[$];  // shadows of a good winner whose own check is open
+    bit [9:0] failing_now[$];  // shadows whose bad check is applied in this cycle
+    int promotions;  // promotions started, by a bad check or by a diversion
+    int promo_grants;
+    int promo_lost;  // promotions that ended with no shadow left
+    int span_holds;  // copies of a heartbeat span held behind E
     bit touched[CHANNELS];  // a header, candidate or winner check of the channel in stage 1
     longint unsigned e_early[CHANNELS];  // E as the read port shows it in the next cycle
     bit valid_early[CHANNELS];
@@ -290,8 +305,14 @@ package arb_ref_pkg;
       flight_releases = 0;
       flight_offers = 0;
       lane_releases = 0;
+      promotions = 0;
+      promo_grants = 0;
+      promo_lost = 0;
+      span_holds = 0;
       trace = 0;
       hdl_next = 10'd1;
+      hdl_withheld = 0;
+      hdl_pool = 1024;
       busy_force = '0;
       for (int g = 0; g < SOURCES; g++) hdl_off[g] = 0;
       for (int a = 0; a < 4; a++) begin
@@ -316,6 +337,10 @@ package arb_ref_pkg;
         draining[c] = 0;
         new_open[c] = 0;
         epoch[c] = 0;
+        promo[c] = 0;
+        promo_tentative[c] = 0;
+        promo_open[c] = 0;
+        wake_late[c] = 0;
         record_prev1[c] = 0;
         record_prev2[c] = 0;
         hold_decided[c] = 0;
@@ -339,6 +364,7 @@ package arb_ref_pkg;
         hdl_next++;
         hdl_steps[g].push_back(h);
         hdl_last_take[g] = 0;
+        hdl_starved[g] = 0;
       end
       reset_active = 0;
       reset_channel = 0;
@@ -407,30 +433,75 @@ package arb_ref_pkg;
       return h.valid && hdl_last_take[g] != t + 1;
     endfunction
 
-    // A handle is live while a kept packet, a record, a lane entry or a source holds it.
-    function bit hdl_live(bit [9:0] handle);
-      foreach (kept[i]) if (kept[i].handle == handle) return 1;
-      for (int l = 0; l < LINES; l++) if (rec_open[l] && rec_handle[l] == handle) return 1;
-      for (int l = 0; l < LANES; l++) foreach (lane_fifo[l][i]) if (lane_fifo[l][i].handle == handle) return 1;
-      for (int g = 0; g < SOURCES; g++) foreach (hdl_steps[g][i]) if (hdl_steps[g][i].handle == handle) return 1;
-      return 0;
+    // A handle is in use while a kept packet, a record, a lane entry, a diversion waiting for
+    // its slot or a ready handle of a source holds it.
+    function void hdl_used(ref bit used[1024]);
+      for (int n = 0; n < 1024; n++) used[n] = 0;
+      foreach (kept[i]) used[kept[i].handle] = 1;
+      for (int l = 0; l < LINES; l++) if (rec_open[l]) used[rec_handle[l]] = 1;
+      for (int l = 0; l < LANES; l++) begin
+        foreach (lane_fifo[l][i]) used[lane_fifo[l][i].handle] = 1;
+        foreach (divert_q[l][i]) used[divert_q[l][i].handle] = 1;
+      end
+      for (int g = 0; g < SOURCES; g++)
+        foreach (hdl_steps[g][i]) if (hdl_steps[g][i].valid) used[hdl_steps[g][i].handle] = 1;
     endfunction
 
+    // The next free handle from hdl_next on, or -1 when every handle below hdl_pool is in use.
+    function int hdl_free();
+      bit used[1024];
+      hdl_used(used);
+      for (int n = 0; n < 1024; n++) begin
+        bit [9:0] h;
+        h = hdl_next + 10'(n);
+        if (!used[h] && int'(h) < hdl_pool) return int'(h);
+      end
+      return -1;
+    endfunction
+
+    // Hold withholds the ready handle of a source while no handle is free, so the arbiter
+    // keeps nothing of it, and never binds a handle that is still in use.
     function bit [9:0] hdl_take(int g, longint unsigned due);
       handle_step_t h, off, on;
+      int free;
       h = hdl_shown(g, due);
-      for (int n = 0; n < 1024 && hdl_live(hdl_next); n++) hdl_next++;
       off.from = due + 1;
       off.valid = 0;
-      off.handle = hdl_next;
+      off.handle = h.handle;
+      hdl_steps[g].push_back(off);
+      hdl_last_take[g] = due;
+      free = hdl_free();
+      if (free < 0) begin
+        hdl_starved[g] = 1;
+        hdl_withheld++;
+        if (trace) $display("%0d: model source %0d has no free handle", now, g);
+        return h.handle;
+      end
       on.from = due + HANDLE_REFILL;
       on.valid = 1;
-      on.handle = hdl_next;
-      hdl_next++;
-      hdl_steps[g].push_back(off);
+      on.handle = 10'(free);
+      hdl_next = 10'(free) + 10'd1;
       hdl_steps[g].push_back(on);
-      hdl_last_take[g] = due;
       return h.handle;
+    endfunction
+
+    // One starved source is refilled per cycle, lowest first, once a handle is free.
+    function void hdl_refill(longint unsigned t);
+      handle_step_t on;
+      int free;
+      for (int g = 0; g < SOURCES; g++) begin
+        if (!hdl_starved[g]) continue;
+        free = hdl_free();
+        if (free < 0) return;
+        on.from = t + 2;
+        if (on.from < hdl_last_take[g] + HANDLE_REFILL) on.from = hdl_last_take[g] + HANDLE_REFILL;
+        on.valid = 1;
+        on.handle = 10'(free);
+        hdl_next = 10'(free) + 10'd1;
+        hdl_steps[g].push_back(on);
+        hdl_starved[g] = 0;
+        return;
+      end
     endfunction
 
     // CHANNEL QUERIES
@@ -455,7 +526,8 @@ package arb_ref_pkg;
       if (busy_force[ch]) return 1;
       // packets of a session that waits are not of the current session yet
       foreach (kept[i])
-        if (kept[i].channel == ch && kept[i].visible <= x && !(kept[i].new_session && new_waiting[ch]))
+        if (kept[i].channel == ch && kept[i].visible <= x && !(kept[i].new_session && new_waiting[ch]) &&
+            !kept[i].orphan)
           return 1;
       return 0;
     endfunction
@@ -465,7 +537,8 @@ package arb_ref_pkg;
       bit [63:0] v;
       v = busy_force;
       foreach (kept[i])
-        if (kept[i].visible <= x && !(kept[i].new_session && new_waiting[kept[i].channel]))
+        if (kept[i].visible <= x && !(kept[i].new_session && new_waiting[kept[i].channel]) &&
+            !kept[i].orphan)
           v[kept[i].channel] = 1'b1;
       return v;
     endfunction
@@ -511,7 +584,7 @@ package arb_ref_pkg;
 
     function void lanes_add(int ch, int lane, longint unsigned first, int unsigned count,
                             bit recovered, bit [9:0] handle, int unsigned skip = 0,
-                            bit gap_flag = 0);
+                            bit gap_flag = 0, bit first_packet = 0);
       lane_entry_t e;
       in_lanes[ch]++;
       last_lane[ch] = lane;
@@ -526,6 +599,7 @@ package arb_ref_pkg;
       e.follow_ok = 0;
       e.skip = skip;
       e.gap_flag = gap_flag;
+      e.first_packet = first_packet;
       e.index = 0;
       e.from = 0;
       lane_fifo[lane].push_back(e);
@@ -551,6 +625,8 @@ package arb_ref_pkg;
       k.new_session = new_sess;
       k.shadow = shadow;
       k.winner = winner;
+      k.promoted = 0;
+      k.orphan = 0;
       k.visible = visible;
       k.retry = visible;
       kept.push_back(k);
@@ -583,8 +659,77 @@ package arb_ref_pkg;
       end
       i = kept_find(handle);
       if (i < 0) return;
+      if (kept[i].promoted) promoted_check(kept[i].channel, bad);
       if (bad) kept.delete(i);
-      else kept[i].check = 1;
+      else begin
+        kept[i].check = 1;
+        kept[i].promoted = 0;
+      end
+    endfunction
+
+    // PROMOTION
+    // A bad first packet promotes its shadows when one has passed or one is open and does
+    // not fail in this cycle.
+    function bit promote_ok(bit [9:0] winner);
+      foreach (kept[i]) begin
+        if (!kept[i].shadow || kept[i].winner != winner) continue;
+        if (kept[i].check == 1) return 1;
+        if (!failing(kept[i].handle)) return 1;
+      end
+      return 0;
+    endfunction
+
+    function bit failing(bit [9:0] handle);
+      foreach (failing_now[j]) if (failing_now[j] == handle) return 1;
+      return 0;
+    endfunction
+
+    // The channel keeps its state, E stays where the packet left it, and hold's shadows
+    // become held packets at or behind E. The promotion is tentative while no shadow has
+    // passed.
+    function void promote(int ch, bit [9:0] winner);
+      promotions++;
+      if (trace) $display("%0d: model promotion of ch%0d", now, ch);
+      promo[ch] = 1;
+      promo_tentative[ch] = 1;
+      promo_open[ch] = 0;
+      gap_pending[ch] = 0;
+      forget_switch(ch);
+      foreach (kept[i]) begin
+        if (!kept[i].shadow || kept[i].winner != winner) continue;
+        if (kept[i].check == 1) promo_tentative[ch] = 0;
+        else begin
+          kept[i].promoted = 1;
+          promo_open[ch]++;
+        end
+      end
+    endfunction
+
+    // A waiting or draining switch ends, and hold's new-session packets of the channel are
+    // left to its start offers, which are discarded.
+    function void forget_switch(int ch);
+      new_waiting[ch] = 0;
+      draining[ch] = 0;
+      new_open[ch] = 0;
+      foreach (kept[j]) if (kept[j].channel == ch && kept[j].new_session) kept[j].orphan = 1;
+    endfunction
+
+    function void promoted_check(int ch, bit bad);
+      if (!promo[ch]) return;
+      promo_open[ch]--;
+      if (!bad) begin
+        promo_tentative[ch] = 0;
+        return;
+      end
+      wake_late[ch] = 1;
+      if (promo_tentative[ch] && promo_open[ch] == 0) begin
+        // no shadow left, so the channel has no state
+        promo_lost++;
+        if (trace) $display("%0d: model promotion of ch%0d ends with no shadow", now, ch);
+        valid[ch] = 0;
+        promo[ch] = 0;
+        promo_tentative[ch] = 0;
+      end
     endfunction
 
     // FRAME CHECKS
@@ -620,17 +765,22 @@ package arb_ref_pkg;
               for (int l = 0; l < LANES; l++)
                 foreach (divert_q[l][i]) if (divert_q[l][i].handle == rec_handle[line]) divert_q[l][i].failed = 1;
             end
-            if (rec_first[line]) begin
+            if (!rec_keep_e[line]) begin
+              gap_pending[ch] = rec_saved_gap[line];
+              if (!rec_first[line]) expect_seq[ch] = rec_restore[line];
+            end
+            if (rec_first[line] && promote_ok(rec_handle[line])) begin
+              promote(ch, rec_handle[line]);
+            end else if (rec_first[line]) begin
               // no state, so no session switch either
               valid[ch] = 0;
               new_waiting[ch] = 0;
               draining[ch] = 0;
               new_open[ch] = 0;
+              promo[ch] = 0;
+              promo_tentative[ch] = 0;
+              promo_open[ch] = 0;
               foreach (kept[j]) if (kept[j].channel == ch) kept[j].new_session = 0;
-            end
-            if (!rec_keep_e[line]) begin
-              gap_pending[ch] = rec_saved_gap[line];
-              if (!rec_first[line]) expect_seq[ch] = rec_restore[line];
             end
           end
           // A good winner's shadows are counted after every check of the cycle, so a shadow
@@ -706,7 +856,7 @@ package arb_ref_pkg;
       int lane_owner;
       longint unsigned m, s, e, fin;
       int unsigned c;
-      bit is_beat, rec_free, keep_ok, way_clear, overlap;
+      bit is_beat, rec_free, keep_ok, way_clear, overlap, beat_span;
       bit take, deliver, hold, shadow, is_first, in_order, new_sess;
       ch = h.channel;
       m = mask(ch);
@@ -722,8 +872,8 @@ package arb_ref_pkg;
       way_clear = !pending(ch) && !(in_lanes_seen(ch) && last_lane[ch] != src) &&
                   in_lanes[ch] < LANE_LIMIT;
       lane_owner = winner_line(ch);
-      overlap = lane_owner >= 0 && rec_role[lane_owner] != ROLE_BEAT &&
-                !rec_first[lane_owner] && is_before(ch, rec_d[lane_owner], fin);
+      overlap = lane_owner >= 0 && is_before(ch, rec_d[lane_owner], fin);
+      beat_span = overlap && rec_role[lane_owner] == ROLE_BEAT;
 
       take = 0;
       deliver = 0;
@@ -740,11 +890,17 @@ package arb_ref_pkg;
       end else if (src == 3 && h.kind == KIND_DATA && !unsolicited && !rec_open_req[ch]) begin
         cycle_unmatched++;
         total_unmatched++;
+      end else if (valid[ch] && promo[ch]) begin
+        // promotion: every data packet of the session is held until a shadow is granted
+        if (is_beat) count_event(h.kind == KIND_HEARTBEAT ? EV_HEARTBEAT : EV_EOS);
+        else if (h.session != cur_session[ch]) count_event(EV_OLD_SESSION);
+        else if (keep_ok) hold = 1;
+        else count_event(EV_HOLD_DROP);
       end else if (is_beat) begin
         count_event(h.kind == KIND_HEARTBEAT ? EV_HEARTBEAT : EV_EOS);
         if (valid[ch] && h.session == cur_session[ch] && rec_free && is_before(ch, e, s) &&
             !draining[ch]) begin
-          if (busy(ch, t + 1) || hold_in_flight(ch, t) || divert_seen(ch)) begin
+          if (busy(ch, t + 1) || hold_in_flight(ch, t) || divert_seen(ch) || in_line_lanes(ch)) begin
             if (keep_ok) hold = 1;
           end else if (!pending(ch) && src != FIX) take = 1;
         end
@@ -770,7 +926,11 @@ package arb_ref_pkg;
           new_sess = 1;
         end else count_event(EV_HOLD_DROP);
       end else if (!is_before(ch, e, fin)) begin
-        if (overlap && keep_ok) shadow = 1;
+        // A copy of a heartbeat's span is held behind E, because the heartbeat has no handle.
+        if (beat_span && keep_ok) begin
+          hold = 1;
+          span_holds++;
+        end else if (overlap && keep_ok) shadow = 1;
         else if (overlap) count_event(EV_HOLD_DROP);
         else count_event(EV_DUPLICATE);
       end else if (!is_before(ch, e, s)) begin
@@ -839,7 +999,7 @@ package arb_ref_pkg;
       end
 
       if (deliver) begin
-        lanes_add(ch, src, s, c, d.flags[2], d.handle, d.skip, d.flags[0]);
+        lanes_add(ch, src, s, c, d.flags[2], d.handle, d.skip, d.flags[0], is_first);
         if (src == FIX) begin
           // A rebuilt packet passed its CRC, so it commits at once.
           r.due = t + 3;
@@ -906,6 +1066,22 @@ package arb_ref_pkg;
 
       if (!valid[ch] || (reset_active && reset_channel == ch)) begin
         g.action = ACT_DISCARD;
+      end else if (promo[ch]) begin
+        // The lowest passed packet that hold offers is granted as the first packet.
+        if (k.start && !k.is_release) g.action = ACT_DISCARD;
+        else if (!k.is_release && k.count > 0 && k.good && !pending(ch) && !in_lanes_seen(ch) &&
+                 promo_open[ch] == 0) begin
+          g.action = ACT_DIRECT;
+          g.seq = s;
+          g.skip = k.index;
+          g.flags = {k.recovered, 2'b10};
+          expect_seq[ch] = fin;
+          gap_pending[ch] = 0;
+          promo[ch] = 0;
+          promo_tentative[ch] = 0;
+          promo_grants++;
+          lanes_add(ch, HOLD_LANE, (s - k.index) & m, k.index + k.count, k.recovered, k.handle);
+        end else g.action = ACT_HOLD;
       end else if (divert_seen(ch)) begin
         // The diversion will move E back, so nothing of the channel is decided on the old E.
         g.action = ACT_HOLD;
@@ -949,9 +1125,8 @@ package arb_ref_pkg;
         line = -1;
         for (int l = 0; l < LINES; l++)
           if (rec_open[l] && rec_role[l] == ROLE_HELD && rec_handle[l] == k.handle) line = l;
-        if (owner >= 0 && rec_role[owner] != ROLE_BEAT && !rec_first[owner] &&
-            is_before(ch, rec_d[owner], fin)) begin
-          if (!k.good && line < 0) g.action = ACT_HOLD;
+        if (owner >= 0 && is_before(ch, rec_d[owner], fin)) begin
+          if (rec_role[owner] == ROLE_BEAT || !k.good && line < 0) g.action = ACT_HOLD;
           else begin
             g.action = ACT_SHADOW;
             g.winner = rec_handle[owner];
@@ -1071,6 +1246,15 @@ package arb_ref_pkg;
       // The rest carries the gap flag only when the lane delivered none of the packet.
       gap_pending[ch] = (p.index == p.skip) ? p.gap_flag : 1'b0;
       wake_write[ch] = 1'b1;
+      if (p.first_packet && p.index == p.skip && valid[ch] && !new_waiting[ch] && !draining[ch] &&
+          !promo[ch]) begin
+        promotions++;
+        if (trace) $display("%0d: model promotion of ch%0d by a diversion", t, ch);
+        promo[ch] = 1;
+        promo_tentative[ch] = 0;
+        promo_open[ch] = 0;
+        gap_pending[ch] = 0;
+      end
       // Any other pending winner of the channel was decided on an E that no longer holds.
       owner = winner_line(ch);
       if (owner >= 0 && !(rec_role[owner] != ROLE_BEAT && rec_handle[owner] == p.handle))
@@ -1134,6 +1318,7 @@ package arb_ref_pkg;
       for (int e = 0; e < EV_N; e++) cycle_events[e] = 0;
       cycle_unmatched = 0;
       hdl_prune(t);
+      hdl_refill(t);
 
       // channel reset completion, judged on state two cycles old
       was_active = reset_active;
@@ -1149,6 +1334,9 @@ package arb_ref_pkg;
         draining[reset_channel] = 0;
         new_open[reset_channel] = 0;
         epoch[reset_channel] = 0;
+        promo[reset_channel] = 0;
+        promo_tentative[reset_channel] = 0;
+        promo_open[reset_channel] = 0;
         for (int i = kept.size() - 1; i >= 0; i--) if (kept[i].channel == reset_channel) kept.delete(i);
         reset_active = 0;
         cl.due = t + 1;
@@ -1202,6 +1390,10 @@ package arb_ref_pkg;
         if (fc[l].valid && rec_open[l] &&
             (rec_role[l] == ROLE_WINNER || rec_role[l] == ROLE_BEAT || rec_role[l] == ROLE_HOLD_WINNER))
           touched[rec_channel[l]] = 1;
+      failing_now.delete();
+      for (int l = 0; l < LINES; l++)
+        if (fc[l].valid && fc[l].bad && rec_open[l] && rec_tag[l] == fc[l].tag && rec_role[l] == ROLE_SHADOW)
+          failing_now.push_back(rec_handle[l]);
       for (int l = 0; l < LINES; l++) begin
         own[l] = hdr[l].valid && fc[l].valid && fc[l].tag == hdr[l].tag;
         if (fc[l].valid && !own[l]) frame_check(t, l, fc[l].tag, fc[l].bad, 0);
@@ -1225,12 +1417,13 @@ package arb_ref_pkg;
       ev.unmatched = cycle_unmatched;
       event_q.push_back(ev);
       for (int c = 0; c < CHANNELS; c++) begin
-        if (wake_view(c) != wake_before[c]) begin
+        if (wake_view(c) != wake_before[c] || wake_late[c]) begin
           wake_t w;
           w.due = t + 2;
           w.channel = c[5:0];
           wake_q.push_back(w);
         end
+        wake_late[c] = 0;
       end
     endfunction
   endclass

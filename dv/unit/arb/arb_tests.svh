@@ -222,11 +222,11 @@ task automatic test_same_cycle();
   offer_kept(2, 233, ACT_DIRECT, 234, 1, 3'b100);
   idle(15);
 
-  // first packets of a new channel on two lines at once: no shadow of a first packet
+  // first packets of a new channel on two lines at once: the second shadows the first
   data(LB, 7, S1, 500, 2);
   data(LR, 7, S1, 500, 2);
   expect_dec(LB, ACT_DIRECT, 500, 0, 3'b010);
-  expect_dec(LR, ACT_DISCARD);
+  expect_dec(LR, ACT_SHADOW, 500, 0, 3'b000);
   idle(15);
 
   // a new session on A and the current one on B in the same cycle
@@ -495,13 +495,14 @@ task automatic test_heartbeat();
   tag = send(LA, KIND_HEARTBEAT, 11, S1, 80, 0, 0, -1);
   idle(2);
   data(LB, 11, S1, 65, 1);
-  expect_dec(LB, ACT_DISCARD);
+  expect_dec(LB, ACT_HOLD, 65, 0, 3'b000);
   idle(2);
   check_line(LA, tag, 1);
   idle(5);
   data(LB, 11, S1, 65, 1);
   expect_dec(LB, ACT_DIRECT, 65, 0, 3'b000);
   idle(15);
+  offer_kept(11, 65, ACT_DISCARD);
   void'(send(LR, KIND_EOS, 11, S1, 66, 16'hFFFF));
   idle(5);
   void'(send(LR, KIND_EOS, 11, S1, 70, 16'hFFFF));
@@ -1360,10 +1361,10 @@ task automatic test_divert_heartbeat();
   check_stat(58, 1, 112);
 endtask
 
-// The gap-pending bit at a diversion's write of E. A heartbeat decided before the report moved
-// E with gap pending. The write clears the bit because the lane delivered part of the packet,
-// and the heartbeat's later bad check restores neither E nor the bit. A packet diverted before
-// its first message keeps the gap flag its decision carried.
+// The gap-pending bit at a diversion's write of E. A heartbeat decided while the packet is in
+// lane A is held, so it cannot move E past the diversion. The write clears the bit because the
+// lane delivered part of the packet. A packet diverted before its first message keeps the gap
+// flag its decision carried.
 task automatic test_divert_gap();
   bit [3:0] tag;
   data(LA, 57, S1, 90, 10);
@@ -1373,7 +1374,7 @@ task automatic test_divert_gap();
   expect_dec(LA, ACT_DIRECT, 100, 0, 3'b000, 0);
   tick();
   tag = send(LB, KIND_HEARTBEAT, 57, S1, 120, 0, 0, -1);
-  expect_dec(LB, ACT_DISCARD);
+  expect_dec(LB, ACT_HOLD, 120, 0, 3'b000);
   idle(15);
   check_stat(57, 1, 102);
   check_line(LB, tag, 1);
@@ -1383,13 +1384,13 @@ task automatic test_divert_gap();
   idle(15);
   check_stat(57, 1, 105);
 
-  // the same heartbeat with a good check
+  // the same heartbeat with a good check bounds a range after the rest is delivered
   plan_divert(LA, 57, 3);
   data(LA, 57, S1, 105, 5, 0, 0);
   expect_dec(LA, ACT_DIRECT, 105, 0, 3'b000, 1);
   tick();
   tag = send(LB, KIND_HEARTBEAT, 57, S1, 120, 0, 0, -1);
-  expect_dec(LB, ACT_DISCARD);
+  expect_dec(LB, ACT_HOLD, 120, 0, 3'b000);
   idle(15);
   check_stat(57, 1, 108);
   check_line(LB, tag, 0);
@@ -1398,20 +1399,23 @@ task automatic test_divert_gap();
   offer_kept(57, 108, ACT_DIRECT, 108, 3, 3'b000);
   idle(15);
   check_stat(57, 1, 110);
+  release_expect(57, 120, ACT_DIRECT);
+  offer_kept(57, 120, ACT_DISCARD, 0, -1, -1, 0, 0);
+  check_stat(57, 1, 120);
 
   // diverted at its first message not skipped, after a heartbeat moved E
-  void'(send(LB, KIND_HEARTBEAT, 57, S1, 120, 0, 0, 0));
+  void'(send(LB, KIND_HEARTBEAT, 57, S1, 130, 0, 0, 0));
   expect_dec(LB, ACT_DISCARD);
   idle(15);
-  check_stat(57, 1, 120);
+  check_stat(57, 1, 130);
   plan_divert(LA, 57, 2);
-  data(LA, 57, S1, 118, 5, 0, 0);
-  expect_dec(LA, ACT_DIRECT, 120, 2, 3'b001, 0);
+  data(LA, 57, S1, 128, 5, 0, 0);
+  expect_dec(LA, ACT_DIRECT, 130, 2, 3'b001, 0);
   idle(15);
-  check_stat(57, 1, 120);
-  offer_kept(57, 120, ACT_DIRECT, 120, 2, 3'b001);
+  check_stat(57, 1, 130);
+  offer_kept(57, 130, ACT_DIRECT, 130, 2, 3'b001);
   idle(15);
-  check_stat(57, 1, 123);
+  check_stat(57, 1, 133);
 endtask
 
 // Line headers of the channel every other cycle keep it in stage 0 or 1, so a waiting
@@ -1803,6 +1807,295 @@ task automatic test_lane_limit();
   check_stat(50, 1, 1256);
 endtask
 
+// SHADOWS OF EVERY WINNER AND PROMOTION
+// A first packet fails while its shadow's check is open. The shadow is promoted: E stays at
+// the packet end, the channel's headers and offers wait, and the shadow is granted as the
+// first packet once its check passes.
+task automatic test_promote();
+  bit [3:0] tag_winner, tag_shadow;
+  tag_winner = send(LA, KIND_DATA, 21, S1, 100, 5, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 100, 0, 3'b010);
+  idle(3);
+  tag_shadow = send(LB, KIND_DATA, 21, S1, 100, 5, 0, -1);
+  expect_dec(LB, ACT_SHADOW, 100, 0, 3'b000);
+  idle(3);
+  data(LR, 21, S1, 107, 2);
+  expect_dec(LR, ACT_HOLD, 107, 0, 3'b000);
+  idle(6);
+  expect_chk(LA, 1, 100, 105);
+  check_line(LA, tag_winner, 1);
+  idle(6);
+  check_stat(21, 1, 105);
+
+  // headers during the promotion
+  data(LA, 21, S1, 105, 2);
+  expect_dec(LA, ACT_HOLD, 105, 0, 3'b000);
+  data(LREC, 21, S2, 1, 1);
+  expect_dec(LREC, ACT_DISCARD);
+  idle(4);
+  void'(send(LR, KIND_HEARTBEAT, 21, S1, 120, 0));
+  expect_dec(LR, ACT_DISCARD);
+  idle(6);
+  check_stat(21, 1, 105);
+
+  // offers wait for the open shadow
+  offer_kept(21, 100, ACT_HOLD);
+  offer_kept(21, 107, ACT_HOLD);
+  check_line(LB, tag_shadow, 0);
+  idle(4);
+  offer_kept(21, 100, ACT_DIRECT, 100, 0, 3'b010);
+  idle(15);
+  check_stat(21, 1, 105);
+  offer_kept(21, 105, ACT_DIRECT, 105, 0, 3'b000);
+  offer_kept(21, 107, ACT_DIRECT, 107, 0, 3'b000);
+  idle(15);
+  check_stat(21, 1, 109);
+endtask
+
+// A shadow of a first packet that passes is freed, and counts DUPLICATE once at the later of
+// the two good checks, or never when its own check fails.
+task automatic first_shadow(int ch, bit winner_first, bit shadow_bad);
+  bit [3:0] tag_winner, tag_shadow;
+  int from;
+  tag_winner = send(LA, KIND_DATA, ch, S1, 200, 4, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 200, 0, 3'b010);
+  idle(3);
+  tag_shadow = send(LB, KIND_DATA, ch, S1, 201, 3, 0, -1);
+  expect_dec(LB, ACT_SHADOW, 201, 0, 3'b000);
+  idle(4);
+  from = duplicates_seen;
+  if (winner_first) begin
+    check_line(LA, tag_winner, 0);
+    check_duplicates(from, 0);
+    check_line(LB, tag_shadow, shadow_bad);
+  end else begin
+    check_line(LB, tag_shadow, shadow_bad);
+    check_duplicates(from, 0);
+    check_line(LA, tag_winner, 0);
+  end
+  check_duplicates(from, shadow_bad ? 0 : 1);
+  idle(15);
+  check_stat(ch, 1, 204);
+  checks++;
+  if (kept_index(ch, 201) >= 0) fail($sformatf("ch %0d: shadow of a good first packet still kept", ch));
+endtask
+
+task automatic test_first_shadow();
+  bit [3:0] tag_winner;
+  first_shadow(22, 1, 0);
+  first_shadow(23, 0, 0);
+  first_shadow(24, 1, 1);
+  first_shadow(25, 0, 1);
+
+  // A copy below a pending first packet does not overlap [s, s + c) and is a duplicate,
+  // whatever E the channel had before it.
+  tag_winner = send(LA, KIND_DATA, 20, S1, 200, 4, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 200, 0, 3'b010);
+  idle(3);
+  data(LB, 20, S1, 100, 2);
+  expect_dec(LB, ACT_DISCARD);
+  data(LR, 20, S1, 198, 3);
+  expect_dec(LR, ACT_SHADOW, 198, 0, 3'b000);
+  idle(4);
+  check_line(LA, tag_winner, 0);
+  idle(15);
+  check_stat(20, 1, 204);
+
+  // the same in the cycle after the first packet, after a channel reset, with the copy's own
+  // check in its header's cycle
+  channel_reset(20);
+  idle(20);
+  check_stat(20, 0);
+  tag_winner = send(LB, KIND_DATA, 20, S1, 215, 2, 0, -1);
+  expect_dec(LB, ACT_DIRECT, 215, 0, 3'b010);
+  tick();
+  data(LREC, 20, S1, 202, 4, 0, 0);
+  expect_dec(LREC, ACT_DISCARD);
+  idle(4);
+  check_line(LB, tag_winner, 0);
+  idle(15);
+  check_stat(20, 1, 217);
+endtask
+
+// Copies of the span of a pending heartbeat are held behind E. After a bad heartbeat check the
+// copy is delivered from E restored, after a good one its offer is a duplicate, and a copy whose
+// own check fails counts nothing.
+task automatic test_beat_span();
+  bit [3:0] tag_beat, tag_copy;
+  int from;
+  data(LA, 26, S1, 300, 5);
+  expect_dec(LA, ACT_DIRECT, 300, 0, 3'b010);
+  idle(15);
+  tag_beat = send(LA, KIND_HEARTBEAT, 26, S1, 310, 0, 0, -1);
+  expect_dec(LA, ACT_DISCARD);
+  idle(3);
+  data(LB, 26, S1, 305, 3);
+  expect_dec(LB, ACT_HOLD, 305, 0, 3'b000);
+  idle(6);
+  check_stat(26, 1, 310);
+  offer_kept(26, 305, ACT_HOLD);
+  check_line(LA, tag_beat, 1);
+  idle(4);
+  check_stat(26, 1, 305);
+  offer_kept(26, 305, ACT_DIRECT, 305, 0, 3'b000);
+  idle(15);
+  check_stat(26, 1, 308);
+
+  // good heartbeat check
+  tag_beat = send(LA, KIND_HEARTBEAT, 26, S1, 320, 0, 0, -1);
+  idle(3);
+  data(LB, 26, S1, 308, 4);
+  expect_dec(LB, ACT_HOLD, 308, 0, 3'b000);
+  idle(6);
+  check_line(LA, tag_beat, 0);
+  idle(4);
+  from = duplicates_seen;
+  offer_kept(26, 308, ACT_DISCARD);
+  check_duplicates(from, 1);
+  check_stat(26, 1, 320);
+
+  // the copy's own check fails
+  tag_beat = send(LA, KIND_HEARTBEAT, 26, S1, 330, 0, 0, -1);
+  idle(3);
+  from = duplicates_seen;
+  tag_copy = send(LB, KIND_DATA, 26, S1, 322, 2, 1, 2);
+  expect_dec(LB, ACT_HOLD, 322, 0, 3'b000);
+  idle(6);
+  check_line(LA, tag_beat, 0);
+  idle(6);
+  check_duplicates(from, 0);
+  checks++;
+  if (kept_index(26, 322) >= 0) fail("failed copy of a heartbeat span still kept");
+  check_stat(26, 1, 330);
+
+  // a rebuilt copy of the span, after a bad heartbeat check
+  tag_beat = send(LA, KIND_HEARTBEAT, 26, S1, 340, 0, 0, -1);
+  idle(3);
+  fix_send(26, S1, 330, 2);
+  expect_fix(ACT_HOLD, 330, 0, 3'b100);
+  wait_slot0();
+  idle(6);
+  check_line(LA, tag_beat, 1);
+  idle(4);
+  check_stat(26, 1, 330);
+  offer_kept(26, 330, ACT_DIRECT, 330, 0, 3'b101);
+  idle(15);
+  check_stat(26, 1, 332);
+endtask
+
+// Promoted shadows that fail before a grant. While one shadow is open the promotion goes on,
+// and once a shadow has passed it is certain. When every shadow fails the channel has no state
+// again, its held packets are discarded and the next line packet is a first packet.
+task automatic test_promote_next();
+  bit [3:0] tag_winner, tag_b, tag_r;
+  tag_winner = send(LA, KIND_DATA, 27, S1, 400, 5, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 400, 0, 3'b010);
+  idle(3);
+  tag_b = send(LB, KIND_DATA, 27, S1, 400, 5, 0, -1);
+  expect_dec(LB, ACT_SHADOW, 400, 0, 3'b000);
+  tag_r = send(LR, KIND_DATA, 27, S1, 401, 4, 0, -1);
+  expect_dec(LR, ACT_SHADOW, 401, 0, 3'b000);
+  idle(6);
+  expect_chk(LA, 1, 400, 405);
+  check_line(LA, tag_winner, 1);
+  idle(6);
+  check_line(LB, tag_b, 1);
+  idle(6);
+  check_stat(27, 1, 405);
+  offer_kept(27, 401, ACT_HOLD);
+  check_line(LR, tag_r, 0);
+  idle(4);
+  offer_kept(27, 401, ACT_DIRECT, 401, 0, 3'b010);
+  idle(15);
+  check_stat(27, 1, 405);
+
+  // every promoted shadow fails
+  tag_winner = send(LA, KIND_DATA, 28, S1, 500, 3, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 500, 0, 3'b010);
+  idle(3);
+  tag_b = send(LB, KIND_DATA, 28, S1, 500, 3, 0, -1);
+  expect_dec(LB, ACT_SHADOW, 500, 0, 3'b000);
+  data(LR, 28, S1, 505, 1);
+  expect_dec(LR, ACT_HOLD, 505, 0, 3'b000);
+  idle(6);
+  expect_chk(LA, 1, 500, 503);
+  check_line(LA, tag_winner, 1);
+  idle(6);
+  check_stat(28, 1, 503);
+  check_line(LB, tag_b, 1);
+  idle(6);
+  check_stat(28, 0);
+  offer_kept(28, 505, ACT_DISCARD);
+  data(LA, 28, S1, 510, 2);
+  expect_dec(LA, ACT_DIRECT, 510, 0, 3'b010);
+  idle(15);
+  check_stat(28, 1, 512);
+
+  // a shadow that passed before the bad check, and an open one that fails after it
+  tag_winner = send(LA, KIND_DATA, 29, S1, 600, 4, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 600, 0, 3'b010);
+  idle(3);
+  data(LB, 29, S1, 600, 4);
+  expect_dec(LB, ACT_SHADOW, 600, 0, 3'b000);
+  tag_r = send(LR, KIND_DATA, 29, S1, 602, 2, 0, -1);
+  expect_dec(LR, ACT_SHADOW, 602, 0, 3'b000);
+  idle(6);
+  expect_chk(LA, 1, 600, 604);
+  check_line(LA, tag_winner, 1);
+  idle(6);
+  check_line(LR, tag_r, 1);
+  idle(6);
+  check_stat(29, 1, 604);
+  offer_kept(29, 600, ACT_DIRECT, 600, 0, 3'b010);
+  idle(15);
+  check_stat(29, 1, 604);
+endtask
+
+// A heartbeat or end-of-session packet beyond E is held while a packet of the channel is in a
+// line lane, even with no winner pending and nothing held, and moves E once the lanes are empty.
+task automatic test_beat_lane();
+  data(LA, 31, S1, 90, 10);
+  expect_dec(LA, ACT_DIRECT, 90, 0, 3'b010);
+  idle(15);
+  lat_min = 40;
+  lat_max = 40;
+  data(LA, 31, S1, 100, 5, 0, 0);
+  expect_dec(LA, ACT_DIRECT, 100, 0, 3'b000);
+  idle(8);
+  void'(send(LB, KIND_HEARTBEAT, 31, S1, 110, 0, 0, 0));
+  expect_dec(LB, ACT_HOLD, 110, 0, 3'b000);
+  check_stat(31, 1, 105, 1);
+  idle(40);
+  check_stat(31, 1, 105, 0);
+  release_expect(31, 110, ACT_DIRECT);
+  offer_kept(31, 110, ACT_DISCARD, 0, -1, -1, 0, 0);
+  idle(15);
+  check_stat(31, 1, 110);
+
+  // end of session on another line while the packet is in lane B
+  data(LB, 31, S1, 110, 2, 0, 0);
+  expect_dec(LB, ACT_DIRECT, 110, 0, 3'b001);
+  idle(8);
+  void'(send(LR, KIND_EOS, 31, S1, 116, 16'hFFFF, 0, 0));
+  expect_dec(LR, ACT_HOLD, 116, 0, 3'b000);
+  idle(45);
+  lat_min = 3;
+  lat_max = 8;
+  release_expect(31, 116, ACT_DIRECT);
+  offer_kept(31, 116, ACT_DISCARD, 0, -1, -1, 0, 0);
+  idle(15);
+  check_stat(31, 1, 116);
+
+  // nothing in the lanes: the heartbeat moves E
+  void'(send(LA, KIND_HEARTBEAT, 31, S1, 120, 0, 0, 0));
+  expect_dec(LA, ACT_DISCARD);
+  idle(15);
+  check_stat(31, 1, 120);
+  data(LB, 31, S1, 120, 1);
+  expect_dec(LB, ACT_DIRECT, 120, 0, 3'b001);
+  idle(15);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "arb_decide": test_decide();
@@ -1835,6 +2128,11 @@ task automatic run_test(string name);
     "arb_divert_gap": test_divert_gap();
     "arb_release_divert": test_release_divert();
     "arb_session_read": test_session_read();
+    "arb_promote": test_promote();
+    "arb_first_shadow": test_first_shadow();
+    "arb_beat_span": test_beat_span();
+    "arb_promote_next": test_promote_next();
+    "arb_beat_lane": test_beat_lane();
     "arb_random_1": test_random(3000, 0);
     "arb_random_2": test_random(3000, 0);
     "arb_random_3": test_random(3000, 0);

@@ -812,7 +812,10 @@ module tb_arb;
           lane_push(HOLD_LANE, k.channel, k.handle, k.index + k.count, arb_grant_skip, k.good);
         // Hold asks again only after the channel changes. A release asked every other cycle
         // would keep the channel in stage 0 or 1 and hold its diversion back for good.
-        if (arb_grant_action == ACT_HOLD && k.is_release) release_at[k.channel] = cycle + 20;
+        if (arb_grant_action == ACT_HOLD && k.is_release) begin
+          release_at[k.channel] = cycle + 20;
+          release_held[k.channel] = cycle + 20;
+        end
       end
     end
 
@@ -937,6 +940,7 @@ module tb_arb;
   longint unsigned range_start_seen[64];
   longint unsigned range_end_seen[64];
   longint unsigned release_at[64];
+  longint unsigned release_held[64];  // no release before this, after one answered HOLD
 
   function automatic bit hold_offer_channel(int ch, int low_old, int low_new);
     cand_t c;
@@ -970,7 +974,9 @@ module tb_arb;
           release_at[ch] = cycle + urand(release_wait + 1);
         end
       end
-      if (cycle < release_at[ch]) return 0;
+      // A diversion of the channel in flight cuts the wait short, so releases meet it, but
+      // not the pause after a release answered HOLD.
+      if (cycle < release_at[ch] && !(model.divert_seen(ch) && cycle >= release_held[ch])) return 0;
       c.is_release = 1;
       c.handle = 0;
       c.count = 0;
@@ -985,6 +991,15 @@ module tb_arb;
     int low_new[64];
     if (!cand_auto || cand_q.size() > 0 || cand_inflight.size() > 0 || cycle < cand_idle_until) return;
     if (model.kept.size() == 0) return;
+    // A new-session packet whose switch the channel forgot is offered as a start and discarded.
+    foreach (model.kept[i]) begin
+      kept_t k;
+      k = model.kept[i];
+      if (k.orphan && k.check == 1 && k.retry <= cycle) begin
+        offer(k.channel, k.handle, k.first, k.count, k.index, 1, k.recovered, 1);
+        return;
+      end
+    end
     for (int c = 0; c < 64; c++) begin
       low_old[c] = -1;
       low_new[c] = -1;
@@ -992,7 +1007,7 @@ module tb_arb;
     foreach (model.kept[i]) begin
       int c;
       c = model.kept[i].channel;
-      if (model.kept[i].shadow) continue;
+      if (model.kept[i].shadow || model.kept[i].orphan) continue;
       if (model.kept[i].new_session) begin
         if (low_new[c] < 0 || model.is_before(c, model.kept[i].first, model.kept[low_new[c]].first))
           low_new[c] = i;
@@ -1486,6 +1501,9 @@ module tb_arb;
              res_seen, diverted, followed, exp_reads, session_reads, wakes_seen, model.kept.size());
     $display("candidates while a diversion was in flight: releases %0d, offers %0d; releases held for a line lane %0d",
              model.flight_releases, model.flight_offers, model.lane_releases);
+    $display("ready handles withheld for want of a free handle: %0d", model.hdl_withheld);
+    $display("promotions %0d, granted %0d, ended with no shadow %0d; copies of a heartbeat span held %0d",
+             model.promotions, model.promo_grants, model.promo_lost, model.span_holds);
     $display("%s: %s (%0d checks, %0d decisions, %0d direct, %0d check results, %0d grants, %0d cycles)",
              test_name, verdict, checks, dec_seen, direct_seen, chk_seen, grant_seen, cycle);
     if (res_path != "") begin
@@ -1580,6 +1598,7 @@ module tb_arb;
       range_start_seen[c] = '1;
       range_end_seen[c] = '1;
       release_at[c] = 0;
+      release_held[c] = 0;
     end
     cand_idle_until = 0;
     fix_taken = 0;
@@ -1595,6 +1614,8 @@ module tb_arb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     trace = $test$plusargs("trace");
     model.trace = trace;
+    // +handles=n makes the hold side bind only handles below n, so it runs out of handles
+    if ($value$plusargs("handles=%d", model.hdl_pool)) $display("hold side binds handles below %0d", model.hdl_pool);
     rng_state = 32'h9E37_79B9 ^ (seed * 32'h85EB_CA6B);
     if (rng_state == 0) rng_state = 1;
     for (int l = 0; l < L; l++) begin

@@ -839,9 +839,77 @@
     end
   endtask
 
+  // A first packet fails with two shadows, one passed and one open. E stays at the packet end,
+  // so hold keeps both at or behind E with no range and offers the lower one first, which is
+  // granted with the session flag once its check passes. The other is then a duplicate, and a
+  // packet held beyond them follows.
+  task automatic test_first_promote();
+    auto_release = 0;
+    start_channel(8, 800);
+    first_next[8] = 1;
+    void'(copy(0, 8, 800, 4, 1, -1, 8));
+    void'(copy(1, 8, 801, 3, 0, -1, 3));
+    void'(copy(2, 8, 800, 4, 0, -1, 20));
+    void'(copy(0, 8, 804, 2));
+    quiet();
+    check_ranges(8);
+    expect_delivered(8, 806);
+    checks++;
+    if (cancels != 1) fail($sformatf("%0d cancels, expected 1", cancels));
+    if (promo_grants != 1) fail($sformatf("%0d promotion grants, expected 1", promo_grants));
+    if (gaps_seen != 0) fail("gap flag during a promotion");
+
+    // the same with one shadow, which is granted from behind E without a range release
+    start_channel(9, 900);
+    first_next[9] = 1;
+    void'(copy(0, 9, 900, 3, 1, -1, 8));
+    void'(copy(1, 9, 901, 2, 0, -1, 3));
+    quiet();
+    check_ranges(9);
+    expect_delivered(9, 903);
+    checks++;
+    if (promo_grants != 2) fail($sformatf("%0d promotion grants, expected 2", promo_grants));
+  endtask
+
+  // A copy of the span of a heartbeat that moved E is held behind E. Hold offers it, the arbiter
+  // answers HOLD until the heartbeat's check wakes the channel, and then DIRECT after a bad
+  // check (E back) or DISCARD after a good one.
+  task automatic test_beat_copy();
+    int id;
+    auto_release = 0;
+    start_channel(10, 1000);
+    void'(copy(0, 10, 1000, 2));
+    quiet();
+    beat_move(10, 1010);
+    void'(copy(1, 10, 1002, 3));
+    quiet();
+    check_ranges(10);
+    expect_delivered(10, 1002);
+    beat_check(10, 1);
+    quiet();
+    expect_delivered(10, 1005);
+
+    beat_move(10, 1020);
+    id = copy(1, 10, 1005, 4);
+    quiet();
+    check_ranges(10);
+    beat_check(10, 0);
+    quiet();
+    expect_delivered(10, 1005);
+    checks++;
+    if (pk[id].live) fail("copy of a passed heartbeat's span still kept");
+    if (gaps_seen != 0) fail("gap flag without a delivery after the heartbeat");
+    void'(copy(0, 10, 1020, 1));
+    quiet();
+    expect_delivered(10, 1021);
+    if (gaps_seen != 1) fail($sformatf("%0d gap flags, expected 1 after the heartbeat", gaps_seen));
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "hold_gap_release": test_gap_release();
+      "hold_first_promote": test_first_promote();
+      "hold_beat_copy": test_beat_copy();
       "hold_fill": test_fill();
       "hold_bad_held": test_bad_held();
       "hold_open_check": test_open_check();

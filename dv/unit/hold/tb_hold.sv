@@ -288,6 +288,7 @@ module tb_hold;
     bit freed_shadow;  // a shadow of a winner that passed, which hold may still offer
     bit kept;  // took a handle at its decision
     bit dup_copy;  // a second copy of held data, which hold may free at placement
+    bit promoted;  // a shadow of a failed first packet, its check still open
   } pkt_t;
   pkt_t pk[$];
 
@@ -302,6 +303,18 @@ module tb_hold;
   bit wake_next[CH];
   longint exp_next;
   longint rollback_at[CH];
+
+  // First packets and heartbeat winners: a failed first packet with shadows starts a
+  // promotion, which keeps E at the packet end and grants the lowest passed shadow that hold
+  // offers as the first packet. A heartbeat that moved E is a winner without a handle, and a
+  // copy of its span is held behind E.
+  bit first_next[CH];  // the channel's next direct packet is its first packet
+  bit pw_first[CH];
+  bit promo[CH];
+  bit beat[CH];
+  longint beat_d[CH];
+  bit beat_gap[CH];
+  int promo_grants;
 
   // Diversions: the arbiter writes E back write_delay cycles after the lane's report, and a
   // lane diverts whole a later direct packet of a channel it marked, while the epoch matches.
@@ -611,7 +624,8 @@ module tb_hold;
       pk[id].new_session = 1;
       return HOLD;
     end
-    if (s <= expect_seq[ch] && expect_seq[ch] < e && !pw[ch] &&
+    if (promo[ch]) return HOLD;
+    if (s <= expect_seq[ch] && expect_seq[ch] < e && !pw[ch] && !beat[ch] &&
         (in_lanes[ch] == 0 || (same_lane && lane_of[ch] == pk[id].line))) begin
       // Until a diversion's E write only its own lane takes direct packets of the channel.
       if (write_pending[ch] && pk[write_id[ch]].line != pk[id].line) return HOLD;
@@ -622,6 +636,7 @@ module tb_hold;
         winner = pk[pw_id[ch]].handle;
         return SHADOW;
       end
+      if (beat[ch] && e > beat_d[ch]) return HOLD;
       return DISCARD;
     end
     return HOLD;
@@ -654,6 +669,7 @@ module tb_hold;
           $display("%0d: line %0d check ch %0d [%0d,%0d) bad %0d", cycle, l, pk[id].channel, pk[id].s,
                    pk[id].s + pk[id].c, pk[id].bad);
         pk[id].check_bad = pk[id].bad;
+        pk[id].promoted = 0;
         if (pk[id].action != DISCARD) begin
           arb_res_valid[l] = 1;
           arb_res_bad[l] = pk[id].bad;
@@ -811,12 +827,14 @@ module tb_hold;
       e = pk[id].s + pk[id].c;
       arb_dec_seq[l*64+:64] = field(ch, expect_seq[ch]);
       arb_dec_skip[l*16+:16] = 16'(expect_seq[ch] - pk[id].s);
-      arb_dec_flags[l*3+:3] = {l == 3, 1'b0, gap_next[ch]};
+      arb_dec_flags[l*3+:3] = {l == 3, first_next[ch], gap_next[ch] && !first_next[ch]};
       pk[id].skip = int'(expect_seq[ch] - pk[id].s);
       pk[id].epoch = epoch[ch];
       pk[id].decided_at = cycle;
-      deliver(ch, expect_seq[ch], e, gap_next[ch]);
+      deliver(ch, expect_seq[ch], e, gap_next[ch] && !first_next[ch], first_next[ch]);
       gap_next[ch] = 0;
+      pw_first[ch] = first_next[ch];
+      first_next[ch] = 0;
       pw[ch] = 1;
       pw_id[ch] = id;
       pw_d[ch] = expect_seq[ch];
@@ -936,15 +954,21 @@ module tb_hold;
     if (pw[ch] && pw_id[ch] == id) begin
       pw[ch] = 0;
       if (pk[id].bad) begin
-        expect_seq[ch] = pw_d[ch];
+        // A failed first packet leaves E at its end when it has shadows to promote.
+        if (!pw_first[ch]) expect_seq[ch] = pw_d[ch];
         sink_next[ch] = pw_d[ch];
         rollback_at[ch] = cycle;
         cancels++;
       end
       for (int i = 0; i < pk.size(); i++)
         if (pk[i].live && pk[i].channel == ch && pk[i].action == SHADOW) begin
-          if (pk[id].bad && !(pk[i].checked && pk[i].check_bad)) pk[i].action = HOLD;
-          else begin
+          if (pk[id].bad && !(pk[i].checked && pk[i].check_bad)) begin
+            pk[i].action = HOLD;
+            if (pw_first[ch]) begin
+              promo[ch] = 1;
+              pk[i].promoted = !pk[i].checked;
+            end
+          end else begin
             pk[i].live = 0;
             pk[i].freed_shadow = !pk[id].bad;
           end
@@ -952,7 +976,32 @@ module tb_hold;
       wake(ch);
     end
     if (pk[id].bad) pk[id].live = 0;
+    if (pk[id].bad && pw_first[ch] && !promo[ch]) begin
+      // no shadow to promote, so the channel has no state until its next first packet
+      expect_seq[ch] = pw_d[ch];
+      first_next[ch] = 1;
+    end
     try_leave(id);
+  endfunction
+
+  // A heartbeat beyond E moves E and is the pending winner until its check.
+  function automatic void beat_move(int ch, longint s);
+    beat[ch] = 1;
+    beat_d[ch] = expect_seq[ch];
+    beat_gap[ch] = gap_next[ch];
+    expect_seq[ch] = s;
+    gap_next[ch] = 1;
+    wake(ch);
+  endfunction
+
+  function automatic void beat_check(int ch, bit bad);
+    beat[ch] = 0;
+    if (bad) begin
+      expect_seq[ch] = beat_d[ch];
+      gap_next[ch] = beat_gap[ch];
+      rollback_at[ch] = cycle;
+    end
+    wake(ch);
   endfunction
 
   // The first good check of a waiting session commits the switch. When every packet of the
@@ -1081,6 +1130,10 @@ module tb_hold;
           end
       return;
     end
+    if (hold_cand_release && promo[ch]) begin
+      grant_action = HOLD;
+      return;
+    end
     if (hold_cand_release) begin
       longint firsts[$];
       longint ends[$];
@@ -1157,6 +1210,10 @@ module tb_hold;
         start_offer(id, s);
         return;
       end
+      if (promo[ch]) begin
+        promote_offer(id, s);
+        return;
+      end
       if (!hold_cand_good && pk[id].checked) begin
         grant_action = HOLD;
         return;
@@ -1169,7 +1226,7 @@ module tb_hold;
             !pk[i].check_bad && !pk[i].dup_copy && pk[i].first < s && pk[i].s + pk[i].c > expect_seq[ch] &&
             cycle - pk[i].checked_at > 8 && cycle - rollback_at[ch] > 8)
           fail($sformatf("ch %0d: packet at %0d offered before held packet at %0d", ch, s, pk[i].first));
-      if (s <= expect_seq[ch] && expect_seq[ch] < e && !pw[ch] && in_lanes[ch] == 0) begin
+      if (s <= expect_seq[ch] && expect_seq[ch] < e && !pw[ch] && !beat[ch] && in_lanes[ch] == 0) begin
         rel_t r;
         grant_action = DIRECT;
         grant_seq = expect_seq[ch];
@@ -1200,6 +1257,8 @@ module tb_hold;
         if (pw[ch] && e > pw_d[ch]) begin
           grant_action = SHADOW;
           pk[id].action = SHADOW;
+        end else if (beat[ch] && e > beat_d[ch]) begin
+          grant_action = HOLD;
         end else begin
           grant_action = DISCARD;
           pk[id].live = 0;
@@ -1247,6 +1306,50 @@ module tb_hold;
     session_starts++;
     for (int i = 0; i < pk.size(); i++)
       if (pk[i].live && pk[i].channel == ch && pk[i].new_session) pk[i].new_session = 0;
+    in_lanes[ch]++;
+    lane_of[ch] = 5;
+    wake(ch);
+    pk[id].action = DIRECT;
+    pk[id].was_direct = 0;
+    pk[id].in_lane = 1;
+    pk[id].lane_end = 0;
+    r.id = id;
+    r.seq = grant_seq;
+    r.skip = grant_skip;
+    r.flags = grant_flags;
+    r.open_check = 0;
+    rel_q.push_back(r);
+  endfunction
+
+  // During a promotion hold must offer the lowest former shadow first, from or behind E. A
+  // passed one is granted as the first packet once no promoted shadow has its check open.
+  function automatic void promote_offer(int id, longint first);
+    int ch;
+    bit open;
+    rel_t r;
+    ch = pk[id].channel;
+    checks++;
+    if (first > expect_seq[ch]) fail($sformatf("ch %0d: offer at %0d beyond E %0d during a promotion", ch, first, expect_seq[ch]));
+    open = 0;
+    for (int i = 0; i < pk.size(); i++)
+      if (pk[i].live && pk[i].channel == ch && pk[i].promoted) open = 1;
+    if (!hold_cand_good || pw[ch] || in_lanes[ch] > 0 || open || hold_cand_count == 0) begin
+      grant_action = HOLD;
+      return;
+    end
+    for (int i = 0; i < pk.size(); i++)
+      if (i != id && pk[i].live && pk[i].channel == ch && pk[i].action == HOLD && pk[i].checked &&
+          !pk[i].check_bad && pk[i].first < first && cycle - pk[i].checked_at > 8)
+        fail($sformatf("ch %0d: promotion offer at %0d above held packet at %0d", ch, first, pk[i].first));
+    grant_action = DIRECT;
+    grant_seq = first;
+    grant_skip = int'(hold_cand_index);
+    grant_flags = {pk[id].line == 3, 1'b1, 1'b0};
+    deliver(ch, first, pk[id].s + pk[id].c, 0, 1);
+    gap_next[ch] = 0;
+    expect_seq[ch] = pk[id].s + pk[id].c;
+    promo[ch] = 0;
+    promo_grants++;
     in_lanes[ch]++;
     lane_of[ch] = 5;
     wake(ch);
@@ -1613,6 +1716,7 @@ module tb_hold;
     p.freed_shadow = 0;
     p.kept = 0;
     p.dup_copy = 0;
+    p.promoted = 0;
     pk.push_back(p);
     line_q[line].push_back(p.id);
     return p.id;
@@ -1728,6 +1832,10 @@ module tb_hold;
       busy_due[c] = -1;
       write_pending[c] = 0;
       epoch[c] = 0;
+      first_next[c] = 0;
+      pw_first[c] = 0;
+      promo[c] = 0;
+      beat[c] = 0;
       for (int l = 0; l < L; l++) begin
         mark_valid[l][c] = 0;
         lead_id[l][c] = -1;
@@ -1789,6 +1897,7 @@ module tb_hold;
     checks = 0;
     cycle = 0;
     released_packets = 0;
+    promo_grants = 0;
     max_cycles = 2000000;
     if (!$value$plusargs("test=%s", test_name)) test_name = "hold_gap_release";
     if (!$value$plusargs("res=%s", res_path)) res_path = "";
@@ -1812,6 +1921,10 @@ module tb_hold;
       busy_due[c] = -1;
       epoch[c] = 0;
       write_pending[c] = 0;
+      first_next[c] = 0;
+      pw_first[c] = 0;
+      promo[c] = 0;
+      beat[c] = 0;
       for (int l = 0; l < L; l++) begin
         mark_valid[l][c] = 0;
         lead_id[l][c] = -1;
