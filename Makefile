@@ -19,7 +19,8 @@ VRUN_ARGS    := +verilator+rand+reset+2
 
 TESTS        :=
 
-.PHONY: all lint test elab model mutants clean help latency synth timing unit-timing formal
+.PHONY: all lint test elab model mutants clean help latency synth timing unit-timing formal \
+        formal-prove formal-cover
 
 all: lint test elab
 
@@ -75,9 +76,27 @@ timing:
 	@head -n 2 $(abspath $(BUILD))/syn/timing.rpt
 
 # FORMAL
-# Bounded proof of the arbiter's checker properties; the depth is in the .sby file.
+# The arbiter's harness: abc pdr proves the assertions that close, and one bounded run
+# checks the others and the covers (its depth is in the .sby file). The report catches an
+# sby task that fails or stops, and names each cover's first step.
+FORMAL_DIR    := $(abspath $(BUILD))/formal
+FORMAL_REPORT := python3 scripts/formal_report.py
+FORMAL_COVERS := --covers dv/checkers/hfh_arb_prop_chk.sv --misses formal/arb/cover_misses.txt
+
 formal:
-	cd formal/arb && sby -f arb.sby -d $(abspath $(BUILD))/formal/arb
+	cd formal/arb && sby -f arb.sby -d $(FORMAL_DIR)/arb_prove prove || true
+	cd formal/arb && sby -f arb.sby -d $(FORMAL_DIR)/arb_bmc bmc || true
+	$(FORMAL_REPORT) prove $(FORMAL_DIR)/arb_prove
+	$(FORMAL_REPORT) bmc $(FORMAL_DIR)/arb_bmc $(FORMAL_COVERS)
+
+# Outside CI: abc pdr on every assertion for up to an hour, and cover traces from smtbmc.
+formal-prove:
+	cd formal/arb && sby -f arb.sby -d $(FORMAL_DIR)/arb_all all || true
+	$(FORMAL_REPORT) prove $(FORMAL_DIR)/arb_all --allow-undecided
+
+formal-cover:
+	cd formal/arb && sby -f arb.sby -d $(FORMAL_DIR)/arb_cover cover || true
+	$(FORMAL_REPORT) cover $(FORMAL_DIR)/arb_cover $(FORMAL_COVERS)
 
 # MODEL
 model:

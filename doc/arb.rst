@@ -898,3 +898,215 @@ proof. smtbmc with yices checked only up to step 11 in an hour on the same harne
 The last ``abc bmc3`` run on the current design found no counterexample up to step 16
 (2,417 s) and was stopped in step 17. The time per step about doubles, so depth 22 has
 not been reached and the check is not passed.
+
+Formal verification
+-------------------
+
+We check the arbiter formally in ``formal/arb/fv_top.sv``, a harness with two lines (A and
+B), ``CHANNELS`` = 2, one-byte sequences and counts of 0 to 3. ``make formal`` runs two
+tasks of ``formal/arb/arb.sby`` and then ``scripts/formal_report.py`` on their logs:
+
+* ``prove`` runs ``abc pdr`` on the assertions of the ``unbounded`` set in the script and
+  must prove each of them for every depth. It stops after 900 s.
+* ``bmc`` runs ``abc bmc3 -a`` to depth 16 (steps 0 to 15) on every other assertion, with
+  the ``unbounded`` set taken as assumptions. The covers are compiled as assertions of
+  their negation (``HFH_COVER_AS_ASSERT``), so the step at which such an output first
+  fails is the step at which its cover is first reached.
+
+The report prints every failing assertion, every undecided one of ``prove`` and every
+cover with its first step. It fails on any of these, on a run that stops short of its
+depth, on a log line it does not recognize, and on a cover that is missing or not
+reached, unless ``formal/arb/cover_misses.txt`` lists the cover with its reason. The
+script flattens the design and turns undefined values into free inputs (``setundef
+-anyseq``) before the AIG is written, so an out-of-range read can take any value.
+
+Harness
+~~~~~~~
+
+The inputs are free except for these assumptions, which restate what the receivers, the
+message unit and hfh_hold guarantee:
+
+* Receivers send data, heartbeat and end-of-session headers, a data header has a count
+  above 0, a line's header comes only with or after the frame check of its previous
+  packet, and a frame check belongs to the line's open packet.
+* Lanes 0 and 1 report their direct packets in order (four outstanding), divert any of
+  them at a message they were to deliver, mark a channel at a leading diversion and
+  divert whole, as a follow, every later packet of the channel with the marked epoch. A
+  lane sends ``msg_done`` only for a packet it holds and not before its admission report,
+  and holds at most two packets of a channel.
+* Hold keeps up to two held or shadow packets per line with their check results. It
+  offers any of them whose last offer has been answered, with ``hold_cand_good`` from its
+  check and ``hold_cand_start`` only for a new-session packet whose check passed, or a
+  range release of either channel with any end. A candidate holds its fields until it is
+  taken. A line's handle changes after each take, and one that a kept packet still has is
+  withheld. ``hold_chan_busy`` is set for a channel with a kept current-session packet and
+  may also be set at any time. Lane 5 reports and finishes its packets in order.
+* ``clear``, ``quiesce`` and channel resets (one at a time) are free.
+
+Lines R and recovery, rebuilt headers, offers of the rest of a diverted packet
+(``hold_cand_index`` is always 0), recovered offers and sequence widths above one byte are
+not driven.
+
+Properties
+~~~~~~~~~~
+
+The assertions are those of ``hfh_arb_chk`` (its X checks are left out with ``FORMAL``)
+and of ``dv/checkers/hfh_arb_prop_chk.sv``. The second checker is bound into hfh_arb in
+the unit build and in every top-level build as well. It asserts the harness assumptions
+as concurrent properties, so every simulation checks that the real receivers, message
+unit and hold unit give what the proof assumes. The assumptions on the sizes of the
+harness (kinds, counts, queue depths) have no twin.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Assumption of the harness it restates
+   * - ``a_env_data_count``
+     - A data header has a count above 0.
+   * - ``a_env_header_after_check``
+     - A line's header comes with or after the frame check of its previous packet.
+   * - ``a_env_check_open``
+     - A frame check carries the tag of the line's open packet.
+   * - ``a_env_done_after_report``
+     - A lane's ``msg_done`` comes with or after the admission report of its packet.
+   * - ``a_env_divert_index``
+     - A diversion's index lies in [skip, count) of its packet, a follow's index is its skip.
+   * - ``a_env_follow_mark``
+     - A lane follows exactly the packets of a channel it marked, with the marked epoch.
+   * - ``a_env_offer_once``
+     - Hold offers a packet again only after the answer to its last offer.
+   * - ``a_env_reset_idle``
+     - A channel reset is requested only while none runs.
+
+``a_env_header_after_check`` and ``a_env_check_open`` are compiled only with ``FORMAL``.
+The unit test ``arb_check_meet`` sends a header while its line's record is open, which the
+arbiter discards as ``HOLD_DROP``, and both fire there. The order is a guarantee of
+hfh_rx, so its simulation check belongs at the receiver's outputs, and the harness does not
+cover the ``HOLD_DROP`` of a header that breaks it. ``a_env_offer_once`` was added after
+the formal runs below and is checked in simulation only so far. The other assumptions
+already had a concurrent twin in ``hfh_arb_chk`` (``a_done_known_packet``,
+``a_admit_known_packet``, ``a_cand_hold``).
+
+Covers
+~~~~~~
+
+The covers are written in ``hfh_arb_prop_chk``. Each simulation prints how often each
+was hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover
+     - Event
+     - First step
+   * - ``c_shadow``
+     - A line copy decided ``SHADOW``.
+     - 4
+   * - ``c_shadow_winner_bad``
+     - A winner's bad check while a shadow of it is held.
+     - 6
+   * - ``c_partial_cancel``
+     - A bad check of a winner with d > s (a direct packet with a skip).
+     - 7
+   * - ``c_range_real``
+     - A good check of a packet held beyond E, so its range becomes real.
+     - 5
+   * - ``c_divert``
+     - A leading diversion writes E.
+     - 7
+   * - ``c_follow``
+     - A follow report.
+     - 7
+   * - ``c_release_divert``
+     - A range release in stage 1 while a diversion of its channel is in flight.
+     - 5
+   * - ``c_offer_direct``
+     - A ``DIRECT`` grant of an offer.
+     - 8
+   * - ``c_release_direct``
+     - A ``DIRECT`` grant of a range release.
+     - 7
+   * - ``c_session_commit``
+     - A good check of a held new-session packet, which switches the session.
+     - 5
+   * - ``c_session_start``
+     - A ``DIRECT`` grant of an offer with ``hold_cand_start``.
+     - 9
+   * - ``c_promote``
+     - A ``DIRECT`` grant of an offer with the session flag and without
+       ``hold_cand_start``, a promoted shadow of a failed first packet.
+     - 9
+   * - ``c_promote_next``
+     - A promotion grant after a shadow of the same failed first packet failed.
+     - 9
+
+The first steps are from a ``bmc`` run to depth 12 on the arbiter that keeps shadows of a
+first packet and promotes them, in which every cover was reached and the 39 assertions
+outside the ``unbounded`` set held in steps 0 to 11 (4.4 CPU minutes). No cover is listed
+as a miss. On the arbiter before that change ``c_promote`` and ``c_promote_next`` were not
+reached in steps 0 to 15, ``c_shadow`` came at step 6 and ``c_shadow_winner_bad`` at step
+8, and the other steps were the same.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - CPU time
+   * - ``prove`` (``abc pdr``)
+     - 44 of 44 assertions proven unbounded.
+     - 6.2 min, of which about 3.3 min is the design preparation
+   * - ``bmc`` (``abc bmc3 -a``, depth 16)
+     - 34 of 34 assertions hold in steps 0 to 15, 11 of 13 covers reached.
+     - 16.9 min, of which 3.3 min is the design preparation
+
+The CPU times are the process times sby reports. ``make formal`` therefore takes about
+23 CPU minutes, above the 15 minutes that CI allows for it. Steps 14 and 15 alone take about half
+of the ``bmc`` time. The ``bmc`` run above also took ``a_done_known_packet`` of lane 1 as
+an assumption, because it was still in the ``unbounded`` set. That assertion was proven
+unbounded on an earlier version of the harness, whose hold model could offer a packet
+twice, and the committed ``bmc`` task checks it instead. The ``prove`` row is a run of
+the committed task on the arbiter before the promotion change, and the ``bmc`` row a run
+at depth 16 on that arbiter. Neither the committed ``bmc`` task at depth 16 nor ``make
+formal`` as a whole has been run on the current arbiter, and the ``unbounded`` set has not
+been proven on it again.
+
+The ``unbounded`` set was found by a run of every assertion (task ``all``, ``make
+formal-prove``), stopped after 28 minutes with 45 of 79 proven. In a second run on a
+corrected harness 44 of them were proven within 5 minutes, and ``a_done_known_packet`` of
+lane 1 was not proven within 9 minutes, so it stays bounded. These 35 assertions are
+checked to depth 16 only:
+
+* lane ownership and counts: ``a_one_lane`` between lanes 0, 1 and 5,
+  ``a_one_lane_hold`` and ``a_release_lane`` of lanes 0 and 1, ``a_count_no_wrap``;
+* admission queues of lanes 0, 1 and 5: ``a_admit_channel``, ``a_admit_known_packet``,
+  ``a_admit_room``, ``a_follow_order``, and ``a_done_known_packet`` of lanes 1 and 5;
+* decision and check counts: ``a_dec_count`` of lines A and B, ``a_chk_after_direct`` of
+  line A;
+* ``a_reset_fall_idle``;
+* the lane assertions of ``hfh_arb_prop_chk``: ``a_env_done_after_report``,
+  ``a_env_divert_index``, ``a_env_follow_mark``.
+
+No strengthening invariant was written. Most of these need one that ties a counter of the
+checker to a counter of the harness or of the design, and the checker's counters are 8
+and 16 bits wide, which pdr does not find by itself in this time.
+
+In simulation, on the arbiter before the promotion change, the checker ran in every unit
+test of ``dv/unit/arb`` and in the top-level
+cases ``shadow_bad_winner``, ``partial_skip_cancel``, ``release_divert_race``,
+``divert_follow``, ``tentative_fail``, ``session_lagging``, ``basic_ab`` and
+``chan_reset_inflight`` (the top build still had the two receiver-order assertions). None
+of its assertions fired, except the two receiver-order ones in ``arb_check_meet`` described
+above. ``c_promote`` and ``c_promote_next`` were hit by no test. ``c_release_divert`` was hit by
+``arb_release_divert``, ``arb_random_2``, ``arb_random_3``, ``arb_random_reset`` and the
+top case ``release_divert_race``, and ``c_partial_cancel`` by ``arb_partial_cancel``,
+``arb_random_3`` and the top case ``partial_skip_cancel``.
+
+Each added step of ``bmc`` about doubles its time. The CPU times above were measured
+while the machine ran several other builds. ``make formal-cover`` runs the covers in
+``mode cover`` with smtbmc and writes a trace of each. It reached the same covers at the
+same steps up to step 7 in 6.7 minutes, and is too slow for depth 16.

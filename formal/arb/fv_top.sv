@@ -20,7 +20,17 @@ module fv_top (
     input logic rst_channel,
     input logic [1:0] admit_valid,
     input logic [1:0] admit_divert,
-    input logic [2*2-1:0] admit_index
+    input logic [2*2-1:0] admit_index,
+    input logic offer_go,
+    input logic offer_release,
+    input logic [1:0] offer_pick,
+    input logic offer_channel,
+    input logic [7:0] offer_end,
+    input logic offer_start,
+    input logic [1:0] busy,
+    input logic lane5_admit,
+    input logic lane5_done,
+    input logic lane5_done_channel
 );
   `include "hfh_defs.vh"
 
@@ -58,6 +68,27 @@ module fv_top (
   logic [6*16-1:0] msg_admit_index;
   logic [6*6-1:0] msg_admit_channel;
   logic [5:0] msg_admit_follow;
+  wire [4*64-1:0] arb_dec_seq;
+  wire [4*3-1:0] arb_dec_flags;
+  wire [4*10-1:0] arb_dec_handle;
+  wire [4:0] arb_res_valid;
+  wire [4:0] arb_res_bad;
+  wire [5*10-1:0] arb_res_handle;
+  wire hold_cand_ready;
+  wire arb_grant_valid;
+  wire [1:0] arb_grant_action;
+  wire [9:0] arb_grant_handle;
+  logic [4:0] hold_hdl_valid;
+  logic [5*10-1:0] hold_hdl_handle;
+  logic [1:0] hold_busy;
+  logic offer_valid;
+  logic offer_is_release;
+  logic offer_chan;
+  logic [2:0] offer_handle;
+  logic [7:0] offer_seq;
+  logic [1:0] offer_count;
+  logic offer_good;
+  logic offer_is_start;
 
   // LANE MODEL
   // Lanes 0 and 1 report their direct packets in order (at most four outstanding), divert
@@ -88,8 +119,9 @@ module fv_top (
     rx_hdr_count = '0;
     rx_hdr_tag = '0;
     rx_fc_tag = '0;
-    msg_done_valid = {4'b0, done_valid};
+    msg_done_valid = {lane5_done, 3'b0, done_valid};
     msg_done_channel = '0;
+    msg_done_channel[5*6+:6] = {5'd0, lane5_done_channel};
     for (int l = 0; l < 2; l++) begin
       rx_hdr_kind[l*3+:3] = hdr_kind[l*3+:3];
       rx_hdr_channel[l*6+:6] = {5'd0, hdr_channel[l]};
@@ -128,7 +160,7 @@ module fv_top (
       .arb_dec_valid(arb_dec_valid),
       .arb_dec_action(arb_dec_action),
       .arb_dec_channel(arb_dec_channel),
-      .arb_dec_seq(),
+      .arb_dec_seq(arb_dec_seq),
       .arb_dec_skip(arb_dec_skip),
       .arb_dec_count(arb_dec_count),
       .arb_dec_plen(),
@@ -137,7 +169,7 @@ module fv_top (
       .arb_dec_lenfmt(),
       .arb_dec_seqw(),
       .arb_dec_time(),
-      .arb_dec_flags(),
+      .arb_dec_flags(arb_dec_flags),
       .arb_dec_epoch(arb_dec_epoch),
       .arb_chk_valid(),
       .arb_chk_bad(),
@@ -190,43 +222,201 @@ module fv_top (
       .fix_chk_first(),
       .fix_chk_end(),
       .fix_chk_time(),
-      // No hold unit: every source has a handle, nothing is offered or diverted
-      .hold_hdl_valid('1),
-      .hold_hdl_handle('0),
-      .hold_cand_valid(1'b0),
-      .hold_cand_ready(),
-      .hold_cand_release(1'b0),
-      .hold_cand_channel('0),
-      .hold_cand_handle('0),
-      .hold_cand_seq('0),
-      .hold_cand_count('0),
+      .hold_hdl_valid(hold_hdl_valid),
+      .hold_hdl_handle(hold_hdl_handle),
+      .hold_cand_valid(offer_valid),
+      .hold_cand_ready(hold_cand_ready),
+      .hold_cand_release(offer_is_release),
+      .hold_cand_channel({5'd0, offer_chan}),
+      .hold_cand_handle({7'd0, offer_handle}),
+      .hold_cand_seq({56'd0, offer_seq}),
+      .hold_cand_count({14'd0, offer_count}),
       .hold_cand_index('0),
-      .hold_cand_good(1'b0),
-      .hold_cand_start(1'b0),
+      .hold_cand_good(offer_good),
+      .hold_cand_start(offer_is_start),
       .hold_cand_recovered(1'b0),
       .hold_exp_channel('0),
       .arb_exp_value(),
-      .hold_chan_busy('0),
+      .hold_chan_busy({62'd0, hold_busy}),
       .msg_admit_valid(msg_admit_valid),
       .msg_admit_divert(msg_admit_divert),
       .msg_admit_index(msg_admit_index),
       .msg_admit_channel(msg_admit_channel),
       .msg_admit_follow(msg_admit_follow),
-      .arb_dec_handle(),
+      .arb_dec_handle(arb_dec_handle),
       .arb_dec_winner(),
       .fix_dec_winner(),
-      .arb_res_valid(),
-      .arb_res_bad(),
-      .arb_res_handle(),
-      .arb_grant_valid(),
-      .arb_grant_action(),
-      .arb_grant_handle(),
+      .arb_res_valid(arb_res_valid),
+      .arb_res_bad(arb_res_bad),
+      .arb_res_handle(arb_res_handle),
+      .arb_grant_valid(arb_grant_valid),
+      .arb_grant_action(arb_grant_action),
+      .arb_grant_handle(arb_grant_handle),
       .arb_grant_seq(),
       .arb_grant_skip(),
       .arb_grant_flags(),
       .arb_grant_winner(),
       .arb_wake()
   );
+
+  // HOLD MODEL
+  // Hold keeps up to two held or shadow packets of each line, offers any of them that is
+  // not being decided, or a range release with any end, and gives a line a new handle
+  // after each take, withholding one that a kept packet still has. Offers are granted on
+  // lane 5, which reports and finishes them in order and never diverts. Diverted rests are
+  // not offered.
+  localparam int KEPT = 4;
+  localparam logic [1:0] ACT_DISCARD = 2'd0;
+  localparam logic [1:0] ACT_DIRECT = 2'd1;
+  localparam logic [1:0] ACT_HOLD = 2'd2;
+  localparam logic [1:0] ACT_SHADOW = 2'd3;
+  logic [KEPT-1:0] kept_valid;
+  logic [KEPT-1:0] kept_good;
+  logic [KEPT-1:0] kept_new;
+  logic [KEPT-1:0] kept_flight;  // offered, answer not yet back
+  logic kept_channel[KEPT];
+  logic [7:0] kept_seq[KEPT];
+  logic [1:0] kept_count[KEPT];
+  logic [2:0] kept_handle[KEPT];
+  logic [1:0] kept_next;
+  logic [1:0] handle_count[2];
+  logic [1:0] xfer_q;
+  logic [1:0] xfer_release_q;
+  logic xfer_channel_q[2];
+  logic offer_take;
+  logic offer_issue;
+  logic grant_direct;
+  logic [2:0] lane5_count;
+  logic lane5_channel[4];
+  logic [1:0] lane5_packets[2];
+  logic [1:0] lane5_reported[2];
+
+  function automatic logic handle_in_use(logic [2:0] h);
+    for (int k = 0; k < KEPT; k++) if (kept_valid[k] && kept_handle[k] == h) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  always_comb begin
+    hold_hdl_valid = 5'b11100;
+    hold_hdl_handle = '0;
+    for (int l = 0; l < 2; l++) begin
+      hold_hdl_handle[l*10+:10] = {7'd0, l[0], handle_count[l]};
+      hold_hdl_valid[l] = !handle_in_use({l[0], handle_count[l]});
+    end
+    hold_busy = busy;
+    for (int k = 0; k < KEPT; k++) begin
+      if (kept_valid[k] && !kept_new[k]) hold_busy[kept_channel[k]] = 1'b1;
+    end
+    offer_take = offer_valid && hold_cand_ready;
+    offer_issue = (!offer_valid || offer_take) && offer_go &&
+        lane5_count + 3'(offer_valid) + 3'(xfer_q[0]) + 3'(xfer_q[1]) <= 3'd3 &&
+        (offer_release || (kept_valid[offer_pick] && !kept_flight[offer_pick]));
+    grant_direct = arb_grant_valid && arb_grant_action == ACT_DIRECT && !xfer_release_q[1];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      kept_valid <= '0;
+      kept_flight <= '0;
+      kept_next <= '0;
+      offer_valid <= 1'b0;
+      xfer_q <= '0;
+      for (int l = 0; l < 2; l++) handle_count[l] <= '0;
+    end else begin
+      xfer_q <= {xfer_q[0], offer_take};
+      xfer_release_q <= {xfer_release_q[0], offer_is_release};
+      xfer_channel_q[1] <= xfer_channel_q[0];
+      xfer_channel_q[0] <= offer_chan;
+
+      // Kept packets and their check results
+      for (int l = 0; l < 2; l++) begin
+        if (arb_dec_valid[l] && arb_dec_action[l*2+:2] != ACT_DISCARD)
+          handle_count[l] <= handle_count[l] + 2'd1;
+        for (int k = 2 * l; k < 2 * l + 2; k++) begin
+          if (arb_res_valid[l] && kept_valid[k] && kept_handle[k] == arb_res_handle[l*10+:3]) begin
+            if (arb_res_bad[l]) kept_valid[k] <= 1'b0;
+            else kept_good[k] <= 1'b1;
+          end
+        end
+        if (arb_dec_valid[l] && (arb_dec_action[l*2+:2] == ACT_HOLD ||
+                                 arb_dec_action[l*2+:2] == ACT_SHADOW)) begin
+          int k;
+          k = !kept_valid[2*l] ? 2 * l : !kept_valid[2*l+1] ? 2 * l + 1 : 2 * l + kept_next[l];
+          kept_valid[k] <= 1'b1;
+          kept_good[k] <= 1'b0;
+          kept_flight[k] <= 1'b0;
+          kept_new[k] <= arb_dec_flags[l*3+1];
+          kept_channel[k] <= arb_dec_channel[l*6];
+          kept_seq[k] <= arb_dec_seq[l*64+:8];
+          kept_count[k] <= arb_dec_count[l*16+:2];
+          kept_handle[k] <= arb_dec_handle[l*10+:3];
+          kept_next[l] <= ~kept_next[l];
+        end
+      end
+
+      // Offers and answers
+      if (arb_grant_valid && !xfer_release_q[1]) begin
+        for (int k = 0; k < KEPT; k++) begin
+          if (kept_valid[k] && kept_flight[k] && kept_handle[k] == arb_grant_handle[2:0]) begin
+            kept_flight[k] <= 1'b0;
+            if (arb_grant_action == ACT_DIRECT || arb_grant_action == ACT_DISCARD)
+              kept_valid[k] <= 1'b0;
+          end
+        end
+      end
+      if (offer_issue) begin
+        offer_valid <= 1'b1;
+        offer_is_release <= offer_release;
+        if (offer_release) begin
+          offer_chan <= offer_channel;
+          offer_handle <= '0;
+          offer_seq <= offer_end;
+          offer_count <= '0;
+          offer_good <= 1'b1;
+          offer_is_start <= 1'b0;
+        end else begin
+          offer_chan <= kept_channel[offer_pick];
+          offer_handle <= kept_handle[offer_pick];
+          offer_seq <= kept_seq[offer_pick];
+          offer_count <= kept_count[offer_pick];
+          offer_good <= kept_good[offer_pick];
+          offer_is_start <= offer_start && kept_new[offer_pick] && kept_good[offer_pick];
+          kept_flight[offer_pick] <= 1'b1;
+        end
+      end else if (offer_take) begin
+        offer_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Lane 5
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      lane5_count <= '0;
+      for (int c = 0; c < 2; c++) begin
+        lane5_packets[c]  <= '0;
+        lane5_reported[c] <= '0;
+      end
+    end else begin
+      logic [2:0] count;
+      count = lane5_count;
+      if (lane5_admit) begin
+        for (int k = 0; k < 3; k++) lane5_channel[k] <= lane5_channel[k+1];
+        count = count - 3'd1;
+      end
+      if (grant_direct) begin
+        lane5_channel[count[1:0]] <= xfer_channel_q[1];
+        count = count + 3'd1;
+      end
+      lane5_count <= count;
+      for (int c = 0; c < 2; c++) begin
+        lane5_packets[c] <= lane5_packets[c] + 2'(grant_direct && xfer_channel_q[1] == c) -
+            2'(lane5_done && lane5_done_channel == c);
+        lane5_reported[c] <= lane5_reported[c] + 2'(lane5_admit && lane5_channel[0] == c) -
+            2'(lane5_done && lane5_done_channel == c);
+      end
+    end
+  end
 
   always_comb begin
     msg_admit_valid = '0;
@@ -244,6 +434,8 @@ module fv_top (
       msg_admit_index[l*16+:16] = {14'd0, head_follow[l] ? queue_skip[l][0] : admit_index[l*2+:2]};
       msg_admit_channel[l*6+:6] = {5'd0, queue_channel[l][0]};
     end
+    msg_admit_valid[5] = lane5_admit;
+    msg_admit_channel[5*6+:6] = {5'd0, lane5_channel[0]};
   end
 
   always_ff @(posedge clk) begin
@@ -330,6 +522,7 @@ module fv_top (
   always @(posedge clk) begin
     for (int l = 0; l < 2; l++) begin
       assume (hdr_kind[l*3+:3] <= 3'd2);
+      assume (hdr_kind[l*3+:3] != 3'd0 || hdr_count[l*2+:2] != 2'd0);
       // a header only after the line's previous check, a check only for the open packet
       assume (!hdr_valid[l] || !open[l] || (fc_valid[l] && fc_tag[l*4+:4] == open_tag[l]));
       assume (!fc_valid[l] || (open[l] && fc_tag[l*4+:4] == open_tag[l]) ||
@@ -343,6 +536,10 @@ module fv_top (
       assume (lane_count[l][0] != 2'd3 && lane_count[l][1] != 2'd3);
     end
     assume (!rst_valid || !chan_rst_busy);
+    assume (!lane5_admit || lane5_count != 3'd0);
+    assume (!lane5_done || lane5_packets[lane5_done_channel] != 2'd0);
+    assume (!lane5_done || lane5_reported[lane5_done_channel] != 2'd0 ||
+            (lane5_admit && lane5_channel[0] == lane5_done_channel));
     for (int l = 0; l < 2; l++) begin
       // a report only for a queued packet, a diverted one at a message it was to deliver
       assume (!admit_valid[l] || queue_count[l] != 3'd0);

@@ -10,7 +10,8 @@ TESTS += $(ARB_TESTS)
 
 ARB_BUILD := $(BUILD)/arb
 ARB_RTL   := $(sort $(wildcard rtl/arb/hfh_arb*.v))
-ARB_DV    := dv/unit/arb/arb_ref_pkg.sv dv/checkers/hfh_arb_chk.sv dv/unit/arb/tb_arb.sv
+ARB_DV    := dv/unit/arb/arb_ref_pkg.sv dv/checkers/hfh_arb_chk.sv dv/checkers/hfh_arb_prop_chk.sv \
+             dv/unit/arb/tb_arb.sv
 ARB_BIN   := $(ARB_BUILD)/obj/Vtb_arb
 
 arb_seed_arb_random_1     := 11
