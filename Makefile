@@ -63,8 +63,8 @@ unit-timing:
 	FLOW_HOME=$(FLOW_HOME) bash syn/unit_timing.sh $(UNIT) $(BUILD)/unit_timing/$(UNIT)
 
 # TIMING
-# Slow-corner setup timing of the make synth netlist on data pins, before placement. The
-# report goes to $(BUILD)/syn/timing.rpt.
+# Slow-corner setup timing of the make synth netlist on data pins, before placement, with
+# the worst path of every unit. The report goes to $(BUILD)/syn/timing.rpt.
 SYN_RESULTS  = $(abspath $(BUILD))/syn/results/asap7/hfh_top/base
 SYN_MACROS   = $(shell sed -n 's/^export SYN_MACROS *= *//p' syn/config.mk)
 timing:
@@ -73,7 +73,7 @@ timing:
 	  MACRO_LIBS="$(foreach m,$(SYN_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)" \
 	  ODB=$(SYN_RESULTS)/1_synth.odb SDC=$(SYN_RESULTS)/1_synth.sdc \
 	  REPORT=$(abspath $(BUILD))/syn/timing.rpt openroad -exit -no_init syn/timing.tcl
-	@head -n 2 $(abspath $(BUILD))/syn/timing.rpt
+	@awk '/^max_delay/ {exit} {print}' $(abspath $(BUILD))/syn/timing.rpt
 
 # FORMAL
 # The arbiter's harness: abc pdr proves the assertions that close, and one bounded run

@@ -733,3 +733,113 @@ Top-level wrappers
 ports of the store, ``fec_busy``, ``fec_fail_valid`` / ``fec_fail_channel``, its share of
 ``fx_event``, and ``fec_idle`` (no rebuilt packet partly sent). ``hfh_hold`` holds the
 store and the ordering part, ``hfh_gap`` and ``hfh_req`` stand alone.
+
+Memories
+--------
+
+Every RAM sits behind ``hfh_ram_1r1w`` (one write port, one registered read port) or
+``hfh_ram_sp`` (one port). With ``HFH_ASAP7_MACROS`` an array of more than 4,096 bits is
+tiled from the PDK's macros: the wrapper picks the kind with the least area over its
+tiles, stacks rows of tiles for the depth and places columns side by side for the width,
+and selects the row of a read with a registered row number. Smaller arrays, and the
+inferred tables of up to 8,256 bits inside the units, are kept in flops.
+
+.. list-table:: RAMs of the full-size design (64 channels)
+   :header-rows: 1
+
+   * - Unit
+     - Instance
+     - Words x bits
+     - Tiles
+     - Fill
+   * - hfh_msg
+     - ``g_lane[0..5].u_lane.u_lbuf.u_ram`` (6)
+     - 512 x 211
+     - 4 x 4 fakeregfile_128x64 each, 96 in all
+     - 82 %
+   * - hfh_syn
+     - ``u_engine.g_slot[0..3].u_slot_ram`` (4)
+     - 185 x 1,024
+     - 16 fakeregfile_128x64 over 16 fakeregfile_64x64 each, 64 + 64 in all
+     - 96 %
+   * - hfh_syn
+     - ``g_line[0..2].u_ring.u_ring`` (3)
+     - 384 x 64
+     - 3 x 1 fakeregfile_128x64 each, 9 in all
+     - 100 %
+   * - hfh_fix
+     - ``u_buffers``
+     - 2,048 x 96
+     - 16 x 2 fakeregfile_128x64
+     - 75 %
+   * - hfh_fix
+     - ``u_sched.u_load.u_wgt``
+     - 256 x 128
+     - 2 x 2 fakeregfile_128x64
+     - 100 %
+   * - hfh_gap
+     - ``u_port.u_bounds``
+     - 256 x 80
+     - 2 x 2 fakeregfile_128x64
+     - 62 %
+   * - hfh_gap
+     - ``u_scan.u_event_due``, ``u_scan.u_timer``, ``u_scan.u_sent_due``
+     - 256 x 52, 256 x 56, 256 x 26
+     - 2 x 1 fakeregfile_128x64 each
+     - 81 %, 88 %, 41 %
+   * - hfh_req
+     - ``u_last_start``
+     - 256 x 27
+     - 2 x 1 fakeregfile_128x64
+     - 42 %
+   * - hfh_hold
+     - ``u_offer.u_desc``
+     - 1,024 x 255
+     - 8 x 4 fakeregfile_128x64
+     - 100 %
+   * - hfh_hold
+     - ``u_place.u_session.u_data``
+     - 1,024 x 274
+     - 8 x 5 fakeregfile_128x64
+     - 86 %
+   * - hfh_hold
+     - ``u_offer.u_link``, ``u_handles.u_list``, ``u_place.u_session.u_link``
+     - 1,024 x 10 each
+     - 8 x 1 fakeregfile_128x64 each
+     - 16 %
+   * - hfh_hold_store
+     - ``u_handles``
+     - 1,024 x 27
+     - 8 x 1 fakeregfile_128x64
+     - 42 %
+   * - hfh_hold_store
+     - ``u_pages.u_free_fifo``, ``u_pages.u_links``
+     - 1,024 x 10 each
+     - 8 x 1 fakeregfile_128x64 each
+     - 16 %
+   * - hfh_hold_store
+     - ``u_port.u_mem`` (single port)
+     - 8,192 x 256
+     - 32 x 1 fakeram7_256x256
+     - 100 %
+
+In all the design holds 337 fakeregfile_128x64, 64 fakeregfile_64x64 and 32
+fakeram7_256x256. At 281 um^2, 234 um^2 and 2,793 um^2 of LEF outline that is 94,700,
+15,000 and 89,400 um^2 of macros before halos. Fill is the share of the tile bits that
+hold data.
+
+Notes for the floorplan:
+
+* A syndrome slot of 185 words filled two rows of 128-word tiles, and its second row was
+  less than half used. Its last 57 words now go to a row of 64-word tiles
+  (``SHORT_LAST`` of the wrapper), which have the width of the 128-word tiles, so a slot
+  is one block of 16 columns and two rows.
+* The six lane buffers and the four slots are the large regular blocks. Each is a
+  rectangle of equal tiles that the macro placer can abut.
+* The store is a column of 32 large single-port macros and should sit next to the
+  gather and read logic of ``hfh_hold_store``.
+* Six lists of 1,024 entries of 10 to 27 bits take 8 tiles each at 16 % to 42 % fill,
+  48 tiles in all. Folding 8 entries into one 80-bit word with the tile's write mask
+  would need 2 tiles each, but a read and a write of two entries of one word then meet
+  at one macro address, which the regfile leaves undefined. They are left as they are
+  until their units can show such a pair never happens.

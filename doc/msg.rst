@@ -211,11 +211,25 @@ output beats than one per cycle, and then the latency grows without bound.
 The critical path of the unit is the splitter path (queue read, byte select, field
 compares, buffer write), which cut-through extends by the scheduler's round robin pick
 over four late offers, the lane data select and the output register's input select.
-``make unit-timing UNIT=hfh_msg`` reports a worst setup slack of +72.0 ps at the slow
-corner before placement (204,758 cells, 34 cells deep). The worst path starts at the
-``quiesce`` input, which gates the arriving beat of lane 3, and ends in the output
-register. The diversion marks are read when a decision is paired with its packet, so
-they are not on this path.
+``make unit-timing UNIT=hfh_msg`` reports a worst setup slack of +321.8 ps at the slow
+corner before placement (204,645 cells, 38 cells deep). The worst path starts at the
+packet read pointer of a lane's input queue, goes through the packet's sideband, the
+window compares and the splitter's admission, and ends in the output register. The path
+cannot take another register, because cut-through is the cycle that keeps
+``same_cycle_headers`` within 12.
+
+Two changes took the arriving beat off this path:
+
+* ``quiesce`` is registered at the unit's input. The lanes and the scheduler see it one
+  cycle late, and ``msg_idle`` rises only once the registered copy is high, so no message
+  starts after the report that lets the clear begin. The copy is cleared with the
+  datapath.
+* The window compares the pointer with the queued beats alone, and the arriving beat is
+  ORed in after the compares. The overflow cut compares both backlogs, with and without
+  the arriving beat, before the beat selects one.
+
+The diversion marks are read when a decision is paired with its packet, so they are not
+on this path.
 
 Channel flags
 -------------

@@ -216,8 +216,9 @@ that wait, so the plan's age adds no latency while the rings are nearly empty. A
 that fails the test waits at the cursor, and is dropped whole if its line writes over its
 first beat first.
 
-Each slot is an ``hfh_ram_1r1w`` of 185 words of 1,024 bits, which maps to 32
-``fakeregfile_128x64`` macros (two rows of 16 side by side). The read and write ports
+Each slot is an ``hfh_ram_1r1w`` of 185 words of 1,024 bits, which maps to a row of 16
+``fakeregfile_128x64`` macros for words 0 to 127 over a row of 16 ``fakeregfile_64x64``
+for the other 57. The read and write ports
 work in the same cycle, so one beat per cycle of read-modify-write is sustained. The
 ports of an accumulating slot belong to the engine, and those of the other slots to
 hfh_fix and hfh_kes, so hfh_fix reads a frozen slot at one word per cycle while the
@@ -448,8 +449,11 @@ All nine pass (``make test``), and so do the tests of the FEC unit testbench in
 ``dv/unit/syn``. The burst cases overrun the rings (4 to 26 times in a run) and pass.
 Yosys elaboration of hfh_syn alone (``scripts/elab.sh`` on a list of the common blocks
 and the hfh_syn files, and ``proc``, ``flatten`` and ``check``) finds no latch, loop,
-undriven or multiply driven net. Timing of hfh_syn comes from ``make synth`` and
-``make timing`` of the whole design.
+undriven or multiply driven net. ``make unit-timing UNIT=hfh_syn`` synthesizes the unit
+alone (255,846 cells, 37,412 um^2). Its timing step ran past the target's former 900-s
+limit under load and was run again on the same netlist with its script, which gave a
+worst setup slack of +132.1 ps at the slow corner before placement (see Timing
+structure).
 
 Timing structure
 ----------------
@@ -464,6 +468,10 @@ Timing structure
 * The ring compares the engine's and the copier's read addresses with the write pointer
   before selecting between them, which keeps the compare off the path from the engine's
   pick to the read enable.
+* The worst path runs from a ring's cursor through the engine's line pick to the ring's
+  read grant and on to the suspect copier's step register, and the ring's read enable
+  and address follow it within 100 ps. The copier should take a registered grant and
+  repeat a read the engine took, which removes the pick from its step.
 
 Limits
 ------

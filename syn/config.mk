@@ -13,12 +13,18 @@ export SDC_FILE          = $(SYN_ROOT)/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS        = -noabc
 export SYNTH_HIERARCHICAL = 1
+# ABC maps one kept module at a time. The modules below hold the 64-channel state tables of
+# the arbiter and of hold, each a few hundred thousand two-input muxes, and are mapped
+# without ABC's choice computation (syn/synth.tcl, syn/abc_map.script).
+export SYNTH_SCRIPT      = $(SYN_ROOT)/synth.tcl
+export SYNTH_ABC_MAP_ONLY = hfh_hold_segs hfh_arb_wb hfh_arb_state
 # The area script of ABC maps the 64-channel state tables in about half the time of the
 # speed script.
 export ABC_AREA          = 1
-# The position table of hfh_syn (256 x 32) is kept in flops, so the flow's limit on
-# inferred memories is raised to its size.
-export SYNTH_MEMORY_MAX_BITS = 8192
+# Small arrays are kept in flops: the position tables of hfh_syn (256 x 32) and the
+# admission queues of hfh_hold (8,256 bits), so the flow's limit on inferred memories is
+# raised to the largest of them.
+export SYNTH_MEMORY_MAX_BITS = 8256
 
 export SYN_MACROS        = fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 fakeram7_2048x39 fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64
 export ADDITIONAL_LEFS   = $(foreach m,$(SYN_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)

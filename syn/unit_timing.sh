@@ -10,7 +10,7 @@ flow=${FLOW_HOME:-/opt/orfs/flow}
 nldm=$flow/platforms/asap7/lib/NLDM
 sdc=$(pwd)/syn/constraint.sdc
 synth_limit=${SYNTH_LIMIT:-1200}
-sta_limit=${STA_LIMIT:-900}
+sta_limit=${STA_LIMIT:-1800}
 report=$outdir/report.txt
 export TMPDIR=/tmp
 

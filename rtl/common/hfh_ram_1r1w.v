@@ -4,7 +4,8 @@ module hfh_ram_1r1w #(
     parameter integer WIDTH      = 32,
     parameter integer DEPTH      = 64,
     parameter integer ADDR_W     = ceil_log2(DEPTH),
-    parameter integer MACRO_KIND = 0                  // 0 picks the cheapest macro
+    parameter integer MACRO_KIND = 0,                 // 0 picks the cheapest macro
+    parameter integer SHORT_LAST = 0                  // 1: short last row in 64-word tiles
 ) (
     input  wire              clk,
     input  wire              we,
@@ -128,6 +129,12 @@ module hfh_ram_1r1w #(
       localparam integer M_WIDTH = kind_width(KIND);
       localparam integer M_ADDR_W = ceil_log2(M_DEPTH);
       localparam integer ROWS = (DEPTH + M_DEPTH - 1) / M_DEPTH;
+      // A last row of 64 words or fewer under 128-word tiles can take 64-word tiles of the
+      // same width, which keeps the column pitch and saves a sixth of the row's area.
+      localparam integer LAST_DEPTH = DEPTH - (ROWS - 1) * M_DEPTH;
+      localparam integer SHORT_DEPTH = kind_depth(2);
+      localparam integer SHORT_ROW =
+          (SHORT_LAST != 0 && KIND == 1 && ROWS > 1 && LAST_DEPTH <= SHORT_DEPTH) ? 1 : 0;
       localparam integer COLS = (WIDTH + M_WIDTH - 1) / M_WIDTH;
       localparam integer PAD_W = COLS * M_WIDTH;
       localparam integer ROW_W = (ADDR_W > M_ADDR_W) ? ADDR_W - M_ADDR_W : 1;
@@ -175,6 +182,7 @@ module hfh_ram_1r1w #(
       genvar c;
       for (r = 0; r < ROWS; r = r + 1) begin : g_row
         localparam [ROW_W-1:0] ROW_ID = r;
+        localparam integer SHORT = (SHORT_ROW != 0 && r == ROWS - 1) ? 1 : 0;
         wire tile_wen;
         wire tile_ren;
 
@@ -182,7 +190,7 @@ module hfh_ram_1r1w #(
         assign tile_ren = re & (read_row == ROW_ID);
 
         for (c = 0; c < COLS; c = c + 1) begin : g_col
-          if (KIND == 1) begin : g_128x64
+          if (KIND == 1 && SHORT == 0) begin : g_128x64
             fakeregfile_128x64 u_macro (
                 .wclk     (clk),
                 .rclk     (clk),
@@ -194,16 +202,16 @@ module hfh_ram_1r1w #(
                 .raddr_in (macro_raddr),
                 .rdata_out(row_rdata[r*PAD_W+c*M_WIDTH+:M_WIDTH])
             );
-          end else if (KIND == 2) begin : g_64x64
+          end else if (KIND == 2 || SHORT != 0) begin : g_64x64
             fakeregfile_64x64 u_macro (
                 .wclk     (clk),
                 .rclk     (clk),
                 .wen_in   (tile_wen),
-                .waddr_in (macro_waddr),
+                .waddr_in (macro_waddr[5:0]),
                 .wdata_in (wdata_pad[c*M_WIDTH+:M_WIDTH]),
                 .wmask_in (wmask[c*M_WIDTH+:M_WIDTH]),
                 .ren_in   (tile_ren),
-                .raddr_in (macro_raddr),
+                .raddr_in (macro_raddr[5:0]),
                 .rdata_out(row_rdata[r*PAD_W+c*M_WIDTH+:M_WIDTH])
             );
           end else begin : g_32x46

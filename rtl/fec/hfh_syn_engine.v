@@ -425,8 +425,9 @@ module hfh_syn_engine (
   generate
     for (gs = 0; gs < HFH_SLOTS; gs = gs + 1) begin : g_slot
       hfh_ram_1r1w #(
-          .WIDTH(SYN_W),
-          .DEPTH(WORDS)
+          .WIDTH     (SYN_W),
+          .DEPTH     (WORDS),
+          .SHORT_LAST(1)
       ) u_slot_ram (
           .clk  (clk),
           .we   (ram_we[gs]),

@@ -307,6 +307,23 @@ module hfh_msg (
     end
   end
 
+  // QUIESCE REGISTER
+  // The lanes and the scheduler see quiesce one cycle late, which keeps the input off the
+  // splitter's admission path. msg_idle waits for the registered copy, so no message can
+  // start after the idle report that lets the clear begin. The copy is cleared with the
+  // datapath, so a beat in the first cycle after the clear is not flushed.
+  reg quiesce_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiesce_q <= 1'b0;
+    end else if (clear) begin
+      quiesce_q <= 1'b0;
+    end else begin
+      quiesce_q <= quiesce;
+    end
+  end
+
   wire [HFH_LANES-1:0] head_pop;
   wire [HFH_LANES-1:0] beat_sent;
   wire [HFH_LANES-1:0] ev_overflow;
@@ -325,7 +342,7 @@ module hfh_msg (
           .clk               (clk),
           .rst_n             (rst_n),
           .clear             (clear),
-          .quiesce           (quiesce),
+          .quiesce           (quiesce_q),
           .now               (now_q),
           .beat_valid        (beat_valid[g]),
           .beat_ready        (beat_ready[g]),
@@ -406,12 +423,15 @@ module hfh_msg (
   wire ev_cancel;
   wire ev_gap;
   wire ev_message;
+  wire sched_idle;
+
+  assign msg_idle = sched_idle & quiesce_q;
 
   hfh_msg_sched u_sched (
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (clear),
-      .quiesce   (quiesce),
+      .quiesce   (quiesce_q),
       .now       (now_q),
       .lane_valid(head_valid),
       .lane_data (head_data),
@@ -426,7 +446,7 @@ module hfh_msg (
       .m_tuser   (m_tuser),
       .m_tvalid  (m_tvalid),
       .m_tready  (m_tready),
-      .msg_idle  (msg_idle),
+      .msg_idle  (sched_idle),
       .ev_cancel (ev_cancel),
       .ev_gap    (ev_gap),
       .ev_message(ev_message)

@@ -210,6 +210,8 @@ module hfh_msg_split (
 
   wire [    BNUM_W-1:0] avail;
   wire [    BNUM_W-1:0] behind;
+  wire [   IN_ADDR_W:0] backlog_old;
+  wire [   IN_ADDR_W:0] backlog_new;
   wire                  new_here;
   wire [   STAMP_W-1:0] cur_stamp;
   wire                  no_field;
@@ -258,6 +260,8 @@ module hfh_msg_split (
       .space_beats  (space_beats),
       .avail        (avail),
       .behind       (behind),
+      .backlog_old  (backlog_old),
+      .backlog_new  (backlog_new),
       .new_here     (new_here),
       .cur_stamp    (cur_stamp),
       .no_field     (no_field),
@@ -304,9 +308,10 @@ module hfh_msg_split (
   assign cont_beat = step_msgs & in_msg_q & bytes_ok;
   assign at_start = step_msgs & ~in_msg_q & ~flushing;
 
-  // Backlog counts queued beats beyond those the pointer has passed.
+  // Backlog counts queued beats beyond those the pointer has passed. Both compares are made
+  // before the arriving beat selects one.
   assign in_high = (STALL_EN == 0) &
-      ((in_count + {{IN_ADDR_W{1'b0}}, new_here} - behind[IN_ADDR_W:0]) >= IN_HIGH_COUNT);
+      (new_here ? (backlog_new >= IN_HIGH_COUNT) : (backlog_old >= IN_HIGH_COUNT));
 
   assign start_end = at_start & (left_q == {HFH_CNT_W{1'b0}});
   assign start_cut_overflow = at_start & ~start_end & in_high;

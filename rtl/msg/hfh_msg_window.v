@@ -28,6 +28,8 @@ module hfh_msg_window (
     space_beats,
     avail,
     behind,
+    backlog_old,
+    backlog_new,
     new_here,
     cur_stamp,
     no_field,
@@ -86,6 +88,8 @@ module hfh_msg_window (
 
   output wire [BNUM_W-1:0] avail;
   output wire [BNUM_W-1:0] behind;  // beats wholly before the pointer
+  output wire [IN_ADDR_W:0] backlog_old;  // queued beats past the pointer, none arriving
+  output wire [IN_ADDR_W:0] backlog_new;  // the same with a beat arriving
   output wire new_here;
   output wire [STAMP_W-1:0] cur_stamp;
   output wire no_field;
@@ -120,6 +124,7 @@ module hfh_msg_window (
   wire [    BNUM_W-1:0] queued;
   wire                  cur_new;
   wire                  next_new;
+  wire [    BNUM_W-1:0] beat_next;
 
   // The beat arriving in this cycle is used at once when it belongs to the packet being
   // split. It still enters the queue and may be popped in the same cycle.
@@ -130,10 +135,15 @@ module hfh_msg_window (
   assign queued = beats_done_q ? {BNUM_W{1'b0}} :
       side_valid ? (side_beats - head_q) : {{(BNUM_W - IN_ADDR_W - 1) {1'b0}}, in_count};
   assign avail = queued + {{(BNUM_W - 1) {1'b0}}, new_here};
-  assign cur_here = (beat_dist < avail);
-  assign next_here = (beat_dist + 1'b1 < avail);
+
+  // The arriving beat comes late in the cycle, so the compares are made on the queued
+  // beats alone and the arriving beat is ORed in after them. An arriving beat implies an
+  // input queue count, which cannot wrap the sum.
+  assign beat_next = beat_dist + 1'b1;
   assign cur_new = new_here & (beat_dist == queued);
-  assign next_new = new_here & (beat_dist + 1'b1 == queued);
+  assign next_new = new_here & (beat_next == queued);
+  assign cur_here = (beat_dist < queued) | cur_new;
+  assign next_here = (beat_next < queued) | next_new;
   // The packet's end is known once its last beat is queued, or from the last beat arriving
   // now. Bytes past the last beat's TKEEP are not part of the frame.
   assign end_known = ~beats_done_q & (side_valid | (new_here & beat_last));
@@ -146,6 +156,15 @@ module hfh_msg_window (
   assign cur_stamp = (~cur_here | cur_new) ? now : queue_stamp;
   assign next_data = ~next_here ? {HFH_DATA_W{1'b0}} : next_new ? beat_data : queue_next;
   assign behind = cur_here ? beat_dist : avail;
+
+  // Backlog for the overflow cut, both ways of the arriving beat
+  wire [BNUM_W-1:0] behind_old;
+  wire [BNUM_W-1:0] behind_new;
+
+  assign behind_old  = (beat_dist < queued) ? beat_dist : queued;
+  assign behind_new  = (beat_dist <= queued) ? beat_dist : queued + 1'b1;
+  assign backlog_old = in_count - behind_old[IN_ADDR_W:0];
+  assign backlog_new = in_count + 1'b1 - behind_new[IN_ADDR_W:0];
 
   // BYTE SHIFT
   always @* begin
