@@ -11,21 +11,59 @@ export TMPDIR ?= /tmp
 # Shipped builds
 TOP_F        := rtl/hfh_top.f
 
+# COVERAGE=1 builds every simulation with line, branch and cover-point coverage, and every
+# test run writes $(BUILD)/coverage/<test>.dat for make coverage.
+COVERAGE     ?= 1
+COV_DIR      := $(abspath $(BUILD))/coverage
+VFLAGS_COV   := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user dv/coverage_off.vlt)
+
+# C++ optimization of the evaluation code. Constructors and coverage registration run once,
+# so they are compiled at -O0.
+SIM_OPT      ?= -O1
+VFLAGS_OPT   := -MAKEFLAGS "OPT_FAST=$(SIM_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+# SIM_SPLIT=1 keeps every module in its own small C++ files, so a copy of the tree with one
+# changed module recompiles few files and ccache serves the rest. It costs about a quarter
+# more compile time on a first build, so only the mutant copies use it.
+SIM_SPLIT    ?= 0
+VFLAGS_SPLIT := $(if $(filter 1,$(SIM_SPLIT)),-fno-inline --output-split-cfuncs 2000 --output-groups 0)
+
 # Common simulation flags: assertions on, random initial state, no -march=native
 VFLAGS_SIM   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                 --x-assign unique --x-initial unique -O2 \
-                -CFLAGS "-O1" -Irtl/include -Idv/checkers
-VRUN_ARGS    := +verilator+rand+reset+2
+                $(VFLAGS_COV) $(VFLAGS_OPT) $(VFLAGS_SPLIT) -Irtl/include -Idv/checkers
+VRUN_ARGS     = +verilator+rand+reset+2 \
+                $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COV_DIR)/$(basename $(notdir $@)).dat)
+
+# Tests that simulate no RTL and write no coverage data
+COVERAGE_NONE := fec_selftest tlm_selftest top_server_model
+COVERAGE_EXCLUDE := dv/coverage_exclusions.tsv
+
+# CCACHE
+# Copies of the tree in other folders share one cache. A missing ccache only costs time.
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE          := ccache
+export CCACHE_DIR        ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR    ?= $(CURDIR)
+export CCACHE_NOHASHDIR  := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+export CCACHE_MAXSIZE    ?= 20G
+endif
+
+# A change of the simulation flags rebuilds every testbench.
+SIM_FLAGS    := $(BUILD)/sim_flags.txt
+$(shell mkdir -p $(BUILD) $(COV_DIR); \
+  echo '$(VFLAGS_SIM)' | cmp -s - $(SIM_FLAGS) || echo '$(VFLAGS_SIM)' > $(SIM_FLAGS))
 
 TESTS        :=
 
 .PHONY: all lint test elab model mutants clean help latency synth timing unit-timing formal \
-        formal-prove formal-cover
+        formal-prove formal-cover coverage
 
 all: lint test elab
 
 help:
-	@echo "make lint | test | elab | latency | model | mutants | clean"
+	@echo "make lint | test | coverage | elab | latency | model | mutants | clean"
 
 # Units and top add their tests here.
 -include $(sort $(wildcard dv/unit/*/unit.mk))
@@ -43,10 +81,29 @@ elab:
 
 # TEST
 test:
-	@rm -rf $(RES); mkdir -p $(RES)
+	@rm -rf $(RES) $(COV_DIR); mkdir -p $(RES) $(COV_DIR)
 	@printf '%s\n' $(TESTS) > $(BUILD)/results.list
 	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(RES)/,$(addsuffix .res,$(TESTS)))
 	@$(PYTHON) scripts/summary.py $(RES) $(BUILD)/results.list
+
+# COVERAGE
+# Merges the coverage data of the last make test and reports lines, branches and cover
+# points of rtl/ per unit. Without data from make test it runs make test first.
+coverage:
+	@test "$(COVERAGE)" = 1 || { echo "coverage: FAIL, needs COVERAGE=1"; exit 1; }
+	@test -f $(BUILD)/results.list || $(MAKE) --no-print-directory test || true
+	$(PYTHON) scripts/coverage.py --dir $(COV_DIR) --tests $(BUILD)/results.list --results $(RES) \
+	  --no-data "$(COVERAGE_NONE)" --exclusions $(COVERAGE_EXCLUDE) --top $(TOP_BUILD)
+
+# Every testbench build follows the simulation flags.
+SIM_BUILDS := $(ARB_BUILD)/build.status $(ARB_FIX_BUILD)/build.status $(ARB_SMOKE_BUILD)/build.status \
+              $(CSR_DIR)/build.stamp $(ERA_BUILD)/build.stamp $(FIX_BUILD)/build.stamp \
+              $(FEC_BUILD)/build.stamp $(FIX_SMOKE_BUILD)/build.status $(FEC_SMOKE_BUILD)/build.status \
+              $(GAP_BUILD)/build.status $(HOLD_BUILD)/build.status $(HOLD_SMOKE_BUILD)/build.status \
+              $(KES_BUILD)/build.stamp $(KES_ERA_BUILD)/build.stamp $(MSG_BUILD)/build.stamp \
+              $(REQ_DIR)/build.stamp $(RX_BUILD)/obj/sim $(SYN_BUILD)/build.stamp \
+              $(SYN_SMOKE_BUILD)/build.status $(SYN_SMOKE_BUILD)/macro.status $(TOP_STATUS)
+$(filter $(BUILD)/%,$(SIM_BUILDS)): $(SIM_FLAGS)
 
 # SYNTH
 # The stock OpenROAD flow synthesizes the full design for ASAP7 and reports timing at the slow corner.
@@ -106,7 +163,7 @@ model:
 # Units whose own tests pass; their rows of dv/mutants/mutants.tsv run in CI.
 MUTANT_UNITS ?= common,rx,msg,arb,csr,era,kes,req,gap,syn,hold,fix
 mutants:
-	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --build $(abspath $(BUILD))/mutants
+	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --build $(abspath $(BUILD))/mutants --jobs $(JOBS)
 
 # Equivalence proofs of the mutants listed in dv/mutants/equivalent.tsv, outside CI
 mutants-prove:

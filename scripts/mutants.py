@@ -5,10 +5,12 @@ import csv
 import os
 import pathlib
 import re
+import resource
 import shutil
 import subprocess
 import sys
 import threading
+import time
 from concurrent.futures import ThreadPoolExecutor
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
@@ -130,17 +132,67 @@ def cmd_draw(args):
     print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
 
 
-def run_one(row, build):
-    work = pathlib.Path(build) / row["id"]
+# Copies build without coverage and at -O0. Their C++ differs from the reference build only
+# in the files of the changed module, so ccache serves the rest.
+COPY_MAKE = ["make", "-s", "BUILD=build", "JOBS=1", "COVERAGE=0", "SIM_OPT=-O0", "SIM_SPLIT=1"]
+BUILD_ERROR = re.compile(r"FAIL (build error|build failed|testbench build)")
+WALL_CLOCK = re.compile(r"exit (code )?124\b|wall-clock time-out")
+MAKE_TIMEOUT = 3600
+
+
+def copy_tree(work):
+    """Hard-linked copy of the sources; a file is replaced, never written in place."""
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
     for item in ("rtl", "dv", "scripts", "Makefile"):
         src = ROOT / item
         if src.is_dir():
-            shutil.copytree(src, work / item)
+            shutil.copytree(src, work / item, copy_function=os.link,
+                            ignore=shutil.ignore_patterns("__pycache__"))
         else:
             shutil.copy2(src, work / item)
+
+
+def first_line(path):
+    text = path.read_text().strip() if path.exists() else ""
+    return text.splitlines()[0] if text else ""
+
+
+def run_make(work, targets, jobs=1, limit=MAKE_TIMEOUT):
+    command = COPY_MAKE + ["-j%d" % jobs] + targets
+    start = time.monotonic()
+    used = resource.getrusage(resource.RUSAGE_CHILDREN)
+    try:
+        proc = subprocess.run(command, cwd=work, capture_output=True, text=True, timeout=limit)
+        log = proc.stdout[-4000:] + proc.stderr[-4000:]
+    except subprocess.TimeoutExpired:
+        log = "make did not finish in %d s" % limit
+    # Children's CPU time is per row only when rows run one at a time (--jobs 1).
+    now = resource.getrusage(resource.RUSAGE_CHILDREN)
+    cpu = now.ru_utime + now.ru_stime - used.ru_utime - used.ru_stime
+    print("%s\t%.0f s, %.0f s CPU\t%s" % (work.name, time.monotonic() - start, cpu, " ".join(targets)),
+          flush=True)
+    return log
+
+
+def run_reference(rows, build, jobs):
+    """Every catching test on an unchanged copy. This builds each testbench once, which fills
+    the compiler cache for the copies, and gives the verdict of each test without a mutant."""
+    work = pathlib.Path(build) / "reference"
+    copy_tree(work)
+    tests = sorted({r["test"] for r in rows})
+    # The reference gives no verdict of a row, so it has no time limit of its own.
+    log = run_make(work, ["build/results/%s.res" % t for t in tests], jobs, limit=None)
+    verdicts = {t: first_line(work / "build" / "results" / (t + ".res")) for t in tests}
+    (work.parent / "reference.log").write_text(log)
+    shutil.rmtree(work)
+    return verdicts
+
+
+def run_one(row, build):
+    work = pathlib.Path(build) / row["id"]
+    copy_tree(work)
     target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
@@ -149,23 +201,24 @@ def run_one(row, build):
         return row["id"], "GONE", "line no longer matches the table"
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
+    target.unlink()
     target.write_text("".join(lines))
     result = f"build/results/{row['test']}.res"
-    proc = subprocess.run(["make", "-s", "BUILD=build", "JOBS=1", result], cwd=work,
-                          capture_output=True, text=True, timeout=1800)
+    log = run_make(work, [result])
     res = work / result
-    verdict = res.read_text().strip().splitlines()[0] if res.exists() and res.read_text().strip() else ""
+    verdict = first_line(res)
 
     # Each copy holds a full simulation build of a few hundred MB, so only its result is kept.
-    (work.parent / f"{row['id']}.res").write_text((res.read_text() if res.exists() else "")
-                                                   + proc.stdout[-4000:] + proc.stderr[-4000:])
+    (work.parent / f"{row['id']}.res").write_text((res.read_text() if res.exists() else "") + log)
     shutil.rmtree(work)
     if not verdict:
-        return row["id"], "ERROR", "no result: " + proc.stderr[-200:]
+        return row["id"], "ERROR", "no result: " + log[-200:]
     if verdict.startswith("PASS"):
         return row["id"], "SURVIVED", verdict
-    if re.match(r"FAIL (build error|build failed|testbench build)", verdict):
+    if BUILD_ERROR.match(verdict):
         return row["id"], "BUILD", verdict
+    if WALL_CLOCK.search(verdict):
+        return row["id"], "TIMEOUT", verdict
     return row["id"], "KILLED", verdict
 
 
@@ -182,6 +235,16 @@ def cmd_run(args):
         if row["id"] in proven:
             print(f"{row['id']}\tEQUIVALENT\t{proven[row['id']]}")
     active = [r for r in active if r["id"] not in proven]
+    if args.only:
+        active = [r for r in active if r["id"] in set(args.only.split(","))]
+
+    # Every copy uses one compiler cache, with paths taken relative to the tree it sits in.
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    os.environ.setdefault("CCACHE_BASEDIR", str(ROOT))
+    reference = run_reference(active, args.build, args.jobs)
+    for test, verdict in sorted(reference.items()):
+        print(f"reference\t{test}\t{verdict or 'no result'}")
+
     # A unit testbench build can take several GB in the C++ compiler, so at most two copies of
     # one unit build at a time, and a row whose build failed in the parallel run is built
     # again alone before it counts as a build failure.
@@ -194,17 +257,21 @@ def cmd_run(args):
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(run_limited, active))
     for index, (mid, status, _) in enumerate(results):
-        if status == "BUILD":
+        if status in ("BUILD", "TIMEOUT", "ERROR"):
             row = next(r for r in active if r["id"] == mid)
-            print(f"{mid}\tbuild failed in the parallel run, built again alone")
+            print(f"{mid}\t{status.lower()} in the parallel run, run again alone")
             results[index] = run_one(row, args.build)
     failed = 0
-    for mid, status, detail in results:
+    for (mid, status, detail), row in zip(results, active):
         note = ""
         if status == "SURVIVED" and mid in waived:
             note = " (waived: " + waived[mid] + ")"
-        elif status in ("SURVIVED", "ERROR", "GONE", "BUILD"):
+        elif status in ("SURVIVED", "ERROR", "GONE", "BUILD", "TIMEOUT"):
             failed += 1
+        if status == "KILLED" and reference.get(row["test"], "").startswith("FAIL"):
+            note = " (the test fails without the mutant too)"
+        elif status == "KILLED" and not reference.get(row["test"]):
+            note = " (the test gave no result without the mutant)"
         print(f"{mid}\t{status}\t{detail}{note}")
     killed = sum(1 for _, s, _ in results if s == "KILLED")
     print(f"mutants: {killed} killed of {len(results)} run, {len(rows) - len(results)} not run"
@@ -227,6 +294,7 @@ def main():
     run.add_argument("--build", default="build/mutants")
     run.add_argument("--units", default=os.environ.get("MUTANT_UNITS", ""))
     run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    run.add_argument("--only", default="", help="row ids to run, comma separated")
     args = parser.parse_args()
     if args.cmd == "draw":
         cmd_draw(args)
