@@ -158,13 +158,17 @@ module hfh_msg_window (
   assign behind = cur_here ? beat_dist : avail;
 
   // Backlog for the overflow cut, both ways of the arriving beat
-  wire [BNUM_W-1:0] behind_old;
-  wire [BNUM_W-1:0] behind_new;
+  wire               dist_old;
+  wire               dist_new;
+  wire [IN_ADDR_W:0] behind_old;
+  wire [IN_ADDR_W:0] behind_new;
 
-  assign behind_old  = (beat_dist < queued) ? beat_dist : queued;
-  assign behind_new  = (beat_dist <= queued) ? beat_dist : queued + 1'b1;
-  assign backlog_old = in_count - behind_old[IN_ADDR_W:0];
-  assign backlog_new = in_count + 1'b1 - behind_new[IN_ADDR_W:0];
+  assign dist_old    = beat_dist < queued;
+  assign dist_new    = beat_dist <= queued;
+  assign behind_old  = dist_old ? beat_dist[IN_ADDR_W:0] : queued[IN_ADDR_W:0];
+  assign behind_new  = dist_new ? beat_dist[IN_ADDR_W:0] : queued[IN_ADDR_W:0] + 1'b1;
+  assign backlog_old = in_count - behind_old;
+  assign backlog_new = in_count + 1'b1 - behind_new;
 
   // BYTE SHIFT
   always @* begin
