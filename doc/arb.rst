@@ -747,8 +747,10 @@ the session flag is ``DIRECT`` and answers an offer whose check passed
 (``a_session_grant_good``), which covers the start of a switched session and the end of
 a promotion.
 
-The ``DUPLICATE`` rule for shadows is covered by the random tests only. No unit test has a
-shadow whose own check fails after its winner's good check.
+The hold side never hands out a handle that a kept packet still has. When a source has
+none free it lowers ``hold_hdl_valid``, and the model expects ``DISCARD`` and
+``HOLD_DROP``. A range release for a channel with a diversion in flight is asked without
+the random wait, so the random tests meet that case.
 
 .. list-table::
    :header-rows: 1
@@ -765,7 +767,7 @@ shadow whose own check fails after its winner's good check.
      - Headers of several lines in one cycle for one and for different channels (direct,
        shadow, held), back-to-back cycles through the stage 1 forwarding, a second header
        of one line without a handle, a bad check in the cycle of the next header of the
-       same line and of another line, no shadow of a first packet.
+       same line and of another line, a copy of a pending first packet kept as its shadow.
    * - ``arb_check_meet``
      - A frame check and a header of the same channel in one cycle, a header while its
        line's record is open.
@@ -779,7 +781,8 @@ shadow whose own check fails after its winner's good check.
    * - ``arb_wrap``
      - Sequence wrap at 1-byte and 2-byte widths, releases far ahead of E.
    * - ``arb_heartbeat``
-     - Heartbeats beyond E with good, bad and same-cycle checks.
+     - Heartbeats beyond E with good, bad and same-cycle checks, and a copy of a pending
+       heartbeat's span held behind E.
    * - ``arb_chan_reset``
      - Channel reset with a direct packet whose check fails after the request, a header in
        the first cycle after the reset ends, and a reset that waits for a held packet's
@@ -826,10 +829,24 @@ shadow whose own check fails after its winner's good check.
        the rest is granted without the gap flag, the span up to the heartbeat is released
        as a range and the held heartbeat's offer is discarded.
    * - ``arb_divert_gap``
-     - A heartbeat decided before the diversion's report moves E with gap pending, the
-       write clears the bit and the heartbeat's later bad or good check restores nothing,
-       and a packet diverted at its first message keeps its decision's gap flag on the
-       rest.
+     - A heartbeat beyond E while the channel's packet is in lane A is held, and a packet
+       diverted at its first message keeps its decision's gap flag on the rest.
+   * - ``arb_promote``
+     - A first packet after a reset fails with a shadow, which is promoted and granted as
+       the first packet with the session flag.
+   * - ``arb_first_shadow``
+     - Copies of a pending first packet kept as shadows and freed at its good check with
+       ``DUPLICATE`` at the later good check, and a copy wholly below the first packet
+       decided in the next cycle.
+   * - ``arb_promote_next``
+     - Promoted shadows that fail before their grant give way to the next, and the channel
+       returns to no state when the last tentative one fails.
+   * - ``arb_beat_span``
+     - Copies of a pending heartbeat's span held behind E, discarded after its good check
+       and decided again after its bad check.
+   * - ``arb_beat_lane``
+     - Heartbeat and end-of-session packets beyond E held while a packet of the channel is
+       in a line lane.
    * - ``arb_release_divert``
      - A release and a held heartbeat's offer answered ``HOLD`` while a packet of the
        channel is in lane A, and a release, a held heartbeat and a held packet answered
@@ -885,19 +902,7 @@ for formal runs at a small size, where channel numbers must stay below it. With
 ``FORMAL`` defined the checker leaves out its X checks, and every other property is one
 boolean expression per clock.
 
-``make formal`` runs a bounded model check (SymbiYosys, ``abc bmc3``, depth 22) of
-``formal/arb/fv_top.sv``: two lines, ``CHANNELS`` = 2 and one-byte sequences. The hold side
-is tied off (every source has a handle, nothing is offered). Lanes 0 and 1 report their
-direct packets in order, divert any of them at a message it was to deliver, and mark and
-follow as the message unit does. A lane sends ``msg_done`` of a packet only once its
-admission report has come, as the message unit does. A ``msg_done`` before the report
-would free the channel for another lane while the report can still move E back. The
-script flattens the design and turns undefined values into free inputs (``setundef
--anyseq``) before the AIG is written, so an out-of-range read can take any value in the
-proof. smtbmc with yices checked only up to step 11 in an hour on the same harness.
-The last ``abc bmc3`` run on the current design found no counterexample up to step 16
-(2,417 s) and was stopped in step 17. The time per step about doubles, so depth 22 has
-not been reached and the check is not passed.
+``make formal`` is described in `Formal verification`_.
 
 Formal verification
 -------------------

@@ -110,3 +110,39 @@ Second review
      - Target missed
      - A newly frozen block interrupts the rebuild at a word boundary, with a rebuild buffer, word index and CRC state per slot.
      - ``fix_preempt`` (unit), ``fec_first_beat_four`` (``make fec-figures``).
+
+Later cases
+-----------
+
+These faults were found in the built design by reasoning, by the pipeline model or by a
+new unit test, and the rules were changed before the RTL. Each was worked through the
+interface specification again before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 35 25
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1. The first packet after a reset wins on A and fails its check after its messages went out. B's copy was dropped as a duplicate, so the channel restarted at a later packet and the messages of that packet were lost.
+     - Data loss
+     - Every pending winner takes shadows. A failed first packet with a shadow starts a promotion, which grants the lowest shadow whose check passed as the first packet, with the session flag and no gap flag.
+     - ``arb_promote``, ``arb_promote_next``, ``arb_first_shadow`` (unit; fails on a back-to-back copy below the first packet, listed), ``hold_first_promote``, ``top_first_shadow_chan_reset``, ``top_first_shadow_dp_reset``.
+   * - L2. A heartbeat moves E, the copy of its skipped span arrives, and the heartbeat fails. The copy had been dropped, so the span was requested and released with the gap flag.
+     - Data loss
+     - A copy of a pending heartbeat's span is held behind E and decided again after the heartbeat's check.
+     - ``arb_beat_span``, ``hold_beat_copy`` (unit), ``top_heartbeat_shadow``.
+   * - L3. A first packet after a reset is diverted at its first message. The held rest was delivered without the session flag.
+     - Wrong output
+     - The diversion starts a promotion, so the rest is granted as the first packet.
+     - ``top_first_packet_divert``, ``arb_random_3``.
+   * - L4. A line heartbeat beyond E moves E while a packet of the channel is in a line lane, and that lane's diversion moves E back. The span opened again as a range that no packet was missing from, with a needless request and a gap flag.
+     - Wrong output
+     - A heartbeat beyond E is held while a packet of its channel is in the lane of line A, B, R or recovery.
+     - Pipeline model ``arb_pipe.m`` (counterexample CE4 without the rule), ``arb_beat_lane``, ``arb_divert_gap`` (unit), ``top_heartbeat_lane_divert``.
+   * - L5. Three lines add maximum-size copies at line rate, the engine falls behind and a ring is overrun during an add. The words already added stayed in the slot while the position was erased.
+     - Invariant broken (a position enters the syndromes once)
+     - An add begins only when it and every running add can finish before their lines reach them, and a record that would be overrun before its add starts is dropped whole.
+     - ``syn_overrun``, ``syn_overrun_mid`` (unit), assertion ``a_whole_copy``.

@@ -517,6 +517,8 @@ Cover points
 ------------
 
 The checker counts these in every run. A case lists the minimums it needs in ``cover``.
+``make coverage`` adds them up over every case, beside the line and branch coverage of the
+RTL and the ``cover property`` points of the bound checkers (``doc/coverage.rst``).
 
 .. list-table::
    :header-rows: 1
