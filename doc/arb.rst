@@ -916,7 +916,10 @@ tasks of ``formal/arb/arb.sby`` and then ``scripts/formal_report.py`` on their l
 * ``bmc`` runs ``abc bmc3 -a`` to depth 16 (steps 0 to 15) on every other assertion, with
   the ``unbounded`` set taken as assumptions. The covers are compiled as assertions of
   their negation (``HFH_COVER_AS_ASSERT``), so the step at which such an output first
-  fails is the step at which its cover is first reached.
+  fails is the step at which its cover is first reached. The harness may give a freed
+  handle to another packet and offer it sooner than hold can, so ``a_env_offer_once`` of
+  the bound checker is taken as an assumption in this task. Simulation asserts it against
+  the real hold unit.
 
 The report prints every failing assertion, every undecided one of ``prove`` and every
 cover with its first step. It fails on any of these, on a run that stops short of its
@@ -1064,21 +1067,40 @@ Results
      - CPU time
    * - ``prove`` (``abc pdr``)
      - 44 of 44 assertions proven unbounded.
-     - 6.2 min, of which about 3.3 min is the design preparation
-   * - ``bmc`` (``abc bmc3 -a``, depth 16)
-     - 34 of 34 assertions hold in steps 0 to 15, 11 of 13 covers reached.
-     - 16.9 min, of which 3.3 min is the design preparation
+     - 8.2 min
+   * - ``bmc`` (``abc bmc3 -a``, depth 16), ``a_env_offer_once`` asserted
+     - 38 of 39 assertions hold in steps 0 to 15. ``a_env_offer_once`` fails at step 14,
+       because the harness offered a packet again with a handle it had reused. Every
+       cover is reached (steps below).
+     - 19.0 min
+   * - ``bmc`` with ``a_env_offer_once`` assumed
+     - 38 of 38 assertions hold in steps 0 to 15, every cover reached at the same steps.
+       The ``prove`` task, run again beside it, proved 44 of 44.
+     - 19.1 min (``prove`` 10.2 min)
 
-The CPU times are the process times sby reports. ``make formal`` therefore takes about
-23 CPU minutes, above the 15 minutes that CI allows for it. Steps 14 and 15 alone take about half
-of the ``bmc`` time. The ``bmc`` run above also took ``a_done_known_packet`` of lane 1 as
-an assumption, because it was still in the ``unbounded`` set. That assertion was proven
-unbounded on an earlier version of the harness, whose hold model could offer a packet
-twice, and the committed ``bmc`` task checks it instead. The ``prove`` row is a run of
-the committed task on the arbiter before the promotion change, and the ``bmc`` row a run
-at depth 16 on that arbiter. Neither the committed ``bmc`` task at depth 16 nor ``make
-formal`` as a whole has been run on the current arbiter, and the ``unbounded`` set has not
-been proven on it again.
+These are runs of ``make formal`` in a CI run of the current arbiter, beside the unit and
+top-level tests, and a rerun of the ``bmc`` task alone after ``a_env_offer_once`` became an
+assumption. The CPU times are the process times sby reports. ``make formal`` takes about
+27 CPU minutes, above the 15 minutes that CI allows for it. Steps 14 and 15 alone take
+about half of the ``bmc`` time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover
+     - First reached at step
+   * - ``c_shadow``
+     - 4
+   * - ``c_range_real``, ``c_release_divert``, ``c_session_commit``
+     - 5
+   * - ``c_shadow_winner_bad``
+     - 6
+   * - ``c_partial_cancel``, ``c_divert``, ``c_follow``, ``c_release_direct``
+     - 7
+   * - ``c_offer_direct``
+     - 8
+   * - ``c_session_start``, ``c_promote``, ``c_promote_next``
+     - 9
 
 The ``unbounded`` set was found by a run of every assertion (task ``all``, ``make
 formal-prove``), stopped after 28 minutes with 45 of 79 proven. In a second run on a
@@ -1100,13 +1122,16 @@ No strengthening invariant was written. Most of these need one that ties a count
 checker to a counter of the harness or of the design, and the checker's counters are 8
 and 16 bits wide, which pdr does not find by itself in this time.
 
-In simulation, on the arbiter before the promotion change, the checker ran in every unit
+In ``make test`` on the current arbiter the checker runs in every arbiter unit test and
+every top-level case, and none of its assertions fires. Over those runs ``make coverage``
+counts ``c_promote`` 18 times and ``c_promote_next`` once. Earlier, on the arbiter before
+the promotion change, the checker ran in every unit
 test of ``dv/unit/arb`` and in the top-level
 cases ``shadow_bad_winner``, ``partial_skip_cancel``, ``release_divert_race``,
 ``divert_follow``, ``tentative_fail``, ``session_lagging``, ``basic_ab`` and
 ``chan_reset_inflight`` (the top build still had the two receiver-order assertions). None
 of its assertions fired, except the two receiver-order ones in ``arb_check_meet`` described
-above. ``c_promote`` and ``c_promote_next`` were hit by no test. ``c_release_divert`` was hit by
+above. ``c_release_divert`` was hit by
 ``arb_release_divert``, ``arb_random_2``, ``arb_random_3``, ``arb_random_reset`` and the
 top case ``release_divert_race``, and ``c_partial_cancel`` by ``arb_partial_cancel``,
 ``arb_random_3`` and the top case ``partial_skip_cancel``.

@@ -142,15 +142,11 @@ diversions or resets, so these rules are checked in the pipeline model only.
 Results
 -------
 
-Both models pass. The runs used rumur 2025.02.02 on an 8-thread host that was
-shared with other builds, so the times are an upper guide. The ordering row
-gives the two runs of ``make model`` we made with that model (load average 13
-to 16). The arb_pipe row is the run of the current model with heartbeats,
-diversions and the reset feed, which we ran with the commands of
-``scripts/model.sh`` and a longer time limit, at a load average of 25 to 28. It
-took 1,238 s of processor time over 8 threads, so it exceeds the five-minute
-limit of ``make model`` on a host that busy, and fits it only on a host with
-its threads free.
+Both models pass. The runs used rumur 2025.02.02 on an 8-thread host. The table gives
+one run of ``make model`` on the current models, made while two proofs and a synthesis
+ran beside it (about 30 minutes of processor time over 8 threads for both models).
+Both fit the five-minute limit there. An earlier run of arb_pipe at a load average of 25
+to 28 took 879 s, so the limit is met only with most threads free.
 
 .. list-table::
    :header-rows: 1
@@ -164,12 +160,12 @@ its threads free.
      - pass
      - 6,818,297
      - 22,267,642
-     - 114, 124
+     - 95
    * - arb_pipe
      - pass
      - 3,738,064
      - 23,143,026
-     - 879
+     - 228
 
 We also ran three probes that are not part of ``make model``:
 

@@ -40,6 +40,10 @@ opt_clean
 select -set unbounded c:*.a_cand_hold c:*.a_divert_alone c:*.a_event_after_clear c:*.a_fix_chk c:*.a_fx_after_clear c:*.a_grant_latency c:*.a_release_divert c:*.a_reset_clear_pulse c:*.a_follow_divert c:*g_lane?0?.a_done_known_packet c:*g_lane?[234]?.a_follow_order c:*.a_chk_before_next_direct c:*g_line?1?.a_chk_after_direct c:*.a_dec_latency c:*.a_one_lane_cycle c:*.a_one_pending c:*g_other?[23]?.g_ne.a_one_lane c:*g_hold_lane?[234]?.g_ne.a_one_lane_hold c:*g_line?[23]?.a_dec_count c:*g_release_lane?[23]?.a_release_lane c:*.a_handle_ready c:*.a_res_before_next_kept c:*.a_res_after_decision c:*.a_env_reset_idle c:*.a_env_check_open c:*.a_env_data_count c:*.a_env_header_after_check
 prove: chformal -assert -remove t:$check @unbounded %d
 bmc: chformal -assert2assume @unbounded
+# The harness may give a freed handle to another packet and offer it sooner than hold can,
+# so the offer-once rule of the bound checker is an assumption here. Simulation asserts it
+# against the real hold unit.
+bmc: chformal -assert2assume c:*.a_env_offer_once
 select -clear
 
 [files]
