@@ -37,7 +37,9 @@ one clock, with a 360 MHz target on ASAP7, and is configured over APB.
   dropped, partial overlaps skip their leading messages.
 - Late frame checks: a delivered packet whose frame check fails is retracted with a
   cancel record, its channel returns to the state it had before it, and a copy kept as
-  its shadow takes its place.
+  its shadow takes its place. Every pending winner takes shadows, the first packet after
+  a reset and a heartbeat that moved E included, and a failed first packet's shadow is
+  delivered as the channel's first packet with the session flag.
 - Hold store (`hfh_hold`): 256 KiB of single-port SRAM in pages, a handle per kept packet,
   up to four segments and four ranges per channel, release in sequence order on lane 5
   while a packet is still being written, shadows of pending winners, session switches
@@ -82,7 +84,7 @@ one clock, with a 360 MHz target on ASAP7, and is configured over APB.
 ## Use
 
 ```
-make lint elab test       # what CI runs, with make formal and make mutants
+make lint elab test coverage  # what CI runs, with make formal and make mutants
 make latency              # 12-cycle in-order latency measurement
 make request-latency      # request frame after the gap unit's decision, top level
 make req-latency          # the same on the gap and request units
@@ -91,12 +93,22 @@ make model                # rumur models of the ordering protocol (outside CI)
 make mutants              # mutant table rows of units whose tests pass
 make unit-timing UNIT=m   # one unit synthesized alone, slow-corner timing before placement
 make synth timing         # OpenROAD synthesis of the whole design and its timing
-make formal               # bounded proof of the arbiter's checker properties
+make formal               # arbiter proofs: abc pdr, then a bounded run with covers
+make formal-prove         # abc pdr on every arbiter assertion, up to an hour (outside CI)
+make formal-cover         # cover traces from smtbmc (outside CI)
+make coverage             # line, branch and cover-point coverage of the last make test
 ```
 
-`.ci/run` installs the Python packages (scapy, reedsolo, PyYAML, pytest) and tshark,
-then runs `make lint` and `make elab`, and `make mutants` and `make test` while `make formal`
-runs beside them. The tools used are Verilator 5.052, slang, Yosys with `read_slang`,
+`.ci/run` installs the Python packages (scapy, reedsolo, PyYAML, pytest), tshark and
+ccache, then runs `make lint`, `make elab`, `make test`, `make coverage` and
+`make mutants`, while `make formal` runs beside them, and prints the time of each step.
+The simulation builds of `make test` carry coverage (`COVERAGE=1`), so `make coverage`
+only merges and reports. Mutant copies build without coverage through ccache from a
+reference build, so a copy recompiles little more than the module its fault is in.
+On this 8-core machine a run of `.ci/run` on a fresh clone with HOME unset took 44 min
+27 s (lint 2 min, elab 3 min, test 20 min, coverage 12 s, mutants 19 min, with formal
+beside them for 29 min) and 240 CPU minutes (225 user, 15 system). A 2-core machine
+would therefore need at least two hours, which is past CI's limit (see Known issues). The tools used are Verilator 5.052, slang, Yosys with `read_slang`,
 SymbiYosys, eqy, OpenROAD and rumur.
 
 ## Measured results
@@ -114,8 +126,8 @@ SymbiYosys, eqy, OpenROAD and rumur.
 | Slow path, 1,478 columns at n = 64, k = 48 (`kes_era_slow_path`) | 9,000 cycles | 6,885 cycles | `make fec-figures` |
 | First request beat after the gap unit's decision, four channels declared together (`request_latency`) | 32 cycles | 16 cycles | `make request-latency` |
 | Same on the gap and request units, 56 requests in bursts with `REQ_RATE` 0 (`req_latency`) | 32 cycles | 25 cycles | `make req-latency` |
-| Ordering protocol model, two lines, 3-bit sequences | no error, under 5 minutes | no error, 6,818,297 states | `make model` |
-| Arbiter pipeline model | no error, under 5 minutes | no error, 2,040,154 states | `make model` |
+| Ordering protocol model, two lines, 3-bit sequences | no error, under 5 minutes | no error, 6,818,297 states, 95 s | `make model` |
+| Arbiter pipeline model, with heartbeats, diversions and first-packet promotion | no error, under 5 minutes | no error, 3,738,064 states, 228 s | `make model` |
 
 Latency is measured per byte, from the input handshake of the beat that brought it to the
 output handshake of the beat that carries it, with the output ready. The three-lane burst
@@ -140,27 +152,33 @@ load or placement is included, so every figure below is optimistic by the wiring
 | Unit | Cells | Area (um^2) | Worst slack | Measured by |
 | --- | --- | --- | --- | --- |
 | `hfh_rx` | 24,454 | 2,953 | +697.9 ps | `make unit-timing UNIT=hfh_rx` |
-| `hfh_msg` | 204,758 | 31,532 | +72.0 ps | `make unit-timing UNIT=hfh_msg` |
+| `hfh_msg` | 204,645 | 31,546 | +321.8 ps | `make unit-timing UNIT=hfh_msg` |
 | `hfh_csr` | 93,551 | 13,813 | +1,281.9 ps | `make unit-timing UNIT=hfh_csr` |
-| `hfh_gap` | 25,369 | 3,495 | +534.3 ps | `make unit-timing UNIT=hfh_gap` |
+| `hfh_gap` | 25,272 | 3,483 | +473.8 ps | `make unit-timing UNIT=hfh_gap` |
 | `hfh_req` | 8,893 | 1,277 | +1,070.5 ps | `make unit-timing UNIT=hfh_req` |
 | `hfh_hold_store` | 66,784 | 9,445 | +987.1 ps | `make unit-timing UNIT=hfh_hold_store` |
 | `hfh_era` | 30,794 | 4,060 | +1,437.6 ps | `make unit-timing UNIT=hfh_era` |
 | `hfh_kes` | 131,271 | 18,320 | +1,404.0 ps | `make unit-timing UNIT=hfh_kes` |
 | `hfh_fix` | 61,316 | 8,415 | +519.8 ps | `make unit-timing UNIT=hfh_fix` |
-| `hfh_syn` | 255,974 | 37,497 | +232.2 ps | `make unit-timing UNIT=hfh_syn` |
+| `hfh_syn` | 255,684 | 37,608 | +343.6 ps | `make unit-timing UNIT=hfh_syn` |
 
-`hfh_hold` and `hfh_arb` have no figure (see Known issues). `make unit-timing UNIT=hfh_hold`
-stopped at its 1,200-second synthesis limit in ABC mapping, and the run for `hfh_arb` was
-stopped unfinished to free the machine.
+`hfh_hold` and `hfh_arb` have no figure (see Known issues). Earlier, `make unit-timing
+UNIT=hfh_hold` stopped at its 1,200-second synthesis limit in ABC mapping, and a run for
+`hfh_arb` was stopped unfinished to free the machine. Neither was run on this tree.
 
-`make synth` of the whole design does not finish on this machine. Its last run was stopped
-after 54 minutes, when ABC on `hfh_arb_state` (the arbiter before its stage 1 rework)
-reached 5.9 GB and the machine ran out of memory. The run before it ended the same way
-after 1 h 46 min. An earlier run, of the design before the hold, gap, FEC and request
-units, finished in 74 minutes with 1,025,888 cells and 142,474 um^2, and `make timing`
-gave -851 ps on a 64-deep priority chain in the arbiter's table reads, which have since
-been rewritten. No timing of the whole design exists.
+`make synth` of the whole design does not finish on this machine. A run on the current
+arbiter was killed by the kernel after 48 minutes for lack of memory, in Yosys's generic
+passes (6.6 GB) while other builds ran. A second run, with the state-table modules
+`hfh_hold_segs`, `hfh_arb_wb` and `hfh_arb_state` mapped by a lighter ABC script
+(`syn/abc_map.script`), reached ABC after 73 minutes, mapped `hfh_arb_state` in about two
+minutes and was stopped unfinished. Most of the design's two-input multiplexers come from
+three modules, which read per-channel tables at variable channels inside the cone of their
+next-state logic: `hfh_hold_segs` (about 186,000 after techmap, from 64 x 4 segment bounds,
+handles and ranks read at three channels), `hfh_arb_wb` and `hfh_arb_state`. An earlier
+run, of the design before the hold, gap, FEC and request units, finished in 74 minutes
+with 1,025,888 cells and 142,474 um^2, and `make timing` gave -851 ps on a 64-deep
+priority chain in the arbiter's table reads, which have since been rewritten. No timing of
+the whole design exists.
 
 ## Verification
 
@@ -173,18 +191,36 @@ been rewritten. No timing of the whole design exists.
   the hold and message units, `hfh_msg`'s diversion marks against its Python model, and
   `hfh_csr` against every register of the map. The other tests of `hfh_req`, `hfh_rx` and
   `hfh_msg`, and the smoke tests in `dv/unit/*_smoke`, are their designers' own.
-- Top-level scenarios (`dv/tests/cases/`, 79 cases) run through the line, APB, sink,
+- Top-level scenarios (`dv/tests/cases/`, 85 cases) run through the line, APB, sink,
   recovery server and request bus-functional models and are checked against the Python
   transaction-level model (`dv/tlm/`) under the ordering rules with the hold store:
   sequence order, duplicates, gap flags, session switches, shadows, ranges, releases,
   requests and replies, every counter read back, and tshark checks of every request
   frame. The FEC cases bind every rebuilt message to a packet decoded by the reference.
-- `make formal` runs a bounded proof (depth 16, engine abc bmc3) of the arbiter's checker
-  properties with two lines, two channels and one-byte sequences. Its harness plays the
-  hold side with every source holding a handle and lanes 0 and 1 reporting admissions,
-  diversions and follows the way the message unit does, with a lane's `msg_done` never
-  ahead of its admission report. On the arbiter of this tree it passes (no counterexample in
-  steps 0 to 15, 13 minutes on one core). CI runs it.
+- `make formal` proves the arbiter's checker properties with two lines, two channels and
+  one-byte sequences. Its harness plays the hold side (up to two held or shadow packets
+  per line, offers and range releases, a handle per line withheld while in use) and
+  lanes 0, 1 and 5 the way the message unit does. Engine abc pdr proves 44
+  assertions unbounded, and a bounded run (abc bmc3, depth 16) checks the others with
+  those as assumptions, together with covers of the cases that matter (a winner failing
+  with a shadow held, promotion, a cancel after a partial skip, a range becoming real, a
+  release racing a diversion), each reported with the step at which it is first reached.
+  The harness assumptions run again as concurrent assertions in the arbiter's unit and
+  top-level tests (`dv/checkers/hfh_arb_prop_chk.sv`). In CI on this arbiter all 44 were
+  proven, and the bounded run reached every cover (steps 4 to 9, listed in doc/arb.rst) and
+  held 38 of 39 assertions. The one that failed, `a_env_offer_once` at step 14, is a rule
+  of the harness (hold offers a packet again only after the answer to its last offer),
+  broken by the harness itself when it reused a freed handle, and is now an assumption of
+  the bounded run. With it assumed, both tasks were run again: 44 of 44 proven, 38 of 38
+  holding in steps 0 to 15, every cover at the same step. CI runs it.
+- Coverage: `make coverage` merges the per-test coverage of `make test` and reports Verilator
+  line and branch coverage per unit with the hit counts of the cover points
+  (`doc/coverage.rst`; exclusions with their reasons in `dv/coverage_exclusions.tsv`).
+  Over the 316 tests of `make test` every unit meets the 90% target for lines and for
+  branches (99.3% of lines and 98.6% of branches in all, lowest `hfh_gap` with 90.9% of
+  lines). Verilator counts a line only where a statement block opens, so continuous
+  assignments count only through their `?:` arms, and toggle, expression and FSM coverage
+  are not collected.
 - `make mutants` runs the mutant table (`dv/mutants/mutants.tsv`, deliberate test bugs
   applied to copies) for the units listed in the Makefile. Rows are never removed unless
   their line is gone, and a row whose line moved keeps its id and text. Rows proven
@@ -197,47 +233,71 @@ been rewritten. No timing of the whole design exists.
 Tests that fail are kept in the suite and listed in `dv/known_issues.txt` with their
 reason. Open items:
 
-- `arb_random_1` fails its own coverage check, which requires at least one range release
-  to meet a diversion in flight. With seed 11 none does.
-- `arb_random_skew` (seed 55) stops draining its held packets, while the design and
-  `arb_ref_pkg` agree on every output. The testbench's hold model keeps more than 1,024
-  packets under this load and then binds store handles that are still in use, which
-  hold never does (doc/hold.rst, Handles), so check results and offers reach the wrong
-  kept packet. The model must withhold the handle instead, so that the arbiter counts
-  `HOLD_DROP`. No diversion was waiting when the drain stopped.
-- `top_admit_queue_full` fails on its cover point. Hold withholds a source's ready handle
-  while its lane owes five admission reports, so further packets of that line are dropped
-  and counted `HOLD_DROP` (doc/hold.rst, Source registers). The hold unit tests reach this,
-  but lanes 0 to 3 divert once 12 input beats wait, and no stimulus from the ports was
-  found that makes a line owe more than two reports. The rebuilt-packet source, whose lane
-  waits instead of diverting, is not driven there at the top either.
-- Timing of the arbiter is not known at 64 channels. Its stage 1 was reworked: stage 0
-  compare results and channel compares are registered, each header is decided from the
-  state left by the earlier headers of its channel with one select per link, the header
-  writes to the channel state are applied one cycle later from registered one-hot
-  enables, and the serial compares use carry-save adders with Kogge-Stone carries.
-  `make unit-timing UNIT=hfh_arb` has not finished on the reworked arbiter. A synthesis of
-  the arbiter at 8 channels with the same script, outside any make target, gave +29.3 ps
-  (admission report to a record end). At 64 channels the path from `quiesce` through the
-  slot 0 select to the E read is expected to fail by about 110 ps, which is worked out,
-  not measured. Before the rework a synthesis of the arbiter alone with the stock flow
-  gave -765 ps on stage 1. `hfh_hold` has no figure either, because its synthesis does
-  not finish within the 1,200-second limit of `make unit-timing`.
-- `make synth` of the whole design does not finish here (see Synthesis and timing). No
-  whole-design cell count, area or slack exists. The unit figures leave out wiring, and
-  `hfh_msg` has the least margin of the units that pass (+72.0 ps, from `quiesce` through
-  a lane's arriving beat and the splitter to the output register).
-- Coverage is not measured and not in CI. A Verilator line-coverage build of `hfh_gap`
-  alone took 11 minutes of C++ compilation, so a covered build of the whole design does
-  not fit the CI time.
-- `make formal` is bounded at depth 16, because each step takes about twice as long as
-  the one before. Proofs of unbounded depth and of the other units do not exist.
-- A first packet after a reset and a heartbeat that moved E take no shadows while their
-  check is open, so copies behind them are dropped as duplicates.
-- A first packet after a reset that its lane diverts at its first message loses its
-  session flag. This is found by reasoning and not simulated.
-- A line heartbeat beyond E can move E while a packet of the channel is in a lane. The
-  diversion's E write undoes it, and the skipped span opens again as a range.
+- CI does not fit a 2-core machine. A run of `.ci/run` here took 44 min 27 s and 240 CPU
+  minutes, so two cores need at least two hours against an aim of 90 minutes and a limit
+  of 120. The mutant run took 186 CPU minutes in its copies and 37 in its reference build.
+  Copies of the `common`, `rx`, `msg` and `era` testbenches cost 5 to 100 CPU seconds
+  through ccache, but copies of the arbiter, syndrome, gap, hold and kes testbenches
+  still cost 400 to 1,200 each, and the reference build of every catching testbench
+  without coverage repeats work that `make test` has already done with it. The likely
+  cause of the misses, not measured, is that Verilator schedules the logic of every module
+  in its root class, so a change in one module renumbers functions across most of the
+  split files.
+- `arb_first_shadow`, `arb_random_reset` (seed 44) and `arb_fix_random_2` (seed 202, a
+  rebuilt copy) fail on one case. A data copy decided in the cycle of a first packet's
+  decision, or the cycle after, is answered `SHADOW` even when it lies wholly below the
+  first packet (first packet [215, 217), copy [202, 206)), because the first packet's d is
+  not yet in its record. The interface
+  specification keeps only a copy that overlaps [d, s + c). If the first packet then fails,
+  the copy can be promoted and start the channel at its lower sequence. Nothing is
+  delivered twice, but the channel starts below the failed packet.
+- `top_admit_queue_full` and `top_fix_admit_queue` fail on their cover points. Hold
+  withholds a source's ready handle while its lane owes five admission reports
+  (doc/hold.rst, Source registers), and the hold unit tests reach this. From the ports it
+  cannot be reached on lanes 0 to 3: a lane diverts any message that starts while 12 input
+  beats wait, so at most two direct packets of a line wait for their report (reasoning in
+  `dv/tests/cases/admit_queue_full.yaml`). The rebuilt source presents its next header only
+  after the fix lane has reported the one before, so it owes at most one.
+- Promotion limits (doc/arb.rst, Status): a lower promoted shadow that passes its check can
+  be overtaken by a higher held packet if `arb_wake` rises before hold places it, a
+  promotion whose shadows hold could not keep ends only when a later held packet is
+  granted, and a first packet diverted at its first message while a session waits or
+  drains starts no promotion and loses the session flag. None of these is simulated. Copies
+  of a heartbeat's span count `DUPLICATE` when their offer is discarded, not at the
+  heartbeat's good check as the interface specification says.
+- Timing of the arbiter and of `hfh_hold` is not known at 64 channels. Neither
+  `make unit-timing UNIT=hfh_arb` nor `UNIT=hfh_hold` was run on this tree, for lack of
+  memory beside the other builds. A synthesis of the arbiter at 8 channels, outside any
+  make target, gave +29.3 ps before the shadow and promotion logic was added to stage 1.
+  At 64 channels the path from `quiesce` through the slot 0 select to the E read is
+  expected to fail by about 110 ps, which is worked out, not measured. The restructuring
+  that `make synth` needs is known (see Synthesis and timing): read registered state with
+  a forwarded last write, slice the tables per channel with registered one-hot selects,
+  and keep segment bounds and session slots in register files.
+- `make synth` of the whole design does not finish here, so no whole-design cell count,
+  area or slack exists (see Synthesis and timing).
+- `hfh_msg` (+321.8 ps, `make unit-timing UNIT=hfh_msg`) is below the 420 ps that wiring
+  is expected to take, after two attempts (registered `quiesce`, window compares made
+  before the arriving beat selects). Its worst path runs from a lane's packet read pointer
+  through the sideband, window and splitter to the output register, and cannot take a
+  register because the 12-cycle latency has no cycle to spare. `hfh_syn` (+343.6 ps,
+  `make unit-timing UNIT=hfh_syn`) is below it too, on a path from a ring's cursor through
+  the engine's line pick and the ring read grant to the suspect copier's step. The
+  proposed fix, not made, is a registered grant for the copier, which repeats a read the
+  engine took.
+- Unit figures put 20% of the period on every input port, including ports that another
+  unit drives from a flop, so paths that start at a port are pessimistic.
+- The arbiter pipeline model (`model/arb_pipe.m`) now covers heartbeats, diversions and
+  first-packet shadows with promotion. `model/ordering.m` has no heartbeats,
+  diversions or resets, and the promotion started by a diversion is in neither model.
+- The bounded run of `make formal` stops at depth 16, because each step about doubles its
+  time, and 35 of the arbiter's assertions are checked only to that depth. No
+  strengthening invariant was written for them. The harness drives lines A and B only,
+  no rebuilt headers, no offers of a diverted packet's rest and one-byte sequences.
+  `make formal` takes about 27 CPU minutes.
+- Coverage counts Verilator's line and branch points only (`doc/coverage.rst`). An `if`
+  without `else` has no point for the path that skips it, and continuous assignments
+  without `?:` carry no point.
 - Hold forces the release of a channel's oldest real range when a placed packet ends a
   quarter of the sequence space or more beyond E. A single packet that spans more than a
   quarter of the space is not covered.
@@ -251,14 +311,17 @@ reason. Open items:
 - `fec_first_beat_worst` meets the 64-cycle target with one cycle of margin.
 - `hfh_syn` places neighbour copies by 32 sequence bits without the session, does not
   watch the recovery line, and gets at most 16 suspect rows per slot and 8 ring records
-  per line. Its single engine falls behind when three lines add at line rate.
+  per line. Its single engine falls behind when three lines add at line rate. A copy then
+  enters the syndromes whole or not at all (`syn_overrun`, `syn_overrun_mid`), but a copy
+  dropped before its add keeps its position adding, so another line's copy of that
+  position is not added, and a line that stays a full ring behind loses each later copy
+  until it pauses.
 - A FEC failure report names only its channel, so `hfh_gap` also requests at once the
   ranges of the channel's other blocks that are real at the report or declared within 257
   to 512 cycles after it, and a range that became real after the report and is declared
   later still waits for FEC. Only request timing is affected.
-- `hfh_arb.v` (1,021 lines without blanks and comments), `hfh_hold.v` (1,144) and
-  `hfh_top.v` (967) are instances and connections with a few lines of glue. Every other
-  RTL file is below 600 such lines.
-- Five top cases (`counters_hold`, `dp_reset_request`, `chan_reset_inflight`,
-  `hw_reset_request`, `release_divert_race`) are tuned to the present request, release or
-  diversion timing, and their cover points fail if it moves.
+- `hfh_arb.v`, `hfh_hold.v` and `hfh_top.v` are past 600 lines without blanks and comments,
+  but are instances and connections with a few lines of glue. `hfh_arb_state.v` (619) and
+  `hfh_syn_ring.v` (632) went past 600 such lines with the promotion and the whole-copy
+  admission and are not split yet. Every other RTL file is below 600 such lines.
+- No layout (`make pnr`) and no gate-level run exist yet.
