@@ -25,6 +25,31 @@ def positions(mask):
     return [p for p in range(64) if mask >> p & 1]
 
 
+def job_fields(record):
+    return {"n": field(record, 14, 7), "k": field(record, 21, 7), "b": field(record, 28, 8),
+            "slow": bool(field(record, 36, 1)), "erase": positions(field(record, 37, 64)),
+            "suspect": positions(field(record, 101, 64)),
+            "rebuild": positions(field(record, 165, 64)),
+            "used": positions(field(record, 325, 16))}
+
+
+def each_job(jobs, table, seen, error):
+    """Jobs with an entry in table, keyed by channel and block; others are errors. The keys
+    of the jobs are added to seen."""
+    for cycle, slot, record in jobs:
+        channel, number = field(record, 0, 6), field(record, 6, 8)
+        key = (channel, number)
+        entry = table.get(key)
+        name = "job of channel %d block %d (slot %d, cycle %d)" % (channel, number, slot, cycle)
+        if entry is None:
+            error(name + " not expected")
+            continue
+        if key in seen:
+            error(name + " sent twice")
+        seen.add(key)
+        yield cycle, slot, record, key, name, entry
+
+
 def _decode_check(job, words, error, name):
     n, k, b = job["n"], job["k"], job["b"]
     nsym = n - k
@@ -151,23 +176,9 @@ def check_overrun(overrun, jobs, reads, skips, events, fails, error, notes):
                 high = middle
         return low
 
-    for cycle, slot, record in jobs:
-        channel, number = field(record, 0, 6), field(record, 6, 8)
-        key = (channel, number)
-        info = blocks.get(key)
-        name = "job of channel %d block %d (slot %d, cycle %d)" % (channel, number, slot, cycle)
-        if info is None:
-            error(name + " not expected")
-            continue
-        if key in seen:
-            error(name + " sent twice")
-        seen.add(key)
+    for cycle, slot, record, key, name, info in each_job(jobs, blocks, seen, error):
         n, k, b = info["n"], info["k"], info["b"]
-        got = {"n": field(record, 14, 7), "k": field(record, 21, 7), "b": field(record, 28, 8),
-               "slow": bool(field(record, 36, 1)), "erase": positions(field(record, 37, 64)),
-               "suspect": positions(field(record, 101, 64)),
-               "rebuild": positions(field(record, 165, 64)),
-               "used": positions(field(record, 325, 16))}
+        got = job_fields(record)
         copy_of = {copy["position"]: copy for copy in info["copies"]}
         never = [p for p in range(n) if p not in copy_of]
         want = {"n": n, "k": k, "b": b, "slow": False, "suspect": [], "used": [],
@@ -401,25 +412,12 @@ def main():
     seen = set()
     read_index = defaultdict(int)
     row_index = defaultdict(int)
-    for cycle, slot, record in jobs:
-        channel, number = field(record, 0, 6), field(record, 6, 8)
-        key = (channel, number)
-        job = expected.get(key)
-        name = "job of channel %d block %d (slot %d, cycle %d)" % (channel, number, slot, cycle)
-        if job is None:
-            error(name + " not expected")
-            continue
-        if key in seen:
-            error(name + " sent twice")
-        seen.add(key)
-        got = {"n": field(record, 14, 7), "k": field(record, 21, 7), "b": field(record, 28, 8),
-               "slow": bool(field(record, 36, 1)), "erase": positions(field(record, 37, 64)),
-               "suspect": positions(field(record, 101, 64)),
-               "rebuild": positions(field(record, 165, 64))}
-        for item, value in got.items():
-            if value != job[item]:
-                error(name + ": %s %s, expected %s" % (item, value, job[item]))
-        used = positions(field(record, 325, 16))
+    for cycle, slot, record, key, name, job in each_job(jobs, expected, seen, error):
+        got = job_fields(record)
+        for item in ("n", "k", "b", "slow", "erase", "suspect", "rebuild"):
+            if got[item] != job[item]:
+                error(name + ": %s %s, expected %s" % (item, got[item], job[item]))
+        used = got["used"]
         if used != list(range(len(job["sus_pos"]))):
             error(name + ": suspect rows marked used %s, expected %s"
                   % (used, list(range(len(job["sus_pos"])))))
