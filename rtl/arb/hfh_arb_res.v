@@ -227,6 +227,22 @@ module hfh_arb_res (
   reg [L-1:0] shadow_clear;
   reg cand_mark;
 
+  // Open shadow m of the winner in record r
+  reg [L*L-1:0] shadow_of;
+
+  always @* begin : b_shadow_of
+    integer r;
+    integer m;
+
+    for (r = 0; r < L; r = r + 1) begin
+      for (m = 0; m < L; m = m + 1) begin
+        shadow_of[r*L+m] = open_q[m] && shadow_q[m] && !freed_q[m] && rec_valid[r] &&
+            winner_line_q[m*HFH_LINE_W+:HFH_LINE_W] == r[HFH_LINE_W-1:0] &&
+            winner_q[m*H_W+:H_W] == rec_handle[r*H_W+:H_W];
+      end
+    end
+  end
+
   always @* begin : b_shadows
     integer r;
     integer i;
@@ -234,7 +250,6 @@ module hfh_arb_res (
     reg [2:0] gain;
     reg [2:0] late;
     reg [3:0] sum;
-    reg shadow_of;  // open shadow m of the winner in record r
 
     for (i = 0; i < L; i = i + 1) begin
       good_now[i] = h1_own[i] && !h1_own_bad[i];
@@ -256,17 +271,14 @@ module hfh_arb_res (
       gain = 3'd0;
       late = 3'd0;
       for (m = 0; m < L; m = m + 1) begin
-        shadow_of = open_q[m] && shadow_q[m] && !freed_q[m] && rec_valid[r] &&
-            winner_line_q[m*HFH_LINE_W+:HFH_LINE_W] == r[HFH_LINE_W-1:0] &&
-            winner_q[m*H_W+:H_W] == rec_handle[r*H_W+:H_W];
-        if (shadow_of && hit[m] && !f1_bad[m]) begin
+        if (shadow_of[r*L+m] && hit[m] && !f1_bad[m]) begin
           if (fc_hit[r]) begin
             late = late + 3'd1;
           end else begin
             gain = gain + 3'd1;
           end
         end
-        if (shadow_of && !hit[m] && fc_hit[r]) begin
+        if (shadow_of[r*L+m] && !hit[m] && fc_hit[r]) begin
           freed_set[m] = !f1_bad[r];
           shadow_clear[m] = f1_bad[r];
         end
@@ -303,7 +315,6 @@ module hfh_arb_res (
     integer r;
     integer m;
     integer k;
-    reg shadow_of;
     reg good_seen;
     reg others;
 
@@ -313,21 +324,15 @@ module hfh_arb_res (
       rec_shadowed[r] = shadows_q[r*3+:3] != 3'd0;
       good_seen = shadows_q[r*3+:3] != 3'd0;
       for (m = 0; m < L; m = m + 1) begin
-        shadow_of = open_q[m] && shadow_q[m] && !freed_q[m] && rec_valid[r] &&
-            winner_line_q[m*HFH_LINE_W+:HFH_LINE_W] == r[HFH_LINE_W-1:0] &&
-            winner_q[m*H_W+:H_W] == rec_handle[r*H_W+:H_W];
-        if (shadow_of && !(hit[m] && f1_bad[m])) begin
+        if (shadow_of[r*L+m] && !(hit[m] && f1_bad[m])) begin
           rec_shadowed[r] = 1'b1;
         end
-        if (shadow_of && hit[m] && !f1_bad[m]) begin
+        if (shadow_of[r*L+m] && hit[m] && !f1_bad[m]) begin
           good_seen = 1'b1;
         end
       end
       for (m = 0; m < L; m = m + 1) begin
-        shadow_of = open_q[m] && shadow_q[m] && !freed_q[m] && rec_valid[r] &&
-            winner_line_q[m*HFH_LINE_W+:HFH_LINE_W] == r[HFH_LINE_W-1:0] &&
-            winner_q[m*H_W+:H_W] == rec_handle[r*H_W+:H_W];
-        if (shadow_of && !hit[m] && fc_hit[r] && f1_bad[r] && rec_first[r]) begin
+        if (shadow_of[r*L+m] && !hit[m] && fc_hit[r] && f1_bad[r] && rec_first[r]) begin
           promote_set[m]   = 1'b1;
           tentative_set[m] = !good_seen;
         end
