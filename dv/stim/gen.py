@@ -771,7 +771,8 @@ def expand_sweep(case):
     Copy r adds r channel_step to the channel numbers and r offset_step to the feed
     offsets, r reset_step to the offset of every reset, and r times the cycles of
     skew_step (line, template channel, first packet of a piecewise skew entry) to that
-    skew. Stalls, resets and the server follow the copies.
+    skew. Stalls, resets, the server and APB operations placed in a frame follow the
+    copies. Channels listed in fixed are not copied, and neither is what names them.
     """
     sweep = case.get("sweep")
     if not sweep:
@@ -787,7 +788,8 @@ def expand_sweep(case):
             raise ValueError("sweep: channel %d of copy %d is out of range" % (moved, r))
         return moved
 
-    templates = list(case["channels"])
+    fixed = set(sweep.get("fixed", []))
+    templates = [c for c in case["channels"] if c["ch"] not in fixed]
     for r in range(1, copies):
         for template in templates:
             channel = copy.deepcopy(template)
@@ -799,9 +801,10 @@ def expand_sweep(case):
         if options.get("channels") == "all":
             continue
         options["channels"] = [mapped(ch, r) for r in range(copies)
-                               for ch in options.get("channels", [])]
+                               for ch in options.get("channels", [])
+                               if ch not in fixed or r == 0]
         per_channel = options.setdefault("per_channel", {})
-        for ch in list(per_channel):
+        for ch in [ch for ch in per_channel if ch not in fixed]:
             for r in range(1, copies):
                 per_channel[mapped(ch, r)] = copy.deepcopy(per_channel[ch])
         for ch, steps in sweep.get("skew_step", {}).get(name, {}).items():
@@ -824,10 +827,20 @@ def expand_sweep(case):
         entry["offset"] = entry.get("offset", 0) + r * sweep.get("reset_step", 0)
         return entry
 
+    def follows(entry, r):
+        """An entry has one copy per copy of the case, or one when it names a fixed
+        channel."""
+        where = entry.get("during", entry)
+        return r == 0 or where.get("ch") not in fixed
+
     case["stalls"] = [moved_point(entry, r) for r in range(copies)
-                      for entry in case.get("stalls", [])]
+                      for entry in case.get("stalls", []) if follows(entry, r)]
     case["resets"] = [moved_reset(entry, r) for r in range(copies)
-                      for entry in case.get("resets", [])]
+                      for entry in case.get("resets", []) if follows(entry, r)]
+    # A register access placed inside a frame follows its channel's copies.
+    case["apb"] = [moved_point(entry, r) for r in range(copies)
+                   for entry in case.get("apb", [])
+                   if follows(entry, r) and ("during" in entry or r == 0)]
     if case.get("server"):
         case["server"]["channels"] = [mapped(ch, r) for r in range(copies)
                                       for ch in case["server"]["channels"]]

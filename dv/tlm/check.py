@@ -626,8 +626,12 @@ def check_hold(directory, case, beats_in, items, resets, enables, table_writes, 
                                            request.last_cycle, reset["clear"]))
 
     # Cover points
-    if checks.get("duplicate_shadows"):
+    if checks.get("duplicate_shadows") or checks.get("counter_times"):
         checker.shadow_rule = shadow_duplicates(packets, hold.DECIDE_MARGIN, checker)
+    if checks.get("counter_times"):
+        compared = counter_times(apb_log, checker, packets, items, hold.DECIDE_MARGIN,
+                                 problems)
+        report.append("counter reads during the run compared: %d" % compared)
     cover = cover_points({"packets": packets, "channels": {}}, {}, items)
     for name, value in checker.cover.items():
         cover[name] = cover.get(name, 0) + value
@@ -637,7 +641,7 @@ def check_hold(directory, case, beats_in, items, resets, enables, table_writes, 
         cover[name] = cover.get(name, 0) + amount
 
     problems.extend(probe.run(directory, packets, apb_log, hit, report, hold.DECIDE_MARGIN,
-                              items))
+                              items, resets))
     add_reset_cover(cover, resets)
     write_cover(directory, case, cover, problems)
 
@@ -884,23 +888,116 @@ def script_logged(directory, apb_log):
     return problems
 
 
+def event_order(pkt, kind):
+    """Place of a header or frame check in the order the arbiter applies them: by beat
+    cycle, checks before headers in one cycle, then line order, and a check that arrives
+    with its own header right after it."""
+    header = pkt.beat_cycles[pkt.decision_beat]
+    if kind == "header":
+        return (header, 1, pkt.line)
+    check = pkt.beat_cycles[-1]
+    return (check, 0 if check > header else 2, pkt.line)
+
+
+def heartbeat_spans(packets, checker):
+    """Copies of a span that a good heartbeat or end of session skipped by moving E.
+
+    Such a beat moves E from the end of the channel's messages decided before it to its s
+    when no packet of the channel is then in a lane or held. A data copy inside that span
+    decided after the beat is its shadow while the beat's check is open and a duplicate
+    after it, so it counts DUPLICATE once. Returns (beat, copy, kind) with kind SHADOW,
+    DUPLICATE or DIRECT, the last for a copy decided before the beat, which then holds
+    the beat.
+    """
+    out = []
+    beats = [p for p in packets.values() if p.state == "parsed" and p.drop is None
+             and p.kind != "data" and p.channel is not None and not p.bad_check
+             and p.key in checker.absolute]
+    for beat in beats:
+        session = checker.session_of(beat)
+        data = [p for p in packets.values() if p.state == "parsed" and p.drop is None
+                and p.kind == "data" and p.channel == beat.channel and not p.cut
+                and p.messages and p.key in checker.absolute
+                and checker.session_of(p) == session]
+        before = [p for p in data if not p.bad_check
+                  and event_order(p, "check") < event_order(beat, "header")]
+        if not before:
+            continue
+        expect = max(checker.absolute[p.key] + p.count for p in before)
+        target = checker.absolute[beat.key]
+        if target <= expect:
+            # A copy on another line decided just before the beat that ends at its s went
+            # direct, and the beat was held behind it.
+            last = max(before, key=lambda p: event_order(p, "header"))
+            if last.line != beat.line and checker.absolute[last.key] + last.count == target:
+                out.append((beat, last, "DIRECT"))
+            continue
+        for pkt in data:
+            first = checker.absolute[pkt.key]
+            if first < expect or first + pkt.count > target or pkt in before:
+                continue
+            if event_order(pkt, "header") < event_order(beat, "header"):
+                kind = "DIRECT"
+            elif event_order(pkt, "header") < event_order(beat, "check"):
+                kind = "SHADOW"
+            else:
+                kind = "DUPLICATE"
+            out.append((beat, pkt, kind))
+    return out
+
+
 def shadow_duplicates(packets, margin, checker):
-    """DUPLICATE from line copies of packets whose first copy passed its check.
+    """DUPLICATE from line copies of packets whose first copy passed its check, and from
+    copies of a span that a heartbeat or end of session skipped.
 
     A later copy decided while the winner's check is open is its shadow and counts once
-    when its own check passes too. A copy decided after the winner's good check counts at
-    its decision. Copies too close to the winner's header or check to tell are returned
-    as ambiguous.
+    when its own check passes too, in the cycle of the later of the two checks. A copy
+    decided after the winner's good check counts at its decision. Copies too close to the
+    winner's header or check to tell are returned as ambiguous. Every count comes with the
+    cycle it is due, as (earliest, latest) of the beats that fix it.
     """
     expected = 0
     ambiguous = []
+    times = []
+    spans = heartbeat_spans(packets, checker)
+    skipped = set()
+    for beat, pkt, kind in spans:
+        checker.hit("heartbeat_span_%s" % kind.lower())
+        if kind == "DIRECT":
+            continue
+        skipped.add((pkt.channel, pkt.session, pkt.seq, pkt.count))
     groups = {}
     for pkt in packets.values():
         if pkt.state == "parsed" and pkt.drop is None and pkt.kind == "data" and \
                 pkt.channel is not None and pkt.messages:
             groups.setdefault((pkt.channel, pkt.session, pkt.seq, pkt.count), []).append(pkt)
-    for copies in groups.values():
+    for name, copies in groups.items():
         copies.sort(key=lambda p: p.beat_cycles[p.decision_beat])
+        if name in skipped:
+            # Every copy lies inside the beat's span, so it is a shadow of the beat or a
+            # duplicate of the E it set, never a winner of its own.
+            kinds = {pkt.key: kind for _, pkt, kind in spans}
+            beat_of = {pkt.key: beat for beat, pkt, _ in spans}
+            for copy in copies:
+                kind = kinds.get(copy.key)
+                if kind not in ("SHADOW", "DUPLICATE"):
+                    ambiguous.append("%s (a copy of a skipped span)" % (copy.key,))
+                    continue
+                beat = beat_of[copy.key]
+                header = copy.beat_cycles[copy.decision_beat]
+                if kind == "SHADOW":
+                    if copy.bad_check:
+                        continue
+                    due = max(beat.beat_cycles[-1], copy.beat_cycles[-1])
+                    # Within the margin of the beat's check the copy may be a duplicate.
+                    early = header if abs(header - beat.beat_cycles[-1]) <= margin else due
+                    times.append((min(early, due), due))
+                else:
+                    near = abs(header - beat.beat_cycles[-1]) <= margin
+                    times.append((header, max(beat.beat_cycles[-1], copy.beat_cycles[-1])
+                                  if near else header))
+                expected += 1
+            continue
         winner = copies[0]
         if winner.bad_check:
             ambiguous.extend("%s (its winner failed)" % (p.key,) for p in copies[1:])
@@ -914,12 +1011,48 @@ def shadow_duplicates(packets, margin, checker):
                     checker.hit("shadows_open_at_winner_check")
                     if copy.bad_check:
                         checker.hit("shadows_failed_after_winner_check")
+                if not copy.bad_check:
+                    due = max(check, copy.beat_cycles[-1])
+                    times.append((due, due))
                 expected += 0 if copy.bad_check else 1
             elif at > check + margin:
+                times.append((at, at))
                 expected += 1
             else:
                 ambiguous.append("%s" % (copy.key,))
+    checker.duplicate_times = times
     return expected, ambiguous
+
+
+def counter_times(apb_log, checker, packets, items, margin, problems):
+    """Reads of DUPLICATE, HEARTBEAT, EOS, GAP, MESSAGES and CANCEL taken during the run,
+    against the counts due by the read's cycle. A count is due a fixed number of cycles
+    after the beat that fixes it, so a read within the margin of one may see it or not. A
+    heartbeat or end of session counts at its decision, and a message or cancel record
+    while it leaves the output."""
+    due = {"DUPLICATE": list(getattr(checker, "duplicate_times", []))}
+    for name, kind in (("HEARTBEAT", "heartbeat"), ("EOS", "eos")):
+        due[name] = [(p.beat_cycles[p.decision_beat],) * 2 for p in packets.values()
+                     if p.state == "parsed" and p.drop is None and p.kind == kind
+                     and p.channel is not None]
+    for name, keep in (("GAP", lambda i: not i.cancel and i.gap),
+                       ("MESSAGES", lambda i: not i.cancel), ("CANCEL", lambda i: i.cancel)):
+        due[name] = [(i.first_cycle, i.last_cycle) for i in items if keep(i)]
+    compared = 0
+    for name, times in due.items():
+        address = spec.block_counter(name)
+        for cycle, rw, addr, data, err in apb_log:
+            if rw != "R" or addr != address:
+                continue
+            low = sum(1 for early, late in times if late + margin < cycle)
+            high = sum(1 for early, late in times if early - margin < cycle)
+            if not low <= data <= high:
+                problems.append("%s reads %d at cycle %d, model %s" % (
+                    name, data, cycle, low if low == high else "%d..%d" % (low, high)))
+            if low == high:
+                compared += 1
+                checker.hit("counter_time_%s" % name.lower())
+    return compared
 
 
 def check_registers_hold(apb_log, rx, checker, packets, events, items, clear, features,

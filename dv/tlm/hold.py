@@ -659,11 +659,11 @@ class HoldCheck:
                                                       tid, delivery.items[0].first_cycle))
                     break
 
-    def session_start(self, ch, pkt, position, item):
+    def session_start(self, ch, pkt, position, item, begin=0):
         """A new session starts at its lowest held packet whose check passed.
 
-        Every good packet of the new session decided before the starting packet's check
-        was held then, so none of them may lie below the start.
+        Every good packet of the new session decided since the last reset and before the
+        starting packet's check was held then, so none of them may lie below the start.
         """
         session = self.session_of(pkt)
         limit = pkt.beat_cycles[-1] - DECIDE_MARGIN
@@ -673,6 +673,7 @@ class HoldCheck:
                     or other.key in self.maybe_dropped:
                 continue
             if other.beat_cycles[other.decision_beat] >= limit or \
+                    other.beat_cycles[other.decision_beat] < begin or \
                     self.position(other, other.seq) >= position:
                 continue
             if self.overflow_possible(other.beat_cycles[-1]):
@@ -716,7 +717,7 @@ class HoldCheck:
                     self.hit("first_packet_from_hold")
                 if state["session"] is not None:
                     self.old_session_tail(ch, state, pkt)
-                    self.session_start(ch, pkt, position, item)
+                    self.session_start(ch, pkt, position, item, state["begin"])
                     self.session_switches += 1
                     self.hit("session_switch_in_output")
                 state["history"].append((state["session"], state["last"], state["gap_owed"],
@@ -781,6 +782,8 @@ class HoldCheck:
             state["session_owed"] = session is None
             if session is None:
                 state["promoted"] = self.promoted_shadows(ch, pkt)
+                if self.case.get("checks", {}).get("first_restart"):
+                    state["restart"] = self.restart_choices(ch, pkt)
             return
         flagged = [p for p, gap in state["flagged"].items() if start <= p < end and gap]
         state["last"] = start - 1
@@ -816,8 +819,61 @@ class HoldCheck:
             out.append((first, pkt))
         return sorted(out, key=lambda entry: entry[0])
 
+    def restart_choices(self, ch, winner):
+        """After a first packet after a reset fails, the channel starts again at one of
+        its shadows, whether or not hold could keep it, or, with none kept, at a packet
+        decided after the failure from any line, which is a first packet and goes direct.
+        A packet of another line may have been diverted by its lane and lost, so every
+        packet up to the first of the failed packet's own line may start it."""
+        header = winner.beat_cycles[winner.decision_beat]
+        check = winner.beat_cycles[-1]
+        start = self.absolute[winner.key]
+        end = start + winner.count
+        shadows = []
+        after = []
+        for pkt in self.decided(ch):
+            if pkt.key == winner.key or pkt.kind != "data" or pkt.bad_check or pkt.cut \
+                    or not pkt.messages or pkt.line >= len(spec.LINES):
+                continue
+            decided = pkt.beat_cycles[pkt.decision_beat]
+            if header < decided < check + DECIDE_MARGIN:
+                first = self.absolute[pkt.key]
+                if first < end and first + pkt.count > start:
+                    shadows.append(pkt)
+            elif decided >= check + DECIDE_MARGIN:
+                after.append(pkt)
+        following = []
+        for pkt in sorted(after, key=lambda p: p.beat_cycles[p.decision_beat]):
+            following.append(pkt)
+            if pkt.line == winner.line:
+                break
+        return shadows, following
+
+    def restart(self, ch, state, item, position, pkt):
+        """With first_restart the case keeps the failed packet's lane from diverting, so
+        a packet that follows it with no shadow kept is delivered on its own lane."""
+        shadows, following = state.pop("restart")
+        if any(pkt.key == shadow.key for shadow in shadows):
+            self.hit("first_restart_shadow")
+            return
+        if any(pkt.key == other.key for other in following) and item.tid == pkt.line \
+                and position == self.absolute[pkt.key]:
+            self.hit("first_restart_direct")
+            return
+        expected = "a shadow of the failed packet"
+        if following:
+            expected += " or from the first message of %s on its own line's lane" % (
+                " or ".join("frame %s (seq %d, TID %d)" % (p.key, p.seq, p.line)
+                            for p in following))
+        self.fail("ch %d: the first packet after a reset failed its check, so the channel "
+                  "starts again at %s, but it started at seq %d of frame %s on TID %d "
+                  "(cycle %d)" % (ch, expected, item.seq, pkt.key, item.tid,
+                                  item.first_cycle))
+
     def promotion(self, ch, state, item, position, pkt):
         """The session start that follows a failed first packet is its lowest shadow."""
+        if "restart" in state:
+            self.restart(ch, state, item, position, pkt)
         shadows = state.pop("promoted", None)
         if not shadows:
             return
@@ -943,6 +999,10 @@ class HoldCheck:
         """At the end of a run every held message of the current session has gone out."""
         if not end_of_run:
             return
+        if state.get("restart") and state["restart"][1]:
+            following = state["restart"][1][-1]
+            self.fail("ch %d: the first packet after a reset failed its check and the channel "
+                      "never started again, though frame %s followed" % (ch, following.key))
         if state.get("promoted"):
             _, shadow = state["promoted"][0]
             self.fail("ch %d: the first packet after a reset failed its check and its shadow "

@@ -23,6 +23,13 @@ RACE_NEAR = 8
 # Cycles a source's ready handle must stay low to count as withheld or missing.
 HANDLE_GAP = 8
 
+# A promoted copy whose check passes this close to its failed winner's cancel record
+# leaving the output meets the fall of the channel's lane count.
+PROMOTE_NEAR = 8
+
+# Separate runs of held packets a channel can keep in hold.
+PROMOTE_SEGMENTS = 4
+
 
 class ProbeError(Exception):
     pass
@@ -293,6 +300,185 @@ def heartbeat_lane_cover(rows, packets, items, hit, report):
             break
 
 
+def first_after_reset(pkt, packets, resets):
+    """The frame is its channel's first data packet decided after the last reset of the
+    channel (hardware, datapath or its own channel reset) or after power-on."""
+    header = pkt.beat_cycles[pkt.decision_beat]
+    since = max([r["end"] for r in resets if r["end"] <= header
+                 and (r["kind"] in ("hw", "dp") or r.get("ch") == pkt.channel)] + [0])
+    earlier = [p for p in packets.values() if p.channel == pkt.channel and p is not pkt
+               and p.state == "parsed" and p.drop is None and p.kind == "data"
+               and since <= p.beat_cycles[p.decision_beat] <= header]
+    return not earlier
+
+
+def first_divert_session_cover(rows, packets, resets, hit, report, margin):
+    """A first packet after a reset diverted by its lane at its first message while a
+    packet of another session of its channel, decided after it (in the same cycle on a
+    later line) and up to RACE_AFTER cycles after the report, is held for a switch.
+    first_divert_session_wait counts those whose held packet's check comes after the
+    report, first_divert_session_drain those whose check came before, so that the switch
+    drains."""
+    pairs = pair_reports(rows, [])
+    holds = [r for r in rows if r[1] == "D" and r[4] == ACTIONS.index("HOLD")]
+    for lane, entries in pairs.items():
+        for decision, admit in entries:
+            if admit is None or not admit[4] or admit[5] != 0:
+                continue
+            found = decision_packet(decision, packets)
+            if found is None or not first_after_reset(found[0], packets, resets):
+                continue
+            first = found[0]
+            for row in holds:
+                if row[3] != decision[3] or row[2] <= lane and row[0] == decision[0] \
+                        or not decision[0] <= row[0] <= admit[0] + RACE_AFTER:
+                    continue
+                held = decision_packet(row, packets)
+                if held is None or held[0].session == first.session \
+                        or held[0].kind != "data":
+                    continue
+                check = held[0].beat_cycles[-1]
+                # A frame that ends in its decision beat has its check applied right
+                # after its header, so the switch drains from its decision on.
+                if check + margin < admit[0] or \
+                        check <= held[0].beat_cycles[held[0].decision_beat]:
+                    kind = "drain"
+                elif check > admit[0] + margin:
+                    kind = "wait"
+                else:
+                    continue
+                hit("first_divert_session_%s" % kind)
+                report.append("probe: ch %d first packet decided direct at %d on lane %d, "
+                              "diverted at its first message at %d, while frame %s of another "
+                              "session was held at %d (check at %d)" % (
+                                  decision[3], decision[0], lane, admit[0], held[0].key,
+                                  row[0], check))
+                break
+
+
+def promote_wake_cover(rows, packets, items, resets, hit, report, margin):
+    """A first packet after a reset that failed its check, with a copy on another line
+    decided while that check was open, so the bad check promoted it. Counts the copies
+    whose own good check came within PROMOTE_NEAR cycles of the cancel record leaving the
+    output, when the channel's lane count falls (promote_check_near_lane_exit), and of
+    those the ones with a later packet of the channel decided HOLD before the copy's check
+    (promote_check_near_higher_held)."""
+    holds = [r for r in rows if r[1] == "D" and r[4] == ACTIONS.index("HOLD")]
+    for item in items:
+        if not item.cancel or item.tid >= 4:
+            continue
+        failed = [p for p in packets.values() if p.channel == item.channel
+                  and p.line == item.tid and p.state == "parsed" and p.drop is None
+                  and p.kind == "data" and p.bad_check and p.seq == item.seq
+                  and p.end == item.end and p.beat_cycles[-1] <= item.first_cycle]
+        if not failed:
+            continue
+        winner = max(failed, key=lambda p: p.beat_cycles[-1])
+        if not first_after_reset(winner, packets, resets):
+            continue
+        header = winner.beat_cycles[winner.decision_beat]
+        check = winner.beat_cycles[-1]
+        modulus = winner.profile.modulus
+        for copy in packets.values():
+            if copy.channel != winner.channel or copy.line == winner.line \
+                    or copy.state != "parsed" or copy.drop is not None \
+                    or copy.kind != "data" or copy.bad_check or copy.seq != winner.seq \
+                    or copy.session != winner.session:
+                continue
+            decided = copy.beat_cycles[copy.decision_beat]
+            if not header + margin < decided < check - margin:
+                continue
+            passed = copy.beat_cycles[-1]
+            if abs(passed - item.last_cycle) > PROMOTE_NEAR:
+                continue
+            hit("promote_check_near_lane_exit")
+            higher = [r for r in holds if r[3] == winner.channel and check < r[0] < passed
+                      and 0 < (r[5] - winner.seq) % modulus < modulus // 2]
+            if higher:
+                hit("promote_check_near_higher_held")
+            report.append("probe: ch %d promoted copy %s passed its check at %d, cancel record "
+                          "of %s left at %d, %s" % (
+                              winner.channel, copy.key, passed, winner.key, item.last_cycle,
+                              "higher packet held at %d" % higher[0][0] if higher
+                              else "no higher packet held"))
+
+
+def promote_segments_cover(rows, packets, items, resets, hit, report, margin):
+    """A first packet after a reset that failed its check with a copy kept as its shadow,
+    while the channel held packets beyond it in PROMOTE_SEGMENTS or more separate runs, so
+    the promoted copy needs one more run in hold (promote_fifth_segment)."""
+    holds = [r for r in rows if r[1] == "D" and r[4] == ACTIONS.index("HOLD")]
+    for item in items:
+        if not item.cancel or item.tid >= 4:
+            continue
+        failed = [p for p in packets.values() if p.channel == item.channel
+                  and p.line == item.tid and p.state == "parsed" and p.drop is None
+                  and p.kind == "data" and p.bad_check and p.seq == item.seq
+                  and p.end == item.end and p.beat_cycles[-1] <= item.first_cycle]
+        if not failed:
+            continue
+        winner = max(failed, key=lambda p: p.beat_cycles[-1])
+        if not first_after_reset(winner, packets, resets):
+            continue
+        header = winner.beat_cycles[winner.decision_beat]
+        check = winner.beat_cycles[-1]
+        modulus = winner.profile.modulus
+        copies = [p for p in packets.values() if p.channel == winner.channel
+                  and p.line != winner.line and p.state == "parsed" and p.drop is None
+                  and p.kind == "data" and not p.bad_check and p.seq == winner.seq
+                  and header + margin < p.beat_cycles[p.decision_beat] < check - margin]
+        if not copies:
+            continue
+        held = []
+        for row in holds:
+            if row[3] != winner.channel or not header < row[0] < check - margin:
+                continue
+            found = decision_packet(row, packets)
+            if found is not None:
+                held.append(((found[0].seq - winner.seq) % modulus, found[0].count))
+        runs = 0
+        reach = None
+        for start, count in sorted(set(held)):
+            if start >= modulus // 2:
+                continue
+            if reach is None or start > reach:
+                runs += 1
+            reach = start + count if reach is None else max(reach, start + count)
+        if runs >= PROMOTE_SEGMENTS:
+            hit("promote_fifth_segment")
+            report.append("probe: ch %d first packet %s failed at %d with copy %s as its "
+                          "shadow and %d held runs beyond it" % (
+                              winner.channel, winner.key, check, copies[0].key, runs))
+
+
+def shadow_not_stored_cover(rows, store_rows, packets, resets, hit, report):
+    """Copies of a first packet after a reset decided SHADOW whose store write ended with
+    ok 0, while their winner later failed its check (promote_shadow_not_stored)."""
+    if store_rows is None:
+        return
+    shadow = ACTIONS.index("SHADOW")
+    for row in rows:
+        if row[1] != "D" or row[4] != shadow or row[2] >= 4:
+            continue
+        results = [s for s in store_rows if s[2] == row[7] and row[0] <= s[0]
+                   <= row[0] + STORE_WINDOW]
+        if not results or results[0][3]:
+            continue
+        found = decision_packet(row, packets)
+        if found is None:
+            continue
+        copy = found[0]
+        winners = [p for p in packets.values() if p.channel == copy.channel
+                   and p.line != copy.line and p.state == "parsed" and p.drop is None
+                   and p.kind == "data" and p.bad_check and p.seq == copy.seq
+                   and p.beat_cycles[p.decision_beat] < row[0] < p.beat_cycles[-1] + 16]
+        if any(first_after_reset(p, packets, resets) for p in winners):
+            hit("promote_shadow_not_stored")
+            report.append("probe: ch %d shadow %s of a failed first packet decided at %d, "
+                          "store write failed at %d" % (copy.channel, copy.key, row[0],
+                                                        results[0][0]))
+
+
 def counter_cover(apb_log, hit):
     """The last value read of every block and FEC counter, as read_<NAME>."""
     names = {spec.block_counter(n): n for n in spec.BLOCK_COUNTERS}
@@ -305,7 +491,7 @@ def counter_cover(apb_log, hit):
         hit("read_%s" % name, value)
 
 
-def run(directory, packets, apb_log, hit, report, margin, items=()):
+def run(directory, packets, apb_log, hit, report, margin, items=(), resets=()):
     problems = []
     counter_cover(apb_log, hit)
     try:
@@ -322,4 +508,8 @@ def run(directory, packets, apb_log, hit, report, margin, items=()):
     store_cover(pairs, store_rows, hit)
     third_session_cover(start_grants(rows), packets, hit, margin)
     heartbeat_lane_cover(rows, packets, items, hit, report)
+    first_divert_session_cover(rows, packets, resets, hit, report, margin)
+    promote_wake_cover(rows, packets, items, resets, hit, report, margin)
+    promote_segments_cover(rows, packets, items, resets, hit, report, margin)
+    shadow_not_stored_cover(rows, store_rows, packets, resets, hit, report)
     return problems
