@@ -22,16 +22,12 @@ VFLAGS_COV   := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user dv/
 SIM_OPT      ?= -O1
 VFLAGS_OPT   := -MAKEFLAGS "OPT_FAST=$(SIM_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
-# SIM_SPLIT=1 keeps every module in its own small C++ files, so a copy of the tree with one
-# changed module recompiles few files and ccache serves the rest. It costs about a quarter
-# more compile time on a first build, so only the mutant copies use it.
-SIM_SPLIT    ?= 0
-VFLAGS_SPLIT := $(if $(filter 1,$(SIM_SPLIT)),-fno-inline --output-split-cfuncs 2000 --output-groups 0)
-
-# Common simulation flags: assertions on, random initial state, no -march=native
+# Common simulation flags: assertions on, random initial state, no -march=native. With -j,
+# Verilator would otherwise join the C++ files into one per job, so a copy of the tree with
+# one changed module would recompile everything instead of taking the rest from ccache.
 VFLAGS_SIM   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                --x-assign unique --x-initial unique -O2 \
-                $(VFLAGS_COV) $(VFLAGS_OPT) $(VFLAGS_SPLIT) -Irtl/include -Idv/checkers
+                --x-assign unique --x-initial unique -O2 --output-groups 0 \
+                $(VFLAGS_COV) $(VFLAGS_OPT) -Irtl/include -Idv/checkers
 VRUN_ARGS     = +verilator+rand+reset+2 \
                 $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COV_DIR)/$(basename $(notdir $@)).dat)
 
@@ -160,10 +156,14 @@ model:
 	bash scripts/model.sh $(BUILD)/model
 
 # MUTANTS
-# Units whose own tests pass; their rows of dv/mutants/mutants.tsv run in CI.
+# Units whose own tests pass; their rows of dv/mutants/mutants.tsv run in CI. The copies
+# build with the simulation flags of make test, so after make test they reuse its compiler
+# cache and its verdicts of the catching tests. Run alone, it runs the catching tests first.
 MUTANT_UNITS ?= common,rx,msg,arb,csr,era,kes,req,gap,syn,hold,fix
 mutants:
-	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --build $(abspath $(BUILD))/mutants --jobs $(JOBS)
+	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --build $(abspath $(BUILD))/mutants \
+	  --tree-build $(BUILD) --make-vars "COVERAGE=$(COVERAGE) SIM_OPT=$(SIM_OPT)" \
+	  --jobs $(JOBS)
 
 # Equivalence proofs of the mutants listed in dv/mutants/equivalent.tsv, outside CI
 mutants-prove:

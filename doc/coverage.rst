@@ -11,8 +11,9 @@ sources with ``verilator_coverage --annotate`` and counts the result per unit wi
 Only RTL under ``rtl/`` is counted. ``dv/coverage_off.vlt`` turns line coverage off for
 every file under ``dv/`` (testbenches, bound checkers, macro models), which also keeps the
 testbench builds small. The ``cover property`` statements of the bound checkers stay
-counted, because ``coverage_off`` leaves them alone. The mutant copies build with
-``COVERAGE=0``.
+counted, because ``coverage_off`` leaves them alone. The mutant copies build with the same
+flags as ``make test``, so ccache serves them every file their mutant leaves unchanged
+(``doc/ci.rst``).
 
 The target is 90% of the lines and 90% of the branches of every unit. A unit below it is
 listed as a miss, never given a lower target. ``make coverage`` fails when a test of the

@@ -5,8 +5,8 @@ import csv
 import os
 import pathlib
 import re
-import resource
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -132,9 +132,9 @@ def cmd_draw(args):
     print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
 
 
-# Copies build without coverage and at -O0. Their C++ differs from the reference build only
-# in the files of the changed module, so ccache serves the rest.
-COPY_MAKE = ["make", "-s", "BUILD=build", "JOBS=1", "COVERAGE=0", "SIM_OPT=-O0", "SIM_SPLIT=1"]
+# Copies build with the flags of make test. Their C++ differs from the build of make test
+# only where the mutant changed it, so the compiler cache that make test filled serves the
+# rest, and the results of make test are the verdicts without a mutant.
 BUILD_ERROR = re.compile(r"FAIL (build error|build failed|testbench build)")
 WALL_CLOCK = re.compile(r"exit (code )?124\b|wall-clock time-out")
 MAKE_TIMEOUT = 3600
@@ -159,38 +159,50 @@ def first_line(path):
     return text.splitlines()[0] if text else ""
 
 
-def run_make(work, targets, jobs=1, limit=MAKE_TIMEOUT):
-    command = COPY_MAKE + ["-j%d" % jobs] + targets
+def run_make(cwd, name, targets, make_vars, log_path, jobs=1, limit=MAKE_TIMEOUT):
+    """Run make and return its log tail and the CPU seconds of make and everything it ran."""
+    command = ["make", "-s", "-k", "-j%d" % jobs] + make_vars + targets
     start = time.monotonic()
-    used = resource.getrusage(resource.RUSAGE_CHILDREN)
-    try:
-        proc = subprocess.run(command, cwd=work, capture_output=True, text=True, timeout=limit)
-        log = proc.stdout[-4000:] + proc.stderr[-4000:]
-    except subprocess.TimeoutExpired:
-        log = "make did not finish in %d s" % limit
-    # Children's CPU time is per row only when rows run one at a time (--jobs 1).
-    now = resource.getrusage(resource.RUSAGE_CHILDREN)
-    cpu = now.ru_utime + now.ru_stime - used.ru_utime - used.ru_stime
-    print("%s\t%.0f s, %.0f s CPU\t%s" % (work.name, time.monotonic() - start, cpu, " ".join(targets)),
+    with log_path.open("w") as log:
+        proc = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+                                start_new_session=True)
+    timer = None
+    if limit:
+        timer = threading.Timer(limit, os.killpg, (proc.pid, signal.SIGKILL))
+        timer.start()
+    # wait4 gives the CPU time of this make alone, also when several copies run at once.
+    _, status, usage = os.wait4(proc.pid, 0)
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    timed_out = timer is not None and not timer.is_alive() and proc.returncode < 0
+    if timer:
+        timer.cancel()
+    text = log_path.read_text(errors="replace")
+    log_path.unlink()
+    log = text[-8000:]
+    if timed_out:
+        log += "\nmake did not finish in %d s" % limit
+    cpu = usage.ru_utime + usage.ru_stime
+    print("%s\t%.0f s, %.0f s CPU\t%s" % (name, time.monotonic() - start, cpu, " ".join(targets)),
           flush=True)
-    return log
+    return log, cpu
 
 
-def run_reference(rows, build, jobs):
-    """Every catching test on an unchanged copy. This builds each testbench once, which fills
-    the compiler cache for the copies, and gives the verdict of each test without a mutant."""
-    work = pathlib.Path(build) / "reference"
-    copy_tree(work)
+def run_reference(rows, tree_build, make_vars, jobs):
+    """Verdict of every catching test on the tree itself. After make test its results are up
+    to date and make only reads them. Run alone, make builds and runs the catching tests with
+    the flags of make test, which also fills the compiler cache for the copies."""
     tests = sorted({r["test"] for r in rows})
-    # The reference gives no verdict of a row, so it has no time limit of its own.
-    log = run_make(work, ["build/results/%s.res" % t for t in tests], jobs, limit=None)
-    verdicts = {t: first_line(work / "build" / "results" / (t + ".res")) for t in tests}
-    (work.parent / "reference.log").write_text(log)
-    shutil.rmtree(work)
-    return verdicts
+    results = ROOT / tree_build / "results"
+    targets = ["%s/results/%s.res" % (tree_build, t) for t in tests]
+    logs = ROOT / tree_build / "mutants"
+    logs.mkdir(parents=True, exist_ok=True)
+    log, cpu = run_make(ROOT, "reference", targets, make_vars, logs / "reference.make.log", jobs,
+                        limit=None)
+    (logs / "reference.log").write_text(log)
+    return {t: first_line(results / (t + ".res")) for t in tests}, cpu
 
 
-def run_one(row, build):
+def run_one(row, build, make_vars):
     work = pathlib.Path(build) / row["id"]
     copy_tree(work)
     target = work / row["file"]
@@ -198,13 +210,14 @@ def run_one(row, build):
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
         shutil.rmtree(work)
-        return row["id"], "GONE", "line no longer matches the table"
+        return row["id"], "GONE", "line no longer matches the table", 0.0
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.unlink()
     target.write_text("".join(lines))
     result = f"build/results/{row['test']}.res"
-    log = run_make(work, [result])
+    log, cpu = run_make(work, row["id"], [result], make_vars + ["BUILD=build", "JOBS=1"],
+                        work / "make.log")
     res = work / result
     verdict = first_line(res)
 
@@ -212,14 +225,14 @@ def run_one(row, build):
     (work.parent / f"{row['id']}.res").write_text((res.read_text() if res.exists() else "") + log)
     shutil.rmtree(work)
     if not verdict:
-        return row["id"], "ERROR", "no result: " + log[-200:]
+        return row["id"], "ERROR", "no result: " + log[-200:], cpu
     if verdict.startswith("PASS"):
-        return row["id"], "SURVIVED", verdict
+        return row["id"], "SURVIVED", verdict, cpu
     if BUILD_ERROR.match(verdict):
-        return row["id"], "BUILD", verdict
+        return row["id"], "BUILD", verdict, cpu
     if WALL_CLOCK.search(verdict):
-        return row["id"], "TIMEOUT", verdict
-    return row["id"], "KILLED", verdict
+        return row["id"], "TIMEOUT", verdict, cpu
+    return row["id"], "KILLED", verdict, cpu
 
 
 def cmd_run(args):
@@ -239,9 +252,11 @@ def cmd_run(args):
         active = [r for r in active if r["id"] in set(args.only.split(","))]
 
     # Every copy uses one compiler cache, with paths taken relative to the tree it sits in.
-    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / args.tree_build / "ccache"))
     os.environ.setdefault("CCACHE_BASEDIR", str(ROOT))
-    reference = run_reference(active, args.build, args.jobs)
+    make_vars = args.make_vars.split()
+    reference, reference_cpu = run_reference(active, args.tree_build,
+                                             make_vars + ["BUILD=" + args.tree_build], args.jobs)
     for test, verdict in sorted(reference.items()):
         print(f"reference\t{test}\t{verdict or 'no result'}")
 
@@ -252,30 +267,39 @@ def cmd_run(args):
 
     def run_limited(row):
         with unit_slots[row["unit"]]:
-            return run_one(row, args.build)
+            return run_one(row, args.build, make_vars)
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(run_limited, active))
-    for index, (mid, status, _) in enumerate(results):
+    copy_cpu = sum(r[3] for r in results)
+    for index, (mid, status, _, _) in enumerate(results):
         if status in ("BUILD", "TIMEOUT", "ERROR"):
             row = next(r for r in active if r["id"] == mid)
             print(f"{mid}\t{status.lower()} in the parallel run, run again alone")
-            results[index] = run_one(row, args.build)
+            results[index] = run_one(row, args.build, make_vars)
+            copy_cpu += results[index][3]
+
+    # A kill counts only when the catching test passes without the mutant.
     failed = 0
-    for (mid, status, detail), row in zip(results, active):
+    killed = 0
+    for (mid, status, detail, _), row in zip(results, active):
         note = ""
-        if status == "SURVIVED" and mid in waived:
+        base = reference.get(row["test"], "")
+        if status == "KILLED" and not base.startswith("PASS"):
+            status = "UNCHECKED"
+            note = (" (the test fails without the mutant too: " + base + ")" if base
+                    else " (the test gave no result without the mutant)")
+        if status == "KILLED":
+            killed += 1
+        elif status == "SURVIVED" and mid in waived:
             note = " (waived: " + waived[mid] + ")"
-        elif status in ("SURVIVED", "ERROR", "GONE", "BUILD", "TIMEOUT"):
+        else:
             failed += 1
-        if status == "KILLED" and reference.get(row["test"], "").startswith("FAIL"):
-            note = " (the test fails without the mutant too)"
-        elif status == "KILLED" and not reference.get(row["test"]):
-            note = " (the test gave no result without the mutant)"
         print(f"{mid}\t{status}\t{detail}{note}")
-    killed = sum(1 for _, s, _ in results if s == "KILLED")
     print(f"mutants: {killed} killed of {len(results)} run, {len(rows) - len(results)} not run"
           f" (proven equivalent or of units not in this run)")
+    print(f"mutants: {reference_cpu:.0f} CPU seconds for the catching tests without a mutant,"
+          f" {copy_cpu:.0f} in the copies")
     print(f"{killed} passed, {failed} failed")
     return 1 if failed else 0
 
@@ -291,7 +315,9 @@ def main():
     draw.add_argument("--test", required=True)
     draw.add_argument("--seed", type=int, default=1)
     run = sub.add_parser("run")
-    run.add_argument("--build", default="build/mutants")
+    run.add_argument("--build", default="build/mutants", help="folder of the copies")
+    run.add_argument("--tree-build", default="build", help="build folder of the tree itself")
+    run.add_argument("--make-vars", default="", help="simulation flags of make test, as VAR=value")
     run.add_argument("--units", default=os.environ.get("MUTANT_UNITS", ""))
     run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run.add_argument("--only", default="", help="row ids to run, comma separated")

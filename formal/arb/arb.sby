@@ -9,7 +9,9 @@ bmc: mode bmc
 bmc: vcd off
 cover: mode cover
 prove: mode prove
-prove: timeout 900
+# Wall-clock limit. abc pdr gives each output a time slice and retries it in the next
+# pass, so on a shared core the one slow assertion needs several times its few minutes.
+prove: timeout 2700
 all: mode prove
 all: timeout 3600
 depth 16

@@ -2096,48 +2096,50 @@ task automatic test_beat_lane();
   idle(15);
 endtask
 
+// Each test runs in its own process, so Verilator emits it as a coroutine of its own. One
+// coroutine holding every inlined test took minutes and several GB to compile.
 task automatic run_test(string name);
   case (name)
-    "arb_decide": test_decide();
-    "arb_rec_filter": test_rec_filter();
-    "arb_same_cycle": test_same_cycle();
-    "arb_check_meet": test_check_meet();
-    "arb_partial_cancel": test_partial_cancel();
-    "arb_session_lag": test_session_lag();
-    "arb_corrupt": test_corrupt();
-    "arb_wrap": test_wrap();
-    "arb_heartbeat": test_heartbeat();
-    "arb_chan_reset": test_chan_reset();
-    "arb_quiesce": test_quiesce();
-    "arb_cand_offer": test_cand_offer();
-    "arb_range_release": test_range_release();
-    "arb_cand_open_check": test_cand_open_check();
-    "arb_divert": test_divert();
-    "arb_fix_alternate": test_fix_alternate();
-    "arb_session_hold": test_session_hold();
-    "arb_heartbeat_hold": test_heartbeat_hold();
-    "arb_no_handle": test_no_handle();
-    "arb_lane_limit": test_lane_limit();
-    "arb_divert_follow": test_divert_follow();
-    "arb_follow_cancel": test_follow_cancel();
-    "arb_divert_ignored": test_divert_ignored();
-    "arb_divert_reset": test_divert_reset();
-    "arb_divert_busy": test_divert_busy();
-    "arb_shadow_count": test_shadow_count();
-    "arb_divert_heartbeat": test_divert_heartbeat();
-    "arb_divert_gap": test_divert_gap();
-    "arb_release_divert": test_release_divert();
-    "arb_session_read": test_session_read();
-    "arb_promote": test_promote();
-    "arb_first_shadow": test_first_shadow();
-    "arb_beat_span": test_beat_span();
-    "arb_promote_next": test_promote_next();
-    "arb_beat_lane": test_beat_lane();
-    "arb_random_1": test_random(3000, 0);
-    "arb_random_2": test_random(3000, 0);
-    "arb_random_3": test_random(3000, 0);
-    "arb_random_reset": test_random(4000, 1);
-    "arb_random_skew": test_random(4000, 0, 1);
+    "arb_decide": fork test_decide(); join
+    "arb_rec_filter": fork test_rec_filter(); join
+    "arb_same_cycle": fork test_same_cycle(); join
+    "arb_check_meet": fork test_check_meet(); join
+    "arb_partial_cancel": fork test_partial_cancel(); join
+    "arb_session_lag": fork test_session_lag(); join
+    "arb_corrupt": fork test_corrupt(); join
+    "arb_wrap": fork test_wrap(); join
+    "arb_heartbeat": fork test_heartbeat(); join
+    "arb_chan_reset": fork test_chan_reset(); join
+    "arb_quiesce": fork test_quiesce(); join
+    "arb_cand_offer": fork test_cand_offer(); join
+    "arb_range_release": fork test_range_release(); join
+    "arb_cand_open_check": fork test_cand_open_check(); join
+    "arb_divert": fork test_divert(); join
+    "arb_fix_alternate": fork test_fix_alternate(); join
+    "arb_session_hold": fork test_session_hold(); join
+    "arb_heartbeat_hold": fork test_heartbeat_hold(); join
+    "arb_no_handle": fork test_no_handle(); join
+    "arb_lane_limit": fork test_lane_limit(); join
+    "arb_divert_follow": fork test_divert_follow(); join
+    "arb_follow_cancel": fork test_follow_cancel(); join
+    "arb_divert_ignored": fork test_divert_ignored(); join
+    "arb_divert_reset": fork test_divert_reset(); join
+    "arb_divert_busy": fork test_divert_busy(); join
+    "arb_shadow_count": fork test_shadow_count(); join
+    "arb_divert_heartbeat": fork test_divert_heartbeat(); join
+    "arb_divert_gap": fork test_divert_gap(); join
+    "arb_release_divert": fork test_release_divert(); join
+    "arb_session_read": fork test_session_read(); join
+    "arb_promote": fork test_promote(); join
+    "arb_first_shadow": fork test_first_shadow(); join
+    "arb_beat_span": fork test_beat_span(); join
+    "arb_promote_next": fork test_promote_next(); join
+    "arb_beat_lane": fork test_beat_lane(); join
+    "arb_random_1": fork test_random(3000, 0); join
+    "arb_random_2": fork test_random(3000, 0); join
+    "arb_random_3": fork test_random(3000, 0); join
+    "arb_random_reset": fork test_random(4000, 1); join
+    "arb_random_skew": fork test_random(4000, 0, 1); join
     default: fail({"unknown test ", name});
   endcase
 endtask
