@@ -134,8 +134,10 @@ copies every channel of the case. Copy r adds r times ``channel_step`` to the ch
 numbers, r times ``offset_step`` to the feed offsets and r times ``reset_step`` to the
 offset of every reset, and adds r times the given cycles to a line's piecewise skew entry
 of a channel (line, channel, first packet of the entry).
-The line options, stalls, resets and the server follow the copies, and the cover
-minimums are those of all copies together.
+The line options, stalls, resets, the server and the register accesses placed in a
+frame follow the copies, and the cover minimums are those of all copies together.
+Channels listed in ``fixed`` are not copied, and neither is a stall, reset or access that
+names one.
 
 ``case.json``
    Everything the checker needs that is not in the capture: profiles, channel tables,
@@ -418,6 +420,20 @@ from the output and the model, these come from the probes and the final register
    * - ``heartbeat_in_lane_held``, ``heartbeat_in_lane_divert``
      - Such heartbeats decided ``HOLD``, and such heartbeats after which that lane reported
        a diversion of a packet of the channel.
+   * - ``first_divert_session_wait``, ``first_divert_session_drain``
+     - First packets after a reset diverted at their first message while a new session's
+       packet of the channel waited for its switch or drained one.
+   * - ``promote_check_near_lane_exit``, ``promote_check_near_higher_held``
+     - Promoted copies whose check passed within 25 cycles of the failed packet's cancel
+       record leaving its lane, and such promotions with a higher packet of the channel
+       held.
+   * - ``promote_fifth_segment``
+     - Promotions that needed a fifth run of the channel in hold.
+   * - ``promote_shadow_not_stored``
+     - Shadows of a first packet whose store write ended with ``ok`` 0.
+   * - ``heartbeat_span_direct``, ``heartbeat_span_shadow``, ``heartbeat_span_duplicate``
+     - Copies of a span skipped by a heartbeat or end of session, decided before the beat,
+       while its check was open, or after it.
    * - ``shadows_open_at_winner_check``
      - With ``duplicate_shadows``, copies decided while their winner's check was open whose
        own check was still open at the winner's good check.
@@ -450,6 +466,12 @@ Two checks go beyond the comparison with the model:
 
 * Every request frame must name the session of its range. The checker looks for a good
   packet of that session beyond the range that had arrived before the request.
+* With ``checks: {counter_times: true}`` every counter read during the run is compared
+  with the count due at the read's cycle. A read within 16 cycles of an event that
+  counts may show either value.
+* With ``checks: {first_restart: true}`` a channel whose failed first packet left no
+  shadow must restart at a later packet, delivered direct on its own lane as the first
+  packet (cover points ``first_restart_direct`` and ``first_restart_shadow``).
 * With ``checks: {duplicate_shadows: true}`` the ``DUPLICATE`` counter must equal the
   count that the arbiter's shadow rule gives (doc/arb.rst, "Decisions"). A shadow counts
   once when both its winner's check and its own check pass, and a copy decided after its

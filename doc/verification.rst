@@ -512,6 +512,27 @@ Tests
    * - ``heartbeat_lane_divert``
      - A line heartbeat beyond E arrives while a packet of the channel is in lane A under a stalled output. It is held, the next packet goes direct and is diverted, and E moves in order with no gap flag and no request. Six copies place the heartbeat 40 to 340 cycles after the packet.
      - 
+   * - ``first_divert_session_chan``, ``first_divert_session_dp``
+     - The first packet after a channel or datapath reset meets a full lane buffer and is diverted at its first message, while B's packet of a new session waits for a switch or drains one. Copies sweep the new-session packet in single cycles from 3 before the first packet's header to 8 after. The held rest must carry the session flag. Both fail (dv/known_issues.txt).
+     - 
+   * - ``promote_wake_higher``
+     - A failed first packet's B copy is promoted while A's next packet is held, and the copy's check passes within about 25 cycles of the failed packet's cancel record leaving lane A. The promoted copy must be delivered first and whole. It fails: the higher packet is granted first and the copy is lost without a gap flag.
+     - 
+   * - ``promote_fifth_segment``
+     - A failed first packet's shadow needs a fifth run of the channel in hold. The copy must be delivered first, and the missing packets fill the ranges with no gap flag. It fails: the copy is lost and the channel restarts at the next held packet.
+     - 
+   * - ``promote_store_full``
+     - With the store filled by lines B and recovery under a 70,000-cycle stall, the shadow of a failed first packet finds no free page. The channel's next packet must then go direct as its first packet. It fails: that packet goes out from hold, and later a handle is freed twice.
+     - 
+   * - ``hold_full_two_lines``
+     - The same store fill without line A. The ranges of the dropped packets are released with the gap flag after the stall and no handle is freed twice.
+     - 
+   * - ``heartbeat_span_copy``
+     - A heartbeat or end of session moves E over a packet lost on A while B's copy of it is swept from 100 cycles before the beat to 475 after. ``DUPLICATE`` and the other counters are read during the run and compared with the counts due at each read (``counter_times``).
+     - 
+   * - ``lane_small_stall``
+     - Sixty one-message packets of 8 bytes on line A under a 20,000-cycle sink stall. The lane buffer has room for all of them, so all must go direct and be delivered in order. It fails: the lane drops an input beat at a full queue at the 38th packet.
+     - 
 
 Cover points
 ------------
