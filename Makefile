@@ -108,6 +108,25 @@ synth:
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(BUILD))/syn \
 	  NUM_CORES=$(JOBS) synth-report
 
+# PNR
+# One unit of rtl/hfh_top.f laid out alone by the stock flow, from syn/config.mk with
+# syn/units/$(UNIT).mk and syn/constraint.sdc, under $(BUILD)/pnr/$(UNIT). The run ends
+# with the unit's row of the layout table and fails if a net is unrouted, the router left
+# a DRC violation, or a setup or hold slack is negative at WC or BC.
+PNR_DIR      = $(abspath $(BUILD))/pnr
+PNR_CORES   ?= 4
+.PHONY: pnr layout-table
+pnr:
+	@test -n "$(UNIT)" || { echo "pnr: set UNIT to a module with a file in syn/units"; exit 1; }
+	@test -f syn/units/$(UNIT).mk || { echo "pnr: no syn/units/$(UNIT).mk"; exit 1; }
+	nice -n 10 $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) UNIT=$(UNIT) \
+	  WORK_HOME=$(PNR_DIR)/$(UNIT) NUM_CORES=$(PNR_CORES) finish
+	$(PYTHON) scripts/layout_table.py --check $(PNR_DIR)/$(UNIT)
+
+# Every unit with a run under $(BUILD)/pnr
+layout-table:
+	$(PYTHON) scripts/layout_table.py $(PNR_DIR)
+
 # UNIT TIMING
 # One unit synthesized alone, with slow-corner setup timing before placement. The report
 # goes to $(BUILD)/unit_timing/$(UNIT)/report.txt.

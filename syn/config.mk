@@ -40,3 +40,14 @@ export GDS_ALLOW_EMPTY   = fake.*
 
 export CORE_UTILIZATION  = 40
 export PLACE_DENSITY     = 0.55
+
+# UNIT SELECTION
+# With UNIT set (make pnr UNIT=<module>), one module of rtl/hfh_top.f is the top, from the
+# same sources, libraries and SDC. Its floorplan settings are in syn/units/<module>.mk.
+ifneq ($(strip $(UNIT)),)
+export DESIGN_NAME       = $(UNIT)
+export DESIGN_NICKNAME   = $(UNIT)
+export POST_FINAL_REPORT_TCL = $(SYN_ROOT)/pnr_report.tcl
+include $(SYN_ROOT)/units/$(UNIT).mk
+export UNIT_TOP_PARAMS   = $(VERILOG_TOP_PARAMS)
+endif
