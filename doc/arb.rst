@@ -143,6 +143,15 @@ the end of an earlier header of the same cycle. The overlap of a copy with the p
 winner needs no compare of its own, because the winner's d is the E its header was
 decided on, so the compare that picked that E is reused.
 
+A first packet after a reset is the exception, because its d is its own s. Stage 0
+therefore also compares each header's s + c with the s of the four headers in stage 1 and
+with the s of the earlier headers of its own cycle, and registers only these end
+compares. A copy decided in the first packet's cycle takes the compare with the s of that
+earlier header. A copy decided in the next cycle takes the compare with the s of the
+stage 1 header that wrote the record, picked like the restore compare. From the cycle
+after that the record is stored, and its restore value, which is s, is an ordinary
+stage 0 candidate. The overlap is then exact in every cycle.
+
 Stage 1 decides the headers in line order. A header starts from the state left by the
 last earlier header of its channel, or from the stored state with the frame checks and
 new-session checks of the cycle applied. The channel compares between the headers of a
@@ -244,13 +253,12 @@ We decided the following cases that the interface specification leaves open.
 * Frame checks are applied before the headers of their cycle. A copy decided in the
   cycle its winner's check is applied sees no pending winner, so a ``SHADOW`` decision
   always leaves before its winner's ``arb_res``.
-* A copy that overlaps a pending first packet is its ``SHADOW`` like the copy of any
-  other data winner. A bad check of the first packet with shadows starts a promotion (see
-  `Promotion`_) instead of returning the channel to no state. The first packet's d is its
-  s, which no stage 0 compare sees before the record is stored. A header with s + c <= E
-  decided in the cycle of the first packet's decision or in the next one is therefore
-  kept as its shadow even when it lies wholly below s. Such a copy is freed and counted
-  ``DUPLICATE`` at the first packet's good check, as a dropped one would have been.
+* A copy that overlaps [s, s + c) of a pending first packet is its ``SHADOW`` like the
+  copy of any other data winner, and a copy wholly below s is a ``DUPLICATE``, in the
+  cycle of the first packet's decision as in any later one. A bad check of the first
+  packet with shadows starts a promotion (see `Promotion`_) instead of returning the
+  channel to no state. The checker asserts for every line ``SHADOW`` decision that its
+  s + c lies after d of its channel's pending record (``a_shadow_after_d``).
 * A heartbeat or end-of-session packet beyond E is held with count 0 when
   ``hold_chan_busy`` of its channel is set, a packet of the channel is in lanes 0 to 3
   (read in stage 1 as for a range release, see `Hold ports`_), a diversion of the
@@ -701,6 +709,15 @@ promotion above are built. These limits are known:
   decided behind it.
 * A promotion whose shadows hold could not keep (a fifth segment, or no free page) ends
   only when a later held packet of the channel is granted as the first packet.
+* The stage 0 compares with the s of the stage 1 and earlier headers have not been
+  through a whole ``make formal`` run. The ``prove`` task stopped at its 900-second limit
+  with 43 of 44 assertions proven (``a_done_known_packet`` of lane 0 undecided after
+  4.5 CPU minutes on a loaded machine). The ``bmc`` task reached every cover at the steps
+  in `Covers`_ and was stopped in step 13. It had found at step 10 that a ``SHADOW`` can
+  lie past its winner's recorded end, because a diversion of an earlier packet moves E
+  below a follow winner's d, so the checker now asserts only the lower bound
+  (``a_shadow_after_d``), which held in that trace. The Results below are of the arbiter
+  before this change.
 
 Verification
 ------------

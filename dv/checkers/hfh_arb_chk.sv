@@ -43,6 +43,7 @@ module hfh_arb_chk #(
     input logic fix_chk_valid,
     input logic [3:0] rec_valid,
     input logic [4*6-1:0] rec_channel,
+    input logic [4*64-1:0] rec_restore,
     input logic [CHANNELS*8-1:0] chan_count,
     input logic [4:0] hold_hdl_valid,
     input logic [5*10-1:0] hold_hdl_handle,
@@ -91,6 +92,7 @@ module hfh_arb_chk #(
   localparam int LANES = 6;
   localparam logic [1:0] ACT_DISCARD = 2'd0;
   localparam logic [1:0] ACT_DIRECT = 2'd1;
+  localparam logic [1:0] ACT_SHADOW = 2'd3;
   localparam int SOURCES = 5;
   localparam int HOLD_LANE = 5;
 
@@ -200,6 +202,28 @@ module hfh_arb_chk #(
     return 1'b0;
   endfunction
 
+  // Serial order within a sequence width of 1 to 8 bytes: a is before b.
+  function automatic logic seq_before(logic [63:0] a, logic [63:0] b, logic [3:0] bytes);
+    logic [63:0] diff;
+    diff = a - b;
+    return diff[{bytes[2:0] - 3'd1, 3'b111}];
+  endfunction
+
+  // A line copy kept as a shadow ends after d of its channel's pending winner. The winner's
+  // record is written at the latest in the decision's stage 1 cycle and is still valid one
+  // cycle later, when the decision leaves. The upper bound is not asserted against the
+  // record, because a diversion of an earlier packet moves E below a follow winner's d.
+  function automatic logic shadow_after_d(int l);
+    logic [63:0] last;
+    last = arb_dec_seq[l*64+:64] + 64'(arb_dec_count[l*16+:16]);
+    for (int k = 0; k < LINES; k++) begin
+      if (rec_valid[k] && rec_channel[k*6+:6] == arb_dec_channel[l*6+:6] &&
+          seq_before(rec_restore[k*64+:64], last, arb_dec_seqw[l*4+:4]))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // DECISIONS
   // Every property is one boolean expression per clock, so formal tools take it as is.
   generate
@@ -216,6 +240,10 @@ module hfh_arb_chk #(
       a_dec_count :
       assert property (@(posedge clk) disable iff (!rst_n || clear)
           hdr_count[l] - dec_count[l] <= 16'd2);
+
+      a_shadow_after_d :
+      assert property (@(posedge clk) disable iff (!rst_n || clear)
+          !(arb_dec_valid[l] && arb_dec_action[l*2+:2] == ACT_SHADOW) || shadow_after_d(l));
 
       // A check result follows its direct decision, once, and before the lane's next one.
       a_chk_after_direct :
@@ -589,6 +617,7 @@ bind hfh_arb hfh_arb_chk #(
     .fix_chk_valid         (fix_chk_valid),
     .rec_valid             (rec_valid),
     .rec_channel           (rec_channel),
+    .rec_restore           (rec_restore),
     .chan_count            (chan_count),
     .hold_hdl_valid        (hold_hdl_valid),
     .hold_hdl_handle       (hold_hdl_handle),

@@ -498,7 +498,6 @@ module hfh_arb (
   wire [L-1:0] restore_ge_end;
   wire [L*HFH_SKIP_W-1:0] restore_offset;
   wire [L*HFH_SEQ_W-1:0] restore_expect;
-  wire [L-1:0] restore_stored;
   wire [L-1:0] rec_shadowed;
   wire [L-1:0] promote_open;
   wire [L-1:0] promote_drop;
@@ -506,6 +505,7 @@ module hfh_arb (
   wire [L*PAIRS-1:0] pair_ge_seq;
   wire [L*PAIRS-1:0] pair_ge_end;
   wire [L*PAIRS*HFH_SKIP_W-1:0] pair_offset;
+  wire [L*PAIRS-1:0] pair_d_ge_end;
 
   hfh_arb_forward u_forward (
       .clk           (clk),
@@ -519,6 +519,7 @@ module hfh_arb (
       .h0_count      (h0_count),
       .h0_top        (h0_top),
       .h1_channel    (h1_channel),
+      .h1_seq        (h1_seq),
       .h1_end        (h1_end),
       .fc_hit        (fc_hit),
       .f1_bad        (restore_bad),
@@ -526,6 +527,7 @@ module hfh_arb (
       .rec_channel   (rec_channel),
       .dec_commit    (dec_commit),
       .dec_set_record(dec_set_record),
+      .dec_first     (dec_first),
       .dec_source    (dec_source),
       .fwd_ge_seq    (fwd_ge_seq),
       .fwd_ge_end    (fwd_ge_end),
@@ -535,10 +537,10 @@ module hfh_arb (
       .restore_ge_end(restore_ge_end),
       .restore_offset(restore_offset),
       .restore_expect(restore_expect),
-      .restore_stored(restore_stored),
       .pair_ge_seq   (pair_ge_seq),
       .pair_ge_end   (pair_ge_end),
-      .pair_offset   (pair_offset)
+      .pair_offset   (pair_offset),
+      .pair_d_ge_end (pair_d_ge_end)
   );
 
   // STAGE 1 REGISTERS, SLOT 0 SHARING AND RECORD HANDLES
@@ -700,10 +702,10 @@ module hfh_arb (
       .restore_ge_end  (restore_ge_end),
       .restore_offset  (restore_offset),
       .restore_expect  (restore_expect),
-      .restore_stored  (restore_stored),
       .pair_ge_seq     (h1_pair_ge_seq),
       .pair_ge_end     (h1_pair_ge_end),
       .pair_offset     (h1_pair_offset),
+      .pair_d_ge_end   (pair_d_ge_end),
       .st_valid        (st_valid),
       .st_gap          (st_gap),
       .st_cur          (st_cur),

@@ -32,10 +32,10 @@ module hfh_arb_decide (
     restore_ge_end,
     restore_offset,
     restore_expect,
-    restore_stored,
     pair_ge_seq,
     pair_ge_end,
     pair_offset,
+    pair_d_ge_end,
     st_valid,
     st_gap,
     st_cur,
@@ -154,10 +154,10 @@ module hfh_arb_decide (
   input wire [L-1:0] restore_ge_end;
   input wire [L*HFH_SKIP_W-1:0] restore_offset;
   input wire [L*HFH_SEQ_W-1:0] restore_expect;
-  input wire [L-1:0] restore_stored;  // the restore compare is of a stored record
   input wire [L*PAIRS-1:0] pair_ge_seq;  // [i*3+k] end of header k against header i
   input wire [L*PAIRS-1:0] pair_ge_end;
   input wire [L*PAIRS*HFH_SKIP_W-1:0] pair_offset;
+  input wire [L*PAIRS-1:0] pair_d_ge_end;  // [i*3+k] s of header k against header i
   input wire [L-1:0] st_valid;
   input wire [L-1:0] st_gap;
   input wire [L*SLOT_W-1:0] st_cur;
@@ -233,7 +233,6 @@ module hfh_arb_decide (
   reg [L-1:0] base_new_open;
   reg [L-1:0] base_pending;
   reg [L-1:0] base_win_data;
-  reg [L-1:0] base_win_first;  // a first packet whose d has no compare yet
   reg [L-1:0] base_promote_wait;
   reg [L*H_W-1:0] base_win_handle;
   reg [L*HFH_LINE_W-1:0] base_win_line;
@@ -258,7 +257,6 @@ module hfh_arb_decide (
       base_new_open[i] = 1'b0;
       base_pending[i] = 1'b0;
       base_win_data[i] = 1'b0;
-      base_win_first[i] = 1'b0;
       base_promote_wait[i] = 1'b0;
       base_win_handle[i*H_W+:H_W] = {H_W{1'b0}};
       base_win_line[i*HFH_LINE_W+:HFH_LINE_W] = {HFH_LINE_W{1'b0}};
@@ -273,7 +271,6 @@ module hfh_arb_decide (
           if (!fc_hit[l]) begin
             base_pending[i] = 1'b1;
             base_win_data[i] = rec_deliver[l] || rec_hold[l];
-            base_win_first[i] = rec_first[l] && !restore_stored[i];
             base_win_handle[i*H_W+:H_W] = rec_handle[l*H_W+:H_W];
             base_win_line[i*HFH_LINE_W+:HFH_LINE_W] = l[HFH_LINE_W-1:0];
           end else if (fc_bad[l]) begin
@@ -381,7 +378,7 @@ module hfh_arb_decide (
         in_new_open = base_new_open[gi];
         in_pending = base_pending[gi];
         in_win_data = base_win_data[gi];
-        in_win_first = base_win_first[gi];
+        in_win_first = 1'b0;
         in_win_handle = base_win_handle[gi*H_W+:H_W];
         in_win_line = base_win_line[gi*HFH_LINE_W+:HFH_LINE_W];
         in_win_source = SRC_RESTORE;
@@ -448,6 +445,7 @@ module hfh_arb_decide (
           .pair_ge_seq     (pair_ge_seq[gi*PAIRS+:PAIRS]),
           .pair_ge_end     (pair_ge_end[gi*PAIRS+:PAIRS]),
           .pair_offset     (pair_offset[gi*PAIRS*HFH_SKIP_W+:PAIRS*HFH_SKIP_W]),
+          .pair_d_ge_end   (pair_d_ge_end[gi*PAIRS+:PAIRS]),
           .st_resetting    (st_resetting[gi]),
           .st_full         (st_full[gi]),
           .st_slot_eq      (st_slot_eq[gi*3+:3]),

@@ -34,6 +34,7 @@ module hfh_arb_decide_hdr (
     pair_ge_seq,
     pair_ge_end,
     pair_offset,
+    pair_d_ge_end,
     st_resetting,
     st_full,
     st_slot_eq,
@@ -167,6 +168,7 @@ module hfh_arb_decide_hdr (
   input wire [PAIRS-1:0] pair_ge_seq;  // [k] end of header k against this header
   input wire [PAIRS-1:0] pair_ge_end;
   input wire [PAIRS*HFH_SKIP_W-1:0] pair_offset;
+  input wire [PAIRS-1:0] pair_d_ge_end;  // [k] s of header k at or after s + c
   input wire st_resetting;
   input wire st_full;  // packets in the lanes at the count's limit
   input wire [2:0] st_slot_eq;  // header session equals stored slot j
@@ -185,7 +187,7 @@ module hfh_arb_decide_hdr (
   input wire in_new_open;
   input wire in_pending;
   input wire in_win_data;  // the pending winner is a data packet with a handle
-  input wire in_win_first;  // a first packet whose d has no compare yet
+  input wire in_win_first;  // a first packet of this cycle, whose d is its own s
   input wire [H_W-1:0] in_win_handle;
   input wire [HFH_LINE_W-1:0] in_win_line;
   input wire [SRC_W-1:0] in_win_source;  // compare source of the winner's d
@@ -345,19 +347,17 @@ module hfh_arb_decide_hdr (
     end
 
     // The winner's d is the E its header was decided on, so the compare comes from the
-    // same source.
+    // same source. A first packet of this cycle names its own line, and its d is its s.
     d_ge_end = restore_ge_end;
     if (in_win_source == SRC_FWD) begin
       d_ge_end = fwd_ge_end;
     end
     for (pair = 0; pair < LINE; pair = pair + 1) begin
       if (in_win_source == SRC_HDR + pair[SRC_W-1:0]) begin
-        d_ge_end = pair_ge_end[pair];
+        d_ge_end = in_win_first ? pair_d_ge_end[pair] : pair_ge_end[pair];
       end
     end
-    // A first packet's d is its s, which no stage 0 compare sees until its record is stored,
-    // so a copy behind it is kept as its shadow until then.
-    overlap = in_pending && in_win_data && (in_win_first || !d_ge_end);
+    overlap = in_pending && in_win_data && !d_ge_end;
     beat_overlap = in_pending && !in_win_data && !d_ge_end;
 
     if (in_cur != 2'd0 && !(in_prev_ok && in_prev == 2'd0)) begin
@@ -575,7 +575,7 @@ module hfh_arb_decide_hdr (
       out_win_first = first;
       out_win_handle = hdr_handle;
       out_win_line = LINE[HFH_LINE_W-1:0];
-      out_win_source = in_source;
+      out_win_source = first ? SRC_HDR + LINE[SRC_W-1:0] : in_source;
     end
     out_busy = in_busy || direct;
     out_lane = direct ? LINE[HFH_LANE_W-1:0] : in_lane;

@@ -34,9 +34,9 @@ module hfh_arb_epoch (
   input wire chan_clear_valid;
   input wire [HFH_CH_W-1:0] chan_clear_channel;
 
-  reg [CHANNELS-1:0] epoch_q;
-  reg [CHANNELS-1:0] toggle_we;
-  reg [CHANNELS-1:0] clear_we;
+  reg  [CHANNELS-1:0] epoch_q;
+  wire [CHANNELS-1:0] toggle_we;
+  wire [CHANNELS-1:0] clear_we;
 
   // READS
   // A header decided in the cycle of its channel's clear already belongs to the cleared
@@ -52,14 +52,23 @@ module hfh_arb_epoch (
   end
 
   // WRITE ENABLES
-  always @* begin : b_enables
-    integer c;
+  hfh_onehot #(
+      .INDEX_W(HFH_CH_W),
+      .WIDTH  (CHANNELS)
+  ) u_toggle_we (
+      .enable(toggle_valid),
+      .index (toggle_channel),
+      .onehot(toggle_we)
+  );
 
-    for (c = 0; c < CHANNELS; c = c + 1) begin
-      toggle_we[c] = toggle_valid && toggle_channel == c[HFH_CH_W-1:0];
-      clear_we[c]  = chan_clear_valid && chan_clear_channel == c[HFH_CH_W-1:0];
-    end
-  end
+  hfh_onehot #(
+      .INDEX_W(HFH_CH_W),
+      .WIDTH  (CHANNELS)
+  ) u_clear_we (
+      .enable(chan_clear_valid),
+      .index (chan_clear_channel),
+      .onehot(clear_we)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -11,6 +11,7 @@ module hfh_arb_forward (
     h0_count,
     h0_top,
     h1_channel,
+    h1_seq,
     h1_end,
     fc_hit,
     f1_bad,
@@ -18,6 +19,7 @@ module hfh_arb_forward (
     rec_channel,
     dec_commit,
     dec_set_record,
+    dec_first,
     dec_source,
     same_channel,
     fwd_ge_seq,
@@ -28,10 +30,10 @@ module hfh_arb_forward (
     restore_ge_end,
     restore_offset,
     restore_expect,
-    restore_stored,
     pair_ge_seq,
     pair_ge_end,
-    pair_offset
+    pair_offset,
+    pair_d_ge_end
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -53,6 +55,7 @@ module hfh_arb_forward (
   input wire [L*HFH_CNT_W-1:0] h0_count;
   input wire [L*3-1:0] h0_top;
   input wire [L*HFH_CH_W-1:0] h1_channel;
+  input wire [L*HFH_SEQ_W-1:0] h1_seq;
   input wire [L*HFH_SEQ_W-1:0] h1_end;
   input wire [L-1:0] fc_hit;
   input wire [L-1:0] f1_bad;
@@ -60,6 +63,7 @@ module hfh_arb_forward (
   input wire [L*HFH_CH_W-1:0] rec_channel;
   input wire [L-1:0] dec_commit;
   input wire [L-1:0] dec_set_record;
+  input wire [L-1:0] dec_first;  // the record set is that of a first packet, whose d is its s
   input wire [L*SRC_W-1:0] dec_source;
   output wire [L*PAIRS-1:0] same_channel;  // stage 1, [i*3+k] header i and header k, k < i
   output reg [L-1:0] fwd_ge_seq;  // stage 1 from here
@@ -70,10 +74,10 @@ module hfh_arb_forward (
   output reg [L-1:0] restore_ge_end;
   output reg [L*HFH_SKIP_W-1:0] restore_offset;
   output reg [L*HFH_SEQ_W-1:0] restore_expect;
-  output reg [L-1:0] restore_stored;  // no record of the channel was written last cycle
   output reg [L*PAIRS-1:0] pair_ge_seq;  // stage 0, [i*3+k] end of header k against header i
   output reg [L*PAIRS-1:0] pair_ge_end;
   output reg [L*PAIRS*HFH_SKIP_W-1:0] pair_offset;
+  output wire [L*PAIRS-1:0] pair_d_ge_end;  // stage 1, [i*3+k] s of header k against header i
 
   // STAGE 0 COMPARES
   // Each header is compared with every value its E can take by the time it is decided:
@@ -123,6 +127,47 @@ module hfh_arb_forward (
     end
   endgenerate
 
+  // FIRST PACKET STARTS
+  // A first packet's d is its own s, which no stored value holds until its record is
+  // written. Each header is therefore also compared with the s of the four stage 1 headers
+  // and of the earlier headers of its own cycle. Only the end compare is used.
+  localparam STARTS = L + PAIRS;  // four stage 1 starts, earlier headers
+
+  wire [L*STARTS-1:0] start_ge_end;
+
+  genvar gs;
+  generate
+    for (gi = 0; gi < L; gi = gi + 1) begin : g_start_line
+      for (gs = 0; gs < STARTS; gs = gs + 1) begin : g_start
+        if (gs < L + gi) begin : g_used
+          wire [HFH_SEQ_W-1:0] start_base;
+          // Only the sign of s - (s' + c') is read.
+          /* verilator lint_off UNUSEDSIGNAL */
+          wire start_ge_seq;
+          wire [HFH_SKIP_W-1:0] start_offset;
+          /* verilator lint_on UNUSEDSIGNAL */
+          if (gs < L) begin : g_stage1
+            assign start_base = h1_seq[gs*HFH_SEQ_W+:HFH_SEQ_W];
+          end else begin : g_earlier
+            assign start_base = h0_seq[(gs-L)*HFH_SEQ_W+:HFH_SEQ_W];
+          end
+          hfh_arb_cmp u_cmp (
+              .cand_base(start_base),
+              .cand_add ({HFH_CNT_W{1'b0}}),
+              .hdr_seq  (h0_seq[gi*HFH_SEQ_W+:HFH_SEQ_W]),
+              .hdr_count(h0_count[gi*HFH_CNT_W+:HFH_CNT_W]),
+              .top_byte (h0_top[gi*3+:3]),
+              .ge_seq   (start_ge_seq),
+              .ge_end   (start_ge_end[gi*STARTS+gs]),
+              .offset   (start_offset)
+          );
+        end else begin : g_unused
+          assign start_ge_end[gi*STARTS+gs] = 1'b0;
+        end
+      end
+    end
+  endgenerate
+
   // STAGE 1 CANDIDATES
   // Every candidate's compare results are registered, and the candidate is picked at the
   // start of stage 1 from the registered decisions of the headers that were in stage 1
@@ -142,6 +187,9 @@ module hfh_arb_forward (
   reg [L-1:0] commit_q;
   reg [L-1:0] set_record_q;
   reg [L*SRC_W-1:0] source_q;
+  reg [L-1:0] first_q;
+  reg [L*L-1:0] start_ge_end_q;  // [i*4+k] s of stage 1 header k at or after the end of header i
+  reg [L*PAIRS-1:0] pair_start_q;
 
   reg [L-1:0] bad_d;
   reg [L*L-1:0] match_d;
@@ -174,14 +222,17 @@ module hfh_arb_forward (
     if (!rst_n) begin
       commit_q <= {L{1'b0}};
       set_record_q <= {L{1'b0}};
+      first_q <= {L{1'b0}};
       bad_q <= {L{1'b0}};
     end else if (clear) begin
       commit_q <= {L{1'b0}};
       set_record_q <= {L{1'b0}};
+      first_q <= {L{1'b0}};
       bad_q <= {L{1'b0}};
     end else begin
       commit_q <= dec_commit;
       set_record_q <= dec_set_record;
+      first_q <= dec_first;
       bad_q <= bad_d;
     end
   end
@@ -200,6 +251,8 @@ module hfh_arb_forward (
       match_q <= {(L * L) {1'b0}};
       same_q <= {(L * PAIRS) {1'b0}};
       source_q <= {(L * SRC_W) {1'b0}};
+      start_ge_end_q <= {(L * L) {1'b0}};
+      pair_start_q <= {(L * PAIRS) {1'b0}};
     end else begin
       for (i = 0; i < L; i = i + 1) begin
         for (c = 0; c < NEAR; c = c + 1) begin
@@ -215,10 +268,15 @@ module hfh_arb_forward (
       match_q <= match_d;
       same_q <= same_d;
       source_q <= dec_source;
+      for (i = 0; i < L; i = i + 1) begin
+        start_ge_end_q[i*L+:L] <= start_ge_end[i*STARTS+:L];
+        pair_start_q[i*PAIRS+:PAIRS] <= start_ge_end[i*STARTS+L+:PAIRS];
+      end
     end
   end
 
-  assign same_channel = same_q;
+  assign same_channel  = same_q;
+  assign pair_d_ge_end = pair_start_q;
 
   // FORWARDING INTO STAGE 1
   // E and the restore value of each header's channel as they stand after the writes of the
@@ -226,6 +284,8 @@ module hfh_arb_forward (
   reg [L*SRC_W-1:0] sel_expect;
   reg [L*SRC_W-1:0] sel_restore;
   reg [  SRC_W-1:0] sel;
+  reg               from_start;
+  reg               start_ge;
 
   always @* begin : b_forward
     integer i;
@@ -253,11 +313,13 @@ module hfh_arb_forward (
       sel_expect[i*SRC_W+:SRC_W] = sel;
 
       sel = 3'd1;
-      restore_stored[i] = 1'b1;
+      from_start = 1'b0;
+      start_ge = 1'b0;
       for (k = 0; k < L; k = k + 1) begin
         if (set_record_q[k] && match_q[i*L+k]) begin
           sel = source_q[k*SRC_W+:SRC_W];
-          restore_stored[i] = 1'b0;
+          from_start = first_q[k];
+          start_ge = start_ge_end_q[i*L+k];
         end
       end
       sel_restore[i*SRC_W+:SRC_W] = sel;
@@ -273,6 +335,11 @@ module hfh_arb_forward (
           restore_ge_end[i] = cand_ge_end_q[i*NEAR+c];
           restore_offset[i*HFH_SKIP_W+:HFH_SKIP_W] = cand_offset_q[(i*NEAR+c)*HFH_SKIP_W+:HFH_SKIP_W];
         end
+      end
+      // The restore value of a first packet is never loaded into E, because its bad check
+      // clears the channel or starts a promotion, so only its end compare is replaced.
+      if (from_start) begin
+        restore_ge_end[i] = start_ge;
       end
       case (sel_expect[i*SRC_W+:SRC_W])
         3'd0: fwd_expect[i*HFH_SEQ_W+:HFH_SEQ_W] = expect_q[i*HFH_SEQ_W+:HFH_SEQ_W];

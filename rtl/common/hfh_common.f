@@ -9,3 +9,4 @@ rtl/common/hfh_gf_pow.v
 rtl/common/hfh_gf_log.v
 rtl/common/hfh_crc32_64.v
 rtl/common/hfh_crc16_ccitt_8.v
+rtl/common/hfh_onehot.v

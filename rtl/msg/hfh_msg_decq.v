@@ -232,9 +232,9 @@ module hfh_msg_decq (
     if (MARKS_EN != 0) begin : g_marks
       reg  [HFH_CHANNELS-1:0] mark_valid_q;
       reg  [HFH_CHANNELS-1:0] mark_epoch_q;
-      reg  [HFH_CHANNELS-1:0] set_onehot;
-      reg  [HFH_CHANNELS-1:0] load_onehot;
-      reg  [HFH_CHANNELS-1:0] clear_onehot;
+      wire [HFH_CHANNELS-1:0] set_onehot;
+      wire [HFH_CHANNELS-1:0] load_onehot;
+      wire [HFH_CHANNELS-1:0] clear_onehot;
       reg                     epoch_q;  // epoch of the packet in the context
       wire                    look_valid;
       wire                    look_epoch;
@@ -245,14 +245,32 @@ module hfh_msg_decq (
       assign nx_follow  = nx_direct & look_valid & (look_epoch == nx_epoch);
       assign look_drop  = ctx_load & look_valid & (look_epoch != nx_epoch);
 
-      always @* begin
-        set_onehot = {HFH_CHANNELS{1'b0}};
-        load_onehot = {HFH_CHANNELS{1'b0}};
-        clear_onehot = {HFH_CHANNELS{1'b0}};
-        set_onehot[mark_channel] = mark_set;
-        load_onehot[nx_channel] = look_drop;
-        clear_onehot[chan_clear_channel] = chan_clear_valid;
-      end
+      hfh_onehot #(
+          .INDEX_W(HFH_CH_W),
+          .WIDTH  (HFH_CHANNELS)
+      ) u_set_onehot (
+          .enable(mark_set),
+          .index (mark_channel),
+          .onehot(set_onehot)
+      );
+
+      hfh_onehot #(
+          .INDEX_W(HFH_CH_W),
+          .WIDTH  (HFH_CHANNELS)
+      ) u_load_onehot (
+          .enable(look_drop),
+          .index (nx_channel),
+          .onehot(load_onehot)
+      );
+
+      hfh_onehot #(
+          .INDEX_W(HFH_CH_W),
+          .WIDTH  (HFH_CHANNELS)
+      ) u_clear_onehot (
+          .enable(chan_clear_valid),
+          .index (chan_clear_channel),
+          .onehot(clear_onehot)
+      );
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

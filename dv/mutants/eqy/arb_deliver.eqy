@@ -1,10 +1,10 @@
 [gold]
 verilog_defaults -add -Igold
-read_verilog gold/hfh_arb_cmp.v gold/hfh_arb_fields.v gold/hfh_arb_forward.v gold/hfh_arb_decide_hdr.v gold/hfh_arb_decide.v gold/hfh_arb_rec.v gold/hfh_arb_wb.v gold/hfh_arb_state.v gold/hfh_arb_out.v gold/hfh_arb_res.v gold/hfh_arb_admit.v gold/hfh_arb_epoch.v gold/hfh_arb_stage1.v gold/hfh_arb.v
+read_verilog gold/hfh_arb_cmp.v gold/hfh_arb_fields.v gold/hfh_arb_forward.v gold/hfh_arb_decide_hdr.v gold/hfh_arb_decide.v gold/hfh_arb_rec.v gold/hfh_arb_wb.v gold/hfh_arb_state.v gold/hfh_arb_out.v gold/hfh_arb_res.v gold/hfh_arb_admit.v gold/hfh_onehot.v gold/hfh_arb_epoch.v gold/hfh_arb_stage1.v gold/hfh_arb.v
 
 [gate]
 verilog_defaults -add -Igate
-read_verilog gate/hfh_arb_cmp.v gate/hfh_arb_fields.v gate/hfh_arb_forward.v gate/hfh_arb_decide_hdr.v gate/hfh_arb_decide.v gate/hfh_arb_rec.v gate/hfh_arb_wb.v gate/hfh_arb_state.v gate/hfh_arb_out.v gate/hfh_arb_res.v gate/hfh_arb_admit.v gate/hfh_arb_epoch.v gate/hfh_arb_stage1.v gate/hfh_arb.v
+read_verilog gate/hfh_arb_cmp.v gate/hfh_arb_fields.v gate/hfh_arb_forward.v gate/hfh_arb_decide_hdr.v gate/hfh_arb_decide.v gate/hfh_arb_rec.v gate/hfh_arb_wb.v gate/hfh_arb_state.v gate/hfh_arb_out.v gate/hfh_arb_res.v gate/hfh_arb_admit.v gate/hfh_onehot.v gate/hfh_arb_epoch.v gate/hfh_arb_stage1.v gate/hfh_arb.v
 
 # The proof starts from reset, because the two designs differ in a reset value that is
 # never read, and from any other state they do differ. The wrapper holds reset in the

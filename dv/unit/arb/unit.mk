@@ -9,7 +9,7 @@ ARB_TESTS := arb_decide arb_same_cycle arb_check_meet arb_partial_cancel arb_ses
 TESTS += $(ARB_TESTS)
 
 ARB_BUILD := $(BUILD)/arb
-ARB_RTL   := $(sort $(wildcard rtl/arb/hfh_arb*.v))
+ARB_RTL   := rtl/common/hfh_onehot.v $(sort $(wildcard rtl/arb/hfh_arb*.v))
 ARB_DV    := dv/unit/arb/arb_ref_pkg.sv dv/checkers/hfh_arb_chk.sv dv/checkers/hfh_arb_prop_chk.sv \
              dv/unit/arb/tb_arb.sv
 ARB_BIN   := $(ARB_BUILD)/obj/Vtb_arb

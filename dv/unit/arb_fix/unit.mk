@@ -6,7 +6,7 @@ TESTS += $(ARB_FIX_TESTS)
 # unit's test list compiled in.
 ARB_FIX_BUILD := $(BUILD)/arb_fix
 ARB_FIX_DIR   := dv/unit/arb_fix
-ARB_FIX_RTL   := $(sort $(wildcard rtl/arb/hfh_arb*.v))
+ARB_FIX_RTL   := rtl/common/hfh_onehot.v $(sort $(wildcard rtl/arb/hfh_arb*.v))
 ARB_FIX_DV    := dv/unit/arb/arb_ref_pkg.sv dv/checkers/hfh_arb_chk.sv dv/unit/arb/tb_arb.sv
 ARB_FIX_BIN   := $(ARB_FIX_BUILD)/obj/Vtb_arb
 

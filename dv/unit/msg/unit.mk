@@ -6,6 +6,7 @@ MSG_TESTS   := msg_offsets msg_skip msg_cancel msg_malformed msg_overflow msg_sh
 MSG_BUILD   := $(BUILD)/msg
 MSG_DIR     := dv/unit/msg
 MSG_SRC     := rtl/common/hfh_fifo.v rtl/common/hfh_skid.v rtl/common/hfh_ram_1r1w.v \
+               rtl/common/hfh_onehot.v \
                $(shell cat rtl/msg/hfh_msg.f)
 MSG_CHK     := dv/checkers/hfh_axis_chk.sv dv/checkers/hfh_fifo_chk.sv \
                dv/checkers/hfh_ram_chk.sv dv/checkers/hfh_msg_chk.sv

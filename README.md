@@ -243,14 +243,6 @@ reason. Open items:
   cause of the misses, not measured, is that Verilator schedules the logic of every module
   in its root class, so a change in one module renumbers functions across most of the
   split files.
-- `arb_first_shadow`, `arb_random_reset` (seed 44) and `arb_fix_random_2` (seed 202, a
-  rebuilt copy) fail on one case. A data copy decided in the cycle of a first packet's
-  decision, or the cycle after, is answered `SHADOW` even when it lies wholly below the
-  first packet (first packet [215, 217), copy [202, 206)), because the first packet's d is
-  not yet in its record. The interface
-  specification keeps only a copy that overlaps [d, s + c). If the first packet then fails,
-  the copy can be promoted and start the channel at its lower sequence. Nothing is
-  delivered twice, but the channel starts below the failed packet.
 - `top_admit_queue_full` and `top_fix_admit_queue` fail on their cover points. Hold
   withholds a source's ready handle while its lane owes five admission reports
   (doc/hold.rst, Source registers), and the hold unit tests reach this. From the ports it
