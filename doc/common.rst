@@ -2,8 +2,8 @@ Common library
 ==============
 
 The common library in ``rtl/common`` holds the small blocks that every unit
-shares: a reset synchronizer, a flop FIFO, a register slice, two RAM wrappers,
-GF(2^8) arithmetic and two CRC next-state functions. All of them are
+shares: a reset synchronizer, a flop FIFO, a register slice, a one-hot decoder,
+two RAM wrappers, GF(2^8) arithmetic and two CRC next-state functions. All of them are
 Verilog-2005, one module per file, and ``rtl/common/hfh_common.f`` lists them
 for the top file list. Stateful blocks use the active-low asynchronous reset
 ``rst_n``, and the datapath blocks also take the synchronous ``clear``, which
@@ -52,6 +52,13 @@ so no port accepts a transfer while the FIFO is in reset. Callers must check
 ``full`` before every push, including the first one after reset. A push or a
 pop in the cycle that ``clear`` is high is dropped. The FIFO ignores a push
 while full and a pop while empty, and ``hfh_fifo_chk`` flags both as errors.
+
+One-hot decoder
+---------------
+
+``hfh_onehot`` turns an ``INDEX_W``-bit index into a ``WIDTH``-bit one-hot vector, all
+zero while ``enable`` is low. An index at or above ``WIDTH`` selects nothing. The
+arbiter's epoch write enables and the message unit's per-channel marks use it.
 
 Register slice
 --------------

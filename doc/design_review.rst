@@ -129,7 +129,7 @@ interface specification again before the fix.
    * - L1. The first packet after a reset wins on A and fails its check after its messages went out. B's copy was dropped as a duplicate, so the channel restarted at a later packet and the messages of that packet were lost.
      - Data loss
      - Every pending winner takes shadows. A failed first packet with a shadow starts a promotion, which grants the lowest shadow whose check passed as the first packet, with the session flag and no gap flag.
-     - ``arb_promote``, ``arb_promote_next``, ``arb_first_shadow`` (unit; fails on a back-to-back copy below the first packet, listed), ``hold_first_promote``, ``top_first_shadow_chan_reset``, ``top_first_shadow_dp_reset``.
+     - ``arb_promote``, ``arb_promote_next``, ``arb_first_shadow`` (unit), ``hold_first_promote``, ``top_first_shadow_chan_reset``, ``top_first_shadow_dp_reset``.
    * - L2. A heartbeat moves E, the copy of its skipped span arrives, and the heartbeat fails. The copy had been dropped, so the span was requested and released with the gap flag.
      - Data loss
      - A copy of a pending heartbeat's span is held behind E and decided again after the heartbeat's check.
