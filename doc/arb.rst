@@ -33,10 +33,14 @@ The unit is split into these modules:
    * - ``hfh_arb_decide_hdr``
      - The decision of one header on the state left by the earlier headers of its channel.
    * - ``hfh_arb_state``
-     - Channel state, channel reset, status, session and E reads, wake-ups.
+     - Channel reset, lane-done counts, stage 0 E and restore reads, status, session and
+       E reads, wake-ups, and the instances below.
    * - ``hfh_arb_wb``
      - Header write stage: the stage 1 writes to the channel state, applied one cycle
-       later, and the session compares that depend on them.
+       later, the session compares that depend on them, and the stage 1 reads.
+   * - ``hfh_arb_table``
+     - Channel state registers and their next state (diversions, frame checks,
+       new-session checks, lane counts, channel clear).
    * - ``hfh_arb_rec``
      - Pending-winner records, one per line.
    * - ``hfh_arb_out``
@@ -159,6 +163,18 @@ nothing seen at the ports changes. A header's session is compared with its chann
 three slots in stage 0, and with the sessions of the headers then in stage 1, whose slot
 writes the stage 0 read cannot see yet. Stage 1 takes the compare of the last writer of
 each slot.
+
+The reads are arranged so that no late select drives a 64-entry mux:
+
+* Stage 1 reads the stored fields (valid, gap pending, pointers, phase, lane and lane
+  count) through a one-hot channel select registered in stage 0, as an AND-OR over the
+  channels. The header writes still in the write registers are applied after the read,
+  through channel matches between the stage 0 headers and the stage 1 headers, also
+  registered in stage 0. The result equals the read of the state with the writes applied.
+* Slot 0 is given to a rebuilt header or a hold candidate late in the cycle, after
+  ``quiesce``. Line 0 therefore reads E and the restore value for the channels of its
+  line header, of the rebuilt header and of the hold candidate, and the slot 0 takes
+  (``fix_hdr_ready``, ``hold_cand_ready``) pick one of the three after the reads.
 
 Latency and timing seen at the ports
 ------------------------------------

@@ -13,6 +13,7 @@ rtl/arb/hfh_arb_decide_hdr.v
 rtl/arb/hfh_arb_decide.v
 rtl/arb/hfh_arb_rec.v
 rtl/arb/hfh_arb_wb.v
+rtl/arb/hfh_arb_table.v
 rtl/arb/hfh_arb_state.v
 rtl/arb/hfh_arb_out.v
 rtl/arb/hfh_arb_res.v

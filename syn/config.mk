@@ -17,7 +17,7 @@ export SYNTH_HIERARCHICAL = 1
 # the arbiter and of hold, each a few hundred thousand two-input muxes, and are mapped
 # without ABC's choice computation (syn/synth.tcl, syn/abc_map.script).
 export SYNTH_SCRIPT      = $(SYN_ROOT)/synth.tcl
-export SYNTH_ABC_MAP_ONLY = hfh_hold_segs hfh_arb_wb hfh_arb_state
+export SYNTH_ABC_MAP_ONLY = hfh_hold_segs hfh_arb_wb hfh_arb_table hfh_arb_state
 # The area script of ABC maps the 64-channel state tables in about half the time of the
 # speed script.
 export ABC_AREA          = 1

@@ -535,6 +535,22 @@ module hfh_arb_chk #(
       arb_fx_event[3*FX_UNMATCHED+:3] == 3'd0 ||
       (arb_dec_valid[3] && arb_dec_action[3*2+:2] == 2'd0));
 
+  // STAGE 1 CHANNEL
+  // The stage 1 reads of the channel state decode the stage 0 channel one cycle ahead, so
+  // a stage 1 header must always carry the channel it had in stage 0.
+  logic [LINES*6-1:0] stage0_channel_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage0_channel_q <= '0;
+    end else begin
+      stage0_channel_q <= stage0_channel;
+    end
+  end
+
+  a_stage1_channel :
+  assert property (@(posedge clk) disable iff (!rst_n) stage1_channel == stage0_channel_q);
+
 `ifndef FORMAL
   a_status_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

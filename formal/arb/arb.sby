@@ -22,8 +22,8 @@ all: abc --keep-going pdr
 
 [script]
 plugin -i slang
-bmc: read_slang -DFORMAL -DHFH_COVER_AS_ASSERT -I. --top fv_top hfh_arb_cmp.v hfh_arb_fields.v hfh_arb_forward.v hfh_arb_decide_hdr.v hfh_arb_decide.v hfh_arb_rec.v hfh_arb_wb.v hfh_arb_state.v hfh_arb_out.v hfh_arb_res.v hfh_arb_admit.v hfh_arb_epoch.v hfh_arb_stage1.v hfh_arb.v hfh_arb_chk.sv hfh_arb_prop_chk.sv fv_top.sv
-~bmc: read_slang -DFORMAL -I. --top fv_top hfh_arb_cmp.v hfh_arb_fields.v hfh_arb_forward.v hfh_arb_decide_hdr.v hfh_arb_decide.v hfh_arb_rec.v hfh_arb_wb.v hfh_arb_state.v hfh_arb_out.v hfh_arb_res.v hfh_arb_admit.v hfh_arb_epoch.v hfh_arb_stage1.v hfh_arb.v hfh_arb_chk.sv hfh_arb_prop_chk.sv fv_top.sv
+bmc: read_slang -DFORMAL -DHFH_COVER_AS_ASSERT -I. --top fv_top hfh_arb_cmp.v hfh_arb_fields.v hfh_arb_forward.v hfh_arb_decide_hdr.v hfh_arb_decide.v hfh_arb_rec.v hfh_arb_wb.v hfh_arb_table.v hfh_arb_state.v hfh_arb_out.v hfh_arb_res.v hfh_arb_admit.v hfh_arb_epoch.v hfh_arb_stage1.v hfh_arb.v hfh_arb_chk.sv hfh_arb_prop_chk.sv fv_top.sv
+~bmc: read_slang -DFORMAL -I. --top fv_top hfh_arb_cmp.v hfh_arb_fields.v hfh_arb_forward.v hfh_arb_decide_hdr.v hfh_arb_decide.v hfh_arb_rec.v hfh_arb_wb.v hfh_arb_table.v hfh_arb_state.v hfh_arb_out.v hfh_arb_res.v hfh_arb_admit.v hfh_arb_epoch.v hfh_arb_stage1.v hfh_arb.v hfh_arb_chk.sv hfh_arb_prop_chk.sv fv_top.sv
 prep -top fv_top
 # abc takes no x or z bits, so every undefined value becomes a free input here, after
 # techmap has made the ones of out-of-range selects.
@@ -56,6 +56,7 @@ fv_top.sv
 ../../rtl/arb/hfh_arb_decide.v
 ../../rtl/arb/hfh_arb_rec.v
 ../../rtl/arb/hfh_arb_wb.v
+../../rtl/arb/hfh_arb_table.v
 ../../rtl/arb/hfh_arb_state.v
 ../../rtl/arb/hfh_arb_out.v
 ../../rtl/arb/hfh_arb_res.v

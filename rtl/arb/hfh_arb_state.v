@@ -8,6 +8,11 @@ module hfh_arb_state (
     read0_session,
     read0_expect,
     read0_restore,
+    read0_rx_channel,
+    read0_fix_channel,
+    read0_cand_channel,
+    read0_fix_take,
+    read0_cand_take,
     read1_channel,
     read1_session,
     read1_valid,
@@ -101,13 +106,9 @@ module hfh_arb_state (
 
   localparam SLOT_W = 2;
   localparam PH_W = 2;
-  localparam [PH_W-1:0] PH_NORMAL = 2'd0;
-  localparam [PH_W-1:0] PH_WAIT = 2'd1;
   localparam [PH_W-1:0] PH_DRAIN = 2'd2;
-  localparam [PH_W-1:0] PH_PROMOTE = 2'd3;  // a held packet becomes the first packet
   localparam PKT_W = 8;  // packets of one channel in the lanes
   localparam [PKT_W-1:0] PKT_SAT = 8'd7;
-  localparam [PKT_W-1:0] PKT_FULL = 8'd255;
 
   input wire clk;
   input wire rst_n;
@@ -118,19 +119,24 @@ module hfh_arb_state (
   input wire [HFH_LINES*HFH_SESS_W-1:0] read0_session;
   output reg [HFH_LINES*HFH_SEQ_W-1:0] read0_expect;
   output reg [HFH_LINES*HFH_SEQ_W-1:0] read0_restore;
+  input wire [HFH_CH_W-1:0] read0_rx_channel;  // line 0 header, before slot 0 sharing
+  input wire [HFH_CH_W-1:0] read0_fix_channel;
+  input wire [HFH_CH_W-1:0] read0_cand_channel;
+  input wire read0_fix_take;  // slot 0 takes the rebuilt header
+  input wire read0_cand_take;  // slot 0 takes the hold candidate
   input wire [HFH_LINES*HFH_CH_W-1:0] read1_channel;
   input wire [HFH_LINES*HFH_SESS_W-1:0] read1_session;
-  output reg [HFH_LINES-1:0] read1_valid;
-  output reg [HFH_LINES-1:0] read1_gap;
-  output reg [HFH_LINES*SLOT_W-1:0] read1_cur;
-  output reg [HFH_LINES*SLOT_W-1:0] read1_prev;
-  output reg [HFH_LINES-1:0] read1_prev_ok;
-  output reg [HFH_LINES*PH_W-1:0] read1_phase;
-  output reg [HFH_LINES*SLOT_W-1:0] read1_wait;
-  output reg [HFH_LINES-1:0] read1_busy;
-  output reg [HFH_LINES*HFH_LANE_W-1:0] read1_lane;
+  output wire [HFH_LINES-1:0] read1_valid;
+  output wire [HFH_LINES-1:0] read1_gap;
+  output wire [HFH_LINES*SLOT_W-1:0] read1_cur;
+  output wire [HFH_LINES*SLOT_W-1:0] read1_prev;
+  output wire [HFH_LINES-1:0] read1_prev_ok;
+  output wire [HFH_LINES*PH_W-1:0] read1_phase;
+  output wire [HFH_LINES*SLOT_W-1:0] read1_wait;
+  output wire [HFH_LINES-1:0] read1_busy;
+  output wire [HFH_LINES*HFH_LANE_W-1:0] read1_lane;
   output reg [HFH_LINES-1:0] read1_resetting;
-  output reg [HFH_LINES-1:0] read1_full;  // packets in the lanes at the count's limit
+  output wire [HFH_LINES-1:0] read1_full;  // packets in the lanes at the count's limit
   output wire [HFH_LINES*3-1:0] read1_slot_eq;
 
   // PENDING-WINNER RECORDS
@@ -208,19 +214,19 @@ module hfh_arb_state (
   output reg [CHANNELS-1:0] wake;  // E, the pending winner or the lane count changed
 
   // CHANNEL STATE
-  reg [CHANNELS-1:0] valid_q;
-  reg [CHANNELS*HFH_SEQ_W-1:0] expect_q;
-  reg [CHANNELS*HFH_SESS_W-1:0] slot0_q;
-  reg [CHANNELS*HFH_SESS_W-1:0] slot1_q;
-  reg [CHANNELS*HFH_SESS_W-1:0] slot2_q;
-  reg [CHANNELS*SLOT_W-1:0] cur_q;
-  reg [CHANNELS*SLOT_W-1:0] prev_q;
-  reg [CHANNELS-1:0] prev_ok_q;
-  reg [CHANNELS*PH_W-1:0] phase_q;
-  reg [CHANNELS*SLOT_W-1:0] wait_q;
-  reg [CHANNELS-1:0] gap_q;
-  reg [CHANNELS*PKT_W-1:0] count_q;
-  reg [CHANNELS*HFH_LANE_W-1:0] lane_q;
+  wire [CHANNELS-1:0] valid_q;
+  wire [CHANNELS*HFH_SEQ_W-1:0] expect_q;
+  wire [CHANNELS*HFH_SESS_W-1:0] slot0_q;
+  wire [CHANNELS*HFH_SESS_W-1:0] slot1_q;
+  wire [CHANNELS*HFH_SESS_W-1:0] slot2_q;
+  wire [CHANNELS*SLOT_W-1:0] cur_q;
+  wire [CHANNELS*SLOT_W-1:0] prev_q;
+  wire [CHANNELS-1:0] prev_ok_q;
+  wire [CHANNELS*PH_W-1:0] phase_q;
+  wire [CHANNELS*SLOT_W-1:0] wait_q;
+  wire [CHANNELS-1:0] gap_q;
+  wire [CHANNELS*PKT_W-1:0] count_q;
+  wire [CHANNELS*HFH_LANE_W-1:0] lane_q;
 
   // State with the header writes of the cycle before applied
   wire [CHANNELS-1:0] valid_w;
@@ -237,15 +243,6 @@ module hfh_arb_state (
   wire [CHANNELS*PKT_W-1:0] count_w;
   wire [CHANNELS*HFH_LANE_W-1:0] lane_w;
 
-  reg [CHANNELS-1:0] valid_d;
-  reg [CHANNELS*HFH_SEQ_W-1:0] expect_d;
-  reg [CHANNELS*SLOT_W-1:0] cur_d;
-  reg [CHANNELS*SLOT_W-1:0] prev_d;
-  reg [CHANNELS-1:0] prev_ok_d;
-  reg [CHANNELS*PH_W-1:0] phase_d;
-  reg [CHANNELS-1:0] gap_d;
-  reg [CHANNELS*PKT_W-1:0] count_d;
-
   reg reset_active_q;
   reg [HFH_CH_W-1:0] reset_channel_q;
   reg clear_valid_q;
@@ -258,11 +255,29 @@ module hfh_arb_state (
   reg reset_done;
   reg reset_pending;
 
-  reg [2:0] count_down;
   reg stat_pending;
   reg [PKT_W-1:0] stat_count;
   reg [HFH_SEQ_W-1:0] stat_value;
   reg stat_valid;
+
+  // PACKETS FINISHED IN THE LANES
+  reg [CHANNELS*3-1:0] down_count;  // msg_done events of channel c in this cycle
+  reg [2:0] count_down;
+
+  always @* begin : b_down
+    integer i;
+    integer c;
+
+    count_down = 3'd0;
+    for (c = 0; c < CHANNELS; c = c + 1) begin
+      count_down = 3'd0;
+      for (i = 0; i < HFH_LANES; i = i + 1) begin
+        count_down = count_down + {2'd0, msg_done_valid[i] &&
+            msg_done_channel[i*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0]};
+      end
+      down_count[c*3+:3] = count_down;
+    end
+  end
 
   // HEADER WRITES OF THE CYCLE BEFORE
   // Header writes are registered and applied one cycle later, so the late stage 1
@@ -318,71 +333,139 @@ module hfh_arb_state (
       .lane_w         (lane_w),
       .read0_channel  (read0_channel),
       .read0_session  (read0_session),
-      .read1_channel  (read1_channel),
       .read1_session  (read1_session),
-      .read1_slot_eq  (read1_slot_eq)
+      .read1_slot_eq  (read1_slot_eq),
+      .read1_valid    (read1_valid),
+      .read1_gap      (read1_gap),
+      .read1_cur      (read1_cur),
+      .read1_prev     (read1_prev),
+      .read1_prev_ok  (read1_prev_ok),
+      .read1_phase    (read1_phase),
+      .read1_wait     (read1_wait),
+      .read1_busy     (read1_busy),
+      .read1_lane     (read1_lane),
+      .read1_full     (read1_full)
   );
 
-  // WRITE ENABLES
-  // One decoder per writer gives a one-hot enable over the channels, computed once.
-  reg [HFH_LINES*CHANNELS-1:0] fc_we;  // bad frame check of line l restores channel c
-  reg [HFH_LANES*CHANNELS-1:0] down_we;  // lane m finished a packet of channel c
-  reg [CHANNELS-1:0] divert_we;
-  reg [HFH_LINES*CHANNELS-1:0] new_we;  // line l's new-session check concerns channel c
-  reg [CHANNELS-1:0] clear_we;
+  // REGISTERS AND NEXT STATE
+  hfh_arb_table #(
+      .CHANNELS(CHANNELS)
+  ) u_table (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .valid_w       (valid_w),
+      .expect_w      (expect_w),
+      .slot0_w       (slot0_w),
+      .slot1_w       (slot1_w),
+      .slot2_w       (slot2_w),
+      .cur_w         (cur_w),
+      .prev_w        (prev_w),
+      .prev_ok_w     (prev_ok_w),
+      .phase_w       (phase_w),
+      .wait_w        (wait_w),
+      .gap_w         (gap_w),
+      .count_w       (count_w),
+      .lane_w        (lane_w),
+      .valid_q       (valid_q),
+      .expect_q      (expect_q),
+      .slot0_q       (slot0_q),
+      .slot1_q       (slot1_q),
+      .slot2_q       (slot2_q),
+      .cur_q         (cur_q),
+      .prev_q        (prev_q),
+      .prev_ok_q     (prev_ok_q),
+      .phase_q       (phase_q),
+      .wait_q        (wait_q),
+      .gap_q         (gap_q),
+      .count_q       (count_q),
+      .lane_q        (lane_q),
+      .fc_hit        (fc_hit),
+      .fc_bad        (fc_bad),
+      .rec_channel   (rec_channel),
+      .rec_first     (rec_first),
+      .rec_restore   (rec_restore),
+      .rec_gap       (rec_gap),
+      .rec_shadowed  (rec_shadowed),
+      .divert_apply  (divert_apply),
+      .divert_channel(divert_channel),
+      .divert_value  (divert_value),
+      .divert_gap    (divert_gap),
+      .divert_first  (divert_first),
+      .promote_drop  (promote_drop),
+      .new_commit    (new_commit),
+      .new_drop      (new_drop),
+      .kept_channel  (kept_channel),
+      .down_count    (down_count),
+      .reset_done    (reset_done),
+      .reset_channel (reset_channel_q)
+  );
 
-  always @* begin : b_enables
-    integer l;
-    integer m;
-    integer c;
+  // STAGE 0 READS
+  // Slot 0 is shared late in the cycle, so line 0 reads E and the restore value for its
+  // line header, the rebuilt header and the hold candidate alike, and the takes pick one
+  // after the reads. The line's own channel select never waits for quiesce.
+  reg [HFH_SEQ_W-1:0] line_expect;
+  reg [HFH_SEQ_W-1:0] fix_expect;
+  reg [HFH_SEQ_W-1:0] cand_expect;
+  reg [HFH_SEQ_W-1:0] line_restore;
+  reg [HFH_SEQ_W-1:0] fix_restore;
+  reg [HFH_SEQ_W-1:0] cand_restore;
+  reg [ HFH_CH_W-1:0] rd0;
 
-    for (c = 0; c < CHANNELS; c = c + 1) begin
-      for (l = 0; l < HFH_LINES; l = l + 1) begin
-        fc_we[l*CHANNELS+c] = fc_hit[l] && fc_bad[l] &&
-            rec_channel[l*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0];
-        new_we[l*CHANNELS+c] = kept_channel[l*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0];
-      end
-      for (m = 0; m < HFH_LANES; m = m + 1) begin
-        down_we[m*CHANNELS+c] = msg_done_valid[m] &&
-            msg_done_channel[m*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0];
-      end
-      divert_we[c] = divert_apply && divert_channel == c[HFH_CH_W-1:0];
-      clear_we[c]  = reset_done && reset_channel_q == c[HFH_CH_W-1:0];
-    end
-  end
-
-  // READ PORTS
-  // Each port selects its channel's fields with an indexed part-select and compares after
-  // the select.
-  reg [HFH_CH_W-1:0] rd0;
-  reg [HFH_CH_W-1:0] rd1;
-
-  always @* begin : b_read
+  always @* begin : b_read0
     integer i;
     integer l;
 
     read0_expect  = {(HFH_LINES * HFH_SEQ_W) {1'b0}};
     read0_restore = {(HFH_LINES * HFH_SEQ_W) {1'b0}};
-    for (i = 0; i < HFH_LINES; i = i + 1) begin
+    for (i = 1; i < HFH_LINES; i = i + 1) begin
       rd0 = read0_channel[i*HFH_CH_W+:HFH_CH_W];
-      rd1 = read1_channel[i*HFH_CH_W+:HFH_CH_W];
       read0_expect[i*HFH_SEQ_W+:HFH_SEQ_W] = expect_w[rd0*HFH_SEQ_W+:HFH_SEQ_W];
-      read1_valid[i] = valid_w[rd1];
-      read1_gap[i] = gap_w[rd1];
-      read1_cur[i*SLOT_W+:SLOT_W] = cur_w[rd1*SLOT_W+:SLOT_W];
-      read1_prev[i*SLOT_W+:SLOT_W] = prev_w[rd1*SLOT_W+:SLOT_W];
-      read1_prev_ok[i] = prev_ok_w[rd1];
-      read1_phase[i*PH_W+:PH_W] = phase_w[rd1*PH_W+:PH_W];
-      read1_wait[i*SLOT_W+:SLOT_W] = wait_w[rd1*SLOT_W+:SLOT_W];
-      read1_busy[i] = |count_w[rd1*PKT_W+:PKT_W];
-      read1_lane[i*HFH_LANE_W+:HFH_LANE_W] = lane_w[rd1*HFH_LANE_W+:HFH_LANE_W];
-      read1_resetting[i] = reset_active_q && (rd1 == reset_channel_q);
-      read1_full[i] = count_w[rd1*PKT_W+:PKT_W] == PKT_FULL;
       for (l = 0; l < HFH_LINES; l = l + 1) begin
         if (rec_valid[l] && rec_channel[l*HFH_CH_W+:HFH_CH_W] == rd0) begin
           read0_restore[i*HFH_SEQ_W+:HFH_SEQ_W] = rec_restore[l*HFH_SEQ_W+:HFH_SEQ_W];
         end
       end
+    end
+
+    // Line 0
+    line_expect  = expect_w[read0_rx_channel*HFH_SEQ_W+:HFH_SEQ_W];
+    fix_expect   = expect_w[read0_fix_channel*HFH_SEQ_W+:HFH_SEQ_W];
+    cand_expect  = expect_w[read0_cand_channel*HFH_SEQ_W+:HFH_SEQ_W];
+    line_restore = {HFH_SEQ_W{1'b0}};
+    fix_restore  = {HFH_SEQ_W{1'b0}};
+    cand_restore = {HFH_SEQ_W{1'b0}};
+    for (l = 0; l < HFH_LINES; l = l + 1) begin
+      if (rec_valid[l] && rec_channel[l*HFH_CH_W+:HFH_CH_W] == read0_rx_channel) begin
+        line_restore = rec_restore[l*HFH_SEQ_W+:HFH_SEQ_W];
+      end
+      if (rec_valid[l] && rec_channel[l*HFH_CH_W+:HFH_CH_W] == read0_fix_channel) begin
+        fix_restore = rec_restore[l*HFH_SEQ_W+:HFH_SEQ_W];
+      end
+      if (rec_valid[l] && rec_channel[l*HFH_CH_W+:HFH_CH_W] == read0_cand_channel) begin
+        cand_restore = rec_restore[l*HFH_SEQ_W+:HFH_SEQ_W];
+      end
+    end
+    if (read0_cand_take) begin
+      read0_expect[0+:HFH_SEQ_W]  = cand_expect;
+      read0_restore[0+:HFH_SEQ_W] = cand_restore;
+    end else if (read0_fix_take) begin
+      read0_expect[0+:HFH_SEQ_W]  = fix_expect;
+      read0_restore[0+:HFH_SEQ_W] = fix_restore;
+    end else begin
+      read0_expect[0+:HFH_SEQ_W]  = line_expect;
+      read0_restore[0+:HFH_SEQ_W] = line_restore;
+    end
+  end
+
+  // STAGE 1 RESET FLAG
+  always @* begin : b_read1_resetting
+    integer i;
+
+    for (i = 0; i < HFH_LINES; i = i + 1) begin
+      read1_resetting[i] = reset_active_q &&
+          (read1_channel[i*HFH_CH_W+:HFH_CH_W] == reset_channel_q);
     end
   end
 
@@ -402,103 +485,9 @@ module hfh_arb_state (
     reset_done = reset_active_q && !reset_pending;
   end
 
-  // NEXT STATE
-  // Diversions, frame checks and new-session checks of this cycle come after the header
-  // writes of the cycle before, as they would if those were written at once.
-  reg [PH_W-1:0] phase_now;
-
-  always @* begin : b_next
-    integer i;
-    integer l;
-    integer c;
-
-    valid_d = valid_w;
-    expect_d = expect_w;
-    cur_d = cur_w;
-    prev_d = prev_w;
-    prev_ok_d = prev_ok_w;
-    phase_d = phase_w;
-    gap_d = gap_w;
-    count_d = count_w;
-    reset_active_d = reset_active_q;
+  always @* begin : b_reset_next
+    reset_active_d  = reset_active_q;
     reset_channel_d = reset_channel_q;
-    count_down = 3'd0;
-    phase_now = PH_NORMAL;
-
-    for (c = 0; c < CHANNELS; c = c + 1) begin
-      // DIVERSIONS
-      // A diversion is applied only in a cycle without a frame check or header of its
-      // channel in stage 1, so it never meets another writer of E.
-      // The lane stopped at divert_value, so nothing before it is skipped unless the lane
-      // delivered none of the packet and its decision carried the gap flag.
-      if (divert_we[c]) begin
-        expect_d[c*HFH_SEQ_W+:HFH_SEQ_W] = divert_value;
-        gap_d[c] = divert_gap;
-        // The lane delivered nothing of a first packet, so its rest is granted as one.
-        if (divert_first && phase_w[c*PH_W+:PH_W] == PH_NORMAL) begin
-          phase_d[c*PH_W+:PH_W] = PH_PROMOTE;
-        end
-      end
-
-      // FRAME CHECKS
-      for (l = 0; l < HFH_LINES; l = l + 1) begin
-        if (fc_we[l*CHANNELS+c]) begin
-          gap_d[c] = rec_gap[l];
-          // A first packet with a shadow leaves E where it is, so every shadow is offered
-          // at or behind E.
-          if (rec_first[l] && rec_shadowed[l]) begin
-            gap_d[c] = 1'b0;
-            phase_d[c*PH_W+:PH_W] = PH_PROMOTE;
-          end else if (rec_first[l]) begin
-            valid_d[c] = 1'b0;
-            phase_d[c*PH_W+:PH_W] = PH_NORMAL;
-          end else begin
-            expect_d[c*HFH_SEQ_W+:HFH_SEQ_W] = rec_restore[l*HFH_SEQ_W+:HFH_SEQ_W];
-          end
-        end
-      end
-
-      // NEW-SESSION CHECKS
-      // Drops are applied before switches, so a good check wins over a failed one.
-      phase_now = phase_w[c*PH_W+:PH_W];
-      for (l = 0; l < HFH_LINES; l = l + 1) begin
-        if (new_we[l*CHANNELS+c] && new_drop[l] && phase_now == PH_WAIT) begin
-          phase_d[c*PH_W+:PH_W] = PH_NORMAL;
-        end
-        if (new_we[l*CHANNELS+c] && promote_drop[l] && phase_now == PH_PROMOTE) begin
-          valid_d[c] = 1'b0;
-          phase_d[c*PH_W+:PH_W] = PH_NORMAL;
-        end
-      end
-      for (l = 0; l < HFH_LINES; l = l + 1) begin
-        if (new_we[l*CHANNELS+c] && new_commit[l] && phase_now == PH_WAIT) begin
-          prev_d[c*SLOT_W+:SLOT_W] = cur_w[c*SLOT_W+:SLOT_W];
-          cur_d[c*SLOT_W+:SLOT_W] = wait_w[c*SLOT_W+:SLOT_W];
-          prev_ok_d[c] = 1'b1;
-          phase_d[c*PH_W+:PH_W] = PH_DRAIN;
-        end
-      end
-
-      // PACKETS IN THE LANES
-      count_down = 3'd0;
-      for (i = 0; i < HFH_LANES; i = i + 1) begin
-        count_down = count_down + {2'd0, down_we[i*CHANNELS+c]};
-      end
-      count_d[c*PKT_W+:PKT_W] = count_w[c*PKT_W+:PKT_W] - {{(PKT_W - 3) {1'b0}}, count_down};
-
-      // CHANNEL RESET
-      // The resetting channel's headers are discarded, so no header write meets the clear.
-      if (clear_we[c]) begin
-        valid_d[c] = 1'b0;
-        expect_d[c*HFH_SEQ_W+:HFH_SEQ_W] = {HFH_SEQ_W{1'b0}};
-        cur_d[c*SLOT_W+:SLOT_W] = 2'd0;
-        prev_d[c*SLOT_W+:SLOT_W] = 2'd0;
-        prev_ok_d[c] = 1'b0;
-        phase_d[c*PH_W+:PH_W] = PH_NORMAL;
-        gap_d[c] = 1'b0;
-      end
-    end
-
     if (reset_done) begin
       reset_active_d = 1'b0;
     end
@@ -526,19 +515,6 @@ module hfh_arb_state (
   // REGISTERS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q <= {CHANNELS{1'b0}};
-      expect_q <= {(CHANNELS * HFH_SEQ_W) {1'b0}};
-      slot0_q <= {(CHANNELS * HFH_SESS_W) {1'b0}};
-      slot1_q <= {(CHANNELS * HFH_SESS_W) {1'b0}};
-      slot2_q <= {(CHANNELS * HFH_SESS_W) {1'b0}};
-      cur_q <= {(CHANNELS * SLOT_W) {1'b0}};
-      prev_q <= {(CHANNELS * SLOT_W) {1'b0}};
-      prev_ok_q <= {CHANNELS{1'b0}};
-      phase_q <= {(CHANNELS * PH_W) {1'b0}};
-      wait_q <= {(CHANNELS * SLOT_W) {1'b0}};
-      gap_q <= {CHANNELS{1'b0}};
-      count_q <= {(CHANNELS * PKT_W) {1'b0}};
-      lane_q <= {(CHANNELS * HFH_LANE_W) {1'b0}};
       reset_active_q <= 1'b0;
       reset_channel_q <= {HFH_CH_W{1'b0}};
       clear_valid_q <= 1'b0;
@@ -546,34 +522,11 @@ module hfh_arb_state (
       stat_expect_q <= {HFH_SEQ_W{1'b0}};
       stat_state_q <= 8'd0;
     end else if (clear) begin
-      valid_q <= {CHANNELS{1'b0}};
-      expect_q <= {(CHANNELS * HFH_SEQ_W) {1'b0}};
-      cur_q <= {(CHANNELS * SLOT_W) {1'b0}};
-      prev_q <= {(CHANNELS * SLOT_W) {1'b0}};
-      prev_ok_q <= {CHANNELS{1'b0}};
-      phase_q <= {(CHANNELS * PH_W) {1'b0}};
-      wait_q <= {(CHANNELS * SLOT_W) {1'b0}};
-      gap_q <= {CHANNELS{1'b0}};
-      count_q <= {(CHANNELS * PKT_W) {1'b0}};
-      lane_q <= {(CHANNELS * HFH_LANE_W) {1'b0}};
       reset_active_q <= 1'b0;
-      clear_valid_q <= 1'b0;
-      stat_expect_q <= {HFH_SEQ_W{1'b0}};
-      stat_state_q <= 8'd0;
+      clear_valid_q  <= 1'b0;
+      stat_expect_q  <= {HFH_SEQ_W{1'b0}};
+      stat_state_q   <= 8'd0;
     end else begin
-      valid_q <= valid_d;
-      expect_q <= expect_d;
-      slot0_q <= slot0_w;
-      slot1_q <= slot1_w;
-      slot2_q <= slot2_w;
-      cur_q <= cur_d;
-      prev_q <= prev_d;
-      prev_ok_q <= prev_ok_d;
-      phase_q <= phase_d;
-      wait_q <= wait_w;
-      gap_q <= gap_d;
-      count_q <= count_d;
-      lane_q <= lane_w;
       reset_active_q <= reset_active_d;
       reset_channel_q <= reset_channel_d;
       clear_valid_q <= reset_done;

@@ -48,9 +48,18 @@ module hfh_arb_wb (
     lane_w,
     read0_channel,
     read0_session,
-    read1_channel,
     read1_session,
-    read1_slot_eq
+    read1_slot_eq,
+    read1_valid,
+    read1_gap,
+    read1_cur,
+    read1_prev,
+    read1_prev_ok,
+    read1_phase,
+    read1_wait,
+    read1_busy,
+    read1_lane,
+    read1_full
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -63,6 +72,7 @@ module hfh_arb_wb (
   localparam SLOT_W = 2;
   localparam PH_W = 2;
   localparam PKT_W = 8;  // packets of one channel in the lanes
+  localparam [PKT_W-1:0] PKT_FULL = 8'd255;
 
   input wire clk;
   input wire rst_n;
@@ -119,11 +129,24 @@ module hfh_arb_wb (
   // SESSION COMPARES
   input wire [HFH_LINES*HFH_CH_W-1:0] read0_channel;
   input wire [HFH_LINES*HFH_SESS_W-1:0] read0_session;
-  input wire [HFH_LINES*HFH_CH_W-1:0] read1_channel;
   input wire [HFH_LINES*HFH_SESS_W-1:0] read1_session;
   output reg [HFH_LINES*3-1:0] read1_slot_eq;  // [i*3+j] session of header i is in slot j
 
+  // STAGE 1 READS
+  output reg [HFH_LINES-1:0] read1_valid;
+  output reg [HFH_LINES-1:0] read1_gap;
+  output reg [HFH_LINES*SLOT_W-1:0] read1_cur;
+  output reg [HFH_LINES*SLOT_W-1:0] read1_prev;
+  output reg [HFH_LINES-1:0] read1_prev_ok;
+  output reg [HFH_LINES*PH_W-1:0] read1_phase;
+  output reg [HFH_LINES*SLOT_W-1:0] read1_wait;
+  output reg [HFH_LINES-1:0] read1_busy;
+  output reg [HFH_LINES*HFH_LANE_W-1:0] read1_lane;
+  output reg [HFH_LINES-1:0] read1_full;  // packets in the lanes at the count's limit
+
   reg [HFH_LINES*3-1:0] slot_we;  // [k*3+j] registered header k writes slot j
+  reg [HFH_LINES*CHANNELS-1:0] read1_hot_q;  // [i*CHANNELS+c] stage 1 header i is of channel c
+  reg [HFH_LINES*HFH_LINES-1:0] read1_match_q;  // [i*4+k] stage 1 header i meets write k
 
   // WRITE REGISTERS
   reg [HFH_LINES*HFH_CH_W-1:0] wb_channel;
@@ -258,7 +281,6 @@ module hfh_arb_wb (
           gap_w[c] = wb_advance[i];
           if (wb_first[i]) begin
             valid_w[c] = 1'b1;
-            slot0_w[c*HFH_SESS_W+:HFH_SESS_W] = wb_session[i*HFH_SESS_W+:HFH_SESS_W];
           end
         end
         if (hdr_we[i*CHANNELS+c] && wb_sess_set[i]) begin
@@ -268,12 +290,16 @@ module hfh_arb_wb (
           phase_w[c*PH_W+:PH_W] = wb_sess_phase[i*PH_W+:PH_W];
           wait_w[c*SLOT_W+:SLOT_W] = wb_sess_wait[i*SLOT_W+:SLOT_W];
         end
-        if (hdr_we[i*CHANNELS+c] && wb_wait_start[i]) begin
-          case (wb_sess_wait[i*SLOT_W+:SLOT_W])
-            2'd0: slot0_w[c*HFH_SESS_W+:HFH_SESS_W] = wb_session[i*HFH_SESS_W+:HFH_SESS_W];
-            2'd1: slot1_w[c*HFH_SESS_W+:HFH_SESS_W] = wb_session[i*HFH_SESS_W+:HFH_SESS_W];
-            default: slot2_w[c*HFH_SESS_W+:HFH_SESS_W] = wb_session[i*HFH_SESS_W+:HFH_SESS_W];
-          endcase
+        // A first packet writes slot 0 and a new session its waiting slot, both from the
+        // header's session, so one enable per slot covers both.
+        if (hdr_we[i*CHANNELS+c] && slot_we[i*3+0]) begin
+          slot0_w[c*HFH_SESS_W+:HFH_SESS_W] = wb_session[i*HFH_SESS_W+:HFH_SESS_W];
+        end
+        if (hdr_we[i*CHANNELS+c] && slot_we[i*3+1]) begin
+          slot1_w[c*HFH_SESS_W+:HFH_SESS_W] = wb_session[i*HFH_SESS_W+:HFH_SESS_W];
+        end
+        if (hdr_we[i*CHANNELS+c] && slot_we[i*3+2]) begin
+          slot2_w[c*HFH_SESS_W+:HFH_SESS_W] = wb_session[i*HFH_SESS_W+:HFH_SESS_W];
         end
         if (hdr_we[i*CHANNELS+c] && wb_direct[i]) begin
           lane_w[c*HFH_LANE_W+:HFH_LANE_W] = wb_lane[i*HFH_LANE_W+:HFH_LANE_W];
@@ -336,12 +362,109 @@ module hfh_arb_wb (
       for (j = 0; j < 3; j = j + 1) begin
         read1_slot_eq[i*3+j] = slot_eq_q[i*3+j];
         for (k = 0; k < HFH_LINES; k = k + 1) begin
-          if (slot_we[k*3+j] && wb_channel[k*HFH_CH_W+:HFH_CH_W] ==
-              read1_channel[i*HFH_CH_W+:HFH_CH_W]) begin
+          if (slot_we[k*3+j] && read1_match_q[i*HFH_LINES+k]) begin
             read1_slot_eq[i*3+j] = cross_eq_q[i*HFH_LINES+k];
           end
         end
       end
+    end
+  end
+
+  // STAGE 1 READS
+  // Stage 1 reads the stored state through a one-hot channel select registered in stage 0,
+  // and applies the writes of these registers through channel matches also registered in
+  // stage 0. The read equals the state with the writes applied, but no channel decode and
+  // no 64-entry write lie in front of the stage 1 decisions.
+
+  always @(posedge clk or negedge rst_n) begin : b_read1_select
+    integer i;
+    integer k;
+    integer c;
+
+    if (!rst_n) begin
+      read1_hot_q   <= {HFH_LINES{{{(CHANNELS - 1) {1'b0}}, 1'b1}}};
+      read1_match_q <= {(HFH_LINES * HFH_LINES) {1'b1}};
+    end else begin
+      for (i = 0; i < HFH_LINES; i = i + 1) begin
+        for (c = 0; c < CHANNELS; c = c + 1) begin
+          read1_hot_q[i*CHANNELS+c] <= read0_channel[i*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0];
+        end
+        for (k = 0; k < HFH_LINES; k = k + 1) begin
+          read1_match_q[i*HFH_LINES+k] <= read0_channel[i*HFH_CH_W+:HFH_CH_W] ==
+              wr_channel[k*HFH_CH_W+:HFH_CH_W];
+        end
+      end
+    end
+  end
+
+  reg [PKT_W-1:0] read1_count;
+  reg [2:0] read1_up;
+  reg read1_hot;
+  reg read1_hit;
+
+  always @* begin : b_read1
+    integer i;
+    integer k;
+    integer c;
+
+    read1_count = {PKT_W{1'b0}};
+    read1_up = 3'd0;
+    read1_hot = 1'b0;
+    read1_hit = 1'b0;
+    for (i = 0; i < HFH_LINES; i = i + 1) begin
+      // Stored state, AND-OR over the channels
+      read1_valid[i] = 1'b0;
+      read1_gap[i] = 1'b0;
+      read1_cur[i*SLOT_W+:SLOT_W] = {SLOT_W{1'b0}};
+      read1_prev[i*SLOT_W+:SLOT_W] = {SLOT_W{1'b0}};
+      read1_prev_ok[i] = 1'b0;
+      read1_phase[i*PH_W+:PH_W] = {PH_W{1'b0}};
+      read1_wait[i*SLOT_W+:SLOT_W] = {SLOT_W{1'b0}};
+      read1_lane[i*HFH_LANE_W+:HFH_LANE_W] = {HFH_LANE_W{1'b0}};
+      read1_count = {PKT_W{1'b0}};
+      for (c = 0; c < CHANNELS; c = c + 1) begin
+        read1_hot = read1_hot_q[i*CHANNELS+c];
+        read1_valid[i] = read1_valid[i] | (read1_hot & valid_q[c]);
+        read1_gap[i] = read1_gap[i] | (read1_hot & gap_q[c]);
+        read1_cur[i*SLOT_W+:SLOT_W] = read1_cur[i*SLOT_W+:SLOT_W] |
+            ({SLOT_W{read1_hot}} & cur_q[c*SLOT_W+:SLOT_W]);
+        read1_prev[i*SLOT_W+:SLOT_W] = read1_prev[i*SLOT_W+:SLOT_W] |
+            ({SLOT_W{read1_hot}} & prev_q[c*SLOT_W+:SLOT_W]);
+        read1_prev_ok[i] = read1_prev_ok[i] | (read1_hot & prev_ok_q[c]);
+        read1_phase[i*PH_W+:PH_W] = read1_phase[i*PH_W+:PH_W] |
+            ({PH_W{read1_hot}} & phase_q[c*PH_W+:PH_W]);
+        read1_wait[i*SLOT_W+:SLOT_W] = read1_wait[i*SLOT_W+:SLOT_W] |
+            ({SLOT_W{read1_hot}} & wait_q[c*SLOT_W+:SLOT_W]);
+        read1_lane[i*HFH_LANE_W+:HFH_LANE_W] = read1_lane[i*HFH_LANE_W+:HFH_LANE_W] |
+            ({HFH_LANE_W{read1_hot}} & lane_q[c*HFH_LANE_W+:HFH_LANE_W]);
+        read1_count = read1_count | ({PKT_W{read1_hot}} & count_q[c*PKT_W+:PKT_W]);
+      end
+
+      // Writes of the cycle before, in line order as in b_headers
+      read1_up = 3'd0;
+      for (k = 0; k < HFH_LINES; k = k + 1) begin
+        read1_hit = read1_match_q[i*HFH_LINES+k];
+        if (read1_hit && wb_commit[k]) begin
+          read1_gap[i] = wb_advance[k];
+          if (wb_first[k]) begin
+            read1_valid[i] = 1'b1;
+          end
+        end
+        if (read1_hit && wb_sess_set[k]) begin
+          read1_cur[i*SLOT_W+:SLOT_W] = wb_sess_cur[k*SLOT_W+:SLOT_W];
+          read1_prev[i*SLOT_W+:SLOT_W] = wb_sess_prev[k*SLOT_W+:SLOT_W];
+          read1_prev_ok[i] = wb_sess_prev_ok[k];
+          read1_phase[i*PH_W+:PH_W] = wb_sess_phase[k*PH_W+:PH_W];
+          read1_wait[i*SLOT_W+:SLOT_W] = wb_sess_wait[k*SLOT_W+:SLOT_W];
+        end
+        if (read1_hit && wb_direct[k]) begin
+          read1_lane[i*HFH_LANE_W+:HFH_LANE_W] = wb_lane[k*HFH_LANE_W+:HFH_LANE_W];
+        end
+        read1_up = read1_up + {2'd0, read1_hit && wb_direct[k]};
+      end
+      read1_count   = read1_count + {{(PKT_W - 3) {1'b0}}, read1_up};
+      read1_busy[i] = |read1_count;
+      read1_full[i] = read1_count == PKT_FULL;
     end
   end
 

@@ -6,7 +6,7 @@ ARB_SMOKE_TESTS := arb_smoke
 ARB_SMOKE_BUILD := $(BUILD)/arb_smoke
 ARB_SMOKE_DIR   := dv/unit/arb_smoke
 ARB_SMOKE_RTL   := rtl/arb/hfh_arb_cmp.v rtl/arb/hfh_arb_fields.v rtl/arb/hfh_arb_forward.v \
-                   rtl/arb/hfh_arb_decide_hdr.v rtl/arb/hfh_arb_rec.v rtl/arb/hfh_arb_wb.v \
+                   rtl/arb/hfh_arb_decide_hdr.v rtl/arb/hfh_arb_rec.v rtl/arb/hfh_arb_wb.v rtl/arb/hfh_arb_table.v \
                    rtl/arb/hfh_arb_decide.v rtl/arb/hfh_arb_state.v rtl/arb/hfh_arb_out.v \
                    rtl/arb/hfh_arb_res.v rtl/arb/hfh_arb_admit.v rtl/arb/hfh_arb_epoch.v \
                    rtl/arb/hfh_arb_stage1.v rtl/arb/hfh_arb.v
