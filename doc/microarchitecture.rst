@@ -671,6 +671,11 @@ frees the rows of a slot when the slot is freed. hfh_fix reads them by word. Ins
      - Slot finished (rebuilt, complete or abandoned), so the slot and its suspect rows
        are freed and the block becomes the channel's last finished block.
 
+A copy that hfh_syn drops under ring overrun before its add begins has written nothing, and
+its position goes back to empty. If no other copy of the position is added, the job
+erases it like a lost position, and a data position is in ``REBUILD`` unless
+``syn_fix_skip`` marks it.
+
 After the slow path a column's 16 bytes hold its e erasure values in increasing position
 order, followed by up to t pairs (position with bit 7 set, error value), and zero bytes.
 

@@ -20,11 +20,14 @@ Structure
    * - ``hfh_syn``
      - Wiring, counter events.
    * - ``hfh_syn_ring`` (x3)
-     - Staging ring of one line, packet records, header and frame-check pairing, the
-       cursor that feeds the engine, record events, read port sharing.
+     - Staging ring of one line, packet records, header and frame-check pairing, record
+       events, drops and release.
+   * - ``hfh_syn_cursor``
+     - The ring's cursor that feeds the engine, the admission plan, read port sharing and
+       the write guard of a running add.
    * - ``hfh_syn_queues``
-     - Header, frame-check and placement request queues of a ring, with the pairing
-       conditions and the beat counts of the header at the head.
+     - Header, frame-check and placement request queues of a ring, the packet serials and
+       pairing conditions, and the beat counts of the header at the head.
    * - ``hfh_syn_place``
      - Header pick, per-channel tracker, last finished and refused blocks, slot
        allocation, decision stage.
@@ -61,13 +64,19 @@ beat waits for it. A record stays until nothing needs its beats: a copy that is 
 leaves once its frame check is known, an added copy when its add is done and its check is
 known, and a suspect copy when its row has been written.
 
-The engine has priority on the ring read port, and the suspect copier takes the other
-cycles. The engine adds one column beat per cycle, so a copy of maximum size (185 raw
-beats in 187 steps) goes in at 0.99 raw beats per cycle. A ring holds 384 beats, which is
-885 cycles of input at the full line rate of 0.434 beats per cycle, or 917 cycles on A
-and B and about 930 cycles on R with maximum-size frames and their gaps. Three lines
-that all bring added copies of maximum size deliver 1.25 raw beats per cycle, so the
-engine falls behind and rings can be overrun.
+A cursor whose next step reads a raw beat reads the ring in every cycle, whether or not
+the engine takes the step, and the suspect copier reads in the other cycles. When the
+engine leaves such a step waiting and the copier asks for the port, the port goes to the
+copier in the next cycle and the step waits for that cycle, so a copy that waits at the
+cursor never starves a suspect copy. The copier registers its grant and issues its next
+step without waiting for it. A read that the engine took is dropped in the copier's
+first stage and issued again in the next cycle. The engine adds one column beat per
+cycle, so a copy of maximum size (185 raw beats in 187 steps) goes in at 0.99 raw beats
+per cycle. A ring holds 384 beats, which is 885 cycles of input at the full line rate of
+0.434 beats per cycle, or 917 cycles on A and B and about 930 cycles on R with
+maximum-size frames and their gaps. Three lines that all bring added copies of maximum
+size deliver 1.25 raw beats per cycle, so the engine falls behind and rings can be
+overrun.
 
 A copy enters the syndromes whole or not at all. The engine begins an add only when the
 copy can be finished before its line reaches its first beat (see Accumulation), and from
@@ -75,14 +84,21 @@ the first step to the last the line never writes over that beat. A beat that wou
 is discarded and the record of its packet is dropped. The admission is sized for line
 rate, so the discard mainly guards against faster input.
 
-A held record whose first beat is written over before its add begins is dropped whole.
-Its position stays adding and is erased by the job, and it is never rebuilt. A record
-written over after its last step keeps its add, and its event resolves with its frame
-check as usual. A row that was being copied is finished with zero beats and is not used.
-A packet that finds all eight records in use gets none and is not placed.
+A held record whose first beat is written over before its add begins is dropped whole,
+and nothing of it enters the syndromes. The ring reports the drop to the slot table in
+the cycle after the overwrite, or after the placement result if that comes later, one
+drop per ring and cycle. The position returns to empty if its slot still accumulates, so
+a later copy of the position on another line can be added. If none comes, the position
+is lost when the block closes: it is erased by the job, it is rebuilt when it is a data
+position not marked in ``syn_fix_skip``, and it counts against n - k at the close. A
+drop that reaches a frozen or closed slot leaves the position adding, as for a copy
+still adding at the freeze. A record written over after its last step keeps its add, and
+its event resolves with its frame check as usual. A row that was being copied is
+finished with zero beats and is not used. A packet that finds all eight records in use
+gets none and is not placed.
 
 ``make test`` targets ``syn_overrun`` and ``syn_overrun_mid`` measured the engine at
-0.974 raw beats per cycle (six maximum-size copies sent together on the three lines, from
+0.975 raw beats per cycle (six maximum-size copies sent together on the three lines, from
 the first beat to the last ``syn_fix_skip`` bit). Added copies were held for up to 370
 ring beats. Every copy that was lost was dropped before its add began, and each slot
 held the syndromes of exactly the positions reported in.
@@ -153,9 +169,10 @@ Position states
      - Added, and the frame check was bad. The copy stays in the syndromes.
 
 Only an empty position of an accumulating slot starts adding, which makes every position
-enter the syndromes once. A placed copy that is not added (position not empty, or slot
-frozen or closed) still counts: when its frame check is good, the position is marked
-in ``syn_fix_skip``, as is every position that becomes in.
+enter the syndromes once. An adding position returns to empty only through the drop of a
+copy that wrote nothing (see Staging rings). A placed copy that is not added (position
+not empty, or slot frozen or closed) still counts: when its frame check is good, the
+position is marked in ``syn_fix_skip``, as is every position that becomes in.
 
 A suspect takes the slot's next suspect row, up to 16, while the slot accumulates or
 waits for its job. Its column beats 0 to 184 are copied from the ring to the hold store
@@ -411,7 +428,10 @@ syndromes exactly once is checked in three parts: a position starts adding only 
 is empty in an accumulating slot, every column beat written to a slot belongs to a
 position in state adding whose adding line is the beat's line, and a copy whose add wrote
 a word of its slot is never reported as not received while the slot accumulates
-(``a_whole_copy``). It also checks that no
+(``a_whole_copy``). A drop must reach an accumulating slot only at a position that its
+line adds and has not written (``a_drop_unwritten``), the position must be empty in the
+next cycle (``a_drop_empty``), and a dropped record must report its drop within 8 cycles
+(``a_drop_prompt``). It also checks that no
 header, frame check or copy request is lost to a full queue, that a slot is taken only
 when free, that a slot gets one job until ``fix_slot_done``, the rules for the slot
 ports above, and the ``sus_wr`` handshake.
@@ -447,13 +467,55 @@ syndromes they expect come from the column bytes in Python, independently of the
 
 All nine pass (``make test``), and so do the tests of the FEC unit testbench in
 ``dv/unit/syn``. The burst cases overrun the rings (4 to 26 times in a run) and pass.
+
+Five tests of the unit testbench check that a copy the engine drops counts as not
+received. Three lines send bursts of large copies that overrun the rings, then copies
+come one at a time. Which copies were dropped cannot be known in advance, so
+``syn_check.py`` reads them from the jobs. A copy may be taken as dropped only if its line
+wrote over its first beat, or one of its beats would have written over the first beat of
+an older copy, while an engine of 0.95 steps per cycle would still owe more than 64 steps.
+The placement model of ``dv/fec`` is then run with those copies placed but not added, and
+the job records, slot words, suspect rows, counter events and failures must equal its
+results. A dropped copy with a good frame check marks ``syn_fix_skip`` as any placed copy
+does, and one with a bad check leaves an empty position that is rebuilt.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Contents
+   * - ``syn_overrun_refill``
+     - Blocks of n = 64, k = 48 on A, B and R, 16 burst copies per line. Every burst
+       position is sent again later on another line. Bad frame checks on every third burst
+       copy, and on the refill of the copy after it, so an added refill shows its burst copy
+       was dropped.
+   * - ``syn_overrun_erasure``
+     - The same bursts with no copy sent again. One block freezes with its dropped positions
+       erased, one stays below k through bad parity and gets a slow-path job, and one fails
+       when any of its copies is dropped.
+   * - ``syn_overrun_random_1`` to ``syn_overrun_random_3``
+     - Four blocks in the four slots with random n, k, sizes, bursts, bad checks, refills,
+       positions never sent and parity, on three seeds.
+
+All five pass. Each run drops 3 to 5 copies of blocks that get a job, and
+``syn_overrun_erasure`` also fails one block. In ``syn_overrun_refill``, refills of both
+frame-check kinds come in. On an RTL that kept a dropped copy's position adding
+until the job, these tests failed: a copy of the position that came later on another line
+was not added (``syn_overrun_refill``, ``syn_overrun_random_1`` and
+``syn_overrun_random_2``), and a dropped copy with a bad frame check was left out of
+``REBUILD`` (``syn_overrun_erasure`` and ``syn_overrun_random_2``). The recovery line is
+not an input of hfh_syn, so these tests send no copy on it. No test sends a copy of a
+position while an earlier copy of it is still held in a ring.
+
 Yosys elaboration of hfh_syn alone (``scripts/elab.sh`` on a list of the common blocks
 and the hfh_syn files, and ``proc``, ``flatten`` and ``check``) finds no latch, loop,
-undriven or multiply driven net. ``make unit-timing UNIT=hfh_syn`` synthesizes the unit
-alone (255,846 cells, 37,412 um^2). Its timing step ran past the target's former 900-s
-limit under load and was run again on the same netlist with its script, which gave a
-worst setup slack of +132.1 ps at the slow corner before placement (see Timing
-structure).
+undriven or multiply driven net, also after the cursor moved to ``hfh_syn_cursor``.
+``make unit-timing UNIT=hfh_syn`` synthesizes the unit alone (258,482
+cells, 37,855 um^2) and gives a worst setup slack of +1,003.5 ps at the slow corner
+before placement (see Timing structure). Under load its synthesis took 1,491 s, past the
+script's default limit of 1,200 s, so it was run with ``SYNTH_LIMIT=3600`` and
+``STA_LIMIT=3000`` (timing took 1,318 s). A run with the default limits on the tree
+before the split stopped at the synthesis limit.
 
 Timing structure
 ----------------
@@ -466,12 +528,18 @@ Timing structure
   bits and the carry, which the neighbour compare needs, and the high half is added on
   the way into stage 3, so no stage holds a 64-bit add.
 * The ring compares the engine's and the copier's read addresses with the write pointer
-  before selecting between them, which keeps the compare off the path from the engine's
-  pick to the read enable.
-* The worst path runs from a ring's cursor through the engine's line pick to the ring's
-  read grant and on to the suspect copier's step register, and the ring's read enable
-  and address follow it within 100 ps. The copier should take a registered grant and
-  repeat a read the engine took, which removes the pick from its step.
+  before selecting between them, which keeps the compare off the path from the cursor to
+  the read enable.
+* The ring reads for its cursor's read step before the engine picks a line, and gives the
+  port to the copier from a registered lend bit, so the engine's pick drives neither the
+  ring's read port nor the copier's grant. The copier registers the grant and repeats a
+  read the engine took, so its step register does not wait for the grant.
+* The engine compares the raw beats still to arrive of each pair of lines in parallel
+  instead of through a running minimum.
+* With these, the worst path of ``make unit-timing UNIT=hfh_syn`` (+1,003.5 ps) runs from
+  a ring's event pointer through the copy request of a bad copy to the row positions of
+  the slot table. The path from the cursor through the line pick, which gave +343.6 ps
+  when it reached the copier's step, is no longer among the 20 worst endpoints.
 
 Limits
 ------
@@ -486,8 +554,9 @@ Limits
 * The recovery line is not watched, so a retransmitted copy never enters the syndromes.
 * With three lines adding at line rate the engine falls behind (see Staging rings), and a
   ring can be overrun, which costs the positions whose records are dropped.
-* A dropped copy's position stays adding until the job, so a copy of the same position on
-  another line is not added.
+* A copy that is placed while an earlier copy of its position still adds is not added,
+  and it stays not added if the earlier copy is dropped afterwards. The position is then
+  lost unless a third copy comes after the drop.
 * The admission leaves out running copies that are still arriving. A copy that the engine
   starves while it arrives can run short of room after its end, and its line then
   discards the beats of the next packet instead.

@@ -28,6 +28,10 @@ module hfh_syn_chk #(
     input logic [5:0] evt_slot,
     input logic [17:0] evt_pos,
     input logic [2:0] evt_resolve,
+    input logic [2:0] drop_valid,
+    input logic [5:0] drop_slot,
+    input logic [17:0] drop_pos,
+    input logic [23:0] drop_due,
     input logic syn_job_valid,
     input logic [1:0] syn_job_slot,
     input logic fix_slot_done_valid,
@@ -136,6 +140,85 @@ module hfh_syn_chk #(
       );
   end
 
+  // DROPPED COPIES
+  // A copy that is overrun before its first step leaves its position at once: the drop
+  // reaches an accumulating slot only while that line adds the position and before any of
+  // its words were written, and the position is empty in the next cycle. A record waits
+  // at most 8 cycles for its drop, one per cycle and ring.
+  logic [3:0] due_age[3][8];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int l = 0; l < 3; l++) begin
+        for (int i = 0; i < 8; i++) due_age[l][i] <= '0;
+      end
+    end else begin
+      for (int l = 0; l < 3; l++) begin
+        for (int i = 0; i < 8; i++) begin
+          if (clear || !drop_due[l*8+i]) due_age[l][i] <= '0;
+          else if (due_age[l][i] != 4'hf) due_age[l][i] <= due_age[l][i] + 4'd1;
+        end
+      end
+    end
+  end
+
+  for (genvar l = 0; l < 3; l++) begin : g_drop
+    logic [1:0] slot;
+    logic [5:0] pos;
+    assign slot = drop_slot[2*l+:2];
+    assign pos  = drop_pos[6*l+:6];
+
+    a_drop_unwritten :
+    assert property (@(posedge clk) disable iff (!rst_n || clear) drop_valid[l] && slot_accum[slot]
+                     |-> state_of(
+        slot, pos
+    ) == POS_ADDING && adder[slot][pos] == 2'(l) && !written[slot][pos])
+    else
+      $error(
+          "%m: drop of line %0d at position %0d of slot %0d, which it is not adding or already wrote",
+          l,
+          pos,
+          slot
+      );
+
+    logic dropped_q;
+    logic [1:0] slot_q;
+    logic [5:0] pos_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        dropped_q <= 1'b0;
+        slot_q <= '0;
+        pos_q <= '0;
+      end else begin
+        dropped_q <= drop_valid[l] && slot_accum[slot] && !clear;
+        slot_q <= slot;
+        pos_q <= pos;
+      end
+    end
+
+    a_drop_empty :
+    assert property (@(posedge clk) disable iff (!rst_n || clear) dropped_q |-> state_of(
+        slot_q, pos_q
+    ) == POS_EMPTY)
+    else
+      $error(
+          "%m: dropped position %0d of slot %0d of line %0d is in state %0d after the drop",
+          pos_q,
+          slot_q,
+          l,
+          state_of(
+              slot_q, pos_q
+          )
+      );
+
+    for (genvar i = 0; i < 8; i++) begin : g_entry
+      a_drop_prompt :
+      assert property (@(posedge clk) disable iff (!rst_n || clear) due_age[l][i] < 4'd8)
+      else $error("%m: record %0d of line %0d waits for its drop", i, l);
+    end
+  end
+
   // QUEUES THAT MUST NOT FILL
   a_hdr_queue :
   assert property (@(posedge clk) disable iff (!rst_n || clear) (rx_hdr_valid & hdr_queue_full) == '0)
@@ -222,6 +305,10 @@ bind hfh_syn hfh_syn_chk u_hfh_syn_chk (
     .evt_slot(evt_slot),
     .evt_pos(evt_pos),
     .evt_resolve(evt_resolve),
+    .drop_valid(drop_valid),
+    .drop_slot(drop_slot),
+    .drop_pos(drop_pos),
+    .drop_due({g_line[2].u_ring.drop_due, g_line[1].u_ring.drop_due, g_line[0].u_ring.drop_due}),
     .syn_job_valid(syn_job_valid),
     .syn_job_slot(syn_job_slot),
     .fix_slot_done_valid(fix_slot_done_valid),

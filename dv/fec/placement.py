@@ -27,6 +27,7 @@ class Copy:
         self.check_cycle = None
         self.placed = None            # (block, position) or None
         self.added = False
+        self.dropped = False          # ring overrun: placed, but its record dropped whole
 
     def column_bytes(self):
         if self.kind == "parity":
@@ -186,7 +187,10 @@ class PlacementModel:
         if position >= slot.n:
             return
         copy.placed = (slot, position)
-        if slot.states[position] == EMPTY and not slot.frozen and not slot.closed:
+        # A copy whose record the ring dropped is placed but never added, so its position
+        # stays empty for a later copy.
+        if slot.states[position] == EMPTY and not slot.frozen and not slot.closed and \
+                not copy.dropped:
             slot.states[position] = ADDING
             slot.rows[position] = copy.column_bytes()
             copy.added = True

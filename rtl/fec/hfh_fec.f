@@ -5,6 +5,7 @@ rtl/fec/hfh_syn_power.v
 rtl/fec/hfh_syn_candidate.v
 rtl/fec/hfh_syn_place.v
 rtl/fec/hfh_syn_queues.v
+rtl/fec/hfh_syn_cursor.v
 rtl/fec/hfh_syn_ring.v
 rtl/fec/hfh_syn_table.v
 rtl/fec/hfh_syn_slots.v

@@ -198,6 +198,9 @@ module hfh_syn (
   wire [LINES-1:0] evt_resolve;
   wire [LINES-1:0] evt_bad;
   wire [LINES*ENTRY_W-1:0] evt_entry;
+  wire [LINES-1:0] drop_valid;
+  wire [LINES*SLOT_W-1:0] drop_slot;
+  wire [LINES*POS_W-1:0] drop_pos;
 
   wire [LINES-1:0] release_valid;
   wire [LINES*ENTRY_W-1:0] release_entry;
@@ -222,10 +225,7 @@ module hfh_syn (
   genvar gl;
   generate
     for (gl = 0; gl < LINES; gl = gl + 1) begin : g_line
-      wire [RING_ADDR_W-1:0] step_addr;
-      wire [RING_ADDR_W-1:0] copy_start;
       wire [31:0] line_fec;
-      wire unused_ring = ^{step_addr, copy_start};
 
       // Only R headers carry the FEC field.
       if (gl == HFH_LINE_R) begin : g_radio
@@ -273,7 +273,6 @@ module hfh_syn (
           .step_valid       (step_valid[gl]),
           .step_take        (step_take[gl]),
           .step_kind        (step_kind[gl*STEP_KIND_W+:STEP_KIND_W]),
-          .step_addr        (step_addr),
           .step_word        (step_word[gl*WORD_W+:WORD_W]),
           .step_entry       (step_entry[gl*ENTRY_W+:ENTRY_W]),
           .step_first       (step_first[gl]),
@@ -304,6 +303,9 @@ module hfh_syn (
           .evt_resolve      (evt_resolve[gl]),
           .evt_bad          (evt_bad[gl]),
           .evt_entry        (evt_entry[gl*ENTRY_W+:ENTRY_W]),
+          .drop_valid       (drop_valid[gl]),
+          .drop_slot        (drop_slot[gl*SLOT_W+:SLOT_W]),
+          .drop_pos         (drop_pos[gl*POS_W+:POS_W]),
           .sus_release_valid(release_valid[gl]),
           .sus_release_entry(release_entry[gl*ENTRY_W+:ENTRY_W]),
           .copy_busy        (copy_busy[gl]),
@@ -311,7 +313,6 @@ module hfh_syn (
           .copy_rd_valid    (copy_rd_valid[gl]),
           .copy_rd_t        (copy_rd_t[gl*BEATS_W+:BEATS_W]),
           .copy_rd_grant    (copy_rd_grant[gl]),
-          .copy_start       (copy_start),
           .copy_plen        (copy_plen[gl*HFH_PLEN_W+:HFH_PLEN_W]),
           .copy_poff        (copy_poff[gl*HFH_POFF_W+:HFH_POFF_W]),
           .copy_parity      (copy_parity[gl]),
@@ -469,6 +470,9 @@ module hfh_syn (
       .add_valid          (add_valid),
       .add_slot           (add_slot),
       .add_pos            (add_pos),
+      .drop_valid         (drop_valid),
+      .drop_slot          (drop_slot),
+      .drop_pos           (drop_pos),
       .evt_valid          (evt_valid),
       .evt_slot           (evt_slot),
       .evt_pos            (evt_pos),

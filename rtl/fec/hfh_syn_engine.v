@@ -208,7 +208,6 @@ module hfh_syn_engine (
   reg pick_valid;
   reg [LINE_W-1:0] cand;
   reg step_emit;
-  reg [BEATS_W-1:0] least;
   reg [LINES-1:0] first_class;
   reg [LINES-1:0] begin_ok;
   wire begin_recent;
@@ -225,6 +224,7 @@ module hfh_syn_engine (
 
   always @* begin : pick_line
     integer l;
+    integer m;
     for (l = 0; l < LINES; l = l + 1) begin
       step_emit = ~step_first[l] | (step_kind[l*STEP_KIND_W+:STEP_KIND_W] == STEP_TRAILER);
       eligible[l] = step_valid[l] & (~step_first[l] | begin_ok[l]) & ~(step_emit & (
@@ -233,14 +233,16 @@ module hfh_syn_engine (
           (s2_valid & s2_emit & (s2_slot == step_slot[l*SLOT_W+:SLOT_W]) &
            (s2_word == step_word[l*WORD_W+:WORD_W]))));
     end
-    least = {BEATS_W{1'b1}};
+    // Each pair of lines is compared once, in parallel, instead of through a running
+    // minimum.
     for (l = 0; l < LINES; l = l + 1) begin
-      if (eligible[l] & (step_remaining[l*BEATS_W+:BEATS_W] < least)) begin
-        least = step_remaining[l*BEATS_W+:BEATS_W];
+      first_class[l] = eligible[l];
+      for (m = 0; m < LINES; m = m + 1) begin
+        if ((m != l) & eligible[m] &
+            (step_remaining[m*BEATS_W+:BEATS_W] < step_remaining[l*BEATS_W+:BEATS_W])) begin
+          first_class[l] = 1'b0;
+        end
       end
-    end
-    for (l = 0; l < LINES; l = l + 1) begin
-      first_class[l] = eligible[l] & (step_remaining[l*BEATS_W+:BEATS_W] == least);
     end
     pick = rr_next;
     pick_valid = 1'b0;

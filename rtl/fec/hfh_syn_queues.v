@@ -14,13 +14,12 @@ module hfh_syn_queues (
     hdr_fec,
     fc_valid,
     fc_bad,
+    pkt_start,
+    pkt_untracked,
     pkt_serial,
     hdr_serial,
-    fc_serial,
-    untracked_hdr,
-    untracked_fc,
-    hdr_ptr,
     hq_pop,
+    hdr_ptr,
     hdr_pair,
     hdr_place,
     hq_kind,
@@ -28,7 +27,6 @@ module hfh_syn_queues (
     hq_poff,
     hq_need,
     hq_cols,
-    fq_pop,
     fc_pair,
     fq_bad,
     req_valid,
@@ -67,12 +65,11 @@ module hfh_syn_queues (
   input wire fc_valid;
   input wire fc_bad;
 
-  // Packet serials of the ring
-  input wire [SERIAL_W-1:0] pkt_serial;
-  input wire [SERIAL_W-1:0] hdr_serial;
-  input wire [SERIAL_W-1:0] fc_serial;
-  input wire [SERIALS-1:0] untracked_hdr;
-  input wire [SERIALS-1:0] untracked_fc;
+  // Packets of the ring
+  input wire pkt_start;  // first beat
+  input wire pkt_untracked;  // found no free record
+  output reg [SERIAL_W-1:0] pkt_serial;
+  output reg [SERIAL_W-1:0] hdr_serial;
   input wire [ENTRY_W-1:0] hdr_ptr;
 
   // Header at the queue head
@@ -86,7 +83,6 @@ module hfh_syn_queues (
   output wire [BEATS_W-1:0] hq_cols;  // column beats of the payload
 
   // Frame check at the queue head
-  output wire fq_pop;
   output wire fc_pair;
   output wire fq_bad;
 
@@ -109,6 +105,7 @@ module hfh_syn_queues (
   wire [HDR_W-1:0] hq_data;
   wire fq_full;
   wire fq_empty;
+  wire fq_pop;
 
   hfh_fifo #(
       .WIDTH(HDR_W),
@@ -149,7 +146,11 @@ module hfh_syn_queues (
 
   assign {hq_kind, hq_channel, hq_seq, hq_count, hq_plen, hq_poff, hq_fec} = hq_data;
 
+  // PAIRING
   // A header or check pairs with the packet of its serial once that packet has started.
+  reg [SERIAL_W-1:0] fc_serial;
+  reg [SERIALS-1:0] untracked_hdr;
+  reg [SERIALS-1:0] untracked_fc;
   wire hdr_started;
   wire fc_started;
   wire rq_full;
@@ -161,6 +162,36 @@ module hfh_syn_queues (
   assign hdr_pair = hq_pop & ~untracked_hdr[hdr_serial];
   assign fc_pair = fq_pop & ~untracked_fc[fc_serial];
   assign hdr_place = hdr_pair & (hq_kind != HFH_KIND_DROP);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pkt_serial <= {SERIAL_W{1'b0}};
+      hdr_serial <= {SERIAL_W{1'b0}};
+      fc_serial <= {SERIAL_W{1'b0}};
+      untracked_hdr <= {SERIALS{1'b0}};
+      untracked_fc <= {SERIALS{1'b0}};
+    end else if (clear) begin
+      pkt_serial <= {SERIAL_W{1'b0}};
+      hdr_serial <= {SERIAL_W{1'b0}};
+      fc_serial <= {SERIAL_W{1'b0}};
+      untracked_hdr <= {SERIALS{1'b0}};
+      untracked_fc <= {SERIALS{1'b0}};
+    end else begin
+      if (pkt_start) begin
+        pkt_serial <= pkt_serial + 4'd1;
+        untracked_hdr[pkt_serial] <= pkt_untracked;
+        untracked_fc[pkt_serial] <= pkt_untracked;
+      end
+      if (hq_pop) begin
+        hdr_serial <= hdr_serial + 4'd1;
+        untracked_hdr[hdr_serial] <= 1'b0;
+      end
+      if (fq_pop) begin
+        fc_serial <= fc_serial + 4'd1;
+        untracked_fc[fc_serial] <= 1'b0;
+      end
+    end
+  end
 
   // PLACEMENT REQUESTS
   wire rq_empty;

@@ -1,4 +1,4 @@
-// Staging ring of one line with its packet records, pairing, engine cursor and events.
+// Staging ring of one line with its packet records, pairing, events and drops.
 
 module hfh_syn_ring (
     clk,
@@ -39,7 +39,6 @@ module hfh_syn_ring (
     step_valid,
     step_take,
     step_kind,
-    step_addr,
     step_word,
     step_entry,
     step_first,
@@ -70,6 +69,9 @@ module hfh_syn_ring (
     evt_resolve,
     evt_bad,
     evt_entry,
+    drop_valid,
+    drop_slot,
+    drop_pos,
     sus_release_valid,
     sus_release_entry,
     copy_busy,
@@ -77,7 +79,6 @@ module hfh_syn_ring (
     copy_rd_valid,
     copy_rd_t,
     copy_rd_grant,
-    copy_start,
     copy_plen,
     copy_poff,
     copy_parity,
@@ -93,11 +94,8 @@ module hfh_syn_ring (
 
   localparam RING_DEPTH = 384;  // two radio frames of 192 beats
   localparam RING_ADDR_W = 9;
-  localparam [RING_ADDR_W:0] RING_DEPTH_W1 = 10'd384;
   localparam ENTRIES = 8;
   localparam ENTRY_W = 3;
-  localparam SERIAL_W = 4;
-  localparam SERIALS = 16;
   localparam BEATS_W = 8;
   localparam SLOT_W = HFH_SLOT_W;
   localparam POS_W = HFH_FEC_POS_W;
@@ -105,14 +103,9 @@ module hfh_syn_ring (
   localparam TRAILER_W = 48;
   localparam EPOCH_W = 4;
   localparam WORD_W = HFH_SYN_WORD_IDX_W;
-  localparam [WORD_W-1:0] TRAILER_WORD = 8'd184;
   localparam [BEATS_W-1:0] PARITY_COLUMN_BEATS = 8'd185;
-
-  // Step kinds
   localparam STEP_KIND_W = 2;
-  localparam [STEP_KIND_W-1:0] STEP_READ = 2'd0;
-  localparam [STEP_KIND_W-1:0] STEP_ZERO = 2'd1;
-  localparam [STEP_KIND_W-1:0] STEP_TRAILER = 2'd2;
+  localparam SERIAL_W = 4;
 
   input wire clk;
   input wire rst_n;
@@ -159,7 +152,6 @@ module hfh_syn_ring (
   output wire step_valid;
   input wire step_take;
   output wire [STEP_KIND_W-1:0] step_kind;
-  output wire [RING_ADDR_W-1:0] step_addr;
   output wire [WORD_W-1:0] step_word;
   output wire [ENTRY_W-1:0] step_entry;
   output wire step_first;
@@ -173,12 +165,12 @@ module hfh_syn_ring (
   output wire [EPOCH_W-1:0] step_epoch;
   output wire [BEATS_W-1:0] step_remaining;  // raw beats of the copy still to arrive
 
-  output reg plan_valid;
-  output reg [ENTRY_W-1:0] plan_entry;
-  output reg plan_running;
-  output reg plan_complete;  // every raw beat that the add reads is in
-  output reg [RING_ADDR_W-1:0] plan_room;  // beats the line can write before the first beat
-  output reg [BEATS_W-1:0] plan_left;  // steps left
+  output wire plan_valid;
+  output wire [ENTRY_W-1:0] plan_entry;
+  output wire plan_running;
+  output wire plan_complete;
+  output wire [RING_ADDR_W-1:0] plan_room;
+  output wire [BEATS_W-1:0] plan_left;
 
   input wire done_valid;
   input wire [ENTRY_W-1:0] done_entry;
@@ -195,6 +187,10 @@ module hfh_syn_ring (
   output wire evt_bad;
   output wire [ENTRY_W-1:0] evt_entry;
 
+  output wire drop_valid;
+  output wire [SLOT_W-1:0] drop_slot;
+  output wire [POS_W-1:0] drop_pos;
+
   input wire sus_release_valid;
   input wire [ENTRY_W-1:0] sus_release_entry;
 
@@ -203,7 +199,6 @@ module hfh_syn_ring (
   input wire copy_rd_valid;
   input wire [BEATS_W-1:0] copy_rd_t;
   output wire copy_rd_grant;
-  output wire [RING_ADDR_W-1:0] copy_start;
   output wire [HFH_PLEN_W-1:0] copy_plen;
   output wire [HFH_POFF_W-1:0] copy_poff;
   output wire copy_parity;
@@ -232,6 +227,7 @@ module hfh_syn_ring (
   reg [ENTRIES-1:0] e_cur;  // the cursor has passed the record
   reg [ENTRIES-1:0] e_sus;
   reg [ENTRIES-1:0] e_parity;
+  reg [ENTRIES-1:0] e_dropped;  // the drop of its position went out
   reg [RING_ADDR_W-1:0] e_start[0:ENTRIES-1];
   reg [BEATS_W-1:0] e_count[0:ENTRIES-1];
   reg [BEATS_W-1:0] e_need[0:ENTRIES-1];  // raw beats that hold the payload
@@ -248,30 +244,22 @@ module hfh_syn_ring (
   reg [ENTRY_W-1:0] hdr_ptr;
   reg [ENTRY_W-1:0] fc_ptr;
   reg [ENTRY_W-1:0] evt_ptr;
-  reg [ENTRY_W-1:0] cur_ptr;
   reg [ENTRY_W-1:0] rel_ptr;
-  reg [SERIAL_W-1:0] pkt_serial;
-  reg [SERIAL_W-1:0] hdr_serial;
-  reg [SERIAL_W-1:0] fc_serial;
-  reg [SERIALS-1:0] untracked_hdr;
-  reg [SERIALS-1:0] untracked_fc;
 
   reg [RING_ADDR_W-1:0] wr_ptr;
   reg cur_tracked;
   reg [ENTRY_W-1:0] cur_entry;
 
-  reg cur_run;  // cursor entry is streaming steps
-  reg [BEATS_W-1:0] cur_t;
-
 
   // RING MEMORY
   wire ring_re;
   wire [RING_ADDR_W-1:0] ring_raddr;
-  wire engine_read;
-  wire copy_read;
-  wire [RING_ADDR_W-1:0] copy_addr;
-
   wire ring_we;
+  wire guard;
+  wire table_full;
+
+  assign ring_we = beat_valid & ~guard;
+  assign table_full = e_valid[alloc_ptr];
 
   hfh_ram_1r1w #(
       .WIDTH(HFH_DATA_W),
@@ -286,20 +274,11 @@ module hfh_syn_ring (
       .rdata(rd_data)
   );
 
-  function automatic [RING_ADDR_W-1:0] ring_add;
-    input [RING_ADDR_W-1:0] base;
-    input [BEATS_W-1:0] offset;
-    reg [  RING_ADDR_W:0] sum;
-    reg [RING_ADDR_W-1:0] wrapped;
-    begin
-      sum = {1'b0, base} + {{(RING_ADDR_W + 1 - BEATS_W) {1'b0}}, offset};
-      wrapped = sum[RING_ADDR_W-1:0] - RING_DEPTH_W1[RING_ADDR_W-1:0];
-      ring_add = (sum >= RING_DEPTH_W1) ? wrapped : sum[RING_ADDR_W-1:0];
-    end
-  endfunction
-
   // HEADER AND CHECK QUEUES
+  wire [SERIAL_W-1:0] pkt_serial;
+  wire [SERIAL_W-1:0] hdr_serial;
   wire hq_pop;
+  wire unused_pairing = ^{pkt_serial, hdr_serial, hq_pop};  // traced by the smoke testbench
   wire hdr_pair;
   wire hdr_place;
   wire [HFH_KIND_W-1:0] hq_kind;
@@ -307,7 +286,6 @@ module hfh_syn_ring (
   wire [HFH_POFF_W-1:0] hq_poff;
   wire [BEATS_W-1:0] hq_need;
   wire [BEATS_W-1:0] hq_cols;
-  wire fq_pop;
   wire fc_pair;
   wire fq_bad;
 
@@ -325,13 +303,12 @@ module hfh_syn_ring (
       .hdr_fec      (hdr_fec),
       .fc_valid     (fc_valid),
       .fc_bad       (fc_bad),
+      .pkt_start    (beat_valid & beat_first),
+      .pkt_untracked(table_full),
       .pkt_serial   (pkt_serial),
       .hdr_serial   (hdr_serial),
-      .fc_serial    (fc_serial),
-      .untracked_hdr(untracked_hdr),
-      .untracked_fc (untracked_fc),
-      .hdr_ptr      (hdr_ptr),
       .hq_pop       (hq_pop),
+      .hdr_ptr      (hdr_ptr),
       .hdr_pair     (hdr_pair),
       .hdr_place    (hdr_place),
       .hq_kind      (hq_kind),
@@ -339,7 +316,6 @@ module hfh_syn_ring (
       .hq_poff      (hq_poff),
       .hq_need      (hq_need),
       .hq_cols      (hq_cols),
-      .fq_pop       (fq_pop),
       .fc_pair      (fc_pair),
       .fq_bad       (fq_bad),
       .req_valid    (req_valid),
@@ -353,76 +329,94 @@ module hfh_syn_ring (
   );
 
   // CURSOR
-  wire cur_ready;
-  wire cur_live;
-  wire cur_skip;
-  wire [BEATS_W-1:0] cur_last_t;
-  wire cur_read_ok;
-  wire cur_beyond;
+  wire [ENTRY_W-1:0] cur_ptr;
+  wire cur_run;
+  wire cur_pass;
+  wire cur_halt;
+  wire cur_begin;
+  wire [ENTRIES-1:0] hit;
+  wire [ENTRIES*RING_ADDR_W-1:0] rec_start;
+  wire [ENTRIES*BEATS_W-1:0] rec_count;
+  wire [ENTRIES*BEATS_W-1:0] rec_need;
+  wire [ENTRIES*BEATS_W-1:0] rec_cols;
+  wire [ENTRIES*SLOT_W-1:0] rec_slot;
+  wire [ENTRIES*EPOCH_W-1:0] rec_epoch;
 
-  // The cursor and the event pointer stop at a record they have passed, which they meet
-  // again when all eight records are in use.
-  assign cur_ready = e_valid[cur_ptr] & ~e_cur[cur_ptr] & e_hdr[cur_ptr] & e_decided[cur_ptr];
-  // A slot that was freed and taken again by a later block is not the entry's slot.
-  assign cur_live = e_added[cur_ptr] & ~e_dead[cur_ptr] & ~e_stopped[cur_ptr] &
-      slot_accum[e_slot[cur_ptr]] &
-      (slot_epoch[e_slot[cur_ptr]*EPOCH_W+:EPOCH_W] == e_epoch[cur_ptr]);
-  assign cur_skip = cur_ready & ~cur_run & ~cur_live;
-  assign cur_last_t = e_parity[cur_ptr] ? e_cols[cur_ptr] : e_cols[cur_ptr] + 8'd1;
-  assign cur_beyond = (cur_t >= e_need[cur_ptr]) | (e_ended[cur_ptr] & (cur_t >= e_count[cur_ptr]));
-  assign cur_read_ok = (cur_t < e_count[cur_ptr]) | e_ended[cur_ptr];
+  genvar gi;
+  generate
+    for (gi = 0; gi < ENTRIES; gi = gi + 1) begin : g_record
+      assign rec_start[gi*RING_ADDR_W+:RING_ADDR_W] = e_start[gi];
+      assign rec_count[gi*BEATS_W+:BEATS_W] = e_count[gi];
+      assign rec_need[gi*BEATS_W+:BEATS_W] = e_need[gi];
+      assign rec_cols[gi*BEATS_W+:BEATS_W] = e_cols[gi];
+      assign rec_slot[gi*SLOT_W+:SLOT_W] = e_slot[gi];
+      assign rec_epoch[gi*EPOCH_W+:EPOCH_W] = e_epoch[gi];
+    end
+  endgenerate
 
-  wire cur_is_trailer;
-  assign cur_is_trailer = ~e_parity[cur_ptr] & (cur_t == cur_last_t);
+  hfh_syn_cursor u_cursor (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .rec_valid     (e_valid),
+      .rec_cur       (e_cur),
+      .rec_hdr       (e_hdr),
+      .rec_decided   (e_decided),
+      .rec_added     (e_added),
+      .rec_dead      (e_dead),
+      .rec_stopped   (e_stopped),
+      .rec_done      (e_done),
+      .rec_ended     (e_ended),
+      .rec_parity    (e_parity),
+      .rec_start     (rec_start),
+      .rec_count     (rec_count),
+      .rec_need      (rec_need),
+      .rec_cols      (rec_cols),
+      .rec_slot      (rec_slot),
+      .rec_epoch     (rec_epoch),
+      .wr_ptr        (wr_ptr),
+      .beat_valid    (beat_valid),
+      .slot_accum    (slot_accum),
+      .slot_epoch    (slot_epoch),
+      .step_valid    (step_valid),
+      .step_take     (step_take),
+      .step_kind     (step_kind),
+      .step_word     (step_word),
+      .step_entry    (step_entry),
+      .step_first    (step_first),
+      .step_last     (step_last),
+      .step_slot     (step_slot),
+      .step_parity   (step_parity),
+      .step_epoch    (step_epoch),
+      .step_remaining(step_remaining),
+      .plan_valid    (plan_valid),
+      .plan_entry    (plan_entry),
+      .plan_running  (plan_running),
+      .plan_complete (plan_complete),
+      .plan_room     (plan_room),
+      .plan_left     (plan_left),
+      .cur_ptr       (cur_ptr),
+      .cur_run       (cur_run),
+      .cur_pass      (cur_pass),
+      .cur_halt      (cur_halt),
+      .cur_begin     (cur_begin),
+      .copy_rd_valid (copy_rd_valid),
+      .copy_entry    (copy_entry),
+      .copy_rd_t     (copy_rd_t),
+      .copy_rd_grant (copy_rd_grant),
+      .guard         (guard),
+      .overrun       (hit),
+      .ring_re       (ring_re),
+      .ring_raddr    (ring_raddr)
+  );
 
-  assign step_valid = cur_ready & cur_live & (cur_is_trailer | cur_beyond | cur_read_ok);
-  assign step_kind = cur_is_trailer ? STEP_TRAILER : (cur_beyond ? STEP_ZERO : STEP_READ);
-  assign step_addr = ring_add(e_start[cur_ptr], cur_t);
-  assign step_word = cur_is_trailer ? TRAILER_WORD : cur_t - 8'd1;
-  assign step_entry = cur_ptr;
-  assign step_first = (cur_t == {BEATS_W{1'b0}});
-  assign step_last = (cur_t == cur_last_t);
-  assign step_slot = e_slot[cur_ptr];
+  // Payload fields of the cursor record
   assign step_pos = e_pos[cur_ptr];
   assign step_powers = e_powers[cur_ptr];
   assign step_plen = e_plen[cur_ptr];
   assign step_poff = e_poff[cur_ptr];
-  assign step_parity = e_parity[cur_ptr];
-  assign step_epoch = e_epoch[cur_ptr];
-  assign step_remaining = (e_ended[cur_ptr] | (e_count[cur_ptr] >= e_need[cur_ptr])) ?
-      {BEATS_W{1'b0}} : e_need[cur_ptr] - e_count[cur_ptr];
 
-  // A run that loses its slot stops, and its position stays adding.
-  wire cur_stop;
-  assign cur_stop = cur_run & cur_ready & ~cur_live;
-
-  // ADMISSION PLAN
-  // Room and steps left of the cursor record, registered for the engine's admission.
-  wire [  RING_ADDR_W:0] room_diff;
-  wire [RING_ADDR_W-1:0] room_now;
-
-  assign room_diff = {1'b0, e_start[cur_ptr]} - {1'b0, wr_ptr};
-  assign room_now = room_diff[RING_ADDR_W] ?
-      room_diff[RING_ADDR_W-1:0] + RING_DEPTH_W1[RING_ADDR_W-1:0] : room_diff[RING_ADDR_W-1:0];
-
-  // READ PORT
-  // The engine has priority. A read of the word being written is dropped, because the
-  // regfile does not define it, and only a record that is being overrun can ask for it.
-  wire engine_hit;
-  wire copy_hit;
-
-  assign engine_read = step_take & (step_kind == STEP_READ);
-  assign copy_addr = ring_add(e_start[copy_entry], copy_rd_t);
-  assign copy_read = copy_rd_valid & ~engine_read;
-  assign copy_rd_grant = copy_read;
-  assign ring_raddr = engine_read ? step_addr : copy_addr;
-  // Both addresses are compared before the select, which keeps the compare off the path
-  // from the engine's pick to the read enable.
-  assign engine_hit = beat_valid & (step_addr == wr_ptr);
-  assign copy_hit = beat_valid & (copy_addr == wr_ptr);
-  assign ring_re = engine_read ? ~engine_hit : (copy_read & ~copy_hit);
-
-  assign copy_start = e_start[copy_entry];
+  // COPIER RECORD
   assign copy_plen = e_plen[copy_entry];
   assign copy_poff = e_poff[copy_entry];
   assign copy_parity = e_parity[copy_entry];
@@ -455,34 +449,36 @@ module hfh_syn_ring (
   assign evt_bad = e_bad[evt_ptr];
   assign evt_entry = evt_ptr;
 
-  // RELEASE
-  wire rel_ready;
-  assign rel_ready = e_valid[rel_ptr] & e_evt[rel_ptr] & ~e_sus[rel_ptr] &
-      ~(copy_busy & (copy_entry == rel_ptr)) & ~(cur_run & (cur_ptr == rel_ptr));
+  // DROPS
+  // An added record that is overrun before its first step wrote nothing, so its position
+  // goes back to not received at once. One drop per cycle, lowest record first.
+  reg [ENTRIES-1:0] drop_due;
+  reg drop_found;
+  reg [ENTRY_W-1:0] drop_entry;
 
-  // OVERRUN
-  // The writer never reaches the first beat of a running add. Such a beat is discarded
-  // instead and the packet it belongs to is dropped, so an add that has begun always
-  // finishes. Elsewhere a held record whose first beat is written over is dropped.
-  reg [ENTRIES-1:0] at_start;
-  reg [ENTRIES-1:0] hit;
-  wire guard;
-  wire guard_other;
-
-  always @* begin : overrun_hits
+  always @* begin : drop_pick
     integer i;
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      at_start[i] = e_start[i] == wr_ptr;
-      hit[i] = beat_valid & ~guard & e_valid[i] & ~e_dead[i] & at_start[i];
+    drop_due   = e_valid & e_added & e_dead & ~e_began & ~e_dropped;
+    drop_found = 1'b0;
+    drop_entry = {ENTRY_W{1'b0}};
+    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
+      if (drop_due[i]) begin
+        drop_found = 1'b1;
+        drop_entry = i[ENTRY_W-1:0];
+      end
     end
   end
 
-  assign guard = beat_valid & cur_run & at_start[cur_ptr];
-  assign guard_other = guard & cur_tracked & (cur_entry != cur_ptr);
-  assign ring_we = beat_valid & ~guard;
+  assign drop_valid = drop_found &
+      (slot_epoch[e_slot[drop_entry]*EPOCH_W+:EPOCH_W] == e_epoch[drop_entry]);
+  assign drop_slot = e_slot[drop_entry];
+  assign drop_pos = e_pos[drop_entry];
 
-  wire table_full;
-  assign table_full = e_valid[alloc_ptr];
+  // RELEASE
+  wire rel_ready;
+  assign rel_ready = e_valid[rel_ptr] & e_evt[rel_ptr] & ~e_sus[rel_ptr] & ~drop_due[rel_ptr] &
+      ~(copy_busy & (copy_entry == rel_ptr)) & ~(cur_run & (cur_ptr == rel_ptr));
+
 
   always @(posedge clk or negedge rst_n) begin : ring_regs
     integer i;
@@ -503,6 +499,7 @@ module hfh_syn_ring (
       e_cur <= {ENTRIES{1'b0}};
       e_sus <= {ENTRIES{1'b0}};
       e_parity <= {ENTRIES{1'b0}};
+      e_dropped <= {ENTRIES{1'b0}};
       for (i = 0; i < ENTRIES; i = i + 1) begin
         e_start[i] <= {RING_ADDR_W{1'b0}};
         e_count[i] <= {BEATS_W{1'b0}};
@@ -520,24 +517,10 @@ module hfh_syn_ring (
       hdr_ptr <= {ENTRY_W{1'b0}};
       fc_ptr <= {ENTRY_W{1'b0}};
       evt_ptr <= {ENTRY_W{1'b0}};
-      cur_ptr <= {ENTRY_W{1'b0}};
       rel_ptr <= {ENTRY_W{1'b0}};
-      pkt_serial <= {SERIAL_W{1'b0}};
-      hdr_serial <= {SERIAL_W{1'b0}};
-      fc_serial <= {SERIAL_W{1'b0}};
-      untracked_hdr <= {SERIALS{1'b0}};
-      untracked_fc <= {SERIALS{1'b0}};
       wr_ptr <= {RING_ADDR_W{1'b0}};
       cur_tracked <= 1'b0;
       cur_entry <= {ENTRY_W{1'b0}};
-      cur_run <= 1'b0;
-      cur_t <= {BEATS_W{1'b0}};
-      plan_valid <= 1'b0;
-      plan_entry <= {ENTRY_W{1'b0}};
-      plan_running <= 1'b0;
-      plan_complete <= 1'b0;
-      plan_room <= {RING_ADDR_W{1'b0}};
-      plan_left <= {BEATS_W{1'b0}};
     end else if (clear) begin
       e_valid <= {ENTRIES{1'b0}};
       e_hdr <= {ENTRIES{1'b0}};
@@ -551,32 +534,15 @@ module hfh_syn_ring (
       e_evt <= {ENTRIES{1'b0}};
       e_cur <= {ENTRIES{1'b0}};
       e_sus <= {ENTRIES{1'b0}};
+      e_dropped <= {ENTRIES{1'b0}};
       alloc_ptr <= {ENTRY_W{1'b0}};
       hdr_ptr <= {ENTRY_W{1'b0}};
       fc_ptr <= {ENTRY_W{1'b0}};
       evt_ptr <= {ENTRY_W{1'b0}};
-      cur_ptr <= {ENTRY_W{1'b0}};
       rel_ptr <= {ENTRY_W{1'b0}};
-      pkt_serial <= {SERIAL_W{1'b0}};
-      hdr_serial <= {SERIAL_W{1'b0}};
-      fc_serial <= {SERIAL_W{1'b0}};
-      untracked_hdr <= {SERIALS{1'b0}};
-      untracked_fc <= {SERIALS{1'b0}};
       wr_ptr <= {RING_ADDR_W{1'b0}};
       cur_tracked <= 1'b0;
-      cur_run <= 1'b0;
-      cur_t <= {BEATS_W{1'b0}};
-      plan_valid <= 1'b0;
-      plan_running <= 1'b0;
     end else begin
-
-      // Admission plan
-      plan_valid <= cur_ready & cur_live;
-      plan_entry <= cur_ptr;
-      plan_running <= cur_run;
-      plan_complete <= (step_remaining == {BEATS_W{1'b0}});
-      plan_room <= room_now;
-      plan_left <= cur_last_t + 8'd1 - cur_t;
 
       // Writer
       e_dead <= e_dead | hit;
@@ -585,12 +551,9 @@ module hfh_syn_ring (
       end
       if (beat_valid) begin
         if (beat_first) begin
-          pkt_serial <= pkt_serial + 4'd1;
-          cur_entry  <= alloc_ptr;
+          cur_entry <= alloc_ptr;
           if (table_full) begin
             cur_tracked <= 1'b0;
-            untracked_hdr[pkt_serial] <= 1'b1;
-            untracked_fc[pkt_serial] <= 1'b1;
           end else begin
             cur_tracked <= 1'b1;
             alloc_ptr <= alloc_ptr + 3'd1;
@@ -607,6 +570,7 @@ module hfh_syn_ring (
             e_evt[alloc_ptr] <= 1'b0;
             e_cur[alloc_ptr] <= 1'b0;
             e_sus[alloc_ptr] <= 1'b0;
+            e_dropped[alloc_ptr] <= 1'b0;
             e_ended[alloc_ptr] <= beat_last;
             e_start[alloc_ptr] <= wr_ptr;
             e_count[alloc_ptr] <= 8'd1;
@@ -618,17 +582,14 @@ module hfh_syn_ring (
           if (beat_last) begin
             e_ended[cur_entry] <= 1'b1;
           end
-          if (guard_other) begin
+          // A beat that the cursor's guard discards kills the packet it belongs to.
+          if (guard & (cur_entry != cur_ptr)) begin
             e_dead[cur_entry] <= 1'b1;
           end
         end
       end
 
       // Header pairing
-      if (hq_pop) begin
-        hdr_serial <= hdr_serial + 4'd1;
-        untracked_hdr[hdr_serial] <= 1'b0;
-      end
       if (hdr_pair) begin
         hdr_ptr <= hdr_ptr + 3'd1;
         e_hdr[hdr_ptr] <= 1'b1;
@@ -643,10 +604,6 @@ module hfh_syn_ring (
       end
 
       // Check pairing
-      if (fq_pop) begin
-        fc_serial <= fc_serial + 4'd1;
-        untracked_fc[fc_serial] <= 1'b0;
-      end
       if (fc_pair) begin
         fc_ptr <= fc_ptr + 3'd1;
         e_fc[fc_ptr] <= 1'b1;
@@ -665,31 +622,14 @@ module hfh_syn_ring (
       end
 
       // Cursor
-      if (cur_skip) begin
-        cur_ptr <= cur_ptr + 3'd1;
+      if (cur_pass) begin
         e_cur[cur_ptr] <= 1'b1;
-        if (e_added[cur_ptr] & ~e_done[cur_ptr]) begin
-          e_stopped[cur_ptr] <= 1'b1;
-        end
-      end else if (cur_stop) begin
-        cur_run <= 1'b0;
-        cur_t <= {BEATS_W{1'b0}};
-        cur_ptr <= cur_ptr + 3'd1;
-        e_cur[cur_ptr] <= 1'b1;
+      end
+      if (cur_halt) begin
         e_stopped[cur_ptr] <= 1'b1;
-      end else if (step_valid & step_take) begin
-        if (step_first) begin
-          e_began[cur_ptr] <= 1'b1;
-        end
-        if (step_last) begin
-          cur_run <= 1'b0;
-          cur_t <= {BEATS_W{1'b0}};
-          cur_ptr <= cur_ptr + 3'd1;
-          e_cur[cur_ptr] <= 1'b1;
-        end else begin
-          cur_run <= 1'b1;
-          cur_t   <= cur_t + 8'd1;
-        end
+      end
+      if (cur_begin) begin
+        e_began[cur_ptr] <= 1'b1;
       end
 
       // Engine reports
@@ -702,6 +642,11 @@ module hfh_syn_ring (
       end
       if (trailer_valid) begin
         e_trailer[trailer_entry] <= trailer_data;
+      end
+
+      // Drops
+      if (drop_found) begin
+        e_dropped[drop_entry] <= 1'b1;
       end
 
       // Events in record order

@@ -16,6 +16,9 @@ module hfh_syn_slots (
     add_valid,
     add_slot,
     add_pos,
+    drop_valid,
+    drop_slot,
+    drop_pos,
     evt_valid,
     evt_slot,
     evt_pos,
@@ -109,6 +112,9 @@ module hfh_syn_slots (
   input wire add_valid;
   input wire [SLOT_W-1:0] add_slot;
   input wire [POS_W-1:0] add_pos;
+  input wire [LINES-1:0] drop_valid;
+  input wire [LINES*SLOT_W-1:0] drop_slot;
+  input wire [LINES*POS_W-1:0] drop_pos;
 
   input wire [LINES-1:0] evt_valid;
   input wire [LINES*SLOT_W-1:0] evt_slot;
@@ -310,6 +316,7 @@ module hfh_syn_slots (
       .clk            (clk),
       .rst_n          (rst_n),
       .clear          (clear),
+      .slot_accum     (slot_accum),
       .slot_open      (slot_open),
       .slot_used      (slot_used),
       .slot_take      (slot_take),
@@ -317,6 +324,9 @@ module hfh_syn_slots (
       .add_valid      (add_valid),
       .add_slot       (add_slot),
       .add_pos        (add_pos),
+      .drop_valid     (drop_valid),
+      .drop_slot      (drop_slot),
+      .drop_pos       (drop_pos),
       .evt_valid      (evt_valid),
       .evt_slot       (evt_slot),
       .evt_pos        (evt_pos),
@@ -348,13 +358,18 @@ module hfh_syn_slots (
   reg [POSITIONS-1:0] data_missing;
   reg [KN_W:0] received;
   reg [KN_W:0] in_next;
+  reg [HFH_EV_CNT_W-1:0] complete_count;
+  reg [CHANNELS-1:0] busy_channels;
 
   // The freeze counts the positions that come in this cycle, to save a cycle on the
   // fast path.
   always @* begin : slot_decisions
     integer p;
     integer s;
+    complete_count = {HFH_EV_CNT_W{1'b0}};
+    busy_channels  = {CHANNELS{1'b0}};
     for (s = 0; s < HFH_SLOTS; s = s + 1) begin
+      busy_channels = busy_channels | ({{(CHANNELS - 1) {1'b0}}, slot_busy[s]} << channel[s]);
       for (p = 0; p < POSITIONS; p = p + 1) begin
         data_missing[p] = (p < code_k[s]) & (pstate[s][p*STATE_W+:STATE_W] != POS_IN) &
             ~new_in[s][p];
@@ -369,6 +384,9 @@ module hfh_syn_slots (
       decodable[s] = (received >= {1'b0, code_k[s]});
       rows_settled[s] = (row_pending[s] == {ROWS{1'b0}});
       clear_hit[s] = chan_clear_valid & (channel[s] == chan_clear_channel);
+      if (~clear_hit[s] & freeze[s] & complete[s]) begin
+        complete_count = complete_count + 3'd1;
+      end
     end
   end
 
@@ -409,17 +427,6 @@ module hfh_syn_slots (
     end
   end
 
-  // BUSY CHANNELS
-  reg [CHANNELS-1:0] busy_channels;
-
-  always @* begin : busy_decode
-    integer s;
-    busy_channels = {CHANNELS{1'b0}};
-    for (s = 0; s < HFH_SLOTS; s = s + 1) begin
-      busy_channels = busy_channels | ({{(CHANNELS - 1) {1'b0}}, slot_busy[s]} << channel[s]);
-    end
-  end
-
   // ONE REPORT PER CYCLE
   reg fin_found;
   reg [SLOT_W-1:0] fin_slot;
@@ -451,18 +458,6 @@ module hfh_syn_slots (
   end
 
   // STATE
-  reg [HFH_EV_CNT_W-1:0] complete_count;
-
-  always @* begin : complete_events
-    integer s;
-    complete_count = {HFH_EV_CNT_W{1'b0}};
-    for (s = 0; s < HFH_SLOTS; s = s + 1) begin
-      if (~clear_hit[s] & freeze[s] & complete[s]) begin
-        complete_count = complete_count + 3'd1;
-      end
-    end
-  end
-
   always @(posedge clk or negedge rst_n) begin : slot_regs
     integer s;
     if (!rst_n) begin

@@ -110,7 +110,6 @@ module hfh_syn_sus (
   reg [LINE_W-1:0] rr_next;
 
   assign ring_entry = {LINES{entry}};
-  assign ring_rd_t = {LINES{step}};
   assign release_entry = {LINES{entry}};
 
   // Entry of the active copy
@@ -163,8 +162,13 @@ module hfh_syn_sus (
   // STEP ISSUE
   // Step t reads raw beat t and emits column beat t - 1, as in the engine. Column beats
   // past the payload of a data copy are zero, and beat 184 is its trailer.
+  // A step goes on without waiting for the ring's grant, which is registered with the step
+  // to keep the engine's line pick off the step register. A read that the engine took is
+  // dropped in stage 1 and issued again in the next cycle.
   reg c1_valid;
   reg c1_read;
+  reg c1_granted;
+  reg [BEATS_W-1:0] c1_step;
   reg [WORD_W-1:0] c1_word;
   reg c1_emit;
   reg c1_trailer;
@@ -177,6 +181,9 @@ module hfh_syn_sus (
   reg c2_last;
   reg [HFH_DATA_W-1:0] prev_raw;
 
+  wire denied;
+  wire [BEATS_W-1:0] issue;
+  wire copying;
   wire [2:0] in_flight;
   wire room;
   wire step_is_trailer;
@@ -185,19 +192,22 @@ module hfh_syn_sus (
   wire step_go;
   wire step_read;
 
-  assign in_flight = {2'b00, c1_valid} + {2'b00, c2_valid} + out_count;
+  assign denied = c1_valid & c1_read & ~c1_granted;
+  assign issue = denied ? c1_step : step;
+  assign copying = (state == ST_COPY) | denied;
+  assign in_flight = {2'b00, c1_valid & ~denied} + {2'b00, c2_valid} + out_count;
   assign room = (in_flight < OUT_DEPTH) & ~out_full;
-  assign step_is_trailer = ~parity & (step == LAST_STEP);
-  assign step_wants_read = ~broken & ~dead & ~step_is_trailer & (step < need) &
-      ~(ended & (step >= count));
-  assign step_can_read = (step < count) | ended;
-  assign step_go = (state == ST_COPY) & room & (~step_wants_read | step_can_read) &
-      (~step_wants_read | ring_rd_grant[line]);
+  assign step_is_trailer = ~parity & (issue == LAST_STEP);
+  assign step_wants_read = ~broken & ~dead & ~step_is_trailer & (issue < need) &
+      ~(ended & (issue >= count));
+  assign step_can_read = (issue < count) | ended;
+  assign step_go = copying & room & (~step_wants_read | step_can_read);
   assign step_read = step_go & step_wants_read;
+  assign ring_rd_t = {LINES{issue}};
 
   always @* begin
     ring_rd_valid = {LINES{1'b0}};
-    ring_rd_valid[line] = (state == ST_COPY) & room & step_wants_read & step_can_read;
+    ring_rd_valid[line] = step_read;
     ring_busy = {LINES{1'b0}};
     ring_busy[line] = (state != ST_IDLE);
   end
@@ -237,7 +247,7 @@ module hfh_syn_sus (
 
   // Column beats past the payload come out zero from the length cut of the aligner.
   wire [WORD_W-1:0] step_word;
-  assign step_word = step_is_trailer ? TRAILER_BEAT : step - 8'd1;
+  assign step_word = step_is_trailer ? TRAILER_BEAT : issue - 8'd1;
 
   // REQUEST PICK
   reg pick_valid;
@@ -281,6 +291,8 @@ module hfh_syn_sus (
       row_done_usable <= 1'b0;
       c1_valid <= 1'b0;
       c1_read <= 1'b0;
+      c1_granted <= 1'b0;
+      c1_step <= {BEATS_W{1'b0}};
       c1_word <= {WORD_W{1'b0}};
       c1_emit <= 1'b0;
       c1_trailer <= 1'b0;
@@ -308,11 +320,13 @@ module hfh_syn_sus (
       // Pipeline
       c1_valid <= step_go;
       c1_read <= step_read;
+      c1_granted <= ring_rd_grant[line];
+      c1_step <= issue;
       c1_word <= step_word;
-      c1_emit <= (step != {BEATS_W{1'b0}});
+      c1_emit <= (issue != {BEATS_W{1'b0}});
       c1_trailer <= step_is_trailer;
-      c1_last <= (step == LAST_STEP);
-      c2_valid <= c1_valid;
+      c1_last <= (issue == LAST_STEP);
+      c2_valid <= c1_valid & ~denied;
       c2_raw <= c1_read ? ring_data[line*HFH_DATA_W+:HFH_DATA_W] : {HFH_DATA_W{1'b0}};
       c2_word <= c1_word;
       c2_emit <= c1_emit;
@@ -343,15 +357,23 @@ module hfh_syn_sus (
             broken <= 1'b1;
           end
           if (step_go) begin
-            if (step == LAST_STEP) begin
+            if (issue == LAST_STEP) begin
               state <= ST_DRAIN;
             end else begin
-              step <= step + 8'd1;
+              step <= issue + 8'd1;
             end
+          end else if (denied) begin
+            step <= c1_step;
           end
         end
         ST_DRAIN: begin
-          if (!c1_valid && !c2_valid) begin
+          if (denied) begin
+            if (dead) begin
+              broken <= 1'b1;
+            end
+            state <= step_go ? ST_DRAIN : ST_COPY;
+            step  <= c1_step;
+          end else if (!c1_valid && !c2_valid) begin
             release_valid[line] <= 1'b1;
             state <= ST_DONE;
           end

@@ -4,6 +4,7 @@ module hfh_syn_table (
     clk,
     rst_n,
     clear,
+    slot_accum,
     slot_open,
     slot_used,
     slot_take,
@@ -11,6 +12,9 @@ module hfh_syn_table (
     add_valid,
     add_slot,
     add_pos,
+    drop_valid,
+    drop_slot,
+    drop_pos,
     evt_valid,
     evt_slot,
     evt_pos,
@@ -53,6 +57,7 @@ module hfh_syn_table (
   input wire rst_n;
   input wire clear;
 
+  input wire [HFH_SLOTS-1:0] slot_accum;
   input wire [HFH_SLOTS-1:0] slot_open;  // accumulating or waiting
   input wire [HFH_SLOTS-1:0] slot_used;  // not free
   input wire [HFH_SLOTS-1:0] slot_take;
@@ -61,6 +66,10 @@ module hfh_syn_table (
   input wire add_valid;
   input wire [SLOT_W-1:0] add_slot;
   input wire [POS_W-1:0] add_pos;
+
+  input wire [LINES-1:0] drop_valid;
+  input wire [LINES*SLOT_W-1:0] drop_slot;
+  input wire [LINES*POS_W-1:0] drop_pos;
 
   input wire [LINES-1:0] evt_valid;
   input wire [LINES*SLOT_W-1:0] evt_slot;
@@ -110,6 +119,9 @@ module hfh_syn_table (
   reg [POSITIONS-1:0] add_pos_hot;
   reg [LINES*HFH_SLOTS-1:0] evt_slot_hot;
   reg [LINES*POSITIONS-1:0] evt_pos_hot;
+  reg [LINES*HFH_SLOTS-1:0] drop_slot_hot;
+  reg [LINES*POSITIONS-1:0] drop_pos_hot;
+  reg [LINES-1:0] drop_en;
   reg [LINES-1:0] evt_state_en;
   reg [LINES-1:0] evt_skip_en;
   reg [LINES*HFH_SLOTS*ROWS-1:0] copy_row_hot;
@@ -121,6 +133,11 @@ module hfh_syn_table (
     add_slot_hot = {{(HFH_SLOTS - 1) {1'b0}}, 1'b1} << add_slot;
     add_pos_hot  = {{(POSITIONS - 1) {1'b0}}, add_valid} << add_pos;
     for (l = 0; l < LINES; l = l + 1) begin
+      line_slot = drop_slot[l*SLOT_W+:SLOT_W];
+      drop_slot_hot[l*HFH_SLOTS+:HFH_SLOTS] = {{(HFH_SLOTS - 1) {1'b0}}, 1'b1} << line_slot;
+      drop_pos_hot[l*POSITIONS+:POSITIONS] =
+          {{(POSITIONS - 1) {1'b0}}, 1'b1} << drop_pos[l*POS_W+:POS_W];
+      drop_en[l] = drop_valid[l] & slot_accum[line_slot];
       line_slot = evt_slot[l*SLOT_W+:SLOT_W];
       evt_slot_hot[l*HFH_SLOTS+:HFH_SLOTS] = {{(HFH_SLOTS - 1) {1'b0}}, 1'b1} << line_slot;
       evt_pos_hot[l*POSITIONS+:POSITIONS] =
@@ -135,8 +152,9 @@ module hfh_syn_table (
   end
 
   // NEXT POSITION STATES
-  // Later sources win, as in line order: an add, the line events, then a take, which
-  // empties the slot and keeps only the add of the taking copy.
+  // Later sources win: a drop, an add, the line events, then a take, which empties the
+  // slot and keeps only the add of the taking copy. A drop only leaves an adding position
+  // of an accumulating slot, because a frozen slot erases its adding positions anyway.
   reg [POSITIONS*STATE_W-1:0] pstate_next[0:HFH_SLOTS-1];
   reg [POSITIONS-1:0] skip_next[0:HFH_SLOTS-1];
   reg [STATE_W-1:0] ps_next;
@@ -158,6 +176,12 @@ module hfh_syn_table (
       if (slot_take[s]) skip_next[s] = {POSITIONS{1'b0}};
       for (p = 0; p < POSITIONS; p = p + 1) begin
         ps_next = pstate[s][p*STATE_W+:STATE_W];
+        for (l = 0; l < LINES; l = l + 1) begin
+          if (drop_en[l] & drop_slot_hot[l*HFH_SLOTS+s] & drop_pos_hot[l*POSITIONS+p] &
+              (ps_next == POS_ADDING)) begin
+            ps_next = POS_EMPTY;
+          end
+        end
         if (add_slot_hot[s] & add_pos_hot[p]) ps_next = POS_ADDING;
         for (l = 0; l < LINES; l = l + 1) begin
           if (evt_state_en[l] & evt_slot_hot[l*HFH_SLOTS+s] & evt_pos_hot[l*POSITIONS+p]) begin

@@ -4,13 +4,16 @@ import json
 import pathlib
 import sys
 from collections import Counter, defaultdict
+from types import SimpleNamespace
 
 HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parent.parent / "fec"))
 sys.path.insert(0, str(HERE.parent.parent / "stim"))
 
 import block  # noqa: E402
+import placement  # noqa: E402
 import rs  # noqa: E402
+import syn_gen  # noqa: E402
 
 WORDS = 185
 COLUMNS = 1478
@@ -353,74 +356,210 @@ def check_overrun(overrun, jobs, reads, skips, events, fails, error, notes):
                      % (beats / span, len(measured), beats, span))
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--dir", required=True)
-    args = parser.parse_args()
-    run = pathlib.Path(args.dir)
-    expect = json.loads((run / "expect.json").read_text())
-    errors = []
-    notes = []
+# DROP TESTS
+ENGINE_RATE = 0.95   # steps a cycle, below the engine's own rate
+RISK_BACKLOG = 64    # steps owed above which a ring may be overrun
 
-    def error(text):
-        if len(errors) < 40:
-            errors.append(text)
 
-    jobs = []
-    reads = defaultdict(list)
-    rows = defaultdict(list)
-    fails = []
-    events = Counter()
-    busy = []
-    skips = []
-    ended = False
-    for line in (run / "log.txt").read_text().splitlines():
-        fields = line.split()
-        cycle, kind = int(fields[0]), fields[1]
-        if kind == "JOB":
-            jobs.append((cycle, int(fields[2]), int(fields[3], 16)))
-        elif kind == "RDW":
-            reads[int(fields[2])].append((cycle, int(fields[3]), int(fields[4], 16)))
-        elif kind == "SUS":
-            rows[int(fields[2])].append((cycle, int(fields[3], 16), int(fields[4])))
-        elif kind == "FAIL":
-            fails.append(int(fields[2]))
-        elif kind == "EVENT":
-            value = int(fields[2], 16)
-            for index, name in enumerate(EVENTS):
-                events[name] += field(value, 3 * index, 3)
-        elif kind == "END":
-            ended = True
-        elif kind == "TIMEOUT":
-            error("simulation timed out: " + " ".join(fields[2:]))
-        elif kind == "BUSY":
-            busy.append((cycle, int(fields[2], 16)))
-        elif kind == "SKIP":
-            skips.append((cycle, int(fields[2], 16)))
-        elif kind in ("SUSFREE", "DONE"):
-            pass
+def _ring_writes(items):
+    """Write cycle of every ring beat of each line, by ring beat number."""
+    ring = {line: [] for line in range(len(LINES))}
+    for item in sorted(items, key=lambda entry: (entry["line"], entry["ring_first"])):
+        ring[item["line"]].extend(item["beat_cycles"])
+    return ring
+
+
+def _backlog(items):
+    """Steps an engine of ENGINE_RATE steps a cycle still owes at each cycle, with one step per
+    raw beat when it arrives and two more per copy at its last beat."""
+    last = max(item["beat_cycles"][-1] for item in items) + 2
+    arrivals = [0] * last
+    for item in items:
+        for cycle in item["beat_cycles"]:
+            arrivals[cycle] += 1
+        arrivals[item["beat_cycles"][-1]] += 2
+    owed = [0.0] * last
+    value = 0.0
+    for cycle in range(last):
+        value = max(0.0, value + arrivals[cycle] - ENGINE_RATE)
+        owed[cycle] = value
+    return owed
+
+
+def _risk_cycles(items, ring):
+    """First cycle at which each copy can lose its record: its line writes over its first
+    beat, or one of its beats would write over the first beat of an older copy of its line,
+    while the engine is behind by more than RISK_BACKLOG steps. None when neither happens."""
+    owed = _backlog(items)
+    by_line = defaultdict(list)
+    for item in items:
+        by_line[item["line"]].append(item["ring_first"])
+    out = []
+    for item in items:
+        line, first, beats = item["line"], item["ring_first"], len(item["beat_cycles"])
+        cycles = []
+        if first + RING_BEATS < len(ring[line]):
+            cycles.append(ring[line][first + RING_BEATS])
+        for older in by_line[line]:
+            if older < first <= older + RING_BEATS < first + beats:
+                cycles.append(ring[line][older + RING_BEATS])
+        cycles = [cycle for cycle in cycles if owed[min(cycle, len(owed) - 1)] > RISK_BACKLOG]
+        out.append(min(cycles) if cycles else None)
+    return out
+
+
+def check_drops(drops, jobs, reads, rows, events, fails, end_cycle, error, notes):
+    """Overrun tests with a replay of the placement model. A copy may be dropped only if its
+    ring could lose its record before the block's job or failure. Which of those copies were
+    dropped is read from the job: an erased position drops every such copy of it, and an in
+    or suspect position drops such copies, in header order, up to the first whose frame check
+    gives that state. The model is then run with exactly those copies placed but not added,
+    and the jobs, slot words, rows, events and failures must equal its results."""
+    items = drops["copies"]
+    ring = _ring_writes(items)
+    risk = _risk_cycles(items, ring)
+    blocks = {(entry["channel"], entry["block"]): entry for entry in drops["blocks"]}
+    records = {}
+    for cycle, slot, record in jobs:
+        records.setdefault((field(record, 0, 6), field(record, 6, 8)),
+                           (cycle, job_fields(record)))
+    failed = {}
+    for cycle, channel in fails:
+        failed.setdefault(channel, cycle)
+
+    def outcome(key):
+        if key in records:
+            return records[key][0]
+        return failed.get(key[0], end_cycle)
+
+    def observed(key, p):
+        if key in records:
+            got = records[key][1]
+            if p in got["suspect"]:
+                return "suspect"
+            return "out" if p in got["erase"] else "in"
+        if key[0] in failed:
+            return "out"
+        return "in" if p < blocks[key]["k"] else None
+
+    copies = []
+    at_risk = []
+    for index, item in enumerate(items):
+        copy = placement.Copy(item["line"], item["channel"], item["kind"], item["seq"],
+                              item["count"], bytes.fromhex(item["payload"]),
+                              tuple(item["fec"]) if item["fec"] else None, item["bad"])
+        copy.header_cycle = item["header_cycle"]
+        copy.check_cycle = item["check_cycle"]
+        copy.last_beat_cycle = item["last_beat_cycle"]
+        copies.append(copy)
+        at_risk.append(risk[index] is not None and risk[index] <= outcome(tuple(item["block"])))
+
+    groups = defaultdict(list)
+    for index, item in enumerate(items):
+        groups[(tuple(item["block"]), item["position"])].append(index)
+    for (key, p), members in groups.items():
+        state = observed(key, p)
+        if state is None:
+            continue
+        members.sort(key=lambda i: (items[i]["header_cycle"], items[i]["line"]))
+        for i in members:
+            if state != "out" and ("suspect" if items[i]["bad"] else "in") == state:
+                break
+            if at_risk[i]:
+                copies[i].dropped = True
+            elif state != "out":
+                break
+
+    settings = drops["settings"]
+    model = syn_gen.replay(copies, settings, drops["fec_channels"], [], [], set())
+    cases = {key: SimpleNamespace(rows=[bytes.fromhex(row) for row in entry["rows"]])
+             for key, entry in blocks.items()}
+    expected = syn_gen.expected_entries(model, cases, set())
+
+    def row_may_drop(key, p):
+        return any(at_risk[i] and items[i]["bad"] for i in groups[(key, p)])
+
+    compare_jobs(expected, jobs, reads, rows, error, notes, row_may_drop)
+    for name in EVENTS:
+        if events[name] != model.events[name]:
+            error("%s counted %d, expected %d" % (name, events[name], model.events[name]))
+    want_fails = sorted(channel for _, channel in model.fails)
+    if sorted(channel for _, channel in fails) != want_fails:
+        error("failure pulses for channels %s, expected %s"
+              % (sorted(channel for _, channel in fails), want_fails))
+
+    # What the drops came to
+    counts = Counter()
+    failed_at_risk = Counter()
+    for (key, p), members in sorted(groups.items()):
+        dropped = [i for i in members if copies[i].dropped and
+                   items[i]["header_cycle"] < outcome(key)]
+        if not dropped:
+            continue
+        if key not in records and key[0] in failed:
+            # Any of the copies at risk may have been dropped, so the failure is checked
+            # against the model with all of them dropped.
+            failed_at_risk[key] += len(dropped)
+            continue
+        counts["drop"] += len(dropped)
+        later = [i for i in members if copies[i].added and
+                 items[i]["header_cycle"] > items[dropped[0]]["header_cycle"]]
+        if later:
+            result = "the model adds its %s copy on line %s" % (items[later[0]]["role"],
+                                                             LINES[items[later[0]]["line"]])
+            counts["refill"] += 1
+            # With a frame check unlike the dropped copy's, the position's state shows that
+            # the later copy came in.
+            if items[later[0]]["bad"] != items[dropped[0]]["bad"]:
+                counts["refill_shown"] += 1
+        elif key in records:
+            result = "erased in the job"
+            counts["erasure"] += 1
         else:
-            error("unparsed log line: " + line)
+            result = "not in"
+        notes.append("channel %d block %d position %d: %s copies taken as dropped (%s), %s"
+                     % (key[0], key[1], p, len(dropped),
+                        ", ".join("line %s %s, record at risk from cycle %d"
+                                  % (LINES[items[i]["line"]], items[i]["role"], risk[i])
+                                  for i in dropped), result))
+    for key, number in sorted(failed_at_risk.items()):
+        notes.append("channel %d block %d failed, with %d copies at risk" % (key[0], key[1], number))
+        counts["erasure"] += 1
+    notes.append("dropped copies %d, positions refilled %d (%d shown by their state), positions "
+                 "erased or blocks failed %d" % (counts["drop"], counts["refill"],
+                                          counts["refill_shown"], counts["erasure"]))
+    notes.append("%d jobs, events %s, failures %s" % (len(jobs), dict(events),
+                                                      sorted(channel for _, channel in fails)))
+    for need in drops["need"]:
+        if not counts[need]:
+            error("the stimulus gave no case of kind '%s' (a dropped copy%s)"
+                  % (need, {"drop": "", "refill": " whose position came in from a later copy",
+                            "refill_shown": " whose later copy came in with another frame "
+                                            "check",
+                            "erasure": " whose position was erased or failed"}[need]))
 
-    if (run / "overrun.json").exists():
-        overrun = json.loads((run / "overrun.json").read_text())
-        check_overrun(overrun, jobs, reads, skips, events, fails, error, notes)
-        finish(run, ended, errors, notes)
-        return
 
-    expected = {(job["channel"], job["block"]): job for job in expect["jobs"]}
+def compare_jobs(expected_jobs, jobs, reads, rows, error, notes, row_may_drop=None):
+    """Job records, slot words, rebuilt rows and suspect rows against the expected jobs.
+    A row whose position row_may_drop(key, position) allows can be left unused, and its
+    position then drops out of REBUILD."""
+    expected = {(job["channel"], job["block"]): job for job in expected_jobs}
     seen = set()
     read_index = defaultdict(int)
     row_index = defaultdict(int)
     for cycle, slot, record, key, name, job in each_job(jobs, expected, seen, error):
         got = job_fields(record)
+        used = got["used"]
+        unused = [job["sus_pos"][i] for i in range(len(job["sus_pos"])) if i not in used]
+        if row_may_drop is not None and all(row_may_drop(key, p) for p in unused):
+            job = dict(job, rebuild=[p for p in job["rebuild"] if p not in unused])
+            notes.append(name + ": suspect rows of positions %s were left unused" % unused)
+        elif used != list(range(len(job["sus_pos"]))):
+            error(name + ": suspect rows marked used %s, expected %s"
+                  % (used, list(range(len(job["sus_pos"])))))
         for item in ("n", "k", "b", "slow", "erase", "suspect", "rebuild"):
             if got[item] != job[item]:
                 error(name + ": %s %s, expected %s" % (item, got[item], job[item]))
-        used = got["used"]
-        if used != list(range(len(job["sus_pos"]))):
-            error(name + ": suspect rows marked used %s, expected %s"
-                  % (used, list(range(len(job["sus_pos"])))))
         for index, position in enumerate(job["sus_pos"]):
             row_position = field(record, 229 + 6 * index, 6)
             if row_position != position:
@@ -467,6 +606,13 @@ def main():
         # Suspect rows of the job.
         for index, position in enumerate(job["sus_pos"]):
             row = 16 * slot + index
+            if position in unused:
+                # A row cut short ends with its last beat, and one never started has none.
+                rest = rows[row][row_index[row]:]
+                if rest and rest[0][0] <= cycle:
+                    ends = [i for i, beat in enumerate(rest) if beat[2]]
+                    row_index[row] += ends[0] + 1 if ends else len(rest)
+                continue
             beats = rows[row][row_index[row]:row_index[row] + WORDS]
             row_index[row] += WORDS
             if len(beats) != WORDS or beats[-1][2] != 1 or any(b[2] for b in beats[:-1]):
@@ -481,6 +627,74 @@ def main():
     for key in expected:
         if key not in seen:
             error("no job for channel %d block %d" % key)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--dir", required=True)
+    args = parser.parse_args()
+    run = pathlib.Path(args.dir)
+    expect = json.loads((run / "expect.json").read_text())
+    errors = []
+    notes = []
+
+    def error(text):
+        if len(errors) < 40:
+            errors.append(text)
+
+    jobs = []
+    reads = defaultdict(list)
+    rows = defaultdict(list)
+    fails = []
+    events = Counter()
+    busy = []
+    skips = []
+    fail_cycles = []
+    ended = False
+    end_cycle = 0
+    for line in (run / "log.txt").read_text().splitlines():
+        fields = line.split()
+        cycle, kind = int(fields[0]), fields[1]
+        end_cycle = max(end_cycle, cycle)
+        if kind == "JOB":
+            jobs.append((cycle, int(fields[2]), int(fields[3], 16)))
+        elif kind == "RDW":
+            reads[int(fields[2])].append((cycle, int(fields[3]), int(fields[4], 16)))
+        elif kind == "SUS":
+            rows[int(fields[2])].append((cycle, int(fields[3], 16), int(fields[4])))
+        elif kind == "FAIL":
+            fails.append(int(fields[2]))
+            fail_cycles.append((cycle, int(fields[2])))
+        elif kind == "EVENT":
+            value = int(fields[2], 16)
+            for index, name in enumerate(EVENTS):
+                events[name] += field(value, 3 * index, 3)
+        elif kind == "END":
+            ended = True
+        elif kind == "TIMEOUT":
+            error("simulation timed out: " + " ".join(fields[2:]))
+        elif kind == "BUSY":
+            busy.append((cycle, int(fields[2], 16)))
+        elif kind == "SKIP":
+            skips.append((cycle, int(fields[2], 16)))
+        elif kind in ("SUSFREE", "DONE"):
+            pass
+        else:
+            error("unparsed log line: " + line)
+
+    if (run / "drops.json").exists():
+        drops = json.loads((run / "drops.json").read_text())
+        check_drops(drops, jobs, reads, rows, events, fail_cycles, end_cycle, error, notes)
+        finish(run, ended, errors, notes)
+        return
+
+    if (run / "overrun.json").exists():
+        overrun = json.loads((run / "overrun.json").read_text())
+        check_overrun(overrun, jobs, reads, skips, events, fails, error, notes)
+        finish(run, ended, errors, notes)
+        return
+
+    compare_jobs(expect["jobs"], jobs, reads, rows, error, notes)
 
     # fec_busy must read 0 through every quiet window, such as the cycles after a clear.
     for first, last in expect.get("quiet", []):

@@ -22,6 +22,72 @@ PREFIX = {A: 42, B: 42, R: 58}   # Ethernet, IPv4 and UDP headers, plus the FEC 
 FIRST_MESSAGE = 20
 
 
+def replay(copies, settings, fec_channels, clears, datapath_clears, hold_done):
+    """Placement model run over the headers, checks and clears in the order the unit takes
+    them. A job's slot is freed done_delay + 200 cycles after the job."""
+    model = placement.PlacementModel(settings["fec_b"], settings["settle"], settings["timeout"],
+                                     fec_channels)
+    events = []
+    for copy in copies:
+        events.append((copy.header_cycle, 1, copy.line, "header", copy))
+        # A check in the cycle of its own header pairs with it.
+        same = copy.check_cycle == copy.header_cycle
+        events.append((copy.check_cycle, 2 if same else 0, copy.line, "check", copy))
+    for cycle, channel in clears:
+        events.append((cycle, 0, -1, "chan_clear", channel))
+    for cycle in datapath_clears:
+        events.append((cycle, 0, -2, "clear", None))
+    events.sort(key=lambda item: item[:3])
+    done_delay = settings["done_delay"]
+    pending_done = []
+    for cycle, _, _, kind, copy in events:
+        for due, index in sorted(pending_done):
+            if due <= cycle:
+                model.slot_done(index)
+                pending_done.remove((due, index))
+        before = len(model.jobs)
+        if kind == "chan_clear":
+            model.chan_clear(copy, cycle)
+            continue
+        if kind == "clear":
+            model.clear(cycle)
+            pending_done.clear()
+            continue
+        getattr(model, kind)(copy, cycle)
+        for job in model.jobs[before:]:
+            job["kth_last_beat"] = copy.last_beat_cycle if kind == "check" else None
+            slot = next(s for s in model.slots if s and s.job is job)
+            job["slot_model"] = slot.index
+            if (job["channel"], job["block"]) not in hold_done:
+                pending_done.append((job["cycle"] + done_delay + 200, slot.index))
+    model.timers(10 ** 9)
+    return model
+
+
+def expected_entries(model, blocks, hold_done):
+    """Expected job entries of the checker: record fields, slot words, the words of copies still
+    adding at the freeze, the true rows to rebuild and the rows of the suspects."""
+    out = []
+    for job in model.jobs:
+        syndromes = block.block_syndromes(job["entered"], job["n"], job["b"])
+        words = block.slot_words(syndromes)
+        # A copy still adding at the freeze leaves the words it had added, which is harmless
+        # because its position is erased. The checker accepts any prefix of its words.
+        partial = {}
+        for p, row in job["adding"].items():
+            alone = [row if q == p else None for q in range(job["n"])]
+            partial[str(p)] = ["%x" % w for w in block.slot_words(
+                block.block_syndromes(alone, job["n"], job["b"]))]
+        out.append({key: job[key] for key in ("cycle", "channel", "block", "n", "k", "b", "slow",
+                                              "erase", "suspect", "rebuild", "sus_pos")}
+                   | {"words": ["%x" % w for w in words], "partial": partial,
+                      "truth": {str(p): blocks[(job["channel"], job["block"])].rows[p].hex()
+                                for p in job["rebuild"]},
+                      "rows": {str(p): job["entered"][p].hex() for p in job["sus_pos"]},
+                      "hold": (job["channel"], job["block"]) in hold_done})
+    return out
+
+
 class Stimulus:
     def __init__(self, seed, fec_b=0, settle=1024, timeout=0x10000, fec_channels=range(64)):
         self.rnd = jobs.rng(seed)
@@ -40,6 +106,8 @@ class Stimulus:
         self.quiet = []            # [first, last] cycles in which fec_busy must read 0
         self.ring_beats = {A: 0, B: 0, R: 0}
         self.overrun = None        # overrun tests: blocks whose jobs are checked from the report
+        self.drops = None          # drop tests: the checker replays the model with dropped copies
+        self.role = "line"         # phase of the copies being sent, for the drop checker
 
     # BLOCKS
     def new_block(self, channel, number, n, k, first_seq, sizes=None):
@@ -70,6 +138,9 @@ class Stimulus:
         if line == R:
             fec = (position >= case.k, position, case.k, case.n, case.number)
         copy = placement.Copy(line, case.channel, kind, seq, count, bytes(payload), fec, bad)
+        copy.key = (case.channel, case.number)
+        copy.position = position
+        copy.role = self.role
         self._frame(copy, at, late)
         self.copies.append(copy)
         return copy
@@ -148,6 +219,26 @@ class Stimulus:
         (out / "overrun.json").write_text(json.dumps({
             "blocks": blocks, "ring_cycles": cycles, "mid_copy": self.overrun["mid_copy"]}))
 
+    def _write_drops(self, out):
+        """Every copy with its ring place and the rows of every block, for the replay of the
+        placement model with the copies that the unit dropped."""
+        copies = []
+        for copy in self.copies:
+            copies.append({"line": copy.line, "channel": copy.channel, "kind": copy.kind,
+                           "seq": copy.seq, "count": copy.count, "payload": copy.payload.hex(),
+                           "fec": copy.fec, "bad": copy.bad, "header_cycle": copy.header_cycle,
+                           "check_cycle": copy.check_cycle,
+                           "last_beat_cycle": copy.last_beat_cycle,
+                           "ring_first": copy.ring_first, "beat_cycles": copy.beat_cycles,
+                           "block": list(copy.key), "position": copy.position,
+                           "role": copy.role})
+        blocks = [{"channel": case.channel, "block": case.number, "n": case.n, "k": case.k,
+                   "b": case.b, "rows": [row.hex() for row in case.rows]}
+                  for case in self.blocks.values()]
+        (out / "drops.json").write_text(json.dumps({
+            "settings": self.settings, "fec_channels": self.fec_channels,
+            "copies": copies, "blocks": blocks, "need": self.drops["need"]}))
+
     def chan_clear(self, cycle, channel):
         self.clears.append((cycle, channel))
         self.extra.append((cycle, 3, "CHCLEAR %d" % channel))
@@ -170,43 +261,8 @@ class Stimulus:
 
     # MODEL
     def run_model(self):
-        model = placement.PlacementModel(self.settings["fec_b"], self.settings["settle"],
-                                         self.settings["timeout"], self.fec_channels)
-        events = []
-        for copy in self.copies:
-            events.append((copy.header_cycle, 1, copy.line, "header", copy))
-            # A check in the cycle of its own header pairs with it.
-            same = copy.check_cycle == copy.header_cycle
-            events.append((copy.check_cycle, 2 if same else 0, copy.line, "check", copy))
-        for cycle, channel in self.clears:
-            events.append((cycle, 0, -1, "chan_clear", channel))
-        for cycle in self.datapath_clears:
-            events.append((cycle, 0, -2, "clear", None))
-        events.sort(key=lambda item: item[:3])
-        done_delay = self.settings["done_delay"]
-        pending_done = []
-        for cycle, _, _, kind, copy in events:
-            for due, index in sorted(pending_done):
-                if due <= cycle:
-                    model.slot_done(index)
-                    pending_done.remove((due, index))
-            before = len(model.jobs)
-            if kind == "chan_clear":
-                model.chan_clear(copy, cycle)
-                continue
-            if kind == "clear":
-                model.clear(cycle)
-                pending_done.clear()
-                continue
-            getattr(model, kind)(copy, cycle)
-            for job in model.jobs[before:]:
-                job["kth_last_beat"] = copy.last_beat_cycle if kind == "check" else None
-                slot = next(s for s in model.slots if s and s.job is job)
-                job["slot_model"] = slot.index
-                if (job["channel"], job["block"]) not in self.hold_done:
-                    pending_done.append((job["cycle"] + done_delay + 200, slot.index))
-        model.timers(10 ** 9)
-        return model
+        return replay(self.copies, self.settings, self.fec_channels, self.clears,
+                      self.datapath_clears, self.hold_done)
 
     def write(self, out):
         model = self.run_model()
@@ -214,35 +270,23 @@ class Stimulus:
         with open(out / "events.txt", "w") as handle:
             for cycle, line, text in sorted(self.lines + self.extra, key=lambda e: (e[0], e[1])):
                 handle.write("%d %s\n" % (cycle, text))
-        expected_jobs = []
-        for job in model.jobs:
-            syndromes = block.block_syndromes(job["entered"], job["n"], job["b"])
-            words = block.slot_words(syndromes)
-            # A copy still adding at the freeze leaves the words it had added, which is harmless
-            # because its position is erased. The checker accepts any prefix of its words.
-            partial = {}
-            for p, row in job["adding"].items():
-                alone = [row if q == p else None for q in range(job["n"])]
-                partial[str(p)] = ["%x" % w for w in block.slot_words(
-                    block.block_syndromes(alone, job["n"], job["b"]))]
-            expected_jobs.append({key: job[key] for key in ("cycle", "channel", "block", "n", "k",
-                                                            "b", "slow", "erase", "suspect",
-                                                            "rebuild", "sus_pos")}
-                                 | {"words": ["%x" % w for w in words], "partial": partial,
-                                    "truth": {str(p): self.blocks[(job["channel"], job["block"])]
-                                              .rows[p].hex() for p in job["rebuild"]},
-                                    "rows": {str(p): job["entered"][p].hex()
-                                             for p in job["sus_pos"]},
-                                    "hold": (job["channel"], job["block"]) in self.hold_done})
+        expected_jobs = expected_entries(model, self.blocks, self.hold_done)
         (out / "hold.txt").write_text("".join("%d %d\n" % key for key in sorted(self.hold_done)))
         if self.overrun is not None:
             self._write_overrun(out)
+        if self.drops is not None:
+            self._write_drops(out)
         chan_fec = sum(1 << c for c in self.fec_channels)
         plus = " ".join("+%s=%d" % item for item in self.settings.items())
         last = max([c for c, _, _ in self.lines] + [c for c, _ in model.fails] +
                    [job["cycle"] for job in model.jobs])
+        if self.drops is not None:
+            # Every block that does not freeze closes at its timer.
+            taken = max(min(c.header_cycle for c in self.copies if c.key == key)
+                        for key in self.blocks)
+            last = max(last, taken + self.settings["timeout"] + self.settings["done_delay"] + 400)
         # Overruns decide which blocks get a job, so the run ends on time alone.
-        job_count = 0 if self.overrun is not None else len(model.jobs)
+        job_count = 0 if self.overrun is not None or self.drops is not None else len(model.jobs)
         plus += " +chan_fec=%x +jobs=%d +min_cycles=%d" % (chan_fec, job_count, last + 2000)
         (out / "plusargs.txt").write_text(plus + "\n")
         (out / "expect.json").write_text(json.dumps({
@@ -535,6 +579,178 @@ def t_syn_overrun_mid(stim):
     # B and R stop while A is overrun, so once their rings drain the engine adds A's copy at
     # the cursor alone until A writes over it.
     _overrun(stim, {A: 20, B: 12, R: 12}, {A: 100, B: 150, R: 300}, mid_copy=True)
+
+
+def _drop_run(stim, homes, never, bursts, stagger, burst_bad, refill, parity, spacing=300):
+    """Blocks of large copies whose bursts overrun the rings, then copies one at a time.
+
+    homes maps each block to the line that carries its data (R also sends position 0 of an
+    A or B block first, which sets its tracker). never holds the data positions a block never
+    sends, the last ones for an A or B block. Each line sends bursts[line] copies back to
+    back from its blocks in turn, and burst_bad picks the burst copies with a bad frame
+    check. After a quiet spell, refill sends (block, position, line, bad) copies of burst
+    positions on other lines, then each line sends the rest of its blocks, and R sends
+    parity[block] = [(position, bad)]."""
+    cases = list(homes)
+    for case in cases:
+        if homes[case] != R:
+            stim.send(R, case, 0)
+    queues = {line: [] for line in (A, B, R)}
+    for line in (A, B, R):
+        mine = [case for case in cases if homes[case] == line]
+        lists = [[(case, p) for p in range(case.k)
+                  if p not in never.get(case, ()) and (p or line == R)] for case in mine]
+        while any(lists):
+            for entries in lists:
+                if entries:
+                    queues[line].append(entries.pop(0))
+
+    start = max(stim.now(line) for line in (A, B, R)) + 200
+    for line in (A, B, R):
+        stim.units[line] = (start + stagger.get(line, 0)) * UNITS_PER_CYCLE
+    stim.role = "burst"
+    sent = []
+    for index in range(max(bursts.values())):
+        for line in (A, B, R):
+            if index < bursts[line] and queues[line]:
+                case, p = queues[line].pop(0)
+                bad = burst_bad(case, p)
+                stim.send(line, case, p, bad=bad, corrupt=3 if bad else 0)
+                sent.append((case, p, line))
+
+    def align(cycle):
+        for line in (A, B, R):
+            stim.units[line] = cycle * UNITS_PER_CYCLE
+
+    align(max(stim.now(line) for line in (A, B, R)) + 3000)
+    # Refills go one at a time over all lines, so the engine is never behind when one arrives.
+    stim.role = "refill"
+    for case, p, line, bad in refill(sent):
+        stim.send(line, case, p, bad=bad, corrupt=3 if bad else 0,
+                  at=max(stim.now(other) for other in (A, B, R)) + spacing)
+    align(max(stim.now(line) for line in (A, B, R)) + 1000)
+    stim.role = "rest"
+    for line in (A, B, R):
+        for case, p in queues[line]:
+            stim.send(line, case, p)
+            stim.gap(line, spacing)
+    align(max(stim.now(line) for line in (A, B, R)) + 1000)
+    stim.role = "parity"
+    for case in cases:
+        for p, bad in parity.get(case, []):
+            stim.send(R, case, p, bad=bad, corrupt=3 if bad else 0)
+            stim.gap(R, 100)
+
+    # Blocks that never freeze close at their timer, well after the last copy.
+    first = min(copy.header_cycle for copy in stim.copies)
+    last = max(cycle for cycle, _, _ in stim.lines)
+    stim.settings.update(timeout=last - first + 3000)
+    stim.settings["max_cycles"] = 2 * (last - first) + 30000
+
+
+def _other_line(line, index):
+    return [item for item in (A, B, R) if item != line][index % 2]
+
+
+def t_syn_overrun_refill(stim):
+    # Three blocks of maximum-size copies (n = 64, k = 48), X on A, Y on B and Z on R, overrun
+    # the rings with 16 copies each. Every burst position is sent again later on another line,
+    # and every third burst copy has a bad frame check while its refill is good, and the other
+    # way round for the copy after it, so a refill that comes in shows that its burst copy was
+    # dropped. Each block never sends two or three data positions, so it gets a job.
+    sizes = [radio.PAYLOAD_COLUMNS] * 48
+    x = stim.new_block(50, 0, 64, 48, 1000, sizes=sizes)
+    y = stim.new_block(51, 0, 64, 48, 400000, sizes=sizes)
+    z = stim.new_block(52, 0, 64, 48, 800000, sizes=sizes)
+    never = {x: (46, 47), y: (45, 46, 47), z: (44, 46)}
+
+    def refill(sent):
+        out = []
+        for index, (case, p, line) in enumerate(sent):
+            out.append((case, p, _other_line(line, index), p % 3 == 1))
+        return out
+
+    _drop_run(stim, {x: A, y: B, z: R}, never, {A: 16, B: 16, R: 16}, {},
+              lambda case, p: p % 3 == 0, refill,
+              {case: [(p, False) for p in range(48, 64)] for case in (x, y, z)})
+    stim.drops = {"need": ["drop", "refill", "refill_shown"]}
+
+
+def t_syn_overrun_erasure(stim):
+    # The same overrun, and no burst position is sent again. X gets all its parity, so it
+    # freezes with its dropped positions erased. Every parity copy of Y fails its frame check,
+    # so Y stays below k and its timer closes it: a slow-path job while at most 14 of its
+    # copies are dropped. Z sends two parity positions, so one dropped copy makes it fail.
+    # Some burst copies of X and Z have a bad frame check, so a dropped one must be erased
+    # and rebuilt, never made a suspect.
+    sizes = [radio.PAYLOAD_COLUMNS] * 48
+    x = stim.new_block(50, 0, 64, 48, 1000, sizes=sizes)
+    y = stim.new_block(51, 0, 64, 48, 400000, sizes=sizes)
+    z = stim.new_block(52, 0, 64, 48, 800000, sizes=sizes)
+    never = {x: (47,), y: (46, 47), z: (44, 46)}
+    parity = {x: [(p, False) for p in range(48, 64)], y: [(p, True) for p in range(48, 64)],
+              z: [(48, False), (49, False)]}
+    _drop_run(stim, {x: A, y: B, z: R}, never, {A: 16, B: 16, R: 16}, {},
+              lambda case, p: case is not y and p % 5 == 2, lambda sent: [], parity)
+    stim.drops = {"need": ["drop", "erasure"]}
+
+
+def _overrun_random(stim, index):
+    # Four blocks of four channels, one per slot, with random n, k, copy sizes, bursts, bad
+    # frame checks, refills on other lines, positions never sent and parity.
+    rnd = stim.rnd = jobs.rng(1000 * index + 7)
+    channels = rnd.sample(range(64), 4)
+    homes = {}
+    never = {}
+    parity = {}
+    for slot, channel in enumerate(channels):
+        n = rnd.randint(48, 64)
+        k = n - rnd.randint(10, 16)
+        sizes = [rnd.randint(1100, radio.PAYLOAD_COLUMNS) for _ in range(k)]
+        case = stim.new_block(channel, rnd.randrange(256), n, k, rnd.randrange(1 << 40),
+                              sizes=sizes)
+        homes[case] = [A, B, R, rnd.choice([A, B, R])][slot]
+        # An A or B copy after a position that no line sends cannot be placed, so those
+        # blocks lose their last positions.
+        count = rnd.randint(1, 2)
+        if homes[case] == R:
+            never[case] = rnd.sample(range(k // 2, k), count)
+        else:
+            never[case] = list(range(k - count, k))
+        parity[case] = [(p, rnd.random() < 0.15) for p in range(k, n)
+                        if rnd.random() < 0.85]
+    bursts = {line: rnd.randint(10, 18) for line in (A, B, R)}
+    stagger = {line: rnd.randint(0, 300) for line in (A, B, R)}
+    bad = {}
+
+    def burst_bad(case, p):
+        bad[(case.channel, p)] = rnd.random() < 0.2
+        return bad[(case.channel, p)]
+
+    def refill(sent):
+        out = []
+        for case, p, line in sent:
+            if rnd.random() < 0.6:
+                # A refill of a bad burst copy is good, and the other way round, where chosen.
+                flip = rnd.random() < 0.5
+                out.append((case, p, _other_line(line, rnd.randrange(2)),
+                            flip and not bad[(case.channel, p)]))
+        return out
+
+    _drop_run(stim, homes, never, bursts, stagger, burst_bad, refill, parity)
+    stim.drops = {"need": ["drop"]}
+
+
+def t_syn_overrun_random_1(stim):
+    _overrun_random(stim, 1)
+
+
+def t_syn_overrun_random_2(stim):
+    _overrun_random(stim, 2)
+
+
+def t_syn_overrun_random_3(stim):
+    _overrun_random(stim, 3)
 
 
 TESTS = {name[2:]: fn for name, fn in globals().items() if name.startswith("t_syn_")}
