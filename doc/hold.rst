@@ -35,7 +35,8 @@ as a range release, is asked of the arbiter on the candidate port.
    * - ``hfh_hold_chan``
      - The placement and wake pipeline of the channels.
    * - ``hfh_hold_segs``
-     - The four segments of every channel and the head each channel offers.
+     - The four segments of every channel and the head each channel offers. Bounds and
+       handles sit in a register file of one row per channel.
    * - ``hfh_hold_update``
      - Stage 3 of that pipeline: placement, merge, channel reset and ranges of one channel.
    * - ``hfh_hold_events``
@@ -177,7 +178,7 @@ Segments and ranges
 
 A channel keeps up to four segments of placed packets of its current session. A segment
 is a run of packets with no hole between them, linked in sequence order through a link
-RAM, with its first sequence, its end, its head and tail handles and its rank in flops.
+RAM, with its first sequence, its end, its head and tail handles and its rank.
 A packet is placed by comparing its first undelivered sequence and its end against the
 bounds of the four segments. It extends a segment at its tail, starts a new segment, or
 reaches one or more higher segments. In the last case the higher segments merge with
@@ -191,6 +192,24 @@ The placement pipeline has four stages: pick and index add, E read, the serial c
 operation in the pipeline, and an operation is a placement, a wake-up (E, the pending
 winner or the lane count changed) or a channel reset. Every operation recomputes the
 channel's ranges and whether its head may be offered.
+
+The first sequences, ends, head and tail handles of a channel's four segments form one
+592-bit row of the bounds register file (``u_chan.u_segs.u_bounds``, 64 rows). Stage 3
+writes the row of its channel. Stage 1 reads the row of its own channel, together with
+the channel's valid bits, ranks and range flags, which stay in flops, so stage 2
+compares from the macro output and stage 3 updates from flops. No forwarding is needed,
+because a channel never has a second operation in the pipeline and the offer engine
+never takes the head of a channel that is in it (``hfh_hold_chk`` asserts both). The
+release asks are read in stage 3, since the gap unit can set one at any time.
+
+A head taken by the offer engine does not write the row. The channel's head handle and
+head first sequence are kept per channel for the offer engine, and a per-segment flag
+marks the head segment once a pop has moved it, so stage 1 takes its head and first
+sequence from those flops instead of the row until the next stage 3 write. The tail
+handle and the slot of the head segment are kept per channel as well, so a pop finds out
+from its own channel's flops whether it took the segment's last packet. A head range
+release ends at the head first sequence, because a channel that asks one does not offer
+its head and so has had no pop since its last update.
 
 The ranges are the holes between E and the segments. The range of a segment runs from E,
 or from the end of the segment below when that is beyond E, to the segment's first
@@ -445,6 +464,21 @@ g at bit g or at ``[g*W +: W]``. The ports that go straight to the store (``src_
 
 The parameter ``CHANNELS`` (64) sets how many channels keep segments, for formal runs.
 
+Timing
+------
+
+``make unit-timing UNIT=hfh_hold`` maps the unit with its store to 267,076 cells
+(39,403 um^2 of standard cells, macros not counted). The worst slack is -1,265.8 ps and
+the TNS -582,369 ps at the slow corner before placement, so the 2.78 ns clock is not met.
+Synthesis took 1,254 s and timing 1,755 s.
+
+The worst path runs from ``arb_wake`` through the wake pick of the placement pipeline
+(``entry_channel``), the round-robin pick of the offer engine and the head handle
+multiplexer to the read address of the descriptor RAM, 82 cells deep. The report lists
+only endpoints of that path's RAM, so the other paths of the unit are not known yet. The
+offer engine needs its pick from flops, with a late cancel when the placement pipeline
+picks the same channel in the same cycle, before they can be seen.
+
 Status
 ------
 
@@ -467,7 +501,10 @@ events fit the reported state of their slot, that no range starts beyond its end
 no packet is offered beyond an open range of its channel, that a start offer has a passed
 check and is no range release, that a ``HOLD`` decision without the new-session flag and
 a placed segment make the channel busy in the next cycle, and that a hold lane check
-result follows its decision and comes before the next one.
+result follows its decision and comes before the next one. For the segment table it
+asserts that a head is taken only from a locked channel with no operation in the
+placement pipeline, that the bounds row written in a cycle is never the one read, and
+that no channel both offers its head and asks its head range released.
 
 The checker is bound in every run that builds hfh_hold: the unit testbench in
 ``dv/unit/hold`` (``doc/hold_gap_verification.rst``), the top-level cases, and the smoke

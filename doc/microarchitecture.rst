@@ -808,6 +808,11 @@ inferred tables of up to 8,256 bits inside the units, are kept in flops.
      - 8 x 5 fakeregfile_128x64
      - 86 %
    * - hfh_hold
+     - ``u_chan.u_segs.u_bounds``
+     - 64 x 592
+     - 1 x 10 fakeregfile_64x64
+     - 92 %
+   * - hfh_hold
      - ``u_offer.u_link``, ``u_handles.u_list``, ``u_place.u_session.u_link``
      - 1,024 x 10 each
      - 8 x 1 fakeregfile_128x64 each
@@ -828,9 +833,9 @@ inferred tables of up to 8,256 bits inside the units, are kept in flops.
      - 32 x 1 fakeram7_256x256
      - 100 %
 
-In all the design holds 337 fakeregfile_128x64, 64 fakeregfile_64x64 and 32
+In all the design holds 337 fakeregfile_128x64, 74 fakeregfile_64x64 and 32
 fakeram7_256x256. At 281 um^2, 234 um^2 and 2,793 um^2 of LEF outline that is 94,700,
-15,000 and 89,400 um^2 of macros before halos. Fill is the share of the tile bits that
+17,300 and 89,400 um^2 of macros before halos. Fill is the share of the tile bits that
 hold data.
 
 Notes for the floorplan:

@@ -9,8 +9,8 @@ outdir=${2:?usage: unit_timing.sh UNIT OUTDIR}
 flow=${FLOW_HOME:-/opt/orfs/flow}
 nldm=$flow/platforms/asap7/lib/NLDM
 sdc=$(pwd)/syn/constraint.sdc
-synth_limit=${SYNTH_LIMIT:-1200}
-sta_limit=${STA_LIMIT:-1800}
+synth_limit=${SYNTH_LIMIT:-3600} # hfh_syn took 1,491 s and hfh_hold 1,254 s on a shared host
+sta_limit=${STA_LIMIT:-3600} # hfh_hold took 1,755 s
 report=$outdir/report.txt
 export TMPDIR=/tmp
 

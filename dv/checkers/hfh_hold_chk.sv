@@ -66,7 +66,17 @@ module hfh_hold_chk #(
     input logic [4:0] admit_push,
     input logic [4:0] admit_full,
     input logic [4:0] admit_withhold,
-    input logic [4:0] hdl_ready
+    input logic [4:0] hdl_ready,
+    input logic [CHANNELS-1:0] chan_busy,
+    input logic [CHANNELS-1:0] chan_lock,
+    input logic pop_valid,
+    input logic [5:0] pop_channel,
+    input logic bounds_we,
+    input logic [5:0] bounds_waddr,
+    input logic bounds_re,
+    input logic [5:0] bounds_raddr,
+    input logic [CHANNELS-1:0] chan_offer_want,
+    input logic [CHANNELS-1:0] chan_rel_want
 );
 
   localparam int HANDLES = 1024;
@@ -322,6 +332,26 @@ module hfh_hold_chk #(
   else $error("%m: new-session packet of channel %0d placed outside its started session",
               slot_place_channel);
 
+  // SEGMENT TABLE
+  // The bounds row of a channel is read in stage 1 and used up to stage 3 with no
+  // forwarding, so nothing else may change the channel's segments in that time.
+  a_pop_outside_pipeline :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      pop_valid |-> chan_lock[pop_channel] && !chan_busy[pop_channel])
+  else $error("%m: head of channel %0d taken while it is unlocked or in the pipeline",
+              pop_channel);
+
+  a_bounds_read_apart :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      bounds_we && bounds_re |-> bounds_waddr != bounds_raddr)
+  else $error("%m: bounds row of channel %0d read and written in one cycle", bounds_raddr);
+
+  // The end of a head range release is the head first sequence, which a pop would move.
+  a_release_not_offered :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      (chan_offer_want & chan_rel_want) == '0)
+  else $error("%m: a channel both offers its head and asks its head range released");
+
 endmodule
 
 bind hfh_hold hfh_hold_chk #(
@@ -390,5 +420,15 @@ bind hfh_hold hfh_hold_chk #(
     .admit_push       (u_slots.queue_push),
     .admit_full       (u_slots.u_requests.queue_full),
     .admit_withhold   (admit_withhold),
-    .hdl_ready        (hdl_ready)
+    .hdl_ready        (hdl_ready),
+    .chan_busy        (busy),
+    .chan_lock        (lock),
+    .pop_valid        (pop_valid),
+    .pop_channel      (pop_channel),
+    .bounds_we        (u_chan.u_segs.u_bounds.we),
+    .bounds_waddr     (u_chan.u_segs.u_bounds.waddr),
+    .bounds_re        (u_chan.u_segs.u_bounds.re),
+    .bounds_raddr     (u_chan.u_segs.u_bounds.raddr),
+    .chan_offer_want  (offer_want),
+    .chan_rel_want    (rel_want)
 );

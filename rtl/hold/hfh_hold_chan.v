@@ -425,7 +425,6 @@ module hfh_hold_chan (
   wire [K*HFH_SEQ_W-1:0] ev_lower;
   wire c3_offer;
   wire c3_rel;
-  wire [HFH_SEQ_W-1:0] c3_rel_end;
   wire [H_W-1:0] c3_head;
   wire [HFH_SEQ_W-1:0] c3_head_first;
   wire c3_head_valid;
@@ -486,7 +485,6 @@ module hfh_hold_chan (
       .walk_snapshot  (walk_snapshot),
       .offer          (c3_offer),
       .rel            (c3_rel),
-      .rel_end        (c3_rel_end),
       .front_handle   (c3_head),
       .front_first    (c3_head_first),
       .front_valid    (c3_head_valid)
@@ -621,6 +619,9 @@ module hfh_hold_chan (
       .clk            (clk),
       .rst_n          (rst_n),
       .clear          (clear),
+      .advance        (!stall),
+      .wr_valid       (c3_fire),
+      .wr_channel     (c3_channel_q),
       .wr_we          (c3_we),
       .wr_place       (c3_op_q == OP_PLACE),
       .wr_top         (c3_top_q),
@@ -639,9 +640,7 @@ module hfh_hold_chan (
       .wr_rel         (c3_rel),
       .wr_front_handle(c3_head),
       .wr_front_first (c3_head_first),
-      .wr_rel_end     (c3_rel_end),
       .pop_we         (pop_we),
-      .pop_channel    (pop_channel),
       .pop_next       (pop_next),
       .pop_end        (pop_end),
       .pop_keep_offer (pop_keep_offer),
@@ -651,7 +650,8 @@ module hfh_hold_chan (
       .hold_we        (hold_we),
       .top_channel    (c0_channel_d),
       .top_value      (top_value),
-      .cmp_channel    (c2_channel_q),
+      .rd_valid       (c1_valid_q),
+      .rd_channel     (c1_channel_q),
       .cmp_first      (c2_seg_first),
       .cmp_end        (c2_seg_end),
       .upd_channel    (c3_channel_q),

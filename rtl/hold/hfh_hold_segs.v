@@ -4,6 +4,9 @@ module hfh_hold_segs (
     clk,
     rst_n,
     clear,
+    advance,
+    wr_valid,
+    wr_channel,
     wr_we,
     wr_place,
     wr_top,
@@ -22,9 +25,7 @@ module hfh_hold_segs (
     wr_rel,
     wr_front_handle,
     wr_front_first,
-    wr_rel_end,
     pop_we,
-    pop_channel,
     pop_next,
     pop_end,
     pop_keep_offer,
@@ -34,7 +35,8 @@ module hfh_hold_segs (
     hold_we,
     top_channel,
     top_value,
-    cmp_channel,
+    rd_valid,
+    rd_channel,
     cmp_first,
     cmp_end,
     upd_channel,
@@ -65,20 +67,32 @@ module hfh_hold_segs (
   localparam H_W = HFH_HANDLE_W;
   localparam K = HFH_SEGMENTS;
   localparam K_W = HFH_SEG_W;
+  localparam SEQS_W = K * HFH_SEQ_W;
+  localparam HDLS_W = K * H_W;
+  localparam ROW_W = 2 * SEQS_W + 2 * HDLS_W;  // bounds and handles of one channel
+
+  // Fields of a bounds row
+  localparam R_FIRST = 0;
+  localparam R_END = R_FIRST + SEQS_W;
+  localparam R_HEAD = R_END + SEQS_W;
+  localparam R_TAIL = R_HEAD + HDLS_W;
 
   input wire clk;
   input wire rst_n;
   input wire clear;
+  input wire advance;  // the placement pipeline moves on
 
   // STAGE 3 WRITE
+  input wire wr_valid;
+  input wire [HFH_CH_W-1:0] wr_channel;
   input wire [CHANNELS-1:0] wr_we;
   input wire wr_place;  // a placement, which sets the channel's width
   input wire [2:0] wr_top;
   input wire [K-1:0] wr_seg_valid;
-  input wire [K*HFH_SEQ_W-1:0] wr_first;
-  input wire [K*HFH_SEQ_W-1:0] wr_last;
-  input wire [K*H_W-1:0] wr_head;
-  input wire [K*H_W-1:0] wr_tail;
+  input wire [SEQS_W-1:0] wr_first;
+  input wire [SEQS_W-1:0] wr_last;
+  input wire [HDLS_W-1:0] wr_head;
+  input wire [HDLS_W-1:0] wr_tail;
   input wire [K*K_W-1:0] wr_rank;
   input wire [K-1:0] wr_opened;
   input wire [K-1:0] wr_asked;
@@ -89,11 +103,9 @@ module hfh_hold_segs (
   input wire wr_rel;
   input wire [H_W-1:0] wr_front_handle;
   input wire [HFH_SEQ_W-1:0] wr_front_first;
-  input wire [HFH_SEQ_W-1:0] wr_rel_end;
 
   // HEAD TAKEN, RELEASES ASKED, ANSWERS
   input wire [CHANNELS-1:0] pop_we;
-  input wire [HFH_CH_W-1:0] pop_channel;
   input wire [H_W-1:0] pop_next;
   input wire [HFH_SEQ_W-1:0] pop_end;
   input wire pop_keep_offer;
@@ -105,15 +117,16 @@ module hfh_hold_segs (
   // READ PORTS
   input wire [HFH_CH_W-1:0] top_channel;
   output wire [2:0] top_value;
-  input wire [HFH_CH_W-1:0] cmp_channel;
-  output reg [K*HFH_SEQ_W-1:0] cmp_first;
-  output reg [K*HFH_SEQ_W-1:0] cmp_end;
-  input wire [HFH_CH_W-1:0] upd_channel;
+  input wire rd_valid;  // stage 1 holds an operation
+  input wire [HFH_CH_W-1:0] rd_channel;  // channel of stage 1
+  output reg [SEQS_W-1:0] cmp_first;  // stage 2
+  output wire [SEQS_W-1:0] cmp_end;
+  input wire [HFH_CH_W-1:0] upd_channel;  // channel of stage 3
   output reg [K-1:0] upd_valid;
-  output reg [K*HFH_SEQ_W-1:0] upd_first;
-  output reg [K*HFH_SEQ_W-1:0] upd_end;
-  output reg [K*H_W-1:0] upd_head;
-  output reg [K*H_W-1:0] upd_tail;
+  output reg [SEQS_W-1:0] upd_first;
+  output reg [SEQS_W-1:0] upd_end;
+  output reg [HDLS_W-1:0] upd_head;
+  output reg [HDLS_W-1:0] upd_tail;
   output reg [K*K_W-1:0] upd_rank;
   output reg [K-1:0] upd_opened;
   output reg [K-1:0] upd_asked;
@@ -123,57 +136,122 @@ module hfh_hold_segs (
   output reg [CHANNELS*H_W-1:0] head_handle;
   output reg [CHANNELS*HFH_SEQ_W-1:0] head_first;
   output reg [CHANNELS-1:0] rel_want;  // head range is real and its release is asked
-  output reg [CHANNELS*HFH_SEQ_W-1:0] rel_end;
+  output wire [CHANNELS*HFH_SEQ_W-1:0] rel_end;
   output reg [CHANNELS-1:0] offer_want;  // head segment has no range before it
   output reg [CHANNELS-1:0] seg_any;
 
-  // SEGMENTS
+  // SEGMENT CONTROL
   reg [CHANNELS*K-1:0] seg_valid_q;
-  reg [CHANNELS*K*HFH_SEQ_W-1:0] seg_first_q;
-  reg [CHANNELS*K*HFH_SEQ_W-1:0] seg_end_q;
-  reg [CHANNELS*K*H_W-1:0] seg_head_q;
-  reg [CHANNELS*K*H_W-1:0] seg_tail_q;
   reg [CHANNELS*K*K_W-1:0] seg_rank_q;  // position in sequence order
   reg [CHANNELS*3-1:0] top_q;
   reg [CHANNELS*K-1:0] open_q;  // range before the segment reported
   reg [CHANNELS*K-1:0] ask_q;  // release asked by the gap unit
+  reg [CHANNELS*K-1:0] moved_q;  // head segment popped since the row was written
+  reg [CHANNELS*K_W-1:0] front_seg_q;  // segment of rank 0
+  reg [CHANNELS*H_W-1:0] front_tail_q;
 
-  // READS
-  assign top_value = top_q[top_channel*3+:3];
+  // WRITTEN FRONT
+  reg [K_W-1:0] wr_front_seg;
+  reg [H_W-1:0] wr_front_tail;
 
-  always @* begin : b_read
+  always @* begin : b_front
     integer k;
 
-    for (k = 0; k < K; k = k + 1) begin
-      cmp_first[k*HFH_SEQ_W+:HFH_SEQ_W] = seg_first_q[(cmp_channel*K+k)*HFH_SEQ_W+:HFH_SEQ_W];
-      cmp_end[k*HFH_SEQ_W+:HFH_SEQ_W] = seg_end_q[(cmp_channel*K+k)*HFH_SEQ_W+:HFH_SEQ_W];
-      upd_valid[k] = seg_valid_q[upd_channel*K+k];
-      upd_first[k*HFH_SEQ_W+:HFH_SEQ_W] = seg_first_q[(upd_channel*K+k)*HFH_SEQ_W+:HFH_SEQ_W];
-      upd_end[k*HFH_SEQ_W+:HFH_SEQ_W] = seg_end_q[(upd_channel*K+k)*HFH_SEQ_W+:HFH_SEQ_W];
-      upd_head[k*H_W+:H_W] = seg_head_q[(upd_channel*K+k)*H_W+:H_W];
-      upd_tail[k*H_W+:H_W] = seg_tail_q[(upd_channel*K+k)*H_W+:H_W];
-      upd_rank[k*K_W+:K_W] = seg_rank_q[(upd_channel*K+k)*K_W+:K_W];
-      upd_opened[k] = open_q[upd_channel*K+k];
-      upd_asked[k] = ask_q[upd_channel*K+k];
-    end
-  end
-
-  // HEAD SEGMENT OF THE POPPED CHANNEL
-  reg pop_last;
-  reg [K_W-1:0] pop_seg;
-
-  always @* begin : b_pop_last
-    integer k;
-
-    pop_last = 1'b0;
-    pop_seg  = {K_W{1'b0}};
-    for (k = 0; k < K; k = k + 1) begin
-      if (seg_valid_q[pop_channel*K+k] && seg_rank_q[(pop_channel*K+k)*K_W+:K_W] == {K_W{1'b0}}) begin
-        pop_seg = k[K_W-1:0];
-        pop_last = seg_head_q[(pop_channel*K+k)*H_W+:H_W] == seg_tail_q[(pop_channel*K+k)*H_W+:H_W];
+    wr_front_seg  = {K_W{1'b0}};
+    wr_front_tail = wr_tail[0+:H_W];
+    for (k = K - 1; k >= 0; k = k - 1) begin
+      if (wr_seg_valid[k] && wr_rank[k*K_W+:K_W] == {K_W{1'b0}}) begin
+        wr_front_seg  = k[K_W-1:0];
+        wr_front_tail = wr_tail[k*H_W+:H_W];
       end
     end
   end
+
+  // HEAD SEGMENT OF EVERY CHANNEL
+  // The head of the front segment is the channel's head handle, so a pop's last-packet test
+  // and segment come from the popped channel's own flops.
+  reg [CHANNELS-1:0] pop_last;
+
+  always @* begin : b_pop_last
+    integer c;
+
+    for (c = 0; c < CHANNELS; c = c + 1) begin
+      pop_last[c] = head_handle[c*H_W+:H_W] == front_tail_q[c*H_W+:H_W];
+    end
+  end
+
+  // BOUNDS AND HANDLES
+  // One row per channel, written by stage 3 and read for stage 2. A channel has at most
+  // one operation in the pipeline, so the row read in stage 1 is never written before
+  // that operation's own stage 3. Pops leave the row alone and mark the moved segment,
+  // whose head and first are then the channel's head handle and head first.
+  wire [ROW_W-1:0] row_rdata;
+
+  hfh_ram_1r1w #(
+      .WIDTH(ROW_W),
+      .DEPTH(CHANNELS)
+  ) u_bounds (
+      .clk  (clk),
+      .we   (wr_valid),
+      .waddr(wr_channel),
+      .wdata({wr_tail, wr_head, wr_last, wr_first}),
+      .re   (advance && rd_valid),
+      .raddr(rd_channel),
+      .rdata(row_rdata)
+  );
+
+  // FLAGS AND HEAD READ IN STAGE 1
+  reg [K-1:0] c2_moved_q;
+  reg [H_W-1:0] c2_front_handle_q;
+  reg [HFH_SEQ_W-1:0] c2_front_first_q;
+  reg [K-1:0] c2_valid_q;
+  reg [K*K_W-1:0] c2_rank_q;
+  reg [K-1:0] c2_opened_q;
+  reg [HDLS_W-1:0] c2_head;
+
+  always @(posedge clk) begin
+    if (advance && rd_valid) begin
+      c2_moved_q <= moved_q[rd_channel*K+:K];
+      c2_front_handle_q <= head_handle[rd_channel*H_W+:H_W];
+      c2_front_first_q <= head_first[rd_channel*HFH_SEQ_W+:HFH_SEQ_W];
+      c2_valid_q <= seg_valid_q[rd_channel*K+:K];
+      c2_rank_q <= seg_rank_q[rd_channel*K*K_W+:K*K_W];
+      c2_opened_q <= open_q[rd_channel*K+:K];
+    end
+  end
+
+  assign cmp_end = row_rdata[R_END+:SEQS_W];
+
+  always @* begin : b_cmp
+    integer k;
+
+    for (k = 0; k < K; k = k + 1) begin
+      cmp_first[k*HFH_SEQ_W+:HFH_SEQ_W] = c2_moved_q[k] ? c2_front_first_q :
+          row_rdata[R_FIRST+k*HFH_SEQ_W+:HFH_SEQ_W];
+      c2_head[k*H_W+:H_W] = c2_moved_q[k] ? c2_front_handle_q : row_rdata[R_HEAD+k*H_W+:H_W];
+    end
+  end
+
+  // STAGE 3 COPY
+  // The release asks can change while the operation is in the pipeline, so they are read
+  // in stage 3.
+  always @(posedge clk) begin
+    if (advance) begin
+      upd_valid <= c2_valid_q;
+      upd_rank <= c2_rank_q;
+      upd_opened <= c2_opened_q;
+      upd_first <= cmp_first;
+      upd_end <= cmp_end;
+      upd_head <= c2_head;
+      upd_tail <= row_rdata[R_TAIL+:HDLS_W];
+    end
+  end
+
+  always @* begin
+    upd_asked = ask_q[upd_channel*K+:K];
+  end
+
+  assign top_value = top_q[top_channel*3+:3];
 
   // CHANNEL CONTROL STATE
   // The channel is locked while its candidate is in flight, so stage 3 and a pop never
@@ -187,6 +265,8 @@ module hfh_hold_segs (
       seg_rank_q <= {(CHANNELS * K * K_W) {1'b0}};
       open_q <= {(CHANNELS * K) {1'b0}};
       ask_q <= {(CHANNELS * K) {1'b0}};
+      moved_q <= {(CHANNELS * K) {1'b0}};
+      front_seg_q <= {(CHANNELS * K_W) {1'b0}};
       head_valid <= {CHANNELS{1'b0}};
       offer_want <= {CHANNELS{1'b0}};
       rel_want <= {CHANNELS{1'b0}};
@@ -194,6 +274,7 @@ module hfh_hold_segs (
       seg_valid_q <= {(CHANNELS * K) {1'b0}};
       open_q <= {(CHANNELS * K) {1'b0}};
       ask_q <= {(CHANNELS * K) {1'b0}};
+      moved_q <= {(CHANNELS * K) {1'b0}};
       head_valid <= {CHANNELS{1'b0}};
       offer_want <= {CHANNELS{1'b0}};
       rel_want <= {CHANNELS{1'b0}};
@@ -208,24 +289,31 @@ module hfh_hold_segs (
             ask_q[c*K+k] <= (wr_asked[k] & wr_seg_valid[k] & ~wr_ev_close[k]) |
                 (gap_we[c] && gap_rel_slot == k[K_W-1:0]);
           end
+          moved_q[c*K+:K] <= {K{1'b0}};
+          front_seg_q[c*K_W+:K_W] <= wr_front_seg;
           head_valid[c] <= wr_head_valid;
           offer_want[c] <= wr_head_valid && wr_offer;
-          rel_want[c]   <= wr_rel;
+          rel_want[c] <= wr_rel;
         end
 
         // HEAD TAKEN BY THE OFFER ENGINE
         if (pop_we[c]) begin
           for (k = 0; k < K; k = k + 1) begin
-            if (pop_last && k[K_W-1:0] == pop_seg) begin
-              seg_valid_q[c*K+k] <= 1'b0;
-              open_q[c*K+k] <= 1'b0;
-              ask_q[c*K+k] <= 1'b0;
-            end else if (pop_last && seg_valid_q[c*K+k]) begin
+            if (k[K_W-1:0] == front_seg_q[c*K_W+:K_W]) begin
+              if (pop_last[c]) begin
+                seg_valid_q[c*K+k] <= 1'b0;
+                open_q[c*K+k] <= 1'b0;
+                ask_q[c*K+k] <= 1'b0;
+                moved_q[c*K+k] <= 1'b0;
+              end else begin
+                moved_q[c*K+k] <= 1'b1;
+              end
+            end else if (pop_last[c] && seg_valid_q[c*K+k]) begin
               seg_rank_q[(c*K+k)*K_W+:K_W] <= seg_rank_q[(c*K+k)*K_W+:K_W] - 1'b1;
             end
           end
-          offer_want[c] <= pop_keep_offer && !pop_last;
-          head_valid[c] <= !pop_last;
+          offer_want[c] <= pop_keep_offer && !pop_last[c];
+          head_valid[c] <= !pop_last[c];
         end
 
         // GAP RELEASE ASKED
@@ -257,35 +345,26 @@ module hfh_hold_segs (
     end
   end
 
+  // A head range is asked only while the head is not offered, so no pop has come since the
+  // last stage 3 write, and the range then ends at the head first sequence.
+  assign rel_end = head_first;
+
   // CHANNEL DATA
-  // Bounds, handles and the width are only read while a valid bit says so, so they have no
-  // reset.
+  // The width, the front tail and the head fields are only read while a valid bit says
+  // so, so they have no reset.
   always @(posedge clk) begin : b_data
     integer c;
-    integer k;
 
     for (c = 0; c < CHANNELS; c = c + 1) begin
       if (wr_we[c]) begin
-        for (k = 0; k < K; k = k + 1) begin
-          seg_first_q[(c*K+k)*HFH_SEQ_W+:HFH_SEQ_W] <= wr_first[k*HFH_SEQ_W+:HFH_SEQ_W];
-          seg_end_q[(c*K+k)*HFH_SEQ_W+:HFH_SEQ_W] <= wr_last[k*HFH_SEQ_W+:HFH_SEQ_W];
-          seg_head_q[(c*K+k)*H_W+:H_W] <= wr_head[k*H_W+:H_W];
-          seg_tail_q[(c*K+k)*H_W+:H_W] <= wr_tail[k*H_W+:H_W];
-        end
         if (wr_place) begin
           top_q[c*3+:3] <= wr_top;
         end
+        front_tail_q[c*H_W+:H_W] <= wr_front_tail;
         head_handle[c*H_W+:H_W] <= wr_front_handle;
         head_first[c*HFH_SEQ_W+:HFH_SEQ_W] <= wr_front_first;
-        rel_end[c*HFH_SEQ_W+:HFH_SEQ_W] <= wr_rel_end;
       end
       if (pop_we[c]) begin
-        for (k = 0; k < K; k = k + 1) begin
-          if (!pop_last && k[K_W-1:0] == pop_seg) begin
-            seg_head_q[(c*K+k)*H_W+:H_W] <= pop_next;
-            seg_first_q[(c*K+k)*HFH_SEQ_W+:HFH_SEQ_W] <= pop_end;
-          end
-        end
         head_handle[c*H_W+:H_W] <= pop_next;
         head_first[c*HFH_SEQ_W+:HFH_SEQ_W] <= pop_end;
       end

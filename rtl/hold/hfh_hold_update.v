@@ -48,7 +48,6 @@ module hfh_hold_update (
     walk_snapshot,
     offer,
     rel,
-    rel_end,
     front_handle,
     front_first,
     front_valid
@@ -119,7 +118,6 @@ module hfh_hold_update (
   output reg [K*HFH_SEQ_W-1:0] ev_lower;
   output reg offer;
   output reg rel;
-  output reg [HFH_SEQ_W-1:0] rel_end;
   output reg [H_W-1:0] front_handle;
   output reg [HFH_SEQ_W-1:0] front_first;
   output reg front_valid;
@@ -313,7 +311,6 @@ module hfh_hold_update (
     ev_lower = {(K * HFH_SEQ_W) {1'b0}};
     offer = 1'b0;
     rel = 1'b0;
-    rel_end = {HFH_SEQ_W{1'b0}};
     front_valid = 1'b0;
     front_handle = {H_W{1'b0}};
     front_first = {HFH_SEQ_W{1'b0}};
@@ -343,7 +340,6 @@ module hfh_hold_update (
         front_first = first[k*HFH_SEQ_W+:HFH_SEQ_W];
         offer = exp_ge_first[k];
         rel = !exp_ge_first[k] && ((|asked) || drain_now);
-        rel_end = first[k*HFH_SEQ_W+:HFH_SEQ_W];
       end
     end
   end
