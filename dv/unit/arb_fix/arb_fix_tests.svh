@@ -511,19 +511,20 @@ task automatic test_random(int cycles, bit with_resets, int slow_lanes);
   if (fix_taken < 100) fail($sformatf("only %0d rebuilt headers taken", fix_taken));
 endtask
 
+// Each test runs in its own process, so Verilator emits it as a coroutine of its own.
 task automatic run_test(string name);
   case (name)
-    "arb_fix_in_order": test_in_order();
-    "arb_fix_duplicate": test_duplicate();
-    "arb_fix_beyond": test_beyond();
-    "arb_fix_ready": test_ready();
-    "arb_fix_race": test_race();
-    "arb_fix_chan_reset": test_chan_reset();
-    "arb_fix_quiesce": test_quiesce();
-    "arb_fix_reset": test_reset();
-    "arb_fix_random_1": test_random(6000, 0, 8);
-    "arb_fix_random_2": test_random(6000, 1, 12);
-    "arb_fix_random_3": test_random(6000, 1, 30);
+    "arb_fix_in_order": fork test_in_order(); join
+    "arb_fix_duplicate": fork test_duplicate(); join
+    "arb_fix_beyond": fork test_beyond(); join
+    "arb_fix_ready": fork test_ready(); join
+    "arb_fix_race": fork test_race(); join
+    "arb_fix_chan_reset": fork test_chan_reset(); join
+    "arb_fix_quiesce": fork test_quiesce(); join
+    "arb_fix_reset": fork test_reset(); join
+    "arb_fix_random_1": fork test_random(6000, 0, 8); join
+    "arb_fix_random_2": fork test_random(6000, 1, 12); join
+    "arb_fix_random_3": fork test_random(6000, 1, 30); join
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
