@@ -87,6 +87,8 @@ Hold frees a handle in these cases:
 * a shadow whose pending winner passed its check;
 * a head packet that the arbiter answers with ``DISCARD``;
 * a packet whose range was already filled by held packets (a duplicate of held data);
+* a packet that the store could not keep (``st_done_ok`` 0), at its placement or, when the
+  report came after it was placed, at the head of its segment;
 * every held packet of a channel at its channel reset, including new-session packets and
   placements that were queued before the reset;
 * every new-session packet of a channel whose start offer is answered ``DISCARD`` or

@@ -486,6 +486,11 @@ module hfh_hold_offer (
           state_q <= ST_IDLE;
         end
         ST_NEXT: begin
+          // The free of a dropped head is visible from this cycle, so a taken free must be
+          // cleared here too, or ST_FREE sends it again.
+          if (free_ready) begin
+            free_q <= 1'b0;
+          end
           state_q <= ST_FREE;
         end
         default: begin
