@@ -762,11 +762,6 @@ inferred tables of up to 8,256 bits inside the units, are kept in flops.
      - 512 x 211
      - 4 x 4 fakeregfile_128x64 each, 96 in all
      - 82 %
-   * - hfh_msg
-     - ``g_lane[0..5].u_lane.u_done.u_token_ram`` (6)
-     - 519 x 18
-     - 5 x 1 fakeregfile_128x64 each, 30 in all
-     - 23 %
    * - hfh_syn
      - ``u_engine.g_slot[0..3].u_slot_ram`` (4)
      - 185 x 1,024
@@ -838,8 +833,8 @@ inferred tables of up to 8,256 bits inside the units, are kept in flops.
      - 32 x 1 fakeram7_256x256
      - 100 %
 
-In all the design holds 367 fakeregfile_128x64, 74 fakeregfile_64x64 and 32
-fakeram7_256x256. At 281 um^2, 234 um^2 and 2,793 um^2 of LEF outline that is 103,100,
+In all the design holds 337 fakeregfile_128x64, 74 fakeregfile_64x64 and 32
+fakeram7_256x256. At 281 um^2, 234 um^2 and 2,793 um^2 of LEF outline that is 94,700,
 17,300 and 89,400 um^2 of macros before halos. Fill is the share of the tile bits that
 hold data.
 

@@ -60,8 +60,8 @@ The lane (``hfh_msg_lane``) connects one module per job:
      - 4 beats with TUSER and stamp
      - ``hfh_fifo``
    * - Done tokens
-     - 519 entries of 18 bits in RAM, then 4 in flops ahead of the compare
-     - ``hfh_ram_1r1w``, ``hfh_fifo``
+     - 32 entries
+     - ``hfh_fifo``
    * - Diversion marks (lanes 0 to 3)
      - 64 x {valid, epoch}
      - flops
@@ -71,34 +71,6 @@ a cancel record. Each beat carries its own TUSER word, so the sideband holds one
 per RAM beat. A message takes at least one beat, so the sideband never runs out before
 the RAM is full, however short the messages are. A separate descriptor FIFO would need
 the same 512 entries.
-
-Sideband sizes
-~~~~~~~~~~~~~~
-
-Every queue beside the beat RAM is sized so that the RAM fills first, whatever the
-message and packet sizes. The smallest packet the line can bring holds one message of
-one byte. It takes one beat for the message and, until its check result is good, one
-for its cancel record.
-
-* A done token is queued from the packet's finish until its last beat is handshaken, so
-  every queued token has an unsent beat of its own. A lane holds at most 512 unsent
-  beats in the RAM, 1 in the RAM read, 4 in the head and 2 in the scheduler's output
-  register. The token queue therefore takes 512 + 1 + 4 + 2 = 519 tokens in its RAM, and
-  a lane of one-byte packets fills its beat RAM (512 packets once their checks are good)
-  before its token queue. The 4-entry flop stage comes on top.
-* The decision and check result queues hold entries of packets that the context has not
-  yet taken. On lanes 0 to 3 the context waits only for a packet's beats and check result,
-  never for the output, so these queues follow the input queue and not the buffer. Lanes
-  4 and 5 hold back their input instead.
-* The packet ends queue has twice the input queue's entries, one per queued frame even
-  when every beat of a frame is lost.
-
-The splitter also refuses a message when a queue it will need has no room. A packet
-that has not yet written a beat is not admitted while the token queue is full, so it is
-diverted on lanes 0 to 3 and waits on lanes 4 and 5. The input queue is guarded by the
-overflow cut and the beat RAM by its credits. With these sizes the token refusal never
-acts, and ``hfh_msg_chk`` asserts that no finished packet waits for a token and that no
-lane drops an input beat.
 
 Splitter
 ~~~~~~~~
@@ -288,8 +260,8 @@ messages from the packet.
    * - every message admitted, skipped or none to send
      - 0
      - ``c``
-   * - a message does not fit the buffer or the token queue (lanes 0 to 3), or 12 input
-       beats wait behind a message start
+   * - a message does not fit the buffer (lanes 0 to 3), or 12 input beats wait behind a
+       message start
      - 1
      - that message
    * - malformed length or short payload
@@ -375,8 +347,8 @@ specification. Every test also checks the admission reports of every lane agains
 model, except in the phase that a datapath or hardware reset cuts short. The bound
 checker ``hfh_msg_chk`` checks the output handshake, TKEEP, cancel records, whole
 messages per TID, ``msg_done`` and admission report counts, a follow report only with a
-diversion and never on lanes 4 and 5, the lane buffer range, input beats lost at a full
-queue and a finished packet waiting for a done token. Every test runs on a fixed seed.
+diversion and never on lanes 4 and 5, the lane buffer range and input beats lost at a
+full queue. Every test runs on a fixed seed.
 
 .. list-table:: Unit tests
    :header-rows: 1

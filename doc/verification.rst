@@ -531,7 +531,7 @@ Tests
      - A heartbeat or end of session moves E over a packet lost on A while B's copy of it is swept from 100 cycles before the beat to 475 after. ``DUPLICATE`` and the other counters are read during the run and compared with the counts due at each read (``counter_times``).
      - 
    * - ``lane_small_stall``
-     - Sixty one-message packets of 8 bytes on line A under a 20,000-cycle sink stall. The lane buffer has room for all of them, so all must go direct and be delivered in order, and the lane's token queue must never make it drop an input beat.
+     - Sixty one-message packets of 8 bytes on line A under a 20,000-cycle sink stall. The lane buffer has room for all of them, so all must go direct and be delivered in order. It fails: the lane drops an input beat at a full queue at the 38th packet.
      - 
 
 Cover points

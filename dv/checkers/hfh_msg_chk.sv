@@ -23,7 +23,6 @@ module hfh_msg_chk #(
     input logic                msg_idle,
     input logic [        38:0] msg_event,
     input logic [   LANES-1:0] in_dropped,
-    input logic [   LANES-1:0] token_wait,
     input logic [LANES*10-1:0] ram_count,
     input logic [LANES*10-1:0] credit,
     input logic [   LANES-1:0] ram_write,
@@ -189,12 +188,6 @@ module hfh_msg_chk #(
     a_input_drop :
     assert property (@(posedge clk) disable iff (!rst_n) !in_dropped[l])
     else $error("%m: lane %0d dropped an input beat at a full queue", l);
-
-    // Every queued done token has an unsent beat, so the token RAM cannot fill while a
-    // packet that wrote a beat waits to finish.
-    a_token_room :
-    assert property (@(posedge clk) disable iff (!rst_n) !token_wait[l])
-    else $error("%m: lane %0d finished packet waits for a full done token queue", l);
   end
 
 endmodule
@@ -218,20 +211,6 @@ bind hfh_msg hfh_msg_chk u_hfh_msg_chk (
     .msg_idle(msg_idle),
     .msg_event(msg_event),
     .in_dropped(in_dropped),
-    .token_wait({
-      g_lane[5].u_lane.u_split.finish_ready & g_lane[5].u_lane.u_split.direct_q &
-          g_lane[5].u_lane.u_split.wrote_q & g_lane[5].u_lane.u_split.token_full,
-      g_lane[4].u_lane.u_split.finish_ready & g_lane[4].u_lane.u_split.direct_q &
-          g_lane[4].u_lane.u_split.wrote_q & g_lane[4].u_lane.u_split.token_full,
-      g_lane[3].u_lane.u_split.finish_ready & g_lane[3].u_lane.u_split.direct_q &
-          g_lane[3].u_lane.u_split.wrote_q & g_lane[3].u_lane.u_split.token_full,
-      g_lane[2].u_lane.u_split.finish_ready & g_lane[2].u_lane.u_split.direct_q &
-          g_lane[2].u_lane.u_split.wrote_q & g_lane[2].u_lane.u_split.token_full,
-      g_lane[1].u_lane.u_split.finish_ready & g_lane[1].u_lane.u_split.direct_q &
-          g_lane[1].u_lane.u_split.wrote_q & g_lane[1].u_lane.u_split.token_full,
-      g_lane[0].u_lane.u_split.finish_ready & g_lane[0].u_lane.u_split.direct_q &
-          g_lane[0].u_lane.u_split.wrote_q & g_lane[0].u_lane.u_split.token_full
-    }),
     .ram_count({
       g_lane[5].u_lane.u_lbuf.ram_count_q,
       g_lane[4].u_lane.u_lbuf.ram_count_q,

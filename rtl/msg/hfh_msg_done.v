@@ -30,14 +30,10 @@ module hfh_msg_done (
 
   `include "hfh_defs.vh"
 
-  parameter integer TOKEN_DEPTH = 519;
-  parameter integer TOKEN_ADDR_W = 10;
+  parameter integer TOKEN_DEPTH = 32;
 
   localparam MARK_W = 12;  // beat counters for done tokens, beyond any buffer fill
   localparam TOKEN_W = HFH_CH_W + MARK_W;
-  localparam STAGE_DEPTH = 4;
-  localparam [TOKEN_ADDR_W:0] TOKEN_FULL = TOKEN_DEPTH[TOKEN_ADDR_W:0];
-  localparam [TOKEN_ADDR_W-1:0] TOKEN_LAST = TOKEN_FULL[TOKEN_ADDR_W-1:0] - 1'b1;
 
   input wire clk;
   input wire rst_n;
@@ -70,121 +66,44 @@ module hfh_msg_done (
   output wire [HFH_CNT_W-1:0] admit_index;
   output wire [HFH_CH_W-1:0] admit_channel;
 
-  reg  [      MARK_W-1:0] written_q;
-  reg  [      MARK_W-1:0] sent_q;
-  reg                     done_valid_q;
-  reg  [    HFH_CH_W-1:0] done_channel_q;
-  reg                     ev_overflow_q;
-  reg                     ev_malformed_q;
-  reg                     admit_valid_q;
-  reg                     admit_divert_q;
-  reg                     admit_follow_q;
-  reg  [   HFH_CNT_W-1:0] admit_index_q;
-  reg  [    HFH_CH_W-1:0] admit_channel_q;
-  reg  [TOKEN_ADDR_W-1:0] token_wr_q;
-  reg  [TOKEN_ADDR_W-1:0] token_rd_q;
-  reg  [  TOKEN_ADDR_W:0] token_ram_count_q;
-  reg                     token_read_q;  // a RAM word lands in the stage in the next cycle
-  reg                     token_full_q;
-  reg  [  TOKEN_ADDR_W:0] token_ram_count_next;
-  wire                    token_accept;
-  wire                    token_ram_empty;
-  wire                    token_bypass;
-  wire                    token_write;
-  wire                    token_read;
-  wire [     TOKEN_W-1:0] token_word;
-  wire [     TOKEN_W-1:0] token_ram_data;
-  wire                    stage_push;
-  wire                    stage_full;
-  wire [             2:0] stage_count;
-  wire [     TOKEN_W-1:0] token_head;
-  wire                    token_empty;
-  wire [      MARK_W-1:0] token_mark;
-  wire [    HFH_CH_W-1:0] token_channel;
+  reg  [           MARK_W-1:0] written_q;
+  reg  [           MARK_W-1:0] sent_q;
+  reg                          done_valid_q;
+  reg  [         HFH_CH_W-1:0] done_channel_q;
+  reg                          ev_overflow_q;
+  reg                          ev_malformed_q;
+  reg                          admit_valid_q;
+  reg                          admit_divert_q;
+  reg                          admit_follow_q;
+  reg  [        HFH_CNT_W-1:0] admit_index_q;
+  reg  [         HFH_CH_W-1:0] admit_channel_q;
+  wire [          TOKEN_W-1:0] token_head;
+  wire                         token_empty;
+  wire [           MARK_W-1:0] token_mark;
+  wire [         HFH_CH_W-1:0] token_channel;
+  wire [$clog2(TOKEN_DEPTH):0] token_count;
 
   // DONE TOKENS
   // A token holds the count of buffer writes up to the packet's last beat and retires when
-  // as many beats have been sent. Every queued token has an unsent beat of its own, so the
-  // RAM is sized from the beats the lane can hold (buffer, head, read and output register).
-  // Tokens wait in the RAM and move to a flop stage ahead of the compare. A token that
-  // finds both empty goes straight to the stage.
-  assign token_word = {chan, written_q};
-  assign token_accept = token_push & ~token_full_q;
-  assign token_ram_empty = (token_ram_count_q == {(TOKEN_ADDR_W + 1) {1'b0}});
-  assign token_bypass = token_accept & token_ram_empty & ~token_read_q & ~stage_full;
-  assign token_write = token_accept & ~token_bypass;
-  assign token_read = ~token_ram_empty &
-      ({1'b0, stage_count} + {3'b000, token_read_q} < STAGE_DEPTH[3:0]);
-  assign stage_push = token_bypass | token_read_q;
-
-  always @* begin
-    token_ram_count_next = token_ram_count_q;
-    if (token_write & ~token_read) begin
-      token_ram_count_next = token_ram_count_q + 1'b1;
-    end else if (token_read & ~token_write) begin
-      token_ram_count_next = token_ram_count_q - 1'b1;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      token_wr_q        <= {TOKEN_ADDR_W{1'b0}};
-      token_rd_q        <= {TOKEN_ADDR_W{1'b0}};
-      token_ram_count_q <= {(TOKEN_ADDR_W + 1) {1'b0}};
-      token_read_q      <= 1'b0;
-      token_full_q      <= 1'b0;
-    end else if (clear) begin
-      token_wr_q        <= {TOKEN_ADDR_W{1'b0}};
-      token_rd_q        <= {TOKEN_ADDR_W{1'b0}};
-      token_ram_count_q <= {(TOKEN_ADDR_W + 1) {1'b0}};
-      token_read_q      <= 1'b0;
-      token_full_q      <= 1'b0;
-    end else begin
-      if (token_write) begin
-        token_wr_q <= (token_wr_q == TOKEN_LAST) ? {TOKEN_ADDR_W{1'b0}} : token_wr_q + 1'b1;
-      end
-      if (token_read) begin
-        token_rd_q <= (token_rd_q == TOKEN_LAST) ? {TOKEN_ADDR_W{1'b0}} : token_rd_q + 1'b1;
-      end
-      token_ram_count_q <= token_ram_count_next;
-      token_read_q      <= token_read;
-      token_full_q      <= (token_ram_count_next == TOKEN_FULL);
-    end
-  end
-
-  hfh_ram_1r1w #(
-      .WIDTH (TOKEN_W),
-      .DEPTH (TOKEN_DEPTH),
-      .ADDR_W(TOKEN_ADDR_W)
-  ) u_token_ram (
-      .clk  (clk),
-      .we   (token_write),
-      .waddr(token_wr_q),
-      .wdata(token_word),
-      .re   (token_read),
-      .raddr(token_rd_q),
-      .rdata(token_ram_data)
-  );
+  // as many beats have been sent.
+  assign {token_channel, token_mark} = token_head;
+  assign token_retire = ~token_empty & (sent_q == token_mark);
 
   hfh_fifo #(
       .WIDTH(TOKEN_W),
-      .DEPTH(STAGE_DEPTH)
+      .DEPTH(TOKEN_DEPTH)
   ) u_tokens (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear),
-      .push     (stage_push),
-      .push_data(token_read_q ? token_ram_data : token_word),
-      .full     (stage_full),
+      .push     (token_push),
+      .push_data({chan, written_q}),
+      .full     (token_full),
       .pop      (token_retire),
       .pop_data (token_head),
       .empty    (token_empty),
-      .count    (stage_count)
+      .count    (token_count)
   );
-
-  assign {token_channel, token_mark} = token_head;
-  assign token_retire = ~token_empty & (sent_q == token_mark);
-  assign token_full = token_full_q;
 
   // REPORT REGISTERS
   always @(posedge clk or negedge rst_n) begin
@@ -237,5 +156,7 @@ module hfh_msg_done (
   assign admit_follow  = admit_follow_q;
   assign admit_index   = admit_index_q;
   assign admit_channel = admit_channel_q;
+
+  wire unused_done = ^token_count;
 
 endmodule

@@ -69,6 +69,7 @@ module hfh_msg_lane (
   parameter integer BUF_ADDR_W = 9;
   parameter integer HEAD_DEPTH = 4;
   parameter integer HEAD_ADDR_W = 2;
+  parameter integer TOKEN_DEPTH = 32;
 
   localparam BEAT_W = HFH_DATA_W + HFH_KEEP_W + 1;
   localparam HEAD_W = HFH_OUT_USER_W + BEAT_W;
@@ -76,9 +77,6 @@ module hfh_msg_lane (
   localparam PTR_W = 12;  // byte position in the packet's beats, poff + payload offset
   localparam BNUM_W = PTR_W - 3;  // beat number in the packet
   localparam CREDIT_W = BUF_ADDR_W + 1;
-  localparam OUT_BEATS = 2;  // beats held in the scheduler's output register
-  localparam TOKEN_DEPTH = BUF_DEPTH + HEAD_DEPTH + OUT_BEATS + 1;
-  localparam TOKEN_ADDR_W = BUF_ADDR_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -436,8 +434,7 @@ module hfh_msg_lane (
   // ---------------------------------------------------------------------------------------
 
   hfh_msg_done #(
-      .TOKEN_DEPTH (TOKEN_DEPTH),
-      .TOKEN_ADDR_W(TOKEN_ADDR_W)
+      .TOKEN_DEPTH(TOKEN_DEPTH)
   ) u_done (
       .clk             (clk),
       .rst_n           (rst_n),

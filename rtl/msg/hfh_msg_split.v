@@ -292,7 +292,6 @@ module hfh_msg_split (
   wire                      field_good;
   wire                      start_deliver;
   wire                      start_no_room;
-  wire                      token_block;
   wire                      start_admit;
   wire                      cut_trunc;
   wire                      emit;
@@ -323,12 +322,8 @@ module hfh_msg_split (
       (skip_q != {HFH_SKIP_W{1'b0}});
   assign start_deliver = at_start & ~start_end & ~in_high & field_good &
       (skip_q == {HFH_SKIP_W{1'b0}});
-  // A packet takes its done token at its first buffer write, so it is not admitted while
-  // the token queue is full. Only the token register joins the late buffer compare.
-  assign token_block = ~wrote_q & token_full;
-  assign start_no_room = start_deliver & (~fits | token_block) &
-      ((STALL_EN == 0) | (~resv_q & ~resv_wait_q));
-  assign start_admit = start_deliver & fits & ~token_block & bytes_ok;
+  assign start_no_room = start_deliver & ~fits & ((STALL_EN == 0) | (~resv_q & ~resv_wait_q));
+  assign start_admit = start_deliver & fits & bytes_ok;
   assign cut_trunc = cont_beat & beat_is_last & (trunc_q | bytes_lost);
   assign emit = cont_beat | start_admit;
 
