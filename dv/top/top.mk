@@ -44,14 +44,15 @@ top-build: $(TOP_STATUS)
 	@echo "units in the build: $(or $(TOP_FEATURES),none beyond the direct path)"
 
 # One build serves every case. A failed build is recorded, never raised, and every case
-# then reports it as its verdict.
+# then reports it as its verdict. Every case waits for it, so its C++ compiles in parallel.
+TOP_BUILD_JOBS ?= $(JOBS)
 $(TOP_STATUS): $(TOP_DEPENDS)
 	@mkdir -p $(TOP_BUILD)
 	@rm -f $(TOP_SIM)
 	@if [ ! -f $(TOP_F) ]; then \
 		echo "FAIL build: $(TOP_F) is missing" > $@; \
 	elif $(VERILATOR) $(VFLAGS_SIM) $(TOP_DEFINES) -f $(TOP_F) $(TOP_CHECKERS) $(TOP_TB_SOURCES) \
-		--top-module tb_top -Mdir $(TOP_BUILD)/obj > $(TOP_BUILD)/build.log 2>&1; then \
+		--build-jobs $(TOP_BUILD_JOBS) --top-module tb_top -Mdir $(TOP_BUILD)/obj > $(TOP_BUILD)/build.log 2>&1; then \
 		echo PASS > $@; \
 	else \
 		echo "FAIL build error, see $(TOP_BUILD)/build.log" > $@; \
