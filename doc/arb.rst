@@ -718,22 +718,20 @@ promotion above are built. These limits are known:
 
 * A first packet after a reset that its lane diverts at its first message starts no
   promotion when the diversion is applied while a session waits or drains. The rest is
-  then granted with flags {recovered, 0, gap pending}, without the session flag.
+  then granted with flags {recovered, 0, gap pending}, without the session flag
+  (``top_first_divert_session_chan`` and ``_dp`` fail on it).
 * A promoted shadow that passes its check is placed by hold a few cycles later. If
   ``arb_wake`` of the channel rises in between (a lane count or E write), hold can offer
   a higher packet first, which is then granted as the first packet, and the lower one is
-  decided behind it.
+  decided behind it and lost without a gap flag (``top_promote_wake_higher`` fails on it).
 * A promotion whose shadows hold could not keep (a fifth segment, or no free page) ends
-  only when a later held packet of the channel is granted as the first packet.
-* The stage 0 compares with the s of the stage 1 and earlier headers have not been
-  through a whole ``make formal`` run. The ``prove`` task stopped at its 900-second limit
-  with 43 of 44 assertions proven (``a_done_known_packet`` of lane 0 undecided after
-  4.5 CPU minutes on a loaded machine). The ``bmc`` task reached every cover at the steps
-  in `Covers`_ and was stopped in step 13. It had found at step 10 that a ``SHADOW`` can
-  lie past its winner's recorded end, because a diversion of an earlier packet moves E
-  below a follow winner's d, so the checker now asserts only the lower bound
-  (``a_shadow_after_d``), which held in that trace. The Results below are of the arbiter
-  before this change.
+  only when a later held packet of the channel is granted as the first packet, and the
+  shadow's messages are lost (``top_promote_fifth_segment`` and ``top_promote_store_full``
+  fail on it).
+* A ``SHADOW`` can lie past its winner's recorded end when a diversion of an earlier
+  packet has moved E below a follow winner's d and the copy is more than half the
+  sequence space behind E (one-byte sequences of the formal harness, step 10 of an
+  earlier ``bmc`` run). The checker asserts only the lower bound (``a_shadow_after_d``).
 
 Verification
 ------------
@@ -1100,22 +1098,16 @@ Results
      - CPU time
    * - ``prove`` (``abc pdr``)
      - 44 of 44 assertions proven unbounded.
-     - 8.2 min
-   * - ``bmc`` (``abc bmc3 -a``, depth 16), ``a_env_offer_once`` asserted
-     - 38 of 39 assertions hold in steps 0 to 15. ``a_env_offer_once`` fails at step 14,
-       because the harness offered a packet again with a handle it had reused. Every
-       cover is reached (steps below).
-     - 19.0 min
-   * - ``bmc`` with ``a_env_offer_once`` assumed
-     - 38 of 38 assertions hold in steps 0 to 15, every cover reached at the same steps.
-       The ``prove`` task, run again beside it, proved 44 of 44.
-     - 19.1 min (``prove`` 10.2 min)
+     - 8.3 min
+   * - ``bmc`` (``abc bmc3 -a``, depth 16), ``a_env_offer_once`` assumed
+     - 40 of 40 assertions hold in steps 0 to 15, every cover reached (steps below).
+     - 46.3 min
 
-These are runs of ``make formal`` in a CI run of the current arbiter, beside the unit and
-top-level tests, and a rerun of the ``bmc`` task alone after ``a_env_offer_once`` became an
-assumption. The CPU times are the process times sby reports. ``make formal`` takes about
-27 CPU minutes, above the 15 minutes that CI allows for it. Steps 14 and 15 alone take
-about half of the ``bmc`` time.
+These are the runs of ``make formal`` in a CI run of the current arbiter, beside the unit
+and top-level tests on a loaded machine. The CPU times are the process times sby reports.
+Steps 14 and 15 alone take about three quarters of the ``bmc`` time. An earlier run with
+``a_env_offer_once`` asserted failed it at step 14, because the harness offered a packet
+again with a handle it had reused, so it is an assumption of the bounded run.
 
 .. list-table::
    :header-rows: 1
@@ -1138,8 +1130,8 @@ about half of the ``bmc`` time.
 The ``unbounded`` set was found by a run of every assertion (task ``all``, ``make
 formal-prove``), stopped after 28 minutes with 45 of 79 proven. In a second run on a
 corrected harness 44 of them were proven within 5 minutes, and ``a_done_known_packet`` of
-lane 1 was not proven within 9 minutes, so it stays bounded. These 35 assertions are
-checked to depth 16 only:
+lane 1 was not proven within 9 minutes, so it stays bounded. These assertions, with
+``a_shadow_after_d`` and ``a_stage1_channel`` added since, are checked to depth 16 only:
 
 * lane ownership and counts: ``a_one_lane`` between lanes 0, 1 and 5,
   ``a_one_lane_hold`` and ``a_release_lane`` of lanes 0 and 1, ``a_count_no_wrap``;

@@ -93,6 +93,8 @@ make model                # rumur models of the ordering protocol (outside CI)
 make mutants              # mutant table rows of units whose tests pass
 make unit-timing UNIT=m   # one unit synthesized alone, slow-corner timing before placement
 make synth timing         # OpenROAD synthesis of the whole design and its timing
+make pnr UNIT=m           # one unit laid out by the OpenROAD flow (syn/units/m.mk)
+make layout-table         # layout figures of every unit laid out so far
 make formal               # arbiter proofs: abc pdr, then a bounded run with covers
 make formal-prove         # abc pdr on every arbiter assertion, up to an hour (outside CI)
 make formal-cover         # cover traces from smtbmc (outside CI)
@@ -100,15 +102,19 @@ make coverage             # line, branch and cover-point coverage of the last ma
 ```
 
 `.ci/run` installs the Python packages (scapy, reedsolo, PyYAML, pytest), tshark and
-ccache, then runs `make lint`, `make elab`, `make test`, `make coverage` and
-`make mutants`, while `make formal` runs beside them, and prints the time of each step.
-The simulation builds of `make test` carry coverage (`COVERAGE=1`), so `make coverage`
-only merges and reports. Mutant copies build without coverage through ccache from a
-reference build, so a copy recompiles little more than the module its fault is in.
-On this 8-core machine a run of `.ci/run` on a fresh clone with HOME unset took 44 min
-27 s (lint 2 min, elab 3 min, test 20 min, coverage 12 s, mutants 19 min, with formal
-beside them for 29 min) and 240 CPU minutes (225 user, 15 system). A 2-core machine
-would therefore need at least two hours, which is past CI's limit (see Known issues). The tools used are Verilator 5.052, slang, Yosys with `read_slang`,
+ccache, starts `make formal` in the background and runs `make lint`, `make elab`,
+`make test`, `make coverage` and `make mutants` beside it at a lower priority, printing the
+time of each step. The simulation builds of `make test` carry coverage, so `make coverage`
+only merges and reports. `make mutants` takes the verdicts without a mutant from
+`make test`, and its copies build with the same flags, so ccache serves every C++ file a
+mutant leaves unchanged (`doc/ci.rst`). A run of `.ci/run` on a fresh clone with HOME
+unset, on six cores of this machine (`taskset -c 2-7`, with a 2-core run on the other two
+for its first hour), took 70 min 6 s and 300 CPU minutes (287 user, 13 system): lint
+193 s, elab 241 s, test 2,769 s, coverage 13 s and mutants 986 s (56 CPU minutes in the
+copies), with formal beside them for 69 minutes. The test step waited 32 minutes for the
+top-level testbench, whose C++ was compiled one file at a time, and its build now uses
+`TOP_BUILD_JOBS` (default `JOBS`) compile jobs. No 2-core run has finished (see Known
+issues). The tools used are Verilator 5.052, slang, Yosys with `read_slang`,
 SymbiYosys, eqy, OpenROAD and rumur.
 
 ## Measured results
@@ -160,11 +166,16 @@ load or placement is included, so every figure below is optimistic by the wiring
 | `hfh_era` | 30,794 | 4,060 | +1,437.6 ps | `make unit-timing UNIT=hfh_era` |
 | `hfh_kes` | 131,271 | 18,320 | +1,404.0 ps | `make unit-timing UNIT=hfh_kes` |
 | `hfh_fix` | 61,316 | 8,415 | +519.8 ps | `make unit-timing UNIT=hfh_fix` |
-| `hfh_syn` | 255,684 | 37,608 | +343.6 ps | `make unit-timing UNIT=hfh_syn` |
+| `hfh_syn` | 258,482 | 37,855 | +1,003.5 ps | `make unit-timing UNIT=hfh_syn` |
+| `hfh_hold` | 267,076 | 39,403 | -1,265.8 ps | `make unit-timing UNIT=hfh_hold`, before the offer fix of a dropped head |
 
-`hfh_hold` and `hfh_arb` have no figure (see Known issues). Earlier, `make unit-timing
-UNIT=hfh_hold` stopped at its 1,200-second synthesis limit in ABC mapping, and a run for
-`hfh_arb` was stopped unfinished to free the machine. Neither was run on this tree.
+`hfh_hold` misses by 1,265.8 ps on a path from the `arb_wake` input through the placement
+pipeline's wake pick, the offer engine's round-robin pick and the head-handle select to
+the descriptor RAM's read address (logic depth 82). `hfh_arb` has no figure: a run on the
+restructured state tables was stopped after 37 minutes, still in ABC. The `hfh_hold`
+figure was taken before a five-line change to the offer state machine. The synthesis and
+timing limits of `syn/unit_timing.sh` are an hour each, because `hfh_syn` and `hfh_hold`
+took 1,491 s and 1,254 s to synthesize and `hfh_hold` 1,755 s to time on a shared machine.
 
 `make synth` of the whole design does not finish on this machine. A run on the current
 arbiter was killed by the kernel after 48 minutes for lack of memory, in Yosys's generic
@@ -178,7 +189,34 @@ handles and ranks read at three channels), `hfh_arb_wb` and `hfh_arb_state`. An 
 run, of the design before the hold, gap, FEC and request units, finished in 74 minutes
 with 1,025,888 cells and 142,474 um^2, and `make timing` gave -851 ps on a 64-deep
 priority chain in the arbiter's table reads, which have since been rewritten. No timing of
-the whole design exists.
+the whole design exists. A further run, started on the tree before the segment bounds
+moved into a register file, was killed by the kernel for lack of memory after 31 minutes
+in Yosys's generic passes while other builds ran.
+
+The segment bounds and handles of `hfh_hold_segs` are now one 592-bit row per channel in a
+64-row register file, read a stage ahead, and the module has 24,300 two-input multiplexers
+after techmap (a Yosys read with the hierarchy kept, outside any make target). The
+arbiter's channel registers moved into `hfh_arb_table`, and stage 1 reads them through
+one-hot selects registered in stage 0 with the last writes forwarded. Its session slots
+(three of 80 bits per channel, four writers and five readers a cycle, about 150,000
+multiplexers) are still in flops. Neither change has been through `make synth`.
+
+### Layout
+
+`make pnr UNIT=<module>` lays out one unit with the stock OpenROAD flow for ASAP7 from
+`syn/config.mk`, `syn/units/<module>.mk` and `syn/constraint.sdc`, and `make layout-table`
+prints every unit's figures (`doc/layout.rst`). No unit has passed yet.
+
+| Unit | Size | Die (um) | Cells after placement | Area (um^2) | Utilization | Setup slack after placement | Hold slack at CTS | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `hfh_req` | 64 channels, 8 profiles | 75.5 x 75.5 | 15,940 and 2 macros | 1,754 | 43% | +1,110 ps | -271 ps, -187 ps after 3,229 hold buffers | stops in CTS (`make pnr UNIT=hfh_req`) |
+
+The hold misses start at input ports. The SDC sets the minimum input delay to 0 from the
+ideal clock edge, while after clock tree synthesis the capturing flops see the clock 160
+to 250 ps later, so every input path needs that much hold delay. A trial outside the
+repository with port delays taken from a register's clock pin met hold at CTS with 2,586
+hold buffers and reached global routing with +885 ps setup and +0.05 ps hold, and was
+stopped in detailed routing. The SDC was not changed.
 
 ## Verification
 
@@ -191,7 +229,7 @@ the whole design exists.
   the hold and message units, `hfh_msg`'s diversion marks against its Python model, and
   `hfh_csr` against every register of the map. The other tests of `hfh_req`, `hfh_rx` and
   `hfh_msg`, and the smoke tests in `dv/unit/*_smoke`, are their designers' own.
-- Top-level scenarios (`dv/tests/cases/`, 85 cases) run through the line, APB, sink,
+- Top-level scenarios (`dv/tests/cases/`, 93 cases) run through the line, APB, sink,
   recovery server and request bus-functional models and are checked against the Python
   transaction-level model (`dv/tlm/`) under the ordering rules with the hold store:
   sequence order, duplicates, gap flags, session switches, shadows, ranges, releases,
@@ -206,19 +244,21 @@ the whole design exists.
   with a shadow held, promotion, a cancel after a partial skip, a range becoming real, a
   release racing a diversion), each reported with the step at which it is first reached.
   The harness assumptions run again as concurrent assertions in the arbiter's unit and
-  top-level tests (`dv/checkers/hfh_arb_prop_chk.sv`). In CI on this arbiter all 44 were
-  proven, and the bounded run reached every cover (steps 4 to 9, listed in doc/arb.rst) and
-  held 38 of 39 assertions. The one that failed, `a_env_offer_once` at step 14, is a rule
-  of the harness (hold offers a packet again only after the answer to its last offer),
-  broken by the harness itself when it reused a freed handle, and is now an assumption of
-  the bounded run. With it assumed, both tasks were run again: 44 of 44 proven, 38 of 38
-  holding in steps 0 to 15, every cover at the same step. CI runs it.
+  top-level tests (`dv/checkers/hfh_arb_prop_chk.sv`). The rule of the harness that hold
+  offers a packet again only after the answer to its last offer (`a_env_offer_once`) is an
+  assumption of the bounded run, because the harness may reuse a freed handle sooner than
+  hold can. In the CI run on this arbiter (with the stage 0 compares against stage 1 and
+  the table reads through registered selects) 44 of 44 were proven in 560 s, and 40 of 40
+  assertions held in steps 0 to 15 with every cover reached at steps 4 to 9 (listed in
+  doc/arb.rst), in 57 minutes of one loaded core.
 - Coverage: `make coverage` merges the per-test coverage of `make test` and reports Verilator
   line and branch coverage per unit with the hit counts of the cover points
   (`doc/coverage.rst`; exclusions with their reasons in `dv/coverage_exclusions.tsv`).
-  Over the 316 tests of `make test` every unit meets the 90% target for lines and for
-  branches (99.3% of lines and 98.6% of branches in all, lowest `hfh_gap` with 90.9% of
-  lines). Verilator counts a line only where a statement block opens, so continuous
+  Over the 316 tests of `make test` on the tree before the changes of this release,
+  every unit met the 90% target for lines and for branches (99.3% of lines and 98.6% of
+  branches in all, lowest `hfh_gap` with 90.9% of lines). The last CI run's coverage step
+  failed because `top_session_all_channels` failed and left no data, so no coverage figure
+  of the current tree exists. Verilator counts a line only where a statement block opens, so continuous
   assignments count only through their `?:` arms, and toggle, expression and FSM coverage
   are not collected.
 - `make mutants` runs the mutant table (`dv/mutants/mutants.tsv`, deliberate test bugs
@@ -233,16 +273,23 @@ the whole design exists.
 Tests that fail are kept in the suite and listed in `dv/known_issues.txt` with their
 reason. Open items:
 
-- CI does not fit a 2-core machine. A run of `.ci/run` here took 44 min 27 s and 240 CPU
-  minutes, so two cores need at least two hours against an aim of 90 minutes and a limit
-  of 120. The mutant run took 186 CPU minutes in its copies and 37 in its reference build.
-  Copies of the `common`, `rx`, `msg` and `era` testbenches cost 5 to 100 CPU seconds
-  through ccache, but copies of the arbiter, syndrome, gap, hold and kes testbenches
-  still cost 400 to 1,200 each, and the reference build of every catching testbench
-  without coverage repeats work that `make test` has already done with it. The likely
-  cause of the misses, not measured, is that Verilator schedules the logic of every module
-  in its root class, so a change in one module renumbers functions across most of the
-  split files.
+- CI does not fit a 2-core machine. The last run of `.ci/run` took 70 minutes on six
+  cores of this machine and 300 CPU minutes, so two cores would need at least two and a
+  half hours against an aim of 90 minutes and a limit of 120. Two runs with
+  `taskset -c 0,1` were started and stopped unfinished, the first beside other builds
+  after 72 minutes in its test step (lint 602 s, elab 1,042 s), the second after 58
+  minutes (lint 218 s, elab 300 s), so no 2-core figure exists. The mutant copies now
+  cost 56 CPU minutes instead of 223. `make test` is most of the rest, with 93
+  top-level cases on one coverage build, and `make formal` took 55 CPU minutes.
+- A message lane drops an input beat when the output stalls while many small packets
+  arrive (`top_lane_small_stall`: 60 one-message packets of 8 bytes, dropped at the 38th).
+  The lane's done-token queue holds 32 packets, each packet keeps its token until its beat
+  is sent, and once it is full the splitter stops taking beats and the 16-beat input queue
+  overflows. A fix that moved the tokens into a RAM sized from the lane buffer (519
+  entries) and refused a new packet while the queue is full passed that case but left 64
+  hold pages unfreed in `top_session_all_channels` and `top_promote_store_full`, and was
+  taken out. The requirement that short messages cannot overflow the sideband before the
+  buffer RAM is full is not met.
 - `top_admit_queue_full` and `top_fix_admit_queue` fail on their cover points. Hold
   withholds a source's ready handle while its lane owes five admission reports
   (doc/hold.rst, Source registers), and the hold unit tests reach this. From the ports it
@@ -250,43 +297,39 @@ reason. Open items:
   beats wait, so at most two direct packets of a line wait for their report (reasoning in
   `dv/tests/cases/admit_queue_full.yaml`). The rebuilt source presents its next header only
   after the fix lane has reported the one before, so it owes at most one.
-- Promotion limits (doc/arb.rst, Status): a lower promoted shadow that passes its check can
-  be overtaken by a higher held packet if `arb_wake` rises before hold places it, a
-  promotion whose shadows hold could not keep ends only when a later held packet is
-  granted, and a first packet diverted at its first message while a session waits or
-  drains starts no promotion and loses the session flag. None of these is simulated. Copies
-  of a heartbeat's span count `DUPLICATE` when their offer is discarded, not at the
-  heartbeat's good check as the interface specification says.
-- Timing of the arbiter and of `hfh_hold` is not known at 64 channels. Neither
-  `make unit-timing UNIT=hfh_arb` nor `UNIT=hfh_hold` was run on this tree, for lack of
-  memory beside the other builds. A synthesis of the arbiter at 8 channels, outside any
-  make target, gave +29.3 ps before the shadow and promotion logic was added to stage 1.
-  At 64 channels the path from `quiesce` through the slot 0 select to the E read is
-  expected to fail by about 110 ps, which is worked out, not measured. The restructuring
-  that `make synth` needs is known (see Synthesis and timing): read registered state with
-  a forwarded last write, slice the tables per channel with registered one-hot selects,
-  and keep segment bounds and session slots in register files.
+- Promotion of a failed first packet's shadow (doc/arb.rst, Status) fails in four top
+  cases. `top_promote_wake_higher`: when the promoted copy passes its check close to the
+  failed packet's cancel record leaving its lane, a higher held packet is granted first and
+  the copy is never delivered, with no gap flag. `top_promote_fifth_segment`: a promotion
+  that needs a fifth run of the channel in hold loses the copy and restarts at the next
+  held packet. `top_promote_store_full`: with the store full and no shadow kept, the
+  channel's next packet goes out from hold instead of direct. `top_first_divert_session_chan`
+  and `_dp`: a first packet diverted at its first message while a session switch waits or
+  drains loses the session flag. The first two lose messages.
+- `hfh_hold` misses timing by 1,265.8 ps (`make unit-timing UNIT=hfh_hold`) on the path
+  from `arb_wake` through the wake pick, the offer engine's round-robin pick and the
+  head-handle select to the descriptor RAM address. The proposed fix, not made, is an
+  offer pick from registered eligibility that is cancelled late when the placement
+  pipeline takes the same channel. `hfh_arb` has no figure at 64 channels. Its
+  `quiesce` path to the E read no longer passes the slot 0 select, which is worked out,
+  not timed.
 - `make synth` of the whole design does not finish here, so no whole-design cell count,
   area or slack exists (see Synthesis and timing).
 - `hfh_msg` (+321.8 ps, `make unit-timing UNIT=hfh_msg`) is below the 420 ps that wiring
   is expected to take, after two attempts (registered `quiesce`, window compares made
   before the arriving beat selects). Its worst path runs from a lane's packet read pointer
   through the sideband, window and splitter to the output register, and cannot take a
-  register because the 12-cycle latency has no cycle to spare. `hfh_syn` (+343.6 ps,
-  `make unit-timing UNIT=hfh_syn`) is below it too, on a path from a ring's cursor through
-  the engine's line pick and the ring read grant to the suspect copier's step. The
-  proposed fix, not made, is a registered grant for the copier, which repeats a read the
-  engine took.
+  register because the 12-cycle latency has no cycle to spare.
 - Unit figures put 20% of the period on every input port, including ports that another
   unit drives from a flop, so paths that start at a port are pessimistic.
 - The arbiter pipeline model (`model/arb_pipe.m`) now covers heartbeats, diversions and
   first-packet shadows with promotion. `model/ordering.m` has no heartbeats,
   diversions or resets, and the promotion started by a diversion is in neither model.
 - The bounded run of `make formal` stops at depth 16, because each step about doubles its
-  time, and 35 of the arbiter's assertions are checked only to that depth. No
+  time, and 40 of the arbiter's assertions are checked only to that depth. No
   strengthening invariant was written for them. The harness drives lines A and B only,
   no rebuilt headers, no offers of a diverted packet's rest and one-byte sequences.
-  `make formal` takes about 27 CPU minutes.
+  `make formal` took 55 CPU minutes in the last CI run (prove 8, bmc 46).
 - Coverage counts Verilator's line and branch points only (`doc/coverage.rst`). An `if`
   without `else` has no point for the path that skips it, and continuous assignments
   without `?:` carry no point.
@@ -304,16 +347,31 @@ reason. Open items:
 - `hfh_syn` places neighbour copies by 32 sequence bits without the session, does not
   watch the recovery line, and gets at most 16 suspect rows per slot and 8 ring records
   per line. Its single engine falls behind when three lines add at line rate. A copy then
-  enters the syndromes whole or not at all (`syn_overrun`, `syn_overrun_mid`), but a copy
-  dropped before its add keeps its position adding, so another line's copy of that
-  position is not added, and a line that stays a full ring behind loses each later copy
+  enters the syndromes whole or not at all, and a dropped copy's position returns to
+  empty, so another line's copy is added or the job erases it (`syn_overrun_refill`,
+  `syn_overrun_erasure`, `syn_overrun_random_1` to `_3`). A copy placed while an earlier
+  copy of its position is still adding stays unadded even if the earlier one is dropped
+  later, and a drop that reaches a frozen slot leaves its position adding, so it is
+  erased but never rebuilt. A line that stays a full ring behind loses each later copy
   until it pauses.
 - A FEC failure report names only its channel, so `hfh_gap` also requests at once the
   ranges of the channel's other blocks that are real at the report or declared within 257
   to 512 cycles after it, and a range that became real after the report and is declared
   later still waits for FEC. Only request timing is affected.
 - `hfh_arb.v`, `hfh_hold.v` and `hfh_top.v` are past 600 lines without blanks and comments,
-  but are instances and connections with a few lines of glue. `hfh_arb_state.v` (619) and
-  `hfh_syn_ring.v` (632) went past 600 such lines with the promotion and the whole-copy
-  admission and are not split yet. Every other RTL file is below 600 such lines.
-- No layout (`make pnr`) and no gate-level run exist yet.
+  but are instances and connections with a few lines of glue. Every other RTL file is
+  below 600 such lines.
+- No unit passes `make pnr`: `hfh_req` stops in clock tree synthesis on hold at its input
+  ports, because the SDC times minimum input delays from the ideal clock edge (see
+  Layout). No gate-level run exists.
+- Found by reasoning or a bounded trace, not simulated: with one-byte sequences, a copy
+  that lies more than half the sequence space behind E after a diversion moved E below a
+  pending winner's record can be answered SHADOW past the record's end (the arbiter's
+  assertion `a_shadow_after_d` checks only the lower bound); the arbiter's line 0 reads
+  assume that `in_channel[0]` carries the candidate's or rebuilt header's channel when
+  those are taken, which no assertion checks; hold drops the head of a packet whose store
+  failure came after its placement only through a one-cycle race that no unit test
+  reaches.
+- The eqy proofs of M15 (message lane) and M22 (arbiter) in `dv/mutants/equivalent.tsv`
+  were made before the shared one-hot decoder and the arbiter's new compares and table
+  reads, and were not run again. `make mutants` does not simulate those rows.
