@@ -522,7 +522,7 @@ Tests
      - A failed first packet's shadow needs a fifth run of the channel in hold. The copy must be delivered first, and the missing packets fill the ranges with no gap flag. It fails: the copy is lost and the channel restarts at the next held packet.
      - 
    * - ``promote_store_full``
-     - With the store filled by lines B and recovery under a 70,000-cycle stall, the shadow of a failed first packet finds no free page. The channel's next packet must then go direct as its first packet. It fails: that packet goes out from hold, and later a handle is freed twice.
+     - With the store filled by lines B and recovery under a 70,000-cycle stall, the shadow of a failed first packet finds no free page. The channel's next packet must then go direct as its first packet. It fails: at the end 64 hold pages are not freed.
      - 
    * - ``hold_full_two_lines``
      - The same store fill without line A. The ranges of the dropped packets are released with the gap flag after the stall and no handle is freed twice.

@@ -287,8 +287,8 @@ reason. Open items:
   is sent, and once it is full the splitter stops taking beats and the 16-beat input queue
   overflows. A fix that moved the tokens into a RAM sized from the lane buffer (519
   entries) and refused a new packet while the queue is full passed that case but left 64
-  hold pages unfreed in `top_session_all_channels` and `top_promote_store_full`, and was
-  taken out. The requirement that short messages cannot overflow the sideband before the
+  hold pages unfreed in `top_session_all_channels` (one per channel after a venue
+  restart), and was taken out. The requirement that short messages cannot overflow the sideband before the
   buffer RAM is full is not met.
 - `top_admit_queue_full` and `top_fix_admit_queue` fail on their cover points. Hold
   withholds a source's ready handle while its lane owes five admission reports
@@ -302,8 +302,9 @@ reason. Open items:
   failed packet's cancel record leaving its lane, a higher held packet is granted first and
   the copy is never delivered, with no gap flag. `top_promote_fifth_segment`: a promotion
   that needs a fifth run of the channel in hold loses the copy and restarts at the next
-  held packet. `top_promote_store_full`: with the store full and no shadow kept, the
-  channel's next packet goes out from hold instead of direct. `top_first_divert_session_chan`
+  held packet. `top_promote_store_full`: with the store full a failed first packet's
+  shadow is not stored, and at the end 64 hold pages are not freed (`HOLD_FREE` reads
+  0x1fc0 of 0x2000). `top_first_divert_session_chan`
   and `_dp`: a first packet diverted at its first message while a session switch waits or
   drains loses the session flag. The first two lose messages.
 - `hfh_hold` misses timing by 1,265.8 ps (`make unit-timing UNIT=hfh_hold`) on the path
