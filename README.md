@@ -256,7 +256,7 @@ stopped in detailed routing. The SDC was not changed.
   (`doc/coverage.rst`; exclusions with their reasons in `dv/coverage_exclusions.tsv`).
   The last CI run's coverage step failed because `top_session_all_channels` failed there
   (with the message-lane change that was then taken out) and left no data. The same data
-  reported with that test excused, 330 of the 332 tests, gives every unit at or above the
+  reported with that test excused gives every unit at or above the
   90% target for lines and for branches (99.3% of lines and 98.4% of branches in all,
   lowest `hfh_gap` with 90.9% of lines). Coverage of the landed message unit was not
   measured again. Verilator counts a line only where a statement block opens, so continuous
