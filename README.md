@@ -279,8 +279,8 @@ reason. Open items:
   half hours against an aim of 90 minutes and a limit of 120. Two runs with
   `taskset -c 0,1` were started and stopped unfinished, the first beside other builds
   after 72 minutes in its test step (lint 602 s, elab 1,042 s), the second after 58
-  minutes (lint 218 s, elab 300 s), so no 2-core figure exists. The mutant copies now
-  cost 56 CPU minutes instead of 223. `make test` is most of the rest, with 93
+  minutes (lint 218 s, elab 300 s), so no 2-core figure exists. The mutant copies took
+  56 CPU minutes, counted per process. `make test` is most of the rest, with 93
   top-level cases on one coverage build, and `make formal` took 55 CPU minutes.
 - A message lane drops an input beat when the output stalls while many small packets
   arrive (`top_lane_small_stall`: 60 one-message packets of 8 bytes, dropped at the 38th).
