@@ -356,14 +356,9 @@ def first_divert_session_cover(rows, packets, resets, hit, report, margin):
                 break
 
 
-def promote_wake_cover(rows, packets, items, resets, hit, report, margin):
-    """A first packet after a reset that failed its check, with a copy on another line
-    decided while that check was open, so the bad check promoted it. Counts the copies
-    whose own good check came within PROMOTE_NEAR cycles of the cancel record leaving the
-    output, when the channel's lane count falls (promote_check_near_lane_exit), and of
-    those the ones with a later packet of the channel decided HOLD before the copy's check
-    (promote_check_near_higher_held)."""
-    holds = [r for r in rows if r[1] == "D" and r[4] == ACTIONS.index("HOLD")]
+def failed_first_packets(packets, items, resets):
+    """Cancel records of lanes 0 to 3 with the first packet after a reset whose failed
+    check they retract, as (item, packet)."""
     for item in items:
         if not item.cancel or item.tid >= 4:
             continue
@@ -374,8 +369,19 @@ def promote_wake_cover(rows, packets, items, resets, hit, report, margin):
         if not failed:
             continue
         winner = max(failed, key=lambda p: p.beat_cycles[-1])
-        if not first_after_reset(winner, packets, resets):
-            continue
+        if first_after_reset(winner, packets, resets):
+            yield item, winner
+
+
+def promote_wake_cover(rows, packets, items, resets, hit, report, margin):
+    """A first packet after a reset that failed its check, with a copy on another line
+    decided while that check was open, so the bad check promoted it. Counts the copies
+    whose own good check came within PROMOTE_NEAR cycles of the cancel record leaving the
+    output, when the channel's lane count falls (promote_check_near_lane_exit), and of
+    those the ones with a later packet of the channel decided HOLD before the copy's check
+    (promote_check_near_higher_held)."""
+    holds = [r for r in rows if r[1] == "D" and r[4] == ACTIONS.index("HOLD")]
+    for item, winner in failed_first_packets(packets, items, resets):
         header = winner.beat_cycles[winner.decision_beat]
         check = winner.beat_cycles[-1]
         modulus = winner.profile.modulus
@@ -408,18 +414,7 @@ def promote_segments_cover(rows, packets, items, resets, hit, report, margin):
     while the channel held packets beyond it in PROMOTE_SEGMENTS or more separate runs, so
     the promoted copy needs one more run in hold (promote_fifth_segment)."""
     holds = [r for r in rows if r[1] == "D" and r[4] == ACTIONS.index("HOLD")]
-    for item in items:
-        if not item.cancel or item.tid >= 4:
-            continue
-        failed = [p for p in packets.values() if p.channel == item.channel
-                  and p.line == item.tid and p.state == "parsed" and p.drop is None
-                  and p.kind == "data" and p.bad_check and p.seq == item.seq
-                  and p.end == item.end and p.beat_cycles[-1] <= item.first_cycle]
-        if not failed:
-            continue
-        winner = max(failed, key=lambda p: p.beat_cycles[-1])
-        if not first_after_reset(winner, packets, resets):
-            continue
+    for item, winner in failed_first_packets(packets, items, resets):
         header = winner.beat_cycles[winner.decision_beat]
         check = winner.beat_cycles[-1]
         modulus = winner.profile.modulus
