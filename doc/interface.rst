@@ -288,8 +288,9 @@ rules that hold whichever line leads:
   leading but losing positions 3, 5, 7, 9 and 11, A's copies of 3, 5, 7 and 9 are placed
   from their neighbours, so 19 positions are in and position 11 is rebuilt.
 * A copy that cannot be placed is not added, and its position counts as not received.
-* A block's last finished block number is kept per channel. Positions of that block or
-  an older one are discarded without taking a slot.
+* A block's last finished block number is kept per channel, and a finish report of an
+  older block does not move it back. Positions of that block or an older one are
+  discarded without taking a slot.
 
 A rebuild does not wait for another block's rebuild. When a block freezes while the
 rebuild datapath is busy with another block, the datapath switches at the next word
@@ -302,7 +303,10 @@ rebuilt word leaves the dot-product datapath of hfh_fix. A rebuilt packet is inj
 after its whole length and CRC-32 have been checked, so its first output beat comes later.
 
 A rebuilt packet is released when its length and CRC-32 pass and no failed slow-path
-column lies below its length or in its trailer. A failed column that lies only in the
+column lies below its length or in its trailer. A slow-path column fails whenever the
+corrected column is not a codeword, for every count of check symbols left after the
+erasures, odd counts included. A suspect data packet that the slow path decodes is
+released like a rebuilt packet, on lane 4 with the recovered flag, and counts REBUILT. A failed column that lies only in the
 zero padding does not stop it. A packet that is not released is reported to the gap unit
 for retransmission.
 
@@ -322,10 +326,10 @@ fields are complete:
    * - Session is the channel's previous session
      - Dropped (``OLD_SESSION``).
    * - Channel has no state yet (after any reset)
-     - Delivered from its first message. E becomes s + c. Its first message carries the session flag.
+     - Delivered from its first message when it can go direct, and held otherwise. E becomes s + c. Its first message carries the session flag.
    * - Session is new (neither current nor previous)
      - Session switch (see `Sessions`_).
-   * - s + c <= E
+   * - s + c <= E and s not ahead of E
      - Duplicate, dropped (``DUPLICATE``).
    * - s <= E < s + c, no pending winner, and no packet of the channel in a lane other than this line's
      - Delivered direct on its own line's lane. The first E - s messages are skipped. The pending winner records d = E, the end s + c, and the line. E becomes s + c.
@@ -337,14 +341,12 @@ and a session switch, needs no pending winner and no packet of the channel in an
 line's lane. Otherwise the packet is held.
 
 A heartbeat or end-of-session packet delivers nothing. It never gives a channel state
-and never switches its session. In the current session, with no pending winner and no
-packet of the channel in the lane of line A, B, R or recovery, one whose s is beyond E
-moves E to s and is the channel's pending winner until its frame check, whose failure
-returns E to its earlier value. Its span as a winner is [E before it, s). The channel's
-next delivered message then carries the gap flag. While the channel holds packets, or
-while a packet of the channel is in one of those lanes, it is held instead (see
-`Ordering with the hold store`_), because that lane can still divert its packet and move
-E back. Otherwise it changes nothing. Heartbeat and end-of-session packets are counted only by ``HEARTBEAT`` and ``EOS``, never by the outcome counters
+and never switches its session, and it never moves E by itself. In the current session,
+one whose s is beyond E is held as a packet without messages [s, s) (see `Ordering with
+the hold store`_). The span [E, s) is then a range like any other, with its skew window,
+FEC wait, requests and release, so a slower line's copy of the skipped messages is
+delivered without the gap flag. Otherwise it changes nothing. Its failure sends no cancel
+record. Heartbeat and end-of-session packets are counted only by ``HEARTBEAT`` and ``EOS``, never by the outcome counters
 (``DIRECT``, ``DUPLICATE``, ``OLD_SESSION``, ``HOLD_DROP``).
 
 Decision order
@@ -372,8 +374,9 @@ Late frame check
 ~~~~~~~~~~~~~~~~
 
 A good frame check of the pending winner clears it. A bad frame check of the pending
-winner makes its lane send a cancel record for [d, s + c) after the packet's last
-delivered message, and E returns to d. The bad frame's s + c is never used again, so a
+winner makes its lane send a cancel record after the packet's last delivered message,
+for [d, s + c), or up to where the lane stopped when the rest went to hold, and E returns
+to d. Hold releases nothing of a packet whose rest it holds before that packet's check. The bad frame's s + c is never used again, so a
 corrupted sequence or count field leaves no state behind. The next copy from any line is
 then decided against E = d. A packet that started a session (a new session, or the
 first packet after a reset) has d = s, and its bad check returns the channel to the
@@ -401,8 +404,7 @@ Decisions:
 * A packet with s + c <= E that overlaps the pending winner's [d, s + c) is kept in hold
   as its shadow. This applies to a copy arriving on a line and to a held copy that hold
   offers, and to every kind of pending winner: a packet delivered direct, a packet
-  released from hold, the first packet after a reset (d = s) and a heartbeat or
-  end-of-session packet that moved E (span [E before it, s)). Any other packet with
+  released from hold and the first packet after a reset (d = s). Any other packet with
   s + c <= E is dropped. Every other packet of the current session that cannot go direct
   is held.
 * The pending-winner record keeps d, s + c, the line, and the gap and session flags its
@@ -429,17 +431,16 @@ Ranges:
 * Only a real range is declared, requested or released. Only the head range is
   released, and not while the channel has a pending winner or a packet in the lane of
   line A, B, R or recovery, because that lane can still divert the packet and move E
-  back. The same holds for E moving to the s of a held heartbeat or end-of-session
-  packet. A release sets E to the range end and flags the next message as a gap.
+  back. A release sets E to the range end and flags the next message as a gap.
 * When a held packet is placed whose end lies a quarter of the sequence space or more
   ahead of E (from 2^(8w-2) to 2^(8w-1) - 1 messages for a w-byte sequence field), the
   channel's oldest real range is released at once, as if its time had run out. E then
   never falls half the sequence space behind a held packet, unless a single packet spans
   more than a quarter of it.
 * Hold offers a packet only when no range lies before it.
-* A heartbeat or end-of-session packet whose s is beyond E while the channel holds packets
-  is held like a packet without messages. It bounds a range, and when hold offers it, E
-  moves to its s and the next message carries the gap flag if messages were skipped.
+* A held heartbeat or end-of-session packet bounds a range like any held packet. Hold
+  offers it once the range before it is filled or released, and the arbiter answers
+  ``DISCARD``, so nothing of it is delivered.
 
 Sessions:
 
@@ -517,7 +518,7 @@ Message output
      - Sequence of the message, zero-extended. For a cancel record, the first cancelled sequence d.
    * - 133:70
      - timestamp
-     - Value of the time counter when the first beat of the packet's frame was accepted.
+     - Value of the time counter when the first beat of the packet's frame was accepted. For a rebuilt packet, the time counter in the cycle its length and CRC-32 check passes.
    * - 134
      - recovered
      - The message was rebuilt by FEC or came on the recovery line.
@@ -537,9 +538,10 @@ bytes kept.
 
 A cancel record is one beat with TLAST, TKEEP 0xFF, the cancel flag, the channel in
 TUSER, d in the sequence field, the cancelled packet's timestamp, and the exclusive end
-sequence s + c zero-extended in TDATA. TID is the lane of the cancelled packet. It
-retracts every message of that channel with a sequence in [d, s + c) that was delivered
-before it. Those sequences will be delivered again if a good copy arrives, and a gap is
+sequence zero-extended in TDATA: the exclusive end of the messages its lane delivered,
+s + c, or where the lane stopped when the rest went to hold. TID is the lane of the cancelled packet. It
+retracts every message of that channel with a sequence from d up to that end that was
+delivered before it. Those sequences will be delivered again if a good copy arrives, and a gap is
 flagged otherwise. The sink treats the channel's last delivered sequence as d - 1 after a
 cancel record. A cancel record that retracts the first message of a session returns the
 sink to the previous session and to that session's last delivered sequence.
@@ -566,7 +568,8 @@ through ``TIME_LO`` and ``TIME_HI``.
 Latency
 ~~~~~~~
 
-With the output ready and every other line at line rate, each byte of an in-order packet
+With the output ready, with the other lines at line rate carrying copies, or at most one
+other line carrying first copies at the same time, each byte of an in-order packet
 that arrives first on its line leaves the output at most 12 cycles after the input
 handshake of the beat that carried it. We measure it per byte, as the cycle of the output
 handshake of the beat that carries the byte minus the cycle of the input handshake of
@@ -639,7 +642,7 @@ Resets
 After a datapath reset every receiver discards beats up to and including the next
 ``tlast`` unless the reset ended between frames, so a frame cut by the reset is never
 parsed. Reset ends in cycle r + 2, where r is the first cycle in which ``rst_n`` is
-sampled high. An input beat offered in cycle r + 2 is accepted, and an APB transfer whose
+sampled high. ``s_*_tready`` rises in cycle r + 3, and an APB transfer whose
 setup phase is in cycle r + 2 completes as at any other time (in r + 3, or in r + 4 for a
 channel status read). A setup phase
 before r + 2 falls in reset and is not seen, so its access phase takes one wait state.
@@ -653,7 +656,9 @@ Register map
 ------------
 
 Registers are 32 bits. Unused bits read 0. An access to an unmapped address completes
-with ``pslverr`` high, reads 0 and writes nothing. Reads of most registers complete with no
+with ``pslverr`` high, reads 0 and writes nothing. A write to a read-only register
+completes without ``pslverr`` and changes nothing. ``COUNTER_CLEAR`` reads 0. A
+``CHAN_RESET`` write without ``GO`` stores the channel and starts nothing. Reads of most registers complete with no
 wait state. Channel status reads take one wait state.
 
 .. list-table::
@@ -1078,7 +1083,7 @@ These are the places where two requests can meet on one resource, with the outco
    * - A bad frame check and the next header of the same channel in the same cycle
      - The check is applied first, so the header sees E = d.
    * - A good copy of a cancelled range arrives on another line while the cancel record waits in its lane
-     - The new copy is held (dropped in the current release) while the cancelled packet is still in its lane, so the cancel record always precedes the redelivery. A copy on the same line follows the cancel record in that lane.
+     - The new copy is held while the cancelled packet is still in its lane, so the cancel record always precedes the redelivery. When the cancelled packet was the channel's first packet after a reset, the held copy is then delivered as the first packet, with the session flag. A copy on the same line follows the cancel record in that lane.
    * - APB write to a channel table entry while a frame of that entry is being looked up
      - A frame whose lookup stage is after the write's access phase sees the new entry. A frame already looked up keeps its channel.
    * - APB write to a profile or ``CHAN_CFG`` while the channel has traffic
