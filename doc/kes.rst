@@ -21,23 +21,23 @@ Algorithm 4 and its optional Omega code). The erasure locator stays apart from t
 locator. Position p has X_p = alpha^(n-1-p) and y_p = X_p^-1, as in ``doc/era.rst``.
 For a column with syndromes S_0 to S_15 of a block with n, k, b and e erased positions:
 
-#. t = floor((n - k - e) / 2) and M = 2t + e. Syndromes S_i with i >= n - k are taken
-   as zero.
-#. H(x) = Lambda2(x) S(x) mod x^M.
-#. 2t iterations of the inverse-free solver on H. We run it in the Berlekamp-Massey
+#. N = n - k - e is the number of syndromes left after the erasures, and
+   t = floor(N / 2). Syndromes S_i with i >= n - k are taken as zero.
+#. H(x) = Lambda2(x) S(x) mod x^(n-k).
+#. N iterations of the inverse-free solver on H. We run it in the Berlekamp-Massey
    orientation, which the reference shows gives the same polynomials as its Euclidean
    form, reversed, and which shifts by x once per iteration instead of moving
    pointers. Starting from Lambda = B = 1, Omega_Lambda = Omega_B = H, L = 0 and
-   gamma = 1, iteration r (0 to 2t - 1) does:
+   gamma = 1, iteration r (0 to N - 1) does:
 
    * D = sum over j of Lambda_j H_(e+r-j), for j from 0 to 8 and e + r - j >= 0;
    * Lambda <- gamma Lambda + D x B and Omega_Lambda <- gamma Omega_Lambda + D x Omega_B
-     (mod x^M);
+     (mod x^(n-k));
    * if D is not zero and 2L <= r: B <- old Lambda, Omega_B <- old Omega_Lambda,
      L <- r + 1 - L, gamma <- D;
-   * otherwise B <- x B and Omega_B <- x Omega_B (mod x^M).
+   * otherwise B <- x B and Omega_B <- x Omega_B (mod x^(n-k)).
 
-   The result is Lambda1 = Lambda and Omega = Omega_Lambda = Lambda1 H mod x^M, both
+   The result is Lambda1 = Lambda and Omega = Omega_Lambda = Lambda1 H mod x^(n-k), both
    scaled by the same non-zero constant, which cancels in Forney's formula. Lambda is
    kept to degree 8, which loses nothing when L <= t.
 #. Chien search over positions 0 to n - 1. A root is a position with
@@ -50,7 +50,7 @@ For a column with syndromes S_0 to S_15 of a block with n, k, b and e erased pos
 
 The column fails when any of these holds:
 
-* L > t;
+* 2L > N;
 * the number of roots among positions 0 to n - 1 differs from L;
 * a root lies on an erased position.
 
@@ -61,9 +61,25 @@ position added nothing to the syndromes. An error value is the magnitude, so the
 corrected byte is the received byte XOR E_p. A failed column is rewritten as 16 zero
 bytes and reported on ``kes_fix_fail_*``.
 
-When n - k - e is odd, syndrome n - k - 1 is not used, as in the reference. A column
-with more errors than t may then pass, and so may any column with e = n - k. The CRC
-check in hfh_fix covers both cases.
+The reference states the algorithm for n - k = 2t + e and runs 2t iterations. We run
+one iteration per syndrome left after the erasures, so with N odd the last syndrome is
+used as well. After N iterations the coefficients of Lambda1 H from degree e + L to
+n - k - 1 are zero, so Omega has degree below e + L. When the column passes, Lambda1
+Lambda2 has e + L distinct roots on the block's positions, and the values from Forney's
+formula form the error pattern whose syndromes are S_0 to S_(n-k-1). The corrected
+column is therefore a codeword, and it is the only codeword within t changes of the
+received positions. Conversely, a column with at most t errors outside the erasures
+passes with exactly those errors. So a column fails exactly when no codeword lies within
+t changes, for every N:
+
+* N = 0 (e = n - k): every column passes, because the erasures take all the parity and
+  any received column has exactly one completion;
+* N = 1 (t = 0): one iteration, which fails the column (L = 1) whenever H_(n-k-1), the
+  one check that the erasures leave, is not zero;
+* N odd: the N-th iteration can raise L to (N + 1) / 2 and fail the column.
+
+A suspect's own trailer was computed by its receiver from the corrupted payload, so the
+CRC check in hfh_fix cannot find errors in a suspect. They are found only here.
 
 Forney factors
 --------------
@@ -98,8 +114,8 @@ A block runs as 189 steps through five stages, so up to five words are in flight
      - 2(e + 1)
    * - Solver
      - s - 2
-     - 2t iterations of two stages for both columns, interleaved
-     - 4t + 1
+     - N iterations of two stages for both columns, interleaved
+     - 2N + 1
    * - Chien
      - s - 3
      - Chien search and Forney, four positions per cycle, first column then second
@@ -153,7 +169,7 @@ Cycle counts
 ------------
 
 At n = 64 the Chien stage sets the step length: 2 x 16 + 3 + 1 = 36 cycles, so every lane
-spends 18 cycles per column whatever e is. The solver needs 33 cycles at t = 8 and the
+spends 18 cycles per column whatever e is. The solver needs 33 cycles at N = 16 and the
 product stage 30 at e = 14, both within the step. A block takes the factor table
 (n + 3 cycles), 189 steps and the final reports.
 

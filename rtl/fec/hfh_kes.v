@@ -63,8 +63,7 @@ module hfh_kes (
   reg     [          7:0] block_b_q;
   reg     [          4:0] block_e_q;
   reg     [          4:0] block_nk_q;
-  reg     [          3:0] block_t_q;
-  reg     [          4:0] block_m_q;
+  reg     [          4:0] block_spare_q;  // n - k - e
   reg     [         63:0] block_erase_q;
   reg     [        127:0] block_locator_q;
   reg     [HFH_SLOTS-1:0] abandon_pending_q;
@@ -75,7 +74,6 @@ module hfh_kes (
   wire    [          6:0] job_difference;
   wire    [          4:0] job_nk;
   wire    [          4:0] job_spare;  // n - k - e
-  wire    [          3:0] job_t;
   wire    [          5:0] block_last;
   wire                    job_abandoned;
   wire                    abandon_current;
@@ -86,8 +84,10 @@ module hfh_kes (
   assign job_take = era_kes_valid && kes_era_ready;
   assign job_difference = era_kes_n - era_kes_k;
   assign job_nk = (job_difference > PARITY_MAX) ? PARITY_MAX[4:0] : job_difference[4:0];
+
+  // One solver iteration per syndrome left after the erasures, not 2t, and a column fails
+  // when 2L > n - k - e, so an odd n - k - e and t = 0 still check every syndrome.
   assign job_spare = (job_nk > era_kes_e) ? (job_nk - era_kes_e) : 5'd0;
-  assign job_t = job_spare[4:1];
   assign block_last = block_n_q[5:0] - 6'd1;
   assign job_abandoned   = abandon_pending_q[era_kes_slot]
                            || (fix_kes_abandon_valid && fix_kes_abandon_slot == era_kes_slot);
@@ -212,8 +212,7 @@ module hfh_kes (
       block_b_q       <= era_kes_b;
       block_e_q       <= era_kes_e;
       block_nk_q      <= job_nk;
-      block_t_q       <= job_t;
-      block_m_q       <= job_nk - {4'd0, job_spare[0]};
+      block_spare_q   <= job_spare;
       block_erase_q   <= era_kes_erase;
       block_locator_q <= era_kes_locator;
     end
@@ -304,8 +303,7 @@ module hfh_kes (
           .syndromes    (read_buffer_q[LANE_W*gl+:LANE_W]),
           .block_nk     (block_nk_q),
           .block_e      (block_e_q),
-          .block_t      (block_t_q),
-          .block_m      (block_m_q),
+          .block_spare  (block_spare_q),
           .block_n      (block_n_q),
           .block_erase  (block_erase_q),
           .block_locator(block_locator_q),

@@ -10,7 +10,7 @@ module hfh_kes_chien (
     input  wire [  9:0] lengths,      // L of column c at [5c +: 5]
     input  wire [  6:0] block_n,
     input  wire [  4:0] block_e,
-    input  wire [  3:0] block_t,
+    input  wire [  4:0] block_spare,  // n - k - e
     input  wire [ 63:0] block_erase,
     input  wire [511:0] factors,      // Forney factor of position p at [8p +: 8]
     output reg          done,
@@ -435,7 +435,7 @@ module hfh_kes_chien (
       bad_q[c2_column_q]         <= bad_next;
       if (c2_last_q) begin
         fail_q[c2_column_q] <= bad_next || (roots_total != {2'd0, length_now})
-                               || (length_now > {1'b0, block_t});
+                               || ({length_now, 1'b0} > {1'b0, block_spare});
         if (c2_column_q) begin
           done <= 1'b1;
         end

@@ -1,4 +1,4 @@
-// H = Lambda2 S mod x^M for the two columns of a lane, by Horner's rule.
+// H = Lambda2 S mod x^(n-k) for the two columns of a lane, by Horner's rule.
 
 module hfh_kes_erasure_mul (
     input  wire         clk,
@@ -8,7 +8,6 @@ module hfh_kes_erasure_mul (
     input  wire [255:0] syndromes,      // column c, syndrome i at [128c + 8i +: 8]
     input  wire [  4:0] block_nk,       // n - k
     input  wire [  4:0] block_e,
-    input  wire [  4:0] block_m,        // 2t + e
     input  wire [127:0] block_locator,
     output reg          done,
     output wire [255:0] products        // H, laid out like the syndromes
@@ -29,7 +28,6 @@ module hfh_kes_erasure_mul (
   wire    [      COLUMN_W-1:0] scaled;
   wire    [      COLUMN_W-1:0] accumulator_next;
   reg     [      COLUMN_W-1:0] nk_mask;
-  reg     [      COLUMN_W-1:0] m_mask;
   wire    [      COLUMN_W-1:0] source_active;
   integer                      i;
 
@@ -37,7 +35,6 @@ module hfh_kes_erasure_mul (
   always @* begin
     for (i = 0; i < SYNDROMES; i = i + 1) begin
       nk_mask[SYM_W*i+:SYM_W] = (i < block_nk) ? {SYM_W{1'b1}} : {SYM_W{1'b0}};
-      m_mask[SYM_W*i+:SYM_W]  = (i < block_m) ? {SYM_W{1'b1}} : {SYM_W{1'b0}};
     end
   end
 
@@ -107,9 +104,9 @@ module hfh_kes_erasure_mul (
       if (degree_q == 5'd0) begin
         accumulator_q <= {(COLUMN_W - SYM_W) {1'b0}};
         if (column_q) begin
-          result_q[1] <= accumulator_next & m_mask;
+          result_q[1] <= accumulator_next & nk_mask;
         end else begin
-          result_q[0] <= accumulator_next & m_mask;
+          result_q[0] <= accumulator_next & nk_mask;
         end
       end else begin
         accumulator_q <= accumulator_next[COLUMN_W-SYM_W-1:0];

@@ -8,8 +8,7 @@ module hfh_kes_lane (
     input  wire [255:0] syndromes,
     input  wire [  4:0] block_nk,
     input  wire [  4:0] block_e,
-    input  wire [  3:0] block_t,
-    input  wire [  4:0] block_m,
+    input  wire [  4:0] block_spare,
     input  wire [  6:0] block_n,
     input  wire [ 63:0] block_erase,
     input  wire [127:0] block_locator,
@@ -35,25 +34,24 @@ module hfh_kes_lane (
       .syndromes    (syndromes),
       .block_nk     (block_nk),
       .block_e      (block_e),
-      .block_m      (block_m),
       .block_locator(block_locator),
       .done         (product_done),
       .products     (products)
   );
 
   hfh_kes_solver u_solver (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (clear),
-      .go        (go),
-      .products  (products),
-      .block_e   (block_e),
-      .block_t   (block_t),
-      .block_m   (block_m),
-      .done      (solver_done),
-      .locators  (locators),
-      .evaluators(evaluators),
-      .lengths   (lengths)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear),
+      .go         (go),
+      .products   (products),
+      .block_e    (block_e),
+      .block_spare(block_spare),
+      .block_nk   (block_nk),
+      .done       (solver_done),
+      .locators   (locators),
+      .evaluators (evaluators),
+      .lengths    (lengths)
   );
 
   hfh_kes_chien u_chien (
@@ -66,7 +64,7 @@ module hfh_kes_lane (
       .lengths    (lengths),
       .block_n    (block_n),
       .block_e    (block_e),
-      .block_t    (block_t),
+      .block_spare(block_spare),
       .block_erase(block_erase),
       .factors    (factors),
       .done       (chien_done),

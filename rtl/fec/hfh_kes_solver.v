@@ -5,14 +5,14 @@ module hfh_kes_solver (
     input  wire         rst_n,
     input  wire         clear,
     input  wire         go,
-    input  wire [255:0] products,    // H of column c at [128c +: 128]
+    input  wire [255:0] products,     // H of column c at [128c +: 128]
     input  wire [  4:0] block_e,
-    input  wire [  3:0] block_t,
-    input  wire [  4:0] block_m,
+    input  wire [  4:0] block_spare,  // n - k - e, one iteration each
+    input  wire [  4:0] block_nk,
     output reg          done,
-    output wire [143:0] locators,    // Lambda1_j of column c at [72c + 8j +: 8]
-    output wire [255:0] evaluators,  // Omega_i of column c at [128c + 8i +: 8]
-    output wire [  9:0] lengths      // L of column c at [5c +: 5]
+    output wire [143:0] locators,     // Lambda1_j of column c at [72c + 8j +: 8]
+    output wire [255:0] evaluators,   // Omega_i of column c at [128c + 8i +: 8]
+    output wire [  9:0] lengths       // L of column c at [5c +: 5]
 );
 
   localparam integer SYM_W = 8;
@@ -39,11 +39,11 @@ module hfh_kes_solver (
   integer i2;
   integer i3;
 
-  assign cycle_last = {block_t, 2'b00};
+  assign cycle_last = {block_spare, 1'b0};
 
   always @* begin
     for (i0 = 0; i0 < SYNDROMES; i0 = i0 + 1) begin
-      m_mask[SYM_W*i0+:SYM_W] = (i0 < block_m) ? {SYM_W{1'b1}} : {SYM_W{1'b0}};
+      m_mask[SYM_W*i0+:SYM_W] = (i0 < block_nk) ? {SYM_W{1'b1}} : {SYM_W{1'b0}};
     end
   end
 
@@ -188,10 +188,10 @@ module hfh_kes_solver (
       d_valid_q <= 1'b0;
       done      <= 1'b0;
     end else if (go) begin
-      active_q  <= (block_t != 4'd0);
+      active_q  <= (block_spare != 5'd0);
       cycle_q   <= 6'd0;
       d_valid_q <= 1'b0;
-      done      <= (block_t == 4'd0);
+      done      <= (block_spare == 5'd0);
     end else begin
       d_valid_q     <= active_q;
       d_column_q    <= first_column;

@@ -109,28 +109,27 @@ def decode_column(synd, erase, n, k, b, lam2):
     """The slow-path decoder as doc/kes.rst states it. Returns (fail, 16 bytes)."""
     nk = n - k
     e = len(erase)
-    t = (nk - e) // 2
-    m = 2 * t + e
+    spare = nk - e
     s = [synd[i] if i < nk else 0 for i in range(16)]
     h = [0] * 16
     for deg in range(16):
         for d in range(deg + 1):
             h[deg] ^= mul(lam2[d], s[deg - d])
-    h = [h[i] if i < m else 0 for i in range(16)]
+    h = [h[i] if i < nk else 0 for i in range(16)]
     lam = [1] + [0] * 8
     prev = [1] + [0] * 8
     om = h[:]
     om_prev = h[:]
     length = 0
     gamma = 1
-    for r in range(2 * t):
+    for r in range(spare):
         d = 0
         for j in range(9):
             if 0 <= e + r - j < 16:
                 d ^= mul(lam[j], h[e + r - j])
         new_lam = [mul(gamma, lam[j]) ^ (mul(d, prev[j - 1]) if j else 0) for j in range(9)]
         new_om = [mul(gamma, om[i]) ^ (mul(d, om_prev[i - 1]) if i else 0) for i in range(16)]
-        new_om = [new_om[i] if i < m else 0 for i in range(16)]
+        new_om = [new_om[i] if i < nk else 0 for i in range(16)]
         if d and 2 * length <= r:
             prev, om_prev = lam[:], om[:]
             length = r + 1 - length
@@ -138,9 +137,9 @@ def decode_column(synd, erase, n, k, b, lam2):
         else:
             prev = [0] + prev[:8]
             om_prev = [0] + om_prev[:15]
-            om_prev = [om_prev[i] if i < m else 0 for i in range(16)]
+            om_prev = [om_prev[i] if i < nk else 0 for i in range(16)]
         lam, om = new_lam, new_om
-    fail = length > t
+    fail = 2 * length > spare
     roots = []
     values = {}
     for p in range(n):
@@ -163,6 +162,18 @@ def decode_column(synd, erase, n, k, b, lam2):
     for p, v in roots:
         out += [PAIR_FLAG | p, v]
     return False, out + [0] * (16 - len(out))
+
+
+def corrected(received, erase, result):
+    """Column after a passing decode: erased bytes filled, error magnitudes added."""
+    out = received[:]
+    for i, p in enumerate(sorted(erase)):
+        out[p] = result[i]
+    rest = result[len(erase):]
+    for i in range(0, len(rest) - 1, 2):
+        if rest[i] & PAIR_FLAG:
+            out[rest[i] & ~PAIR_FLAG] ^= rest[i + 1]
+    return out
 
 
 def word_hex(columns):
@@ -207,6 +218,9 @@ def block(rnd, name, out, n, k, b, erase, errors_per_column, slow, spread=0, row
                     want += [PAIR_FLAG | p, truth[p]]
                 want += [0] * (16 - len(want))
                 assert not fail and result == want, (name, col)
+            if not fail:
+                assert syndromes(corrected(received, erase, result), n, nk, b) == [0] * nk, \
+                    (name, col, "passed a column that is not a codeword")
             expected.append(result)
             fails.append(fail)
         else:
@@ -288,6 +302,14 @@ def main():
          lambda c: rnd.randint(0, 4), -1, cut="reset", cut_at=700)
     slow("after_reset", 0, 33, 25, 77, sorted(rnd.sample(range(33), 3)),
          lambda c: rnd.randint(0, 3), -1)
+
+    # Odd and small n - k - e with errors past t, where only the unpaired syndrome shows
+    # them: n - k - e = 1 (t = 0), 3 and 0
+    slow("spare_one", 1, 12, 10, 187, [4], lambda c: rnd.randint(0, 1), -1)
+    slow("spare_three", 2, 40, 33, 5, sorted(rnd.sample(range(40), 4)),
+         lambda c: rnd.randint(0, 3), -1)
+    slow("spare_none", 3, 20, 16, 64, sorted(rnd.sample(range(20), 4)),
+         lambda c: rnd.randint(0, 1), -1)
 
     with open(os.path.join(args.out, "jobs.txt"), "w") as f:
         for name, slot, n, k, b, is_slow, erase, abandon, gap, cut, cut_at in jobs:
