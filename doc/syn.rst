@@ -70,13 +70,40 @@ engine leaves such a step waiting and the copier asks for the port, the port goe
 copier in the next cycle and the step waits for that cycle, so a copy that waits at the
 cursor never starves a suspect copy. The copier registers its grant and issues its next
 step without waiting for it. A read that the engine took is dropped in the copier's
-first stage and issued again in the next cycle. The engine adds one column beat per
-cycle, so a copy of maximum size (185 raw beats in 187 steps) goes in at 0.99 raw beats
-per cycle. A ring holds 384 beats, which is 885 cycles of input at the full line rate of
-0.434 beats per cycle, or 917 cycles on A and B and about 930 cycles on R with
-maximum-size frames and their gaps. Three lines that all bring added copies of maximum
-size deliver 1.25 raw beats per cycle, so the engine falls behind and rings can be
-overrun.
+first stage and issued again in the next cycle.
+
+The engine adds one column beat per cycle. A copy of R raw beats takes R + 1 steps, and
+a data packet one more for its trailer (see Accumulation). Three lines at full rate bring
+more than the engine takes, so it can fall behind and a ring can be overrun.
+
+.. list-table:: Engine rate and ring depth
+   :header-rows: 1
+
+   * - Figure
+     - Value
+     - Source
+   * - Sustained add rate
+     - 0.989 raw beats per cycle with data copies of maximum size (185 raw beats in 187
+       steps), 0.995 with parity copies (185 in 186)
+     - Derived from the step counts
+   * - Measured add rate, three lines adding at once
+     - At least 0.975 raw beats per cycle: six copies of maximum size, 1,110 raw beats,
+       from the first beat to the last ``syn_fix_skip`` bit in 1,138 cycles
+     - ``make test``, ``syn_overrun`` and ``syn_overrun_mid`` (``FIGURE engine rate``)
+   * - Ring depth
+     - 384 raw beats, which is 885 cycles of input at the full line rate of 0.434 beats
+       per cycle (10 Gb/s in 64-bit beats at 360 MHz)
+     - Derived
+   * - Ring depth with frames of maximum size back to back
+     - 919 cycles on A and B (185 ring beats per 1,514-byte frame) and 933 cycles on R
+       (185 per 1,536-byte frame), with 24 bytes of FCS, preamble and gap per frame
+     - Derived
+   * - Input of three lines
+     - 1.30 raw beats per cycle at the full line rate, 1.25 with frames of maximum size
+     - Derived
+   * - Longest hold of an added copy
+     - 370 of the 384 ring beats
+     - ``make test``, ``syn_overrun`` (``FIGURE longest hold``)
 
 A copy enters the syndromes whole or not at all. The engine begins an add only when the
 copy can be finished before its line reaches its first beat (see Accumulation), and from
@@ -97,11 +124,27 @@ its event resolves with its frame check as usual. A row that was being copied is
 finished with zero beats and is not used. A packet that finds all eight records in use
 gets none and is not placed.
 
-``make test`` targets ``syn_overrun`` and ``syn_overrun_mid`` measured the engine at
-0.975 raw beats per cycle (six maximum-size copies sent together on the three lines, from
-the first beat to the last ``syn_fix_skip`` bit). Added copies were held for up to 370
-ring beats. Every copy that was lost was dropped before its add began, and each slot
-held the syndromes of exactly the positions reported in.
+The unit tests ``syn_overrun`` and ``syn_overrun_mid`` (``make test``, testbench in
+``dv/unit/syn``) show that an overrun never adds a partial or overwritten copy. Three
+blocks of n = 64 and k = 48 with copies of maximum size are sent on A, B and R, 16
+copies back to back on each line (20, 12 and 12 in ``syn_overrun_mid``, where B and R
+stop early so that the engine is left with A's copies alone). The tests check, for every
+job:
+
+* the 185 slot words equal exactly the syndromes of the positions that the job reports
+  in, so a lost copy that left any word, whole or partial, fails the test, and so does a
+  word that is no sum of the copies sent (overwritten data);
+* every sent position that the job reports lost is a copy whose line had written 384
+  beats past its first beat before the job;
+* decoding every column with the job's erasures gives the true rows.
+
+In the last run ``syn_overrun`` lost 8 copies, all while copies of other lines were in
+flight, and ``syn_overrun_mid`` lost 5. One of these (channel 50, position 15
+on A) was written over 173 cycles after the engine was left with no other copy, and it
+left no word in the syndromes. The five drop tests under Verification show with a
+placement model that the position of a lost copy then counts as not received: a later
+copy on another line is added, and otherwise the position is erased or counts against
+n - k.
 
 Columns
 -------
@@ -265,6 +308,11 @@ A job waits until every suspect row of its slot is stored or dropped, and goes o
 per cycle. A freed slot first reports its block as the channel's last finished block,
 then returns its stored rows on ``sus_free_*`` one per cycle, and is free after 16
 cycles. This keeps the slot busy until placement knows the block has finished.
+
+Blocks of one channel can finish out of order, for example when a block completes while
+an earlier block is still being rebuilt. The record of the last finished block therefore
+only moves forward: a report of a block that is not later than the recorded one (modulo
+256, as above) leaves it alone, so the later block's copies are still discarded.
 
 ``fix_slot_done`` frees a slot that has a job. ``arb_chan_clear_valid`` clears the
 channel's tracker, last finished block and refusal, and frees its slots that have no job

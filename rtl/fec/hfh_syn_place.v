@@ -622,8 +622,9 @@ module hfh_syn_place (
       dec_m <= d3_m[POS_W-1:0];
       dec_bm <= d3_b * d3_m[POS_W-1:0];
 
-      // Finished blocks and channel resets
-      if (fin_valid) begin
+      // Finished blocks and channel resets. Blocks can finish out of order, so a report of
+      // a block older than the recorded one leaves the record alone.
+      if (fin_valid && (!fin_known[fin_channel] || ahead(fin_block, fin_last[fin_channel]))) begin
         fin_known[fin_channel] <= 1'b1;
         fin_last[fin_channel]  <= fin_block;
       end
@@ -635,5 +636,16 @@ module hfh_syn_place (
       end
     end
   end
+
+  // SERIAL ORDER OF BLOCK NUMBERS
+  function automatic ahead;
+    input [BLK_W-1:0] later;
+    input [BLK_W-1:0] earlier;
+    reg [BLK_W-1:0] diff;
+    begin
+      diff  = later - earlier;
+      ahead = (diff != {BLK_W{1'b0}}) & ~diff[BLK_W-1];
+    end
+  endfunction
 
 endmodule
