@@ -353,7 +353,14 @@ the model on every column, failed ones included. It runs these slow jobs:
   e = 0), with two fast jobs sent while the first is decoded;
 * a slow job cut by ``clear`` after 1,500 cycles and one cut by ``rst_n`` after 700
   cycles, each followed by a job in the first cycle after the clear or the reset, which
-  must then run normally.
+  must then run normally;
+* n - k - e of 1 (n = 12, k = 10, e = 1, 0 or 1 error per column), 3 (n = 40, k = 33,
+  e = 4, 0 to 3 errors) and 0 (n = 20, k = 16, e = 4, 0 or 1 error), where the errors
+  past t show only in the unpaired syndrome or not at all.
+
+The generator also checks its model: every column that the model passes must have all
+n - k syndromes zero after the correction. A model that ran 2t iterations fails this
+check on the blocks with n - k - e odd.
 
 The test checks no result of a job that was abandoned, cleared or reset, apart from its
 done pulse and write count where stated.
