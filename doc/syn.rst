@@ -501,6 +501,12 @@ syndromes they expect come from the column bytes in Python, independently of the
        neighbour, a fast path with a suspect R copy and its row, and a slow path closed by
        R moving on. Job records, all 185 words of each job, both rows, the counter events
        and the freeze latency are compared.
+   * - ``syn_finish_order``
+     - Block 8 of the same channel completes while the fast-path job of block 7 is held
+       open, so block 8 is reported finished first. A parity copy of block 8 that comes
+       after block 7's report must take no slot, and the R header of block 9 must then
+       close nothing (no failure, one fast and one complete block). With a record that
+       took every report, the copy took a slot that failed.
    * - ``syn_stress_1`` to ``syn_stress_6``
      - Three FEC channels and one plain channel on A, B and R with random k, n, loss,
        skew between the lines and bad frame checks whose copies carry corrupted bytes,
@@ -513,7 +519,7 @@ syndromes they expect come from the column bytes in Python, independently of the
      - ``syn_smoke`` and a burst case of ``syn_stress`` with ``HFH_ASAP7_MACROS``, on the
        macro models of ``dv/common_models``.
 
-All nine pass (``make test``), and so do the tests of the FEC unit testbench in
+All ten pass (``make test``), and so do the tests of the FEC unit testbench in
 ``dv/unit/syn``. The burst cases overrun the rings (4 to 26 times in a run) and pass.
 
 Five tests of the unit testbench check that a copy the engine drops counts as not

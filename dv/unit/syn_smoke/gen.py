@@ -94,6 +94,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("out")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--scenario", choices=["three", "finish_order"], default="three")
     args = parser.parse_args()
     rng = random.Random(args.seed)
     stim = Stim(rng)
@@ -128,6 +129,10 @@ def main():
 
     def erase_mask(positions):
         return sum(1 << p for p in positions)
+
+    if args.scenario == "finish_order":
+        finish_order(stim, send_r, erase_mask, blocks, args.out)
+        return
 
     # Block 7: fast path with position 1 placed from A
     rows = blocks[7][3]
@@ -165,11 +170,37 @@ def main():
     rows_out.append(rows[2])
     send_r(10, 0)
 
-    os.makedirs(args.out, exist_ok=True)
-    with open(os.path.join(args.out, "stim.txt"), "w") as f:
+    # Fast 2, slow 1, complete 0, shortage 0, failures 0, block 10 in a slot at the end
+    write(args.out, stim, jobs, rows_out, (2, 1, 0, 0, 0, 1 << CHANNEL, 0))
+
+
+def finish_order(stim, send_r, erase_mask, blocks, out):
+    """Block 8 completes while block 7's fast job is still open, so block 8 is reported
+    finished first. A late parity copy of block 8 comes after block 7's report and must be
+    discarded: it takes no slot, and the R header of block 9 closes nothing that fails."""
+    rows = blocks[7][3]
+    send_r(7, 0)
+    send_r(7, 1)
+    send_r(7, 2)
+    t = send_r(7, 4)
+    entered = [rows[0], rows[1], rows[2], None, rows[4], None]
+    jobs = [(7, 0, erase_mask([3, 5]), 0, erase_mask([3]), t, 0, 0, slot_words(entered))]
+    for p in range(K):
+        t = send_r(8, p, start=t + 40 if p == 0 else None)
+    # Block 7's fix_slot_done is held until block 8 has completed and reported
+    done_wait = t + 200
+    t = send_r(8, 4, start=done_wait + 200)
+    send_r(9, 0, start=t + 100)
+    # Fast 1, slow 0, complete 1, shortage 0, failures 0, block 9 in a slot at the end
+    write(out, stim, jobs, [], (1, 0, 1, 0, 0, 1 << CHANNEL, done_wait))
+
+
+def write(out, stim, jobs, rows_out, events):
+    os.makedirs(out, exist_ok=True)
+    with open(os.path.join(out, "stim.txt"), "w") as f:
         for rec in sorted(stim.records, key=lambda r: (r[0], r[2])):
             f.write(" ".join("%x" % v for v in rec) + "\n")
-    with open(os.path.join(args.out, "expect.txt"), "w") as f:
+    with open(os.path.join(out, "expect.txt"), "w") as f:
         f.write("%x\n" % len(jobs))
         for block, slow, erase, suspect, rebuild, done, used, row0, words in jobs:
             f.write("%x %x %x %x %x %x %x %x %x %x %x %x\n" % (
@@ -180,6 +211,7 @@ def main():
         for row in rows_out:
             for w in range(WORDS):
                 f.write("%016x\n" % int.from_bytes(row[8 * w:8 * w + 8].ljust(8, b"\0"), "little"))
+        f.write(" ".join("%x" % v for v in events) + "\n")
 
 
 if __name__ == "__main__":

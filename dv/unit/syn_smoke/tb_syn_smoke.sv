@@ -142,6 +142,9 @@ module tb_syn_smoke;
   int job_count = 0;
   int row_count = 0;
   int errors = 0;
+  // Expected fast, slow, complete and shortage events, failures, fec_busy at the end, and
+  // the first cycle of fix_slot_done
+  logic [63:0] exp_end[7] = '{default: '0};
 
   task automatic load(input string dir);
     int fd;
@@ -218,6 +221,18 @@ module tb_syn_smoke;
     for (int r = 0; r < row_count; r++) begin
       for (int w = 0; w < WORDS; w++) n = $fscanf(fd, "%h\n", exp_rows[r][w]);
     end
+    n = $fscanf(
+        fd,
+        "%h %h %h %h %h %h %h\n",
+        exp_end[0],
+        exp_end[1],
+        exp_end[2],
+        exp_end[3],
+        exp_end[4],
+        exp_end[5],
+        exp_end[6]
+    );
+    if (n != 7) $fatal(1, "expect.txt has no line of end results");
     $fclose(fd);
   endtask
 
@@ -372,11 +387,11 @@ module tb_syn_smoke;
       done_delay = 6 + $urandom_range(40);
       done_slot  = read_slot;
     end
-    if (done_delay == 0) begin
+    if (done_delay == 0 && cycle >= exp_end[6]) begin
       fix_slot_done_valid <= 1'b1;
       fix_slot_done_slot  <= done_slot;
     end
-    if (done_delay >= 0) done_delay--;
+    if (done_delay > 0 || (done_delay == 0 && cycle >= exp_end[6])) done_delay--;
 
     // Data comes back from a register two cycles after the read.
     if (check_pipe[1] >= 0) begin
@@ -603,13 +618,13 @@ module tb_syn_smoke;
         $display("ERROR %0d rows seen, %0d expected", rows_seen, row_count);
         errors++;
       end
-      if (ev_total[2] != 2 || ev_total[3] != 1 || ev_total[1] != 0 || ev_total[0] != 0 ||
-          fails != 0) begin
+      if (ev_total[2] != exp_end[0] || ev_total[3] != exp_end[1] || ev_total[1] != exp_end[2] ||
+          ev_total[0] != exp_end[3] || fails != exp_end[4]) begin
         $display("ERROR events: shortage %0d complete %0d fast %0d slow %0d fail %0d", ev_total[0],
                  ev_total[1], ev_total[2], ev_total[3], fails);
         errors++;
       end
-      if (fec_busy !== (64'd1 << CHANNEL)) begin
+      if (fec_busy !== exp_end[5]) begin
         $display("ERROR fec_busy %h", fec_busy);
         errors++;
       end

@@ -1,8 +1,8 @@
 # HFH_SYN DESIGNER SMOKE TESTS
 # Written with the RTL. The unit testbench of the FEC units is separate.
 
-SYN_SMOKE_TESTS := syn_smoke syn_stress_1 syn_stress_2 syn_stress_3 syn_stress_4 syn_stress_5 \
-                   syn_stress_6 syn_macro_smoke syn_macro_stress
+SYN_SMOKE_TESTS := syn_smoke syn_finish_order syn_stress_1 syn_stress_2 syn_stress_3 syn_stress_4 \
+                   syn_stress_5 syn_stress_6 syn_macro_smoke syn_macro_stress
 SYN_SMOKE_BUILD := $(BUILD)/syn_smoke
 SYN_SMOKE_DIR   := dv/unit/syn_smoke
 SYN_SMOKE_RTL   := $(shell cat rtl/common/hfh_common.f) $(sort $(wildcard rtl/fec/hfh_syn*.v))
@@ -86,6 +86,20 @@ $(RES)/syn_smoke.res: $(SYN_SMOKE_BUILD)/build.status $(SYN_SMOKE_DIR)/gen.py
 	  if [ $$rc -eq 0 ] && grep -q '^TEST PASS' $$dir/run.log; then echo PASS > $@; \
 	  else echo "FAIL exit $$rc: $$(grep -m1 -E 'ERROR|%Error|TEST FAIL' $$dir/run.log)" > $@; fi; \
 	fi; head -1 $@ | sed 's/^/syn_smoke: /'
+
+# Block 8 completes while block 7's job is open, and a late copy of block 8 follows.
+$(RES)/syn_finish_order.res: $(SYN_SMOKE_BUILD)/build.status $(SYN_SMOKE_DIR)/gen.py
+	@dir=$(SYN_SMOKE_BUILD)/syn_finish_order; rm -rf $$dir; mkdir -p $$dir $(RES); \
+	if [ "$$(cat $<)" != ok ]; then echo "FAIL $$(cat $<)" > $@; \
+	elif ! $(PYTHON) $(SYN_SMOKE_DIR)/gen.py $$dir --seed $(syn_seed_syn_smoke) --scenario finish_order \
+	    > $$dir/gen.log 2>&1; then \
+	  echo "FAIL vector generation, see $$dir/gen.log" > $@; \
+	else \
+	  timeout 600 $(SYN_SMOKE_BIN) $(VRUN_ARGS) +verilator+seed+$(syn_seed_syn_smoke) +vectors=$$dir \
+	    > $$dir/run.log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q '^TEST PASS' $$dir/run.log; then echo PASS > $@; \
+	  else echo "FAIL exit $$rc: $$(grep -m1 -E 'ERROR|%Error|TEST FAIL' $$dir/run.log)" > $@; fi; \
+	fi; head -1 $@ | sed 's/^/syn_finish_order: /'
 
 $(RES)/syn_stress_%.res: $(SYN_SMOKE_BUILD)/build.status $(SYN_SMOKE_DIR)/gen_stress.py \
     $(SYN_SMOKE_DIR)/check_stress.py
