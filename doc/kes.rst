@@ -67,10 +67,10 @@ used as well. After N iterations the coefficients of Lambda1 H from degree e + L
 n - k - 1 are zero, so Omega has degree below e + L. When the column passes, Lambda1
 Lambda2 has e + L distinct roots on the block's positions, and the values from Forney's
 formula form the error pattern whose syndromes are S_0 to S_(n-k-1). The corrected
-column is therefore a codeword, and it is the only codeword within t changes of the
-received positions. Conversely, a column with at most t errors outside the erasures
-passes with exactly those errors. So a column fails exactly when no codeword lies within
-t changes, for every N:
+column is therefore a codeword, and it is the only codeword that differs from the
+received column in at most t positions that are not erased. Conversely, a column with at
+most t errors outside the erasures passes with exactly those errors. So a column fails
+exactly when no such codeword exists, for every N:
 
 * N = 0 (e = n - k): every column passes, because the erasures take all the parity and
   any received column has exactly one completion;
@@ -79,7 +79,7 @@ t changes, for every N:
 * N odd: the N-th iteration can raise L to (N + 1) / 2 and fail the column.
 
 A suspect's own trailer was computed by its receiver from the corrupted payload, so the
-CRC check in hfh_fix cannot find errors in a suspect. They are found only here.
+CRC check in hfh_fix cannot find errors in a suspect, and only this check fails them.
 
 Forney factors
 --------------
