@@ -563,13 +563,11 @@ position while an earlier copy of it is still held in a ring.
 
 Yosys elaboration of hfh_syn alone (``scripts/elab.sh`` on a list of the common blocks
 and the hfh_syn files, and ``proc``, ``flatten`` and ``check``) finds no latch, loop,
-undriven or multiply driven net, also after the cursor moved to ``hfh_syn_cursor``.
-``make unit-timing UNIT=hfh_syn`` synthesizes the unit alone (258,482
-cells, 37,855 um^2) and gives a worst setup slack of +1,003.5 ps at the slow corner
-before placement (see Timing structure). Under load its synthesis took 1,491 s, past the
-script's default limit of 1,200 s, so it was run with ``SYNTH_LIMIT=3600`` and
-``STA_LIMIT=3000`` (timing took 1,318 s). A run with the default limits on the tree
-before the split stopped at the synthesis limit.
+undriven or multiply driven net. ``make unit-timing UNIT=hfh_syn`` synthesizes the unit
+alone (258,632 cells, 37,888 um^2) and gives a worst setup slack of +1,090.2 ps at the
+slow corner before placement (see Timing structure). On a shared host its synthesis took
+601 s and its timing 357 s in the last run, and up to 1,491 s and 1,318 s under heavier
+load.
 
 Timing structure
 ----------------
@@ -590,10 +588,9 @@ Timing structure
   read the engine took, so its step register does not wait for the grant.
 * The engine compares the raw beats still to arrive of each pair of lines in parallel
   instead of through a running minimum.
-* With these, the worst path of ``make unit-timing UNIT=hfh_syn`` (+1,003.5 ps) runs from
-  a ring's event pointer through the copy request of a bad copy to the row positions of
-  the slot table. The path from the cursor through the line pick, which gave +343.6 ps
-  when it reached the copier's step, is no longer among the 20 worst endpoints.
+* With these, the worst path of ``make unit-timing UNIT=hfh_syn`` (+1,090.2 ps) runs from
+  the cursor of R's ring through the engine's line pick to the step register of B's
+  cursor, and the next endpoints are the engine's stage-1 locator powers (+1,092.9 ps).
 
 Limits
 ------
