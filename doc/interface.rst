@@ -288,8 +288,9 @@ rules that hold whichever line leads:
   leading but losing positions 3, 5, 7, 9 and 11, A's copies of 3, 5, 7 and 9 are placed
   from their neighbours, so 19 positions are in and position 11 is rebuilt.
 * A copy that cannot be placed is not added, and its position counts as not received.
-* A block's last finished block number is kept per channel, and a finish report of an
-  older block does not move it back. Positions of that block or an older one are
+* A block's last finished block number is kept per channel. A finish report of a block
+  that is not later than the recorded one (block numbers compared modulo 256, a later
+  block being 1 to 127 ahead) leaves the record unchanged. Positions of that block or an older one are
   discarded without taking a slot.
 
 A rebuild does not wait for another block's rebuild. When a block freezes while the
@@ -302,11 +303,17 @@ last beat of the position that completes the block's k-th to the cycle the block
 rebuilt word leaves the dot-product datapath of hfh_fix. A rebuilt packet is injected only
 after its whole length and CRC-32 have been checked, so its first output beat comes later.
 
+On the slow path every column is decoded with the lost positions as erasures and the
+suspect copies as received values, using all n - k - e syndromes left after the e
+erasures. A column passes when some codeword differs from it in at most
+floor((n - k - e) / 2) positions that are not erased, and is then corrected to that
+codeword. Otherwise it fails and its block counts ``DECODE_FAIL``, so a column whose
+corrected value is not a codeword always fails, for every n - k - e. With n - k - e = 0
+every column passes, because the erasures take all the parity.
+
 A rebuilt packet is released when its length and CRC-32 pass and no failed slow-path
-column lies below its length or in its trailer. A slow-path column fails whenever the
-corrected column is not a codeword, for every count of check symbols left after the
-erasures, odd counts included. A suspect data packet that the slow path decodes is
-released like a rebuilt packet, on lane 4 with the recovered flag, and counts REBUILT. A failed column that lies only in the
+column lies below its length or in its trailer. A suspect data packet that the slow path decodes is
+released like a rebuilt packet, on lane 4 with the recovered flag, and counts ``REBUILT``. A failed column that lies only in the
 zero padding does not stop it. A packet that is not released is reported to the gap unit
 for retransmission.
 
