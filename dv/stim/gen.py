@@ -701,6 +701,7 @@ class Generator:
             "profile_registers": profile_registers,
             "profile_names": {slot: name for name, slot in self.profile_slots.items()},
             "chan_cfg": {ch: self.profile_slots[c["profile"]] for ch, c in self.channels.items()},
+            "fec_channels": sorted(ch for ch, c in self.channels.items() if c.get("fec_en")),
             "tables": tables,
             "time_inc": self.case.get("time_inc", spec.RESET_TIME_INC),
             "ready_pct": self.case.get("ready_pct", 100),

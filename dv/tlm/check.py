@@ -536,6 +536,26 @@ def add_server_frames(case, path, problems):
 
 
 # HOLD STORE RULES
+def dp_reset_frames(packets, resets):
+    """After a SW_RESET write every receiver finishes the frame it is in before the clear
+    starts, so no frame that started before the write may still be arriving then."""
+    problems = []
+    for reset in resets:
+        if reset["kind"] != "dp":
+            continue
+        for pkt in sorted(packets.values(), key=lambda p: p.first_cycle or 0):
+            if not pkt.beat_cycles or pkt.first_cycle >= reset["start"] \
+                    or pkt.beat_cycles[-1] < reset["clear"]:
+                continue
+            problems.append("the datapath reset written at %d cleared at %d while line %s "
+                            "frame %d (ch %s, seq %s) that started at %d was still arriving "
+                            "(last beat %d)" % (
+                                reset["start"], reset["clear"], spec.LINES[pkt.line],
+                                pkt.key[1], pkt.channel, pkt.seq, pkt.first_cycle,
+                                pkt.beat_cycles[-1]))
+    return problems
+
+
 def check_hold(directory, case, beats_in, items, resets, enables, table_writes, clears,
                apb_log, events, epochs, go, features):
     problems = []
@@ -547,6 +567,7 @@ def check_hold(directory, case, beats_in, items, resets, enables, table_writes, 
     packets, rx, model_events, more, uncertain = model.build_events(
         case, config, beats_in, resets, enables, table_writes, clear)
     problems.extend(more)
+    problems.extend(dp_reset_frames(packets, resets))
 
     time_inc = case.get("time_inc", spec.RESET_TIME_INC)
     time_epochs = epochs + [c for c, rw, a, d, e in apb_log if rw == "W" and a == spec.TIME_HI]
@@ -626,8 +647,7 @@ def check_hold(directory, case, beats_in, items, resets, enables, table_writes, 
                                            request.last_cycle, reset["clear"]))
 
     # Cover points
-    if checks.get("duplicate_shadows") or checks.get("counter_times"):
-        checker.shadow_rule = shadow_duplicates(packets, hold.DECIDE_MARGIN, checker)
+    checker.shadow_rule = shadow_duplicates(packets, hold.DECIDE_MARGIN, checker)
     if checks.get("counter_times"):
         compared = counter_times(apb_log, checker, packets, items, hold.DECIDE_MARGIN,
                                  problems)
@@ -900,14 +920,13 @@ def event_order(pkt, kind):
 
 
 def heartbeat_spans(packets, checker):
-    """Copies of a span that a good heartbeat or end of session skipped by moving E.
+    """Copies of a span below a good heartbeat or end of session that lay beyond E.
 
-    Such a beat moves E from the end of the channel's messages decided before it to its s
-    when no packet of the channel is then in a lane or held. A data copy inside that span
-    decided after the beat is its shadow while the beat's check is open and a duplicate
-    after it, so it counts DUPLICATE once. Returns (beat, copy, kind) with kind SHADOW,
-    DUPLICATE or DIRECT, the last for a copy decided before the beat, which then holds
-    the beat.
+    Such a beat is held as a packet without messages and never moves E by itself, so the
+    span [E, s) is a range. A data copy inside it decided after the beat fills the range
+    (FILL) when it comes before the range's timers could release it, and is otherwise a
+    fill or a duplicate that the input does not fix (LATE). A copy decided before the beat
+    goes direct (DIRECT). Returns (beat, copy, kind).
     """
     out = []
     beats = [p for p in packets.values() if p.state == "parsed" and p.drop is None
@@ -932,40 +951,43 @@ def heartbeat_spans(packets, checker):
             if last.line != beat.line and checker.absolute[last.key] + last.count == target:
                 out.append((beat, last, "DIRECT"))
             continue
+        opened = checker.range_opened(beat.channel, session, expect)
+        floor = checker.release_floor(opened if opened is not None
+                                      else beat.beat_cycles[beat.decision_beat])
         for pkt in data:
             first = checker.absolute[pkt.key]
             if first < expect or first + pkt.count > target or pkt in before:
                 continue
             if event_order(pkt, "header") < event_order(beat, "header"):
                 kind = "DIRECT"
-            elif event_order(pkt, "header") < event_order(beat, "check"):
-                kind = "SHADOW"
+            elif pkt.beat_cycles[pkt.decision_beat] < floor - hold.DECIDE_MARGIN:
+                kind = "FILL"
             else:
-                kind = "DUPLICATE"
+                kind = "LATE"
             out.append((beat, pkt, kind))
     return out
 
 
 def shadow_duplicates(packets, margin, checker):
-    """DUPLICATE from line copies of packets whose first copy passed its check, and from
-    copies of a span that a heartbeat or end of session skipped.
+    """DUPLICATE from line copies of packets whose first copy passed its check.
 
     A later copy decided while the winner's check is open is its shadow and counts once
     when its own check passes too, in the cycle of the later of the two checks. A copy
-    decided after the winner's good check counts at its decision. Copies too close to the
-    winner's header or check to tell are returned as ambiguous. Every count comes with the
-    cycle it is due, as (earliest, latest) of the beats that fix it.
+    decided after the winner's good check counts at its decision. A copy that fills the
+    span below a heartbeat or end of session is a winner like any other. Copies too close
+    to the winner's header or check to tell, and copies of such a span that may have come
+    after its release, are returned as ambiguous. Every count comes with the cycle it is
+    due, as (earliest, latest) of the beats that fix it.
     """
     expected = 0
     ambiguous = []
     times = []
     spans = heartbeat_spans(packets, checker)
-    skipped = set()
+    late = set()
     for beat, pkt, kind in spans:
         checker.hit("heartbeat_span_%s" % kind.lower())
-        if kind == "DIRECT":
-            continue
-        skipped.add((pkt.channel, pkt.session, pkt.seq, pkt.count))
+        if kind == "LATE":
+            late.add((pkt.channel, pkt.session, pkt.seq, pkt.count))
     groups = {}
     for pkt in packets.values():
         if pkt.state == "parsed" and pkt.drop is None and pkt.kind == "data" and \
@@ -973,30 +995,9 @@ def shadow_duplicates(packets, margin, checker):
             groups.setdefault((pkt.channel, pkt.session, pkt.seq, pkt.count), []).append(pkt)
     for name, copies in groups.items():
         copies.sort(key=lambda p: p.beat_cycles[p.decision_beat])
-        if name in skipped:
-            # Every copy lies inside the beat's span, so it is a shadow of the beat or a
-            # duplicate of the E it set, never a winner of its own.
-            kinds = {pkt.key: kind for _, pkt, kind in spans}
-            beat_of = {pkt.key: beat for beat, pkt, _ in spans}
-            for copy in copies:
-                kind = kinds.get(copy.key)
-                if kind not in ("SHADOW", "DUPLICATE"):
-                    ambiguous.append("%s (a copy of a skipped span)" % (copy.key,))
-                    continue
-                beat = beat_of[copy.key]
-                header = copy.beat_cycles[copy.decision_beat]
-                if kind == "SHADOW":
-                    if copy.bad_check:
-                        continue
-                    due = max(beat.beat_cycles[-1], copy.beat_cycles[-1])
-                    # Within the margin of the beat's check the copy may be a duplicate.
-                    early = header if abs(header - beat.beat_cycles[-1]) <= margin else due
-                    times.append((min(early, due), due))
-                else:
-                    near = abs(header - beat.beat_cycles[-1]) <= margin
-                    times.append((header, max(beat.beat_cycles[-1], copy.beat_cycles[-1])
-                                  if near else header))
-                expected += 1
+        if name in late:
+            ambiguous.extend("%s (a copy of a span below a heartbeat, decided after its "
+                             "range could be released)" % (p.key,) for p in copies)
             continue
         winner = copies[0]
         if winner.bad_check:

@@ -177,3 +177,19 @@ def _packet(profile, channel, number, position, payload):
         pkt.messages.append(parse.Message((seq + index) % profile.modulus, offset, length))
         offset += length
     return pkt
+
+
+def rebuildable_sequences(case, packets, channel):
+    """Message sequences of the channel's data positions that the reference decoder
+    rebuilds, received ones included."""
+    config = parse.Config.from_case(case)
+    profile = config.profile(channel)
+    found = set()
+    for (ch, number), rebuilt in reference_blocks(case, packets).items():
+        if ch != channel:
+            continue
+        for position, payload in rebuilt:
+            pkt = _packet(profile, ch, number, position, payload)
+            if pkt is not None:
+                found.update(m.seq for m in pkt.messages)
+    return found

@@ -2,11 +2,14 @@ import model
 import spec
 
 try:
-    from fec_bind import bind_rebuilt
+    from fec_bind import bind_rebuilt, rebuildable_sequences
 except ImportError:
     # Without the FEC reference every rebuilt message is unbound and fails.
     def bind_rebuilt(case, item, packets):
         return None
+
+    def rebuildable_sequences(case, packets, channel):
+        return set()
 
 # A header is applied a fixed but unspecified number of cycles after its decision beat,
 # and a frame check after its last beat. Comparisons between an arrival and a release
@@ -74,6 +77,8 @@ class HoldCheck:
         self.session_waits = 0
         self.admit_lost = set()
         self.lane_done_cache = None
+        self.fec_cache = {}
+        self.commits = {}
 
     def hit(self, name, amount=1):
         self.cover[name] = self.cover.get(name, 0) + amount
@@ -342,11 +347,11 @@ class HoldCheck:
         capacity = spec.HOLD_WORDS * spec.HOLD_WORD_BYTES
         return self.waiting_bytes(cycle, 200) >= OVERFLOW_SHARE * capacity
 
-    def heartbeat_jump(self, ch, session, position, cycle):
-        """A heartbeat or end-of-session packet beyond the message moves E past it.
+    def heartbeat_bound(self, ch, session, position, cycle):
+        """Counts a released message that lay below a good heartbeat or end of session.
 
-        While the channel holds packets the heartbeat is held instead and bounds a range,
-        which the gap unit releases like any other, so it excuses nothing.
+        Such a packet is always held without messages and never moves E by itself, so the
+        span below it is a range like any other and excuses nothing.
         """
         for pkt in self.decided(ch):
             if pkt.kind == "data" or pkt.bad_check or self.session_of(pkt) != session:
@@ -355,10 +360,27 @@ class HoldCheck:
             if self.absolute[pkt.key] > position and header < cycle:
                 if self.holding(ch, session, header):
                     self.hit("heartbeat_held")
-                    continue
                 self.hit("release_by_heartbeat")
-                return True
-        return False
+                return
+
+    def release_floor(self, opened):
+        """Earliest cycle at which a range that opened at this cycle can be released by its
+        own timers: declaration after the skew window, then RETRY_LIMIT requests REQ_RETRY
+        apart or GAP_TIMEOUT, or HOLD_TIMEOUT after it became real. FEC_WAIT only adds to
+        this, and timers may fire late but never early."""
+        get = self.settings.get
+        declared = opened + get("SKEW_WINDOW", 0)
+        after = min(get("GAP_TIMEOUT", 0), get("RETRY_LIMIT", 0) * get("REQ_RETRY", 0))
+        return min(declared + after, opened + get("HOLD_TIMEOUT", 0))
+
+    def rebuildable(self, ch):
+        """Sequences of a FEC-enabled channel that the reference decoder rebuilds."""
+        if ch not in self.fec_cache:
+            found = set()
+            if ch in {int(c) for c in self.case.get("fec_channels", [])}:
+                found = rebuildable_sequences(self.case, self.packets, ch)
+            self.fec_cache[ch] = found
+        return self.fec_cache[ch]
 
     def holding(self, ch, session, cycle):
         """A heartbeat decided at this cycle was held: a packet decided clearly before it
@@ -406,11 +428,17 @@ class HoldCheck:
         """
         session = state["session"]
         opened = self.range_opened(ch, session, position)
-        if opened is None or self.heartbeat_jump(ch, session, position, released_by):
+        if opened is None:
             return None
+        self.heartbeat_bound(ch, session, position, released_by)
         earliest = opened + self.settings.get("SKEW_WINDOW", 0) - DECIDE_MARGIN
+        # A copy that arrived before the range's timers could release it, and before the
+        # release showed, must have filled it.
+        floor = self.release_floor(opened) - DECIDE_MARGIN
         forced = self.quarter_force(ch, session, state["last"], released_by, state["modulus"])
-        limit = earliest if forced is None else min(earliest, forced + DECIDE_MARGIN)
+        limit = max(earliest, min(floor, released_by - DECIDE_MARGIN))
+        if forced is not None:
+            limit = min(limit, forced + DECIDE_MARGIN)
         early = [(c, p) for c, p in self.good_copy_packets(ch, session, position) if c < limit]
         lost = [(c, p) for c, p in early if not self.overflow_possible(c)]
         if early and not lost:
@@ -423,9 +451,20 @@ class HoldCheck:
         aliased = [c for c, _ in lost if self.aliased(ch, session, position, c,
                                                       state["modulus"])]
         premature = released_by < earliest
+        if seq in self.rebuildable(ch) and released_by < floor and forced is None \
+                and not self.switch_pending(ch, session, state["history"], released_by) \
+                and not self.overflow_possible(released_by):
+            # A range that FEC of a block in flight rebuilds waits for it, even when the
+            # channel needs a fifth range.
+            return ("ch %d: message %d was released with the gap flag by cycle %d, but FEC "
+                    "rebuilds it and the range's timers could release it only at %d" % (
+                        ch, seq, released_by, floor))
         if not premature and not lost:
             return None
-        if holes > RANGES_PER_CHANNEL:
+        # A fifth range releases the oldest one at once, and the packet that needed it is
+        # kept. Only a packet that needs one more while the channel keeps such a packet is
+        # dropped.
+        if holes > RANGES_PER_CHANNEL + 1 or holes > RANGES_PER_CHANNEL and not lost:
             self.hit("release_fifth_range")
             return None
         if self.switch_pending(ch, session, state["history"], released_by):
@@ -447,8 +486,8 @@ class HoldCheck:
                         ch, seq, released_by, aliased[0]))
         if lost:
             return ("ch %d: message %d was released with the gap flag by cycle %d, but a "
-                    "good copy arrived at %d, before its range could be declared at %d" % (
-                        ch, seq, released_by, lost[0][0], min(earliest, limit)))
+                    "good copy arrived at %d, before its range's timers could release it "
+                    "at %d" % (ch, seq, released_by, lost[0][0], limit))
         return ("ch %d: message %d was released with the gap flag by cycle %d, before its "
                 "range, opened at %d, could be declared at %d" % (
                     ch, seq, released_by, opened, earliest))
@@ -638,6 +677,7 @@ class HoldCheck:
                 end_wait(cycle)
                 flagged = [i.first_cycle for i in self.items if i.channel == ch
                            and i.session and not i.cancel and i.first_cycle > cycle]
+                self.commits.setdefault(ch, []).append((cycle, state["waiting"]))
                 state.update(previous=state["current"], current=state["waiting"],
                              waiting=None, open=set(), since=cycle,
                              drain=min(flagged) if flagged else 2**62)
@@ -755,6 +795,13 @@ class HoldCheck:
         if state is not None:
             self.epoch_end(ch, state, end_of_run)
             self.final[ch] = (state["last"], state["session"], state["modulus"])
+            commits = [(c, name) for c, name in self.commits.get(ch, [])
+                       if c >= state["begin"]]
+            if end_of_run and commits and commits[-1][1] != state["session"]:
+                self.fail("ch %d: session %s passed its first good check at cycle %d, and the "
+                          "channel never started it (the sink is still in session %s)" % (
+                              ch, commits[-1][1].hex(), commits[-1][0],
+                              state["session"].hex() if state["session"] else "none"))
 
     def final_expect(self, ch):
         """Values E may hold at the end: after the last message, or a heartbeat beyond it."""
@@ -782,6 +829,7 @@ class HoldCheck:
             state["session_owed"] = session is None
             if session is None:
                 state["promoted"] = self.promoted_shadows(ch, pkt)
+                state["failed_first"] = pkt
                 if self.case.get("checks", {}).get("first_restart"):
                     state["restart"] = self.restart_choices(ch, pkt)
             return
@@ -870,8 +918,47 @@ class HoldCheck:
                   "(cycle %d)" % (ch, expected, item.seq, pkt.key, item.tid,
                                   item.first_cycle))
 
+    def lower_after_failure(self, ch, winner, position, pkt, limit):
+        """Good line copies decided after a failed first packet and before the restart,
+        that lie below where the channel started again. Each was a first packet that could
+        not go direct, so it was held and decided as a first packet when offered."""
+        header = winner.beat_cycles[winner.decision_beat]
+        check = winner.beat_cycles[-1]
+        out = []
+        for other in self.decided(ch):
+            if other.key in (winner.key, pkt.key) or other.kind != "data" or other.bad_check \
+                    or other.cut or not other.messages or other.line >= len(spec.LINES) \
+                    or self.session_of(other) != self.session_of(pkt):
+                continue
+            decided = other.beat_cycles[other.decision_beat]
+            # Checks are applied before headers of the same cycle, so a header from the
+            # failed packet's last beat on comes after its check.
+            if not (decided >= check or header + DECIDE_MARGIN < decided) or decided >= limit:
+                continue
+            if self.overflow_possible(decided) or self.admit_full_possible(other):
+                continue
+            if self.absolute[other.key] < position:
+                out.append(other)
+        return sorted(out, key=lambda p: p.beat_cycles[p.decision_beat])
+
+    def restart_floor(self, ch, state, item, position, pkt):
+        winner = state.pop("failed_first", None)
+        if winner is None:
+            return
+        limit = min(pkt.beat_cycles[pkt.decision_beat], item.first_cycle) - DECIDE_MARGIN
+        lower = self.lower_after_failure(ch, winner, position, pkt, limit)
+        if lower:
+            other = lower[0]
+            self.fail("ch %d: the first packet after a reset %s failed its check at %d, and "
+                      "frame %s (seq %d, line %s) was decided at %d after it, but the channel "
+                      "started again at seq %d of frame %s on TID %d (cycle %d)" % (
+                          ch, winner.key, winner.beat_cycles[-1], other.key, other.seq,
+                          spec.LINES[other.line], other.beat_cycles[other.decision_beat],
+                          item.seq, pkt.key, item.tid, item.first_cycle))
+
     def promotion(self, ch, state, item, position, pkt):
         """The session start that follows a failed first packet is its lowest shadow."""
+        self.restart_floor(ch, state, item, position, pkt)
         if "restart" in state:
             self.restart(ch, state, item, position, pkt)
         shadows = state.pop("promoted", None)
@@ -898,9 +985,7 @@ class HoldCheck:
                     ch, item.seq, item.first_cycle))
             return
         self.hit("gap_release")
-        # A heartbeat that moved E over the hole released no range.
-        if not self.heartbeat_jump(ch, state["session"], last + 1, item.first_cycle):
-            self.releases.append((ch, last + 1, position, item.first_cycle))
+        self.releases.append((ch, last + 1, position, item.first_cycle))
         if hole > 4096:
             self.hit("gap_release_long")
         self.span_cover(ch, state["session"], last + 1, position)
@@ -945,8 +1030,9 @@ class HoldCheck:
                 return
 
     def heartbeat_shadow_cover(self, ch):
-        """Copies decided while a heartbeat or end of session beyond them had its check
-        open, delivered from hold after that check failed."""
+        """Copies decided while a failing heartbeat or end of session beyond them had its
+        check open and delivered (heartbeat_open_copy_delivered), and those delivered from
+        hold after that check failed (heartbeat_shadow_promoted)."""
         for beat in self.decided(ch):
             if beat.kind == "data" or not beat.bad_check or beat.cut:
                 continue
@@ -954,13 +1040,15 @@ class HoldCheck:
             check = beat.beat_cycles[-1]
             for (key, tid), delivery in self.deliveries.items():
                 pkt = delivery.pkt
-                if tid != 5 or not delivery.items or pkt.channel != ch or pkt.bad_check \
+                if not delivery.items or pkt.channel != ch or pkt.bad_check \
                         or pkt.kind != "data" or self.session_of(pkt) != self.session_of(beat):
                     continue
                 decided = pkt.beat_cycles[pkt.decision_beat]
-                if header + DECIDE_MARGIN < decided < check - DECIDE_MARGIN and \
-                        self.absolute[pkt.key] + pkt.count <= self.absolute[beat.key] and \
-                        delivery.items[0].first_cycle > check:
+                if not header + DECIDE_MARGIN < decided < check - DECIDE_MARGIN or \
+                        self.absolute[pkt.key] + pkt.count > self.absolute[beat.key]:
+                    continue
+                self.hit("heartbeat_open_copy_delivered")
+                if tid == 5 and delivery.items[0].first_cycle > check:
                     self.hit("heartbeat_shadow_promoted")
 
     def chan_reset_cover(self):
@@ -990,6 +1078,34 @@ class HoldCheck:
                         max(outputs + [pkt.beat_cycles[-1]]) >= write:
                     self.hit("chan_reset_reply_open")
 
+    def dp_reset_cancels(self):
+        """A packet decided before a SW_RESET write whose check fails after it delivered
+        messages is retracted before the clear (dp_reset_check_open counts those whose
+        check was still open at the write)."""
+        for reset in self.resets:
+            if reset["kind"] != "dp":
+                continue
+            for delivery in self.deliveries.values():
+                pkt = delivery.pkt
+                header = pkt.beat_cycles[pkt.decision_beat]
+                if not delivery.items or not pkt.bad_check or pkt.line >= len(spec.LINES) \
+                        or header >= reset["start"] - DECIDE_MARGIN \
+                        or delivery.items[0].first_cycle >= reset["clear"]:
+                    continue
+                if pkt.beat_cycles[-1] > reset["start"]:
+                    self.hit("dp_reset_check_open")
+                    sent = sum(1 for i in delivery.items if i.last_cycle < reset["start"])
+                    self.cover["dp_reset_open_messages"] = max(
+                        self.cover.get("dp_reset_open_messages", 0), sent)
+                cancel = delivery.cancel
+                if cancel is None or cancel.last_cycle >= reset["clear"]:
+                    self.fail("ch %d: frame %s (seq %d, TID %d) was decided at %d, before the "
+                              "SW_RESET write at %d, delivered %d messages and failed its check "
+                              "at %d, but no cancel record left before the clear at %d" % (
+                                  pkt.channel, pkt.key, pkt.seq, delivery.tid, header,
+                                  reset["start"], len(delivery.items), pkt.beat_cycles[-1],
+                                  reset["clear"]))
+
     def lane_items(self, pkt):
         """Messages of a frame delivered on its own line's lane."""
         delivery = self.deliveries.get((pkt.key, pkt.line))
@@ -1003,6 +1119,14 @@ class HoldCheck:
             following = state["restart"][1][-1]
             self.fail("ch %d: the first packet after a reset failed its check and the channel "
                       "never started again, though frame %s followed" % (ch, following.key))
+        winner = state.get("failed_first")
+        if winner is not None:
+            lower = self.lower_after_failure(ch, winner, 2**62, winner, 2**62)
+            if lower:
+                self.fail("ch %d: the first packet after a reset %s failed its check at %d, "
+                          "and frame %s (seq %d) decided after it was never delivered" % (
+                              ch, winner.key, winner.beat_cycles[-1], lower[0].key,
+                              lower[0].seq))
         if state.get("promoted"):
             _, shadow = state["promoted"][0]
             self.fail("ch %d: the first packet after a reset failed its check and its shadow "
@@ -1087,7 +1211,12 @@ def run(case, packets, items, resets, settings, time_inc, time_epochs, events=()
                       | {item.channel for item in items})
 
     def reset_near(pkt):
+        header = pkt.beat_cycles[pkt.decision_beat]
         for r in resets:
+            # A datapath reset lets every frame decided before the SW_RESET write finish,
+            # so its bad check still sends the cancel record.
+            if r["kind"] == "dp" and header < r["start"] - DECIDE_MARGIN:
+                continue
             if r["kind"] in ("hw", "dp") or r.get("ch") == pkt.channel:
                 if pkt.first_cycle - 4000 <= r["start"] <= pkt.beat_cycles[-1] + 4000:
                     return True
@@ -1116,4 +1245,5 @@ def run(case, packets, items, resets, settings, time_inc, time_epochs, events=()
         checker.heartbeat_shadow_cover(ch)
     output_cover(checker, items)
     checker.chan_reset_cover()
+    checker.dp_reset_cancels()
     return checker

@@ -30,6 +30,15 @@ PROMOTE_NEAR = 8
 # Separate runs of held packets a channel can keep in hold.
 PROMOTE_SEGMENTS = 4
 
+# Cycles after a failed first packet's last beat in which another line's copy is counted.
+FIRST_COPY_WINDOW = 5
+
+# A hold offer is answered this many cycles after its candidate transfer.
+OFFER_ANSWER = 2
+
+# Cycles either side of an offer in which a line decision of its channel is counted.
+OFFER_NEAR = 4
+
 
 class ProbeError(Exception):
     pass
@@ -474,6 +483,74 @@ def shadow_not_stored_cover(rows, store_rows, packets, resets, hit, report):
                                                         results[0][0]))
 
 
+def first_copy_cover(packets, items, resets, hit, report):
+    """Good copies on another line of a failed first packet after a reset, decided 0 to
+    FIRST_COPY_WINDOW cycles after its last beat, while its cancel record may still wait
+    in its lane (first_copy_after_check_<k>, k the cycles after the last beat)."""
+    for item, winner in failed_first_packets(packets, items, resets):
+        check = winner.beat_cycles[-1]
+        modulus = winner.profile.modulus
+        for copy in packets.values():
+            if copy.channel != winner.channel or copy.line == winner.line \
+                    or copy.state != "parsed" or copy.drop is not None \
+                    or copy.kind != "data" or copy.bad_check \
+                    or (copy.seq - winner.seq) % modulus >= max(winner.count, 1):
+                continue
+            offset = copy.beat_cycles[copy.decision_beat] - check
+            if 0 <= offset <= FIRST_COPY_WINDOW:
+                hit("first_copy_after_check_%d" % offset)
+                report.append("probe: ch %d copy %s of failed first packet %s decided %d "
+                              "cycles after its last beat, cancel record left at %d" % (
+                                  winner.channel, copy.key, winner.key, offset,
+                                  item.last_cycle))
+
+
+def offer_header_cover(rows, packets, hit, report):
+    """Hold offers answered SHADOW near a line decision of the same channel, as
+    offer_shadow_header_<k> with k the cycles from the offer's candidate transfer to the
+    decision (m for minus, OFFER_NEAR either side). A line decision without a logged row
+    (DISCARD) is placed at its decision beat plus the delay that the logged decisions
+    show."""
+    decisions = [r for r in rows if r[1] == "D" and r[2] < 4]
+    found = [decision_packet(r, packets) for r in decisions]
+    delays = [r[0] - entry[1] for r, entry in zip(decisions, found) if entry is not None]
+    if not delays:
+        return
+    delay = min(delays)
+    grants = {r[0]: r for r in rows if r[1] == "G"}
+    shadow = ACTIONS.index("SHADOW")
+    headers = {}
+    for pkt in packets.values():
+        if getattr(pkt, "state", None) == "parsed" and pkt.drop is None \
+                and pkt.channel is not None and pkt.line < 4 and pkt.kind == "data":
+            cycle = pkt.beat_cycles[pkt.decision_beat] + delay
+            headers.setdefault((pkt.channel, cycle), []).append(pkt)
+    for row in rows:
+        if row[1] != "C" or row[3]:
+            continue
+        grant = grants.get(row[0] + OFFER_ANSWER)
+        if grant is None or grant[2] != shadow:
+            continue
+        for offset in range(-OFFER_NEAR, OFFER_NEAR + 1):
+            name = "offer_shadow_header_%s%d" % ("m" if offset < 0 else "", abs(offset))
+            for pkt in headers.get((row[2], row[0] + offset), []):
+                hit(name)
+                report.append("probe: ch %d offer of seq %d at %d answered SHADOW, frame %s "
+                              "decided at %d" % (row[2], row[5], row[0], pkt.key,
+                                                 row[0] + offset))
+
+
+def start_offer_cover(rows, hit):
+    """Session start offers answered HOLD (start_offer_held)."""
+    grants = {r[0]: r for r in rows if r[1] == "G"}
+    held = ACTIONS.index("HOLD")
+    for row in rows:
+        if row[1] == "C" and row[4]:
+            grant = grants.get(row[0] + OFFER_ANSWER)
+            if grant is not None and grant[2] == held:
+                hit("start_offer_held")
+
+
 def counter_cover(apb_log, hit):
     """The last value read of every block and FEC counter, as read_<NAME>."""
     names = {spec.block_counter(n): n for n in spec.BLOCK_COUNTERS}
@@ -507,4 +584,7 @@ def run(directory, packets, apb_log, hit, report, margin, items=(), resets=()):
     promote_wake_cover(rows, packets, items, resets, hit, report, margin)
     promote_segments_cover(rows, packets, items, resets, hit, report, margin)
     shadow_not_stored_cover(rows, store_rows, packets, resets, hit, report)
+    offer_header_cover(rows, packets, hit, report)
+    start_offer_cover(rows, hit)
+    first_copy_cover(packets, items, resets, hit, report)
     return problems

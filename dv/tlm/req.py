@@ -202,10 +202,11 @@ def check(directory, case, settings, items, packets, truth_sessions, epochs=(), 
         if delivered:
             problems.append("%s: ch %d [%d,+%d) asks for message %d, delivered at cycle %d" % (
                 where, ch, first, request.count, delivered[0].seq, delivered[0].first_cycle))
-        arrived = [p for p in packets.values() if p.channel == ch and p.kind == "data"
+        arrived = [p for p in packets.values() if p.channel == ch
                    and not p.bad_check and p.state == "parsed" and p.drop is None
                    and since <= p.beat_cycles[0] and p.beat_cycles[-1] < request.first_cycle]
         # A range lies between packets of one session, and the request names that session.
+        # A heartbeat or end of session beyond E bounds a range like a data packet.
         beyond = [p for p in arrived if session_field(p) == request.session
                   and (p.seq - first) % modulus >= request.count
                   and (p.seq - first) % modulus < modulus // 2]
