@@ -431,9 +431,19 @@ from the output and the model, these come from the probes and the final register
      - Promotions that needed a fifth run of the channel in hold.
    * - ``promote_shadow_not_stored``
      - Shadows of a first packet whose store write ended with ``ok`` 0.
-   * - ``heartbeat_span_direct``, ``heartbeat_span_shadow``, ``heartbeat_span_duplicate``
-     - Copies of a span skipped by a heartbeat or end of session, decided before the beat,
-       while its check was open, or after it.
+   * - ``heartbeat_span_direct``, ``heartbeat_span_fill``, ``heartbeat_span_late``
+     - Copies of the span below a heartbeat or end of session beyond E, decided before the
+       beat, after it but before the range's timers could release the span, or later.
+   * - ``first_copy_after_check_0`` to ``_5``
+     - Good copies on another line of a failed first packet after a reset, decided 0 to 5
+       cycles after its last beat, while its cancel record may still wait in its lane.
+   * - ``offer_shadow_header_<k>``
+     - Hold offers answered ``SHADOW`` with a line decision of the same channel k cycles
+       after the candidate transfer (``m`` for minus, up to 4 either side). A decision that
+       the probe does not log (``DISCARD``) is placed at its decision beat plus the delay
+       that the logged decisions show.
+   * - ``start_offer_held``
+     - Session start offers answered ``HOLD``.
    * - ``shadows_open_at_winner_check``
      - With ``duplicate_shadows``, copies decided while their winner's check was open whose
        own check was still open at the winner's good check.

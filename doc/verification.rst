@@ -214,13 +214,20 @@ channel and per reset epoch:
   message missing is accepted only after a cancel record.
 * A missing run of messages closed by a gap flag is a released range. It fails if the
   message that closes it left before the range could be declared (the first header
-  beyond it plus ``SKEW_WINDOW``, or ``HOLD_TIMEOUT`` if shorter, less 16 cycles), or if a
-  good copy of a missing message arrived before then, because that copy must have been
-  held and filled the range. A heartbeat beyond the missing messages, which moves E by
-  itself, excuses both. A fifth range counted from what had arrived, or a good packet of
-  a new session whose check had passed, excuses an early release. A store that
-  frames not yet sent could have filled to three quarters excuses an early release, and
-  excuses a copy that arrived while it was that full.
+  beyond it plus ``SKEW_WINDOW``, or ``HOLD_TIMEOUT`` if shorter, less 16 cycles). It also
+  fails if a good copy of a missing message arrived before the range's own timers could
+  release it and before the gap flag showed, because that copy must have been held and
+  filled the range. The timers release a range no earlier than its declaration plus the
+  shorter of ``GAP_TIMEOUT`` and ``RETRY_LIMIT`` times ``REQ_RETRY``, or ``HOLD_TIMEOUT``
+  after the first header beyond it. A heartbeat or end of session beyond the missing
+  messages excuses nothing, because it is held and bounds a range like any other packet.
+  A good packet of a new session whose check had passed excuses an early release. A fifth
+  range counted from what had arrived excuses an early release but no lost copy, because
+  the packet that needs the fifth range is kept, and only a sixth excuses a lost copy. On
+  a FEC-enabled channel a release before the timers allow fails when the reference
+  decoder rebuilds the missing message, even with a fifth range. A store that frames not
+  yet sent could have filled to three quarters excuses an early release, and excuses a
+  copy that arrived while it was that full.
 * At a session switch every good packet of the old session that arrived before the
   new session's first packet ended must have been delivered. At the end of the run
   every good packet of the final session must have been delivered or skipped behind a
@@ -250,21 +257,28 @@ channel and per reset epoch:
   header and the events around it, and an optional header or a channel reset in progress
   suspends them until the next reset. A new session may not start above a good packet of
   its own that was decided before the starting packet's check.
-* A heartbeat or end of session beyond E is held and bounds a range, so it excuses no
-  early release, when it is decided while the channel holds packets, has a pending winner
-  or has a packet in the lane of line A, B, R or recovery. The checker takes this to be
-  so when a packet decided more than 16 cycles before the heartbeat leaves on the hold
-  lane more than 16 cycles after it, ends its check more than 16 cycles after it, or
-  leaves its line's lane more than 16 cycles after it. A hole that a heartbeat moved E
-  over is not a released range.
-* A copy decided while a heartbeat that moved E had its check open is the heartbeat's
-  shadow. When the heartbeat fails, the copy fills the span again, so its messages must
-  be delivered and a release of them fails as for any good copy.
+* A heartbeat or end of session beyond E is always held and bounds a range, and the span
+  below it is released only as a range, which counts in ``RANGES_RELEASED``. The checker
+  counts it as held behind other packets (``heartbeat_held``) when a packet decided more
+  than 16 cycles before the heartbeat leaves on the hold lane more than 16 cycles after
+  it, ends its check more than 16 cycles after it, or leaves its line's lane more than 16
+  cycles after it.
+* A copy decided while a heartbeat beyond it has its check open fills the range below the
+  heartbeat, so its messages must be delivered, whether the heartbeat passes or fails.
+  With ``duplicate_shadows`` such a copy counts no ``DUPLICATE``, and a copy decided after
+  the range's timers could have released it makes ``DUPLICATE`` unpredictable.
 * When the first packet after a reset fails its check after delivering, its good copies
   decided while its check was open (more than 16 cycles from its header and its check),
   inside its end and overlapping it, are promoted. The channel must start again at the
   lowest of them, with the session flag and without the gap flag, and a run that ends
   without it fails.
+* A good line copy decided after such a failed packet's check, or more than 16 cycles
+  after its header, and before the packet at which the channel starts again, was a first
+  packet too. It could not go direct while the failed packet was in its lane, so it was
+  held and decided as a first packet when offered. The channel must therefore start
+  again at or below it, and a run in which it is never delivered fails.
+* A session whose new-session packet passed its check must start in the output before
+  the run ends.
 * A request fails when a good copy on line A, B or R of its first message arrived before
   its range could be declared, because that copy must have been held. Copies that a
   nearly full store or a withheld handle may have dropped, sequences of 1 or 2 bytes, and
@@ -276,6 +290,12 @@ channel and per reset epoch:
 * A rebuilt packet that was held leaves on the hold lane. A TID 5 message that no line
   copy explains is bound by the FEC reference like a TID 4 message.
 * At the end ``HOLD_FREE`` must return to 0x2000, which the APB script polls.
+* After a ``SW_RESET`` write no frame that started before the write may still be arriving
+  when the clear starts (the first cycle with ``s_*_tready`` low). Every packet decided
+  more than 16 cycles before the write that delivered messages and fails its check must
+  send its cancel record before the clear (``dp_reset_check_open`` counts those whose
+  check was still open at the write, and ``dp_reset_open_messages`` the most messages
+  one of them had delivered by then). A packet decided later may lose its record.
 * Every ``CHAN_STALE`` read is compared with the channel's last header before it. A bit
   must be set more than ``STALE_TIMEOUT`` + 64 cycles after it and clear less than
   ``STALE_TIMEOUT`` - 64 cycles after it, and a channel with no header since the reset
@@ -532,6 +552,30 @@ Tests
      - 
    * - ``lane_small_stall``
      - Sixty one-message packets of 8 bytes on line A under a 20,000-cycle sink stall. The lane buffer has room for all of them, so all must go direct and be delivered in order. It fails: the lane drops an input beat at a full queue at the 38th packet.
+     - 
+   * - ``first_failed_copy_held``
+     - A first packet after the power-on, a channel and a datapath reset fails on A, and B's good copy is decided 0 to 5 cycles after A's last beat while A's cancel record waits in lane A. Sixteen copies sweep B in single cycles from 5 before to 10 after. The copy must be held and delivered as the channel's first packet with the session flag. It fails: the copy is discarded and the channel restarts at the next packet.
+     - 
+   * - ``heartbeat_beyond_e``
+     - A heartbeat and an end of session with s = 6 at E = 3 after A lost 3..5, with B's copy 700 cycles later and ``SKEW_WINDOW`` at its reset value. The copy must fill the range with no gap flag and no ``DUPLICATE``. It fails: the beat moves E at once and 6 carries the gap flag.
+     - 
+   * - ``fifth_hole_plain``
+     - Sequences 3 to 11 on A, every second one, inside a 30,000-cycle skew window with 2 never sent, and B's 4 to 12 after them. The fifth range releases 2, and 11 must be kept and delivered after 10 with ``HOLD_DROP`` 0. It fails: 11 is freed uncounted and released later with the gap flag.
+     - 
+   * - ``fifth_hole_fec``
+     - A block of k 12 and n 18 with data 1, 3, 5, 7 and 9 lost on every line. The fifth range must wait for FEC, which rebuilds all five, so all 19 messages come with no gap flag. It fails: data 1 is released with the gap flag.
+     - 
+   * - ``lane_small_stall_ab``
+     - Eighty one-message packets of 8 bytes on both lines A and B at line rate, the leading line alternating, under a 20,000-cycle sink stall. A's copies fill lane A, and its lane must divert the rest to hold. It fails: the lane drops an input beat at a full queue.
+     - 
+   * - ``session_drain_wake``
+     - Sixteen channels each hold 6 behind a range and then switch session, with packet sizes and spacing varied. The new session must start with the session flag. It fails: on some channels the new session stays in hold, and the final ``HOLD_FREE`` poll does not read 0x2000.
+     - 
+   * - ``shadow_offer_leak``
+     - Bad copies of 2 on B and A, R's good 2, B's 5 released from hold with its check open, and A's 5 offered and answered ``SHADOW``. R's duplicate 3-4 is swept in single cycles across the offer in two frame sizes of 5, and ``HOLD_FREE`` must read 0x2000 at the end.
+     - 
+   * - ``dp_reset_open_check``
+     - ``SW_RESET`` written after the third message of a 12-message A packet with a bad check has left, in three copies 30 cycles apart. The frame must end and its cancel record leave before the clear. It fails: the clear starts while the frame is arriving and no cancel record is sent.
      - 
 
 Cover points

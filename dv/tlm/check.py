@@ -536,6 +536,9 @@ def add_server_frames(case, path, problems):
 
 
 # HOLD STORE RULES
+WRITE_MARGIN = 2
+
+
 def dp_reset_frames(packets, resets):
     """After a SW_RESET write every receiver finishes the frame it is in before the clear
     starts, so no frame that started before the write may still be arriving then."""
@@ -544,7 +547,8 @@ def dp_reset_frames(packets, resets):
         if reset["kind"] != "dp":
             continue
         for pkt in sorted(packets.values(), key=lambda p: p.first_cycle or 0):
-            if not pkt.beat_cycles or pkt.first_cycle >= reset["start"] \
+            # The write reaches the block a cycle or two around its APB completion.
+            if not pkt.beat_cycles or pkt.first_cycle >= reset["start"] - WRITE_MARGIN \
                     or pkt.beat_cycles[-1] < reset["clear"]:
                 continue
             problems.append("the datapath reset written at %d cleared at %d while line %s "

@@ -486,8 +486,10 @@ class HoldCheck:
                         ch, seq, released_by, aliased[0]))
         if lost:
             return ("ch %d: message %d was released with the gap flag by cycle %d, but a "
-                    "good copy arrived at %d, before its range's timers could release it "
-                    "at %d" % (ch, seq, released_by, lost[0][0], limit))
+                    "good copy arrived at %d, before the range's timers could release it "
+                    "(%d) and before the release showed" % (
+                        ch, seq, released_by, lost[0][0],
+                        floor if forced is None else min(floor, forced + DECIDE_MARGIN)))
         return ("ch %d: message %d was released with the gap flag by cycle %d, before its "
                 "range, opened at %d, could be declared at %d" % (
                     ch, seq, released_by, opened, earliest))
