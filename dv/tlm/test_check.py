@@ -296,3 +296,40 @@ def test_third_session_delivered_fails(tmp_path, monkeypatch):
     directory = hold_case(tmp_path, monkeypatch, "session_third_wait", third_session_drop=False)
     problems = run(directory)
     assert any("third session" in p for p in problems), problems
+
+
+def test_copy_before_timers_released_fails(golden_release, tmp_path):
+    # With a short skew window B's copy comes after the range is declared, but long before
+    # its timers could release it, so releasing it with the gap flag fails.
+    directory = str(tmp_path / "case")
+    shutil.copytree(golden_release, directory)
+    path = os.path.join(directory, "case.json")
+    case = json.load(open(path))
+    case["settings"]["SKEW_WINDOW"] = 0x10
+    json.dump(case, open(path, "w"))
+    assert run(directory) == []
+
+    def release_held(lines):
+        starts = message_lines(lines, 2)
+        number = next(n for n, i in enumerate(starts) if lines[i].split()[1] == "5")
+        return drop_message(lines, 2, number, True)
+
+    edit(directory, "out_beats.txt", release_held)
+    problems = run(directory)
+    assert any("before the range's timers could release it" in p for p in problems), problems
+
+
+class _Frame:
+    def __init__(self, line, index, first, last):
+        self.line, self.key, self.channel, self.seq = line, (line, index), 1, 5
+        self.first_cycle = first
+        self.beat_cycles = [first, last]
+
+
+def test_frame_across_dp_reset_clear_fails():
+    resets = [{"kind": "dp", "start": 1000, "clear": 1050, "end": 1066}]
+    frames = {f.key: f for f in (_Frame(0, 0, 900, 1049), _Frame(1, 0, 1010, 1200))}
+    assert check.dp_reset_frames(frames, resets) == []
+    frames[(0, 1)] = _Frame(0, 1, 960, 1100)
+    problems = check.dp_reset_frames(frames, resets)
+    assert len(problems) == 1 and "still arriving" in problems[0], problems
