@@ -474,7 +474,7 @@ Tests
      - B's copy of each new session's first packet fails while A's copy is still arriving, and B's next packet is of a third session. That packet is dropped, A's copy starts the waiting session, and B's failed copy alone leaves the channel unchanged.
      - R1
    * - ``heartbeat_held``
-     - Heartbeats and an end of session beyond E while the channel holds packets are held and bound ranges, the end of session right before a session change, and a heartbeat with nothing held that moves E at once.
+     - Heartbeats and an end of session beyond E while the channel holds packets are held and bound ranges, the end of session right before a session change, and a heartbeat with nothing else held, which is held all the same, so the span below it is requested and released by its own timers.
      - 
    * - ``hold_soak``
      - Random shadows, bad checks, losses, requests with lost answers, heartbeats and session changes on four channels with backpressure. ``HOLD_FREE`` reads 0x2000 again once traffic ends.
@@ -526,7 +526,7 @@ Tests
    * - ``first_shadow_chan_reset``, ``first_shadow_dp_reset``
      - The first packet after the power-on, a channel or a datapath reset wins on A and fails after its messages went out. B's copy, decided while the check was open, is promoted and delivered from hold with the session flag and without the gap flag.
    * - ``heartbeat_shadow``
-     - A heartbeat that moved E over a packet lost on A fails its check, which Ethernet padding puts 400 cycles after its header. B's copy of the skipped packet arrives in between and is delivered from hold without the gap flag.
+     - A heartbeat beyond a packet lost on A is held and fails its check, which Ethernet padding puts 400 cycles after its header. B's copy of the skipped packet arrives in between, fills the range and is delivered without the gap flag (``heartbeat_open_copy_delivered``).
    * - ``first_packet_divert``
      - The first packet after the power-on and a channel reset meets a full lane buffer under a stalled output and is diverted at its first message. Hold delivers it with the session flag.
    * - ``heartbeat_lane_divert``
@@ -548,7 +548,7 @@ Tests
      - The same store fill without line A. The ranges of the dropped packets are released with the gap flag after the stall and no handle is freed twice.
      - 
    * - ``heartbeat_span_copy``
-     - A heartbeat or end of session moves E over a packet lost on A while B's copy of it is swept from 100 cycles before the beat to 475 after. ``DUPLICATE`` and the other counters are read during the run and compared with the counts due at each read (``counter_times``).
+     - A heartbeat or end of session beyond a packet lost on A while B's copy of it is swept from 100 cycles before the beat to 475 after. Every copy fills the range below the beat and counts no ``DUPLICATE``. ``DUPLICATE`` and the other counters are read during the run and compared with the counts due at each read (``counter_times``).
      - 
    * - ``lane_small_stall``
      - Sixty one-message packets of 8 bytes on line A under a 20,000-cycle sink stall. The lane buffer has room for all of them, so all must go direct and be delivered in order. It fails: the lane drops an input beat at a full queue at the 38th packet.
@@ -616,8 +616,12 @@ RTL and the ``cover property`` points of the bound checkers (``doc/coverage.rst`
      - Session switches committed by a good check, waits ended because every packet of the session failed, and packets marked as third or previous session.
    * - ``heartbeat_held``, ``copy_beyond_half_sequence``, ``rebuilt_packets``
      - Holes checked below a heartbeat decided while the channel held packets, lost copies excused by the serial compare, and rebuilt packets bound by the FEC reference.
+   * - ``heartbeat_open_copy_delivered``, ``heartbeat_shadow_promoted``
+     - Copies decided while a heartbeat beyond them had its check open and then failed, delivered on any lane, and those delivered from hold after the failed check.
+   * - ``dp_reset_check_open``, ``dp_reset_open_messages``
+     - Delivered packets whose check was open at a ``SW_RESET`` write and failed, and the most messages one of them had delivered by the write.
    * - ``gap_release``, ``releases``, ``release_fifth_range``, ``release_with_overflow``, ``release_at_session_switch``, ``release_by_heartbeat``, ``copy_lost_to_overflow``
-     - Released ranges seen in the output, those released early and excused by a fifth range, a full store or a session switch, those below a heartbeat, and good copies that found the store full.
+     - Released ranges seen in the output, those released early and excused by a fifth range, a full store or a session switch, those below a heartbeat or end of session, and good copies that found the store full.
    * - ``session_switch_in_output``
      - Session changes seen by the sink.
    * - ``first_shadow_promoted``, ``first_shadow_from_hold``, ``first_packet_from_hold``
@@ -677,6 +681,19 @@ lines leave a hardware reset one cycle after APB (``ready_delay`` 3, ``apb_ready
 
 Not covered yet
 ---------------
+
+* The rule that a first packet that cannot go direct is held is checked only after a
+  failed first packet, through the packet at which the channel starts again. A first
+  packet after a channel reset that meets another line's packet still in its lane is not
+  placed on purpose.
+* ``shadow_offer_leak`` puts R's duplicate in every cycle from 3 before to 4 after hold's
+  offer answered ``SHADOW`` (a line header cannot meet an offer 2 cycles later, because
+  offers take cycles with no line event), with the winner's check 8 or 22 cycles after
+  the offer. No page leaked in these runs, so the case does not reach the leak.
+* The decision model of builds without the hold store still moves E at a heartbeat
+  beyond it. Every shipped build has the hold store.
+* Release timers are checked only from below: a copy that arrived before the earliest
+  cycle at which the timers could release its range must fill it.
 
 * The syndrome and rebuild invariants are checked in the FEC unit testbenches
   (``doc/fec_verification.rst``). At the top level a rebuilt message is checked against
