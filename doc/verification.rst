@@ -239,7 +239,7 @@ channel and per reset epoch:
   the data packets decided. ``OLD_SESSION`` is at least the packets marked as previous or
   third session, and ``SESSION`` at least the waits for a switch and the switches seen.
   ``MSG_MALFORMED`` cannot exceed the malformed and truncated packets decided.
-  ``HOLD_DROP`` and ``HOLD_OVERFLOW`` must read 0 unless the store could have filled.
+  ``HOLD_DROP`` and ``HOLD_OVERFLOW`` must read 0 unless the store could have filled, and ``HOLD_DROP`` may also count the good copies lost at a sixth range.
   ``RANGES_RELEASED`` is at least the number of released ranges seen. ``REQUESTS`` equals
   the request frames captured, ``RETRIES`` is below it, and ``REPLIES``, ``REPLIES_LATE``
   and ``REPLIES_UNMATCHED`` together cannot exceed the recovery-line data packets.

@@ -1103,7 +1103,8 @@ def check_registers_hold(apb_log, rx, checker, packets, events, items, clear, fe
         # met a lagging lane may.
         blocked = checker.admit_full_headers()
         exact["HOLD_DROP"] = (len(checker.admit_lost),
-                              data_high if overflow else len(blocked))
+                              data_high if overflow
+                              else len(blocked) + len(checker.range_dropped))
         for name in ("OLD_SESSION", "MSG_OVERFLOW", "CHAN_RESET_DROP"):
             exact[name] = (0, data_high)
         exact["OLD_SESSION"] = (len(checker.verdicts), data_high)

@@ -79,6 +79,7 @@ class HoldCheck:
         self.lane_done_cache = None
         self.fec_cache = {}
         self.commits = {}
+        self.range_dropped = set()
 
     def hit(self, name, amount=1):
         self.cover[name] = self.cover.get(name, 0) + amount
@@ -466,6 +467,8 @@ class HoldCheck:
         # dropped.
         if holes > RANGES_PER_CHANNEL + 1 or holes > RANGES_PER_CHANNEL and not lost:
             self.hit("release_fifth_range")
+            # Such a drop counts HOLD_DROP.
+            self.range_dropped.update(p.key for _, p in lost)
             return None
         if self.switch_pending(ch, session, state["history"], released_by):
             self.hit("release_at_session_switch")
