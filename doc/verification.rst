@@ -688,7 +688,7 @@ Not covered yet
   placed on purpose.
 * ``shadow_offer_leak`` puts R's duplicate in every cycle from 3 before to 4 after hold's
   offer answered ``SHADOW`` (a line header cannot meet an offer 2 cycles later, because
-  offers take cycles with no line event), with the winner's check 8 or 22 cycles after
+  offers take cycles with no line event), with the winner's last beat about 6 or 20 cycles after
   the offer. No page leaked in these runs, so the case does not reach the leak.
 * The decision model of builds without the hold store still moves E at a heartbeat
   beyond it. Every shipped build has the hold store.
