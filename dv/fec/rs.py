@@ -28,7 +28,7 @@ def erasure_locator(n, erasures):
 
 
 def solve_key_equation(forney_syndromes):
-    """Berlekamp-Massey over the erasure-adjusted syndromes T_0 .. T_(2t-1)."""
+    """Berlekamp-Massey over the erasure-adjusted syndromes H_e .. H_(nsym-1)."""
     current = [1]
     previous = [1]
     length = 0
@@ -68,11 +68,14 @@ class ColumnResult:
 def decode_column(word, erasures, b, nsym, column_syndromes=None):
     """Errors-and-erasures decode with the erasure locator kept apart from the error locator.
 
-    S_i = r(alpha^(b+i)), Lambda2 = prod(1 + X_j x), H = Lambda2 S mod x^(2t+e) with
-    t = floor((nsym - e) / 2), the error locator Lambda1 from 2t iterations over H_e ..
-    H_(e+2t-1), Omega = Lambda1 H mod x^(2t+e), a search over the n positions and Forney's
-    formula with general b. A column fails when L > t, when the roots among the n positions
-    do not number L, or when a root lies on an erased position.
+    S_i = r(alpha^(b+i)), Lambda2 = prod(1 + X_j x), H = Lambda2 S mod x^nsym, the error
+    locator Lambda1 from nsym - e iterations over H_e .. H_(nsym-1), Omega = Lambda1 H mod
+    x^nsym, a search over the n positions and Forney's formula with general b. With
+    t = floor((nsym - e) / 2), a column fails when L > t, when the roots among the n
+    positions do not number L, when a root lies on an erased position, or when the
+    corrected word is not a codeword. When nsym - e is odd the last iteration only checks
+    H_(nsym-1), so any column whose syndromes the t or fewer errors found cannot explain
+    fails there with L > t.
     """
     n = len(word)
     erasures = sorted(erasures)
@@ -82,13 +85,12 @@ def decode_column(word, erasures, b, nsym, column_syndromes=None):
     if column_syndromes is None:
         column_syndromes = syndromes(word, b, nsym)
     t = (nsym - e) // 2
-    span = 2 * t + e
-    s_poly = list(column_syndromes[:span])
+    s_poly = list(column_syndromes[:nsym])
 
     lambda2 = erasure_locator(n, erasures)
-    h_poly = gf.poly_mul(lambda2, s_poly)[:span]
-    lambda1, degree = solve_key_equation(h_poly[e:span])
-    omega = gf.poly_mul(lambda1, h_poly)[:span]
+    h_poly = gf.poly_mul(lambda2, s_poly)[:nsym]
+    lambda1, degree = solve_key_equation(h_poly[e:nsym])
+    omega = gf.poly_mul(lambda1, h_poly)[:nsym]
 
     roots = [p for p in range(n) if gf.poly_eval(lambda1, gf.inv(locator(n, p))) == 0]
     ok = len(roots) == degree and degree <= t and not set(roots) & set(erasures)
@@ -109,10 +111,12 @@ def decode_column(word, erasures, b, nsym, column_syndromes=None):
     errors = [(p, value(p, lambda xi: gf.mul(gf.poly_eval(d1, xi), gf.poly_eval(lambda2, xi))))
               for p in roots]
     corrected = bytearray(word)
-    for p, v in zip(erasures, erasure_values):
+    pattern = bytearray(n)
+    for p, v in list(zip(erasures, erasure_values)) + errors:
         corrected[p] ^= v
-    for p, v in errors:
-        corrected[p] ^= v
+        pattern[p] ^= v
+    if syndromes(bytes(pattern), b, nsym) != list(column_syndromes[:nsym]):
+        return ColumnResult(False, None, None, None, degree, roots)
     return ColumnResult(True, bytes(corrected), erasure_values, errors, degree, roots)
 
 

@@ -102,15 +102,62 @@ def test_patterns_past_the_bound(seed):
     mine = rs.decode_column(received, erasures, b, nsym)
     other = radio.decode_column(received, erasures, b, nsym)
     if mine.ok:
-        # A miscorrection lands on a word whose first 2t + e syndromes vanish, within the
-        # decoding radius. The last syndrome is unused when n - k - e is odd.
-        span = 2 * t + e
-        full = rs.syndromes(mine.corrected, b, nsym)
-        assert full[:span] == [0] * span
-        outside = [p for p in range(n) if p not in erasures and mine.corrected[p] != received[p]]
-        assert len(outside) <= t
-        if other is not None and full == [0] * nsym:
-            assert other == mine.corrected
+        # A miscorrection lands on a codeword within the decoding radius.
+        assert rs.syndromes(mine.corrected, b, nsym) == [0] * nsym
+        assert _changed_outside(mine.corrected, received, erasures) <= t
+        assert other == mine.corrected
+    else:
+        assert other is None or _changed_outside(other, received, erasures) > t
+
+
+def _changed_outside(word, received, erasures):
+    # reedsolo bounds the error locator degree L by 2 (L - e) + e <= n - k, so with
+    # erasures it can return a codeword more than t errors away, which the slow path fails.
+    return len([p for p in range(len(word)) if p not in erasures and word[p] != received[p]])
+
+
+@pytest.mark.parametrize("seed", range(200))
+def test_odd_budget_one_past_t_always_fails(seed):
+    # With n - k - e = 2t + 1 the code left after the erasures has distance 2t + 2, so a
+    # column with t + 1 errors lies no closer than t + 1 to any codeword and must fail,
+    # t = 0 included. Using 2t of the 2t + 1 syndromes would pass some of them.
+    rnd = random.Random(20000 + seed)
+    while True:
+        n, nsym, b = random_code(rnd)
+        e = rnd.randint(0, nsym - 1)
+        if (nsym - e) % 2 and n - e >= (nsym - e) // 2 + 1:
+            break
+    if seed < 60:
+        e = nsym - 1
+    t = (nsym - e) // 2
+    word = codeword(rnd, n, nsym, b)
+    positions = rnd.sample(range(n), e + t + 1)
+    erasures = positions[:e]
+    received = bytearray(word)
+    for p in positions:
+        received[p] ^= rnd.randint(1, 255)
+    assert not rs.decode_column(received, erasures, b, nsym).ok
+    other = radio.decode_column(received, erasures, b, nsym)
+    assert other is None or _changed_outside(other, received, erasures) > t
+
+
+@pytest.mark.parametrize("seed", range(60))
+def test_odd_budget_within_t_corrects(seed):
+    rnd = random.Random(21000 + seed)
+    while True:
+        n, nsym, b = random_code(rnd)
+        e = rnd.randint(0, nsym - 1)
+        if (nsym - e) % 2:
+            break
+    t = (nsym - e) // 2
+    word = codeword(rnd, n, nsym, b)
+    positions = rnd.sample(range(n), e + rnd.randint(0, min(t, n - e)))
+    received = bytearray(word)
+    for p in positions:
+        received[p] ^= rnd.randint(1, 255)
+    result = rs.decode_column(received, positions[:e], b, nsym)
+    assert result.ok and result.corrected == word
+    assert radio.decode_column(received, positions[:e], b, nsym) == word
 
 
 def test_five_errors_past_two_parity_pairs_never_pass_silently():

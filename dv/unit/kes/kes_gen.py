@@ -29,10 +29,11 @@ class Stimulus:
     def event(self, cycle, text):
         self.events.append((cycle, len(self.events), text))
 
-    def job(self, cycle, slot, n, k, b, lost, errors_per_column, past_bound=0.0):
+    def job(self, cycle, slot, n, k, b, lost, errors_per_column, past_bound=0.0, suspects=None):
         """A slow block whose column c has errors_per_column(c) errors outside the lost set.
 
-        With past_bound, that share of the columns gets t + 1 to t + 3 errors instead.
+        With past_bound, that share of the columns gets t + 1 to t + 3 errors instead. With
+        suspects, errors fall only on those positions.
         """
         nsym = n - k
         lost = sorted(lost)
@@ -52,8 +53,8 @@ class Stimulus:
             count = errors_per_column(index, t)
             if past_bound and self.rnd.random() < past_bound:
                 count = t + self.rnd.randint(1, 3)
-            count = min(count, n - e)
-            others = [p for p in range(n) if p not in lost]
+            count = min(count, len([p for p in (suspects or range(n)) if p not in lost]))
+            others = [p for p in (suspects or range(n)) if p not in lost]
             for p in self.rnd.sample(others, count):
                 word[p] ^= self.rnd.randint(1, 255)
             errors_total += count
@@ -137,6 +138,28 @@ def t_kes_odd(stim):
     # n - k - e odd, so the last syndrome is unused.
     stim.job(10, 0, 40, 27, 33, stim.rnd.sample(range(40), 4), at_bound)
     stim.job(20, 1, 21, 16, 254, [20], lambda index, t: index % (t + 1))
+
+
+def t_kes_odd_fail(stim):
+    # n - k - e odd with t + 1 errors in some columns. The code left after the erasures has
+    # distance 2t + 2, so every such column must fail, also when 2t syndromes would pass it.
+    # Slot 0 is a radio block with one lost packet and two suspects, one check symbol left.
+    stim.job(10, 0, 12, 10, stim.rnd.randrange(256), [4], lambda index, t: int(index % 3 == 0),
+             suspects=[6, 11])
+    stim.job(11, 1, 64, 48, stim.rnd.randrange(256), stim.rnd.sample(range(64), 15),
+             lambda index, t: index % 2)
+    stim.job(12, 2, 20, 15, stim.rnd.randrange(256), stim.rnd.sample(range(20), 2),
+             lambda index, t: index % (t + 2))
+    stim.job(13, 3, 64, 48, stim.rnd.randrange(256), stim.rnd.sample(range(64), 1),
+             lambda index, t: t + 1 if index % 5 < 2 else index % (t + 1))
+
+
+def t_kes_odd_correct(stim):
+    # n - k - e odd and at most t errors in every column, t = 0 included.
+    stim.job(10, 0, 12, 10, stim.rnd.randrange(256), [4], at_bound)
+    stim.job(11, 1, 3, 1, stim.rnd.randrange(256), [0], at_bound)
+    stim.job(12, 2, 64, 48, stim.rnd.randrange(256), stim.rnd.sample(range(64), 1), at_bound)
+    stim.job(13, 3, 33, 28, stim.rnd.randrange(256), [], lambda index, t: index % (t + 1))
 
 
 def t_kes_past_bound(stim):

@@ -1,6 +1,6 @@
 # KEY-EQUATION SOLVER TESTS
 
-KES_TESTS   := kes_e0_t8 kes_e14_t1 kes_e16 kes_slow_path kes_lanes kes_odd kes_past_bound kes_small kes_queue \
+KES_TESTS   := kes_e0_t8 kes_e14_t1 kes_e16 kes_slow_path kes_lanes kes_odd kes_odd_fail kes_odd_correct kes_past_bound kes_small kes_queue \
                kes_abandon kes_clear kes_random
 KES_BUILD   := $(BUILD)/kes
 KES_DIR     := dv/unit/kes
