@@ -369,9 +369,14 @@ class Generator:
                 parity_head = radio.fec_header(True, k + j, k, n, number, first["seq"],
                                                first["count_field"])
                 frame = self.encapsulate(spec.LINE_R, ch, parity_head + row, {}, k + j)
-                self.add_frame(spec.LINE_R, earliest, frame, False,
+                self.add_frame(spec.LINE_R, earliest, frame,
+                               self.parity_fcs_bad(options, number, k + j),
                                {"ch": ch, "parity": k + j, "block": number})
         return []
+
+    def parity_fcs_bad(self, options, number, position):
+        # parity_fcs_bad lists [block, position] pairs of parity copies sent with a bad check.
+        return [number, position] in options.get("parity_fcs_bad", [])
 
     # Noise
     def extra_frames(self):

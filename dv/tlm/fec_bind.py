@@ -125,10 +125,17 @@ def _suspect(blocks, pkt):
     if len(head) < 16:
         return
     parity, position, k, n, number = head[0] >> 7, head[0] & 0x3F, head[1], head[2], head[3]
-    if parity:
-        return
     block = blocks.setdefault((pkt.channel, number), Block(pkt.channel, number, k, n))
+    if parity:
+        _parity_suspect(block, position, payload)
+        return
     block.suspects.setdefault(position, radio.column_bytes(payload[16:]))
+
+
+def _parity_suspect(block, position, payload):
+    """A parity copy with a bad check is a suspect too: its 1,478 bytes as they arrived."""
+    row = bytes(payload[16:16 + radio.COLUMNS])
+    block.suspects.setdefault(position, row + bytes(radio.COLUMNS - len(row)))
 
 
 def bind_rebuilt(case, item, packets):
