@@ -60,6 +60,28 @@ PROFILES = {
                       0, False),
 }
 
+
+
+@dataclass(frozen=True)
+class WideSequenceProfile(Profile):
+    """A layout whose PROF_SEQ width field lies outside 1 to 8, sent with 8 sequence bytes."""
+    seq_field: int = 8
+
+    def registers(self):
+        images = Profile.registers(self)
+        images["PROF_SEQ"] = self.seq_offset | self.seq_field << 8 | self.seq_little << 16
+        return images
+
+
+def wide_sequence_profile(field, little):
+    name = "mold64_seq%d%s" % (field, "_le" if little else "")
+    return name, WideSequenceProfile(name, 0, 10, 10, 8, little, 18, 2, False, 20, 2, False,
+                                     False, 0xFFFF, True, field)
+
+
+PROFILES.update(wide_sequence_profile(field, little)
+                for field in (0, 9, 12, 15) for little in (False, True))
+
 RESET_PROFILE = PROFILES["mold64"]
 
 

@@ -24,7 +24,7 @@ class Profile:
     def from_registers(cls, regs):
         session, seq, count, msg, eos = (regs[name] for name in spec.PROFILE_FIELDS)
         return cls(session & 0xFF, (session >> 8) & 0xF,
-                   seq & 0xFF, (seq >> 8) & 0xF, bool(seq >> 16 & 1),
+                   seq & 0xFF, sequence_width((seq >> 8) & 0xF), bool(seq >> 16 & 1),
                    count & 0xFF, (count >> 8) & 0x3, bool(count >> 16 & 1),
                    msg & 0xFF, (msg >> 8) & 0x3, bool(msg >> 16 & 1), bool(msg >> 17 & 1),
                    eos & 0xFFFF, bool(eos >> 16 & 1))
@@ -32,6 +32,11 @@ class Profile:
     @property
     def modulus(self):
         return 1 << (8 * self.seq_width)
+
+
+def sequence_width(field):
+    """A PROF_SEQ width outside 1 to 8 is taken as 8."""
+    return field if 1 <= field <= 8 else 8
 
 
 @dataclass
