@@ -1463,6 +1463,103 @@ module tb_csr;
     end
   endtask
 
+  // STALE_TIMEOUT WRITES
+  // A bit rises no earlier than STALE_TIMEOUT cycles after the later of the channel's last
+  // header and the last STALE_TIMEOUT write, and no later than 66 cycles after that.
+  longint stale_write_setup = 0;  // setup cycle of the last STALE_TIMEOUT write
+
+  task automatic write_stale_timeout(input logic [31:0] value);
+    write_reg(16'h0054, value);
+    stale_write_setup = apb_setup_cycle;
+  endtask
+
+  task automatic check_stale_since_write(input longint timeout, output logic [63:0] stale);
+    longint setup[2];
+    read_check(16'h0058);
+    setup[0] = apb_setup_cycle;
+    stale[31:0] = last_rdata;
+    read_check(16'h005C);
+    setup[1] = apb_setup_cycle;
+    stale[63:32] = last_rdata;
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      automatic longint base = (last_header[ch] > stale_write_setup) ? last_header[ch] :
+          stale_write_setup;
+      automatic longint age = setup[ch/32] - base;
+      if (stale[ch] && (!armed[ch] || timeout == 0 || age < timeout))
+        fail($sformatf("channel %0d stale %0d cycles after its last header or STALE_TIMEOUT write, timeout %0d",
+                       ch, age, timeout));
+      if (!stale[ch] && armed[ch] && timeout != 0 && age > timeout + STALE_LATE + 2)
+        fail($sformatf("channel %0d not stale %0d cycles after its last header or STALE_TIMEOUT write, timeout %0d",
+                       ch, age, timeout));
+    end
+  endtask
+
+  // Reads every few cycles until the channel's bit rises or the window has passed
+  task automatic watch_stale_since_write(input longint timeout, input int ch, input int cycles);
+    logic [63:0] stale;
+    longint start = cyc;
+    do begin
+      idle(7);
+      check_stale_since_write(timeout, stale);
+    end while (!stale[ch] && cyc - start < cycles);
+    if (!stale[ch]) fail($sformatf("channel %0d never stale", ch));
+  endtask
+
+  task automatic test_stale_write();
+    logic [63:0] stale;
+    stale_loose = 1'b1;
+    stale_reset_model();
+
+    // Header, 400 idle cycles with detection off, then a timeout of 300
+    headers(0, -1, -1, -1);
+    idle(400);
+    write_stale_timeout(32'd300);
+    watch_stale_since_write(300, 0, 450);
+    write_stale_timeout(32'd0);
+    check_stale_since_write(0, stale);
+
+    // Header, a timeout of 300, the same value written again 150 cycles later
+    headers(1, -1, -1, -1);
+    idle(20);
+    write_stale_timeout(32'd300);
+    idle(150);
+    write_stale_timeout(32'd300);
+    watch_stale_since_write(300, 1, 500);
+
+    // A shorter timeout written over a longer one restarts from the write
+    headers(2, 3, -1, -1);
+    idle(100);
+    write_stale_timeout(32'd400);
+    idle(200);
+    write_stale_timeout(32'd150);
+    watch_stale_since_write(150, 2, 300);
+
+    // Writes every 250 cycles keep every channel fresh with a timeout of 300
+    write_stale_timeout(32'd0);
+    headers(4, 5, 6, 7);
+    for (int n = 0; n < 6; n++) begin
+      write_stale_timeout(32'd300);
+      repeat (12) begin
+        idle(13);
+        check_stale_since_write(300, stale);
+      end
+      if (stale != 0) fail($sformatf("stale %h with a STALE_TIMEOUT write every 250 cycles", stale));
+    end
+    watch_stale_since_write(300, 4, 450);
+
+    // Writes with headers of other channels around them
+    for (int n = 0; n < 20; n++) begin
+      automatic int timeout = $urandom_range(40, 120);
+      headers($urandom_range(CHANNELS - 1), -1, $urandom_range(CHANNELS - 1), -1);
+      idle($urandom_range(0, 40));
+      write_stale_timeout(32'(timeout));
+      for (int c = 0; c < 12; c++) begin
+        idle($urandom_range(1, 20));
+        check_stale_since_write(timeout, stale);
+      end
+    end
+  endtask
+
   // TWO WRITERS
   // The meeting points of the register unit, each at several offsets.
   task automatic test_meet();
@@ -1541,6 +1638,7 @@ module tb_csr;
       "csr_hw_reset":   test_hw_reset();
       "csr_random":     test_random();
       "csr_stale":      test_stale();
+      "csr_stale_write": test_stale_write();
       "csr_meet":       test_meet();
       default:          fail($sformatf("unknown test '%s'", test_name));
     endcase

@@ -5,7 +5,7 @@ CSR_BIN   := $(CSR_DIR)/obj/Vtb_csr
 CSR_SRCS  := $(wildcard rtl/csr/*.v) rtl/include/hfh_defs.vh rtl/include/hfh_regs.vh \
              dv/checkers/hfh_csr_chk.sv dv/unit/csr/tb_csr.sv
 CSR_TESTS := csr_regs csr_access csr_time csr_counters csr_irq csr_dp_reset \
-             csr_chan_reset csr_hw_reset csr_random csr_stale csr_meet
+             csr_chan_reset csr_hw_reset csr_random csr_stale csr_stale_write csr_meet
 
 TESTS += $(CSR_TESTS)
 
