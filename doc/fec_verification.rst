@@ -34,15 +34,20 @@ Reference model
        of a rebuilt packet.
    * - ``placement.py``
      - Transaction-level model of the syndrome unit: tracker, neighbour placement,
-       slots, last finished block, freeze, close, jobs and failures.
+       slots, last finished block (a finish report of an older block leaves it), freeze,
+       close, jobs and failures.
 
 The column decoder keeps the erasure locator apart from the error locator. With e
-erasures and t = floor((n-k-e)/2), it forms H = Lambda2 S mod x^(2t+e), runs 2t
-Berlekamp-Massey iterations over H_e to H_(e+2t-1), searches the n positions and applies
+erasures and t = floor((n-k-e)/2), it forms H = Lambda2 S mod x^(n-k), runs n-k-e
+Berlekamp-Massey iterations over H_e to H_(n-k-1), searches the n positions and applies
 Forney's formula with general b. A column fails when the locator degree exceeds t, when
-the roots among the n positions do not number the degree, or when a root lies on an
-erased position. When n-k-e is odd the last syndrome is not used, so a column with more
-errors than t can pass. The CRC-32 of the rebuilt packet catches it.
+the roots among the n positions do not number the degree, when a root lies on an erased
+position, or when the corrected word is not a codeword. Every syndrome left after the
+erasures is used, odd n-k-e included. With n-k-e = 2t + 1 the last iteration only checks
+H_(n-k-1): a column that t or fewer errors cannot explain leaves a locator of degree t + 1
+or more and fails, so with t = 0 every column whose one check symbol is not zero fails.
+The codeword check is a second statement of the same rule, and in the self-test it never
+decides a column that the locator checks pass.
 
 The weight of erased position p and syndrome i is
 
@@ -54,7 +59,12 @@ a set of weights gives every erasure value of every codeword.
 
 ``reedsolo`` (``RSCodec`` with nsym = n-k, fcr = b, prim = 0x11D, generator 2) encodes
 the parity (``dv/stim/radio.py``) and decodes every column a second time with the erasure
-positions as ``erase_pos``.
+positions as ``erase_pos``. Its decoder bounds the error locator degree L by
+2(L-e) + e <= n-k rather than 2L + e <= n-k, so with erasures it can return a codeword
+more than t errors away from the received word. The slow path fails such a column. The
+self-test therefore requires the two decoders to agree wherever ``reedsolo`` stays within
+t errors, and requires every column that ``reedsolo`` takes further to fail in the
+reference.
 
 Self-test
 ~~~~~~~~~
@@ -66,9 +76,12 @@ Self-test
 * 400 random columns within the bound (n from 2 to 64, n-k up to 16, any b, e erasures
   and up to t errors): the decoder returns the codeword, the same error positions and the
   same result as ``reedsolo``;
-* 200 random columns past the bound: a column that passes lands within the decoding
-  radius on a word whose first 2t+e syndromes vanish, and agrees with ``reedsolo``
-  whenever both pass on a full codeword;
+* 200 random columns past the bound: a column that passes lands on a codeword within the
+  decoding radius and equals the ``reedsolo`` result, and a column that fails is failed by
+  ``reedsolo`` too or taken by it more than t errors away;
+* 200 columns with n-k-e odd and t + 1 errors (60 of them with t = 0): the code left after
+  the erasures has distance 2t + 2, so every one must fail;
+* 60 columns with n-k-e odd and at most t errors: each is corrected to the sent codeword;
 * weights against the decoder's erasure values, and a planted wrong weight is rejected;
 * whole blocks through the fast path with suspects and the slow path with failed
   columns, against ``reedsolo``.
@@ -132,7 +145,16 @@ column, so the syndromes above n-k are not zero and must be ignored.
      - Columns 2l and 2l+1 of each word carry different error counts, so the two columns
        of a lane finish their solver in different iterations.
    * - ``kes_odd``
-     - n-k-e odd.
+     - n-k-e of 9 with t errors, and n-k-e of 4.
+   * - ``kes_odd_fail``
+     - n-k-e odd with t + 1 errors in some columns and at most t in the others: n = 12,
+       k = 10, one erasure and errors only on two suspect positions (t = 0), n = 64, k = 48,
+       15 erasures (t = 0), n = 20, k = 15, two erasures (t = 1), and n = 64, k = 48, one
+       erasure (t = 7). Every column with t + 1 errors must fail.
+   * - ``kes_odd_correct``
+     - n-k-e odd with at most t errors: n = 12, k = 10 and n = 3, k = 1 with one erasure
+       (t = 0), n = 64, k = 48 with one erasure and 7 errors, and n = 33, k = 28 with no
+       erasure.
    * - ``kes_past_bound``
      - 30 % and 50 % of the columns have t+1 to t+3 errors: failed and miscorrected columns
        must both match the reference.
@@ -186,6 +208,11 @@ order decides an outcome, because the model is not cycle-accurate.
      - Five blocks at once, the fifth refused once and its later positions discarded.
    * - ``syn_slow``
      - Slow-path close when R moves on, and failure at the block timer.
+   * - ``syn_finish_order``
+     - Block 0 freezes on the fast path and its slot is released 1,200 cycles later. Block 1
+       is complete from R before that, so block 0 finishes after block 1. R's parity of
+       block 1 that follows must be discarded without a slot, and no failure pulse may
+       come from a slot that the 1,500-cycle block timer would close.
    * - ``syn_four_freeze``
      - Four blocks of four channels, three reach k positions within a cycle on A, B and R.
    * - ``syn_chan_clear``
@@ -375,8 +402,8 @@ Top-level hook
 rebuilds every radio block of the case from the copies with a good frame check (R by its
 FEC header, A and B from known neighbours by sequence) and decodes it with ``reedsolo``.
 When the good copies leave more than n - k positions but the positions with no copy fit,
-R's copies with a bad check stay in the codeword as unknowns and their errors are
-corrected, as the slow path does. A packet with a failed column below its length or in
+R's copies with a bad check, parity included, stay in the codeword as unknowns and their
+errors are corrected, as the slow path does. A packet with a failed column below its length or in
 its trailer is left out. Every data position of a decodable block is offered, not only the
 lost ones, because a line copy can arrive after its block froze, and the unit then
 rebuilds that position too. The checker binds every message on the fix lane, and every
@@ -467,6 +494,18 @@ scoreboard for the rest.
      - Two suspects changed in the same column, beyond t. ``DECODE_FAIL`` 1, ``CRC_FAIL`` 5,
        ``REBUILT`` 0, and the packets come from the recovery server.
      - pass
+   * - ``fec_slow_suspect_odd``
+     - k = 10, n = 12, data 4 lost, R's data 6 and parity 11 suspects, two changed body
+       bytes in data 6, so the slow path has one erasure and one check symbol (t = 0). The
+       two body columns and the four CRC-32 columns fail. ``DECODE_FAIL`` 1, ``BLOCKS_SLOW``
+       1, ``CRC_FAIL`` 2, ``REBUILT`` 0, ``IRQ_STATUS.DECODE_FAIL`` set, and data 4 and 6 come
+       from the recovery server.
+     - see `Results`_
+   * - ``fec_finished_order``
+     - Block 1 is complete while block 0 (k = 10, n = 13, slow path) is still decoded, and
+       R's copy of a block 1 data packet comes after block 0 finished. Mid-run reads check
+       that order. ``DECODE_FAIL`` 0, ``REBUILT`` 4, ``IRQ_STATUS.DECODE_FAIL`` clear.
+     - see `Results`_
 
 A reply that arrives after FEC filled its gap is the top-level case ``reply_after_fec``
 (``doc/testbench.rst``), which passed in the same run.

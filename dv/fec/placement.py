@@ -266,8 +266,11 @@ class PlacementModel:
         self.jobs.append(slot.job)
 
     def finish(self, slot):
+        # A finish report of a block older than the channel's last finished block leaves the
+        # record, so a later copy of the newer block is still discarded.
         state = self.channel(slot.channel)
-        state.last_finished = slot.number
+        if state.last_finished is None or block_later(slot.number, state.last_finished):
+            state.last_finished = slot.number
         self.slots[slot.index] = None
         self.settle_due.pop(slot.index, None)
 

@@ -424,6 +424,21 @@ def t_syn_slow(stim):
         stim.send(A, lost, p, at=stim.now(R))
 
 
+def t_syn_finish_order(stim):
+    # Block 0 freezes on the fast path, and its slot is held for 1,200 cycles. Block 1 is
+    # complete from R meanwhile. Block 0 finishes after block 1, and R's parity of block 1
+    # that comes later must still be discarded without a slot. The short block timer would
+    # close such a slot with a failure pulse before the run ends.
+    stim.settings.update(timeout=1500, done_delay=1000)
+    zero = stim.new_block(4, 0, 10, 6, 50)
+    for p in (0, 2, 3, 4, 5, 6):
+        stim.send(R, zero, p)
+    one = stim.new_block(4, 1, 10, 6, zero.seqs[-1][0] + zero.seqs[-1][1])
+    for p in range(one.k):
+        stim.send(R, one, p)
+    stim.send(R, one, 7, at=stim.now(R) + 1500)
+
+
 def t_syn_chan_clear(stim):
     # Channel 8 block 2 has positions in but no job when its channel reset completes. The
     # slot is freed, the tracker forgotten, and R's later copies of the same block start a
