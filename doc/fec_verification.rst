@@ -208,7 +208,7 @@ order decides an outcome, because the model is not cycle-accurate.
      - Five blocks at once, the fifth refused once and its later positions discarded.
    * - ``syn_slow``
      - Slow-path close when R moves on, and failure at the block timer.
-   * - ``syn_finish_order``
+   * - ``syn_older_finish``
      - Block 0 freezes on the fast path and its slot is released 1,200 cycles later. Block 1
        is complete from R before that, so block 0 finishes after block 1. R's parity of
        block 1 that follows must be discarded without a slot, and no failure pulse may
@@ -340,8 +340,9 @@ so the worst case is within one cycle of the target.
 Results
 -------
 
-The unit tests below were run against the working-tree RTL of this revision with
-``make BUILD=... JOBS=2 test`` and the test names of the units' ``unit.mk``.
+The unit tests below were run against the RTL of this revision, one result target each
+(``make BUILD=... JOBS=2 COVERAGE=0 <BUILD>/results/<test>.res``) for every test name of
+the units' ``unit.mk``.
 
 .. list-table::
    :header-rows: 1
@@ -350,17 +351,21 @@ The unit tests below were run against the working-tree RTL of this revision with
      - Tests
      - Result
    * - Reference
-     - ``fec_selftest`` (686 pytest cases), ``tlm_selftest`` (includes ``fec_bind_test``)
+     - ``fec_selftest`` (946 pytest cases), and ``python3 -m pytest dv/tlm`` (113 cases,
+       ``fec_bind_test`` included)
      - pass
    * - hfh_era
      - 7
      - pass
    * - hfh_kes
-     - 13
-     - pass
+     - 15
+     - 12 pass. ``kes_odd_fail``, ``kes_queue`` and ``kes_random`` fail: hfh_kes passes
+       columns with n-k-e odd that are not codewords, for example every column of a t = 0
+       block whose one check symbol is not zero.
    * - hfh_syn
-     - 13
-     - pass
+     - 21
+     - 20 pass. ``syn_older_finish`` fails: the late copy of block 1 takes a slot, which
+       the block timer closes with a failure pulse.
    * - hfh_fix
      - 16
      - pass
@@ -427,7 +432,9 @@ its ``apb_end`` reads are exact. The results below are of one run of
 ``make BUILD=... test TESTS=top_<case>`` against the working tree with hfh_hold wired into
 hfh_top. Cases whose outcome depends on a race (``fec_late_copy_race``, the random cases
 and the resets) read only the counters that the race cannot change, and rely on the
-scoreboard for the rest.
+scoreboard for the rest. ``fec_slow_suspect_odd`` and ``fec_finished_order`` were run
+on the RTL of this revision with ``make BUILD=... JOBS=2 COVERAGE=0
+<BUILD>/results/top_<case>.res``, and the other cases were not run again for it.
 
 .. list-table::
    :header-rows: 1
@@ -500,12 +507,14 @@ scoreboard for the rest.
        two body columns and the four CRC-32 columns fail. ``DECODE_FAIL`` 1, ``BLOCKS_SLOW``
        1, ``CRC_FAIL`` 2, ``REBUILT`` 0, ``IRQ_STATUS.DECODE_FAIL`` set, and data 4 and 6 come
        from the recovery server.
-     - see `Results`_
+     - fails: ``DECODE_FAIL`` reads 0, and data 6 goes out on the hold lane with the two
+       changed bytes
    * - ``fec_finished_order``
      - Block 1 is complete while block 0 (k = 10, n = 13, slow path) is still decoded, and
        R's copy of a block 1 data packet comes after block 0 finished. Mid-run reads check
        that order. ``DECODE_FAIL`` 0, ``REBUILT`` 4, ``IRQ_STATUS.DECODE_FAIL`` clear.
-     - see `Results`_
+     - fails: the late copy takes a slot, which closes with ``DECODE_FAIL`` 1 and the
+       interrupt
 
 A reply that arrives after FEC filled its gap is the top-level case ``reply_after_fec``
 (``doc/testbench.rst``), which passed in the same run.

@@ -424,7 +424,7 @@ def t_syn_slow(stim):
         stim.send(A, lost, p, at=stim.now(R))
 
 
-def t_syn_finish_order(stim):
+def t_syn_older_finish(stim):
     # Block 0 freezes on the fast path, and its slot is held for 1,200 cycles. Block 1 is
     # complete from R meanwhile. Block 0 finishes after block 1, and R's parity of block 1
     # that comes later must still be discarded without a slot. The short block timer would

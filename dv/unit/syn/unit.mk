@@ -1,7 +1,7 @@
 # SYNDROME UNIT TESTS
 
 SYN_TESTS   := syn_once syn_suspect syn_radio_lead syn_ab_lead syn_ab_lead_blocks syn_late_parity syn_no_slot \
-               syn_slow syn_finish_order syn_four_freeze syn_chan_clear syn_clear syn_clear_place syn_reset_place \
+               syn_slow syn_older_finish syn_four_freeze syn_chan_clear syn_clear syn_clear_place syn_reset_place \
                syn_overrun syn_overrun_mid syn_overrun_refill syn_overrun_erasure \
                syn_overrun_random_1 syn_overrun_random_2 syn_overrun_random_3
 SYN_BUILD   := $(BUILD)/syn
