@@ -1337,8 +1337,10 @@ module tb_csr;
   endtask
 
   // STALE CHANNELS
-  // The register map allows a stale bit to rise from STALE_TIMEOUT to
-  // STALE_TIMEOUT + 66 cycles after the channel's last header record.
+  // The register map allows a stale bit to rise from STALE_TIMEOUT to STALE_TIMEOUT + 66
+  // cycles after the later of the channel's last header record and the last STALE_TIMEOUT
+  // write. check_stale measures the early side from the header alone, which is looser, and
+  // csr_stale_write checks it from the write.
   localparam int STALE_LATE = 66;
   int stale_offsets[10] = '{36, 38, 39, 40, 41, 42, 60, 90, 104, 110};
   longint last_header                                                   [CHANNELS];
@@ -1377,10 +1379,11 @@ module tb_csr;
     stale[63:32] = last_rdata;
     for (int ch = 0; ch < CHANNELS; ch++) begin
       automatic longint age = setup - last_header[ch];
+      automatic longint since_write = setup - timeout_written;
       if (stale[ch] && (!armed[ch] || timeout == 0 || age < timeout))
         fail($sformatf("channel %0d stale after %0d cycles, timeout %0d", ch, age, timeout));
       if (!stale[ch] && armed[ch] && timeout != 0 && age > timeout + STALE_LATE + 2 &&
-          setup - timeout_written > STALE_LATE + 2)
+          since_write > timeout + STALE_LATE + 2)
         fail($sformatf("channel %0d not stale after %0d cycles, timeout %0d", ch, age, timeout));
     end
   endtask
