@@ -522,6 +522,12 @@ A reply that arrives after FEC filled its gap is the top-level case ``reply_afte
 Not covered yet
 ---------------
 
+* ``fec_bind.py`` decodes with ``reedsolo``, which can take a column more than t errors
+  away when the block has erasures (see `Reference model`_). A top-level case in which
+  the slow path wrongly passes such a column, and ``reedsolo`` lands on the same codeword,
+  is caught only by the ``DECODE_FAIL`` and ``CRC_FAIL`` reads of the case, not by the
+  scoreboard.
+
 * A changed suspect byte also changes that copy's trailer, because the receiver computes
   the CRC-32 of the bytes it got. Each changed suspect therefore costs one error in the
   trailer columns as well, which the slow-path cases take into account.
