@@ -61,7 +61,6 @@ PROFILES = {
 }
 
 
-
 @dataclass(frozen=True)
 class WideSequenceProfile(Profile):
     """A layout whose PROF_SEQ width field lies outside 1 to 8, sent with 8 sequence bytes."""
