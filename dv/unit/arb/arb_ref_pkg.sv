@@ -250,6 +250,7 @@ package arb_ref_pkg;
     int promo_grants;
     int promo_lost;  // promotions that ended with no shadow left
     int span_holds;  // copies of a heartbeat span held behind E
+    int first_holds;  // first packets held because they could not go direct
     bit touched[CHANNELS];  // a header, candidate or winner check of the channel in stage 1
     longint unsigned e_early[CHANNELS];  // E as the read port shows it in the next cycle
     bit valid_early[CHANNELS];
@@ -309,6 +310,7 @@ package arb_ref_pkg;
       promo_grants = 0;
       promo_lost = 0;
       span_holds = 0;
+      first_holds = 0;
       trace = 0;
       hdl_next = 10'd1;
       hdl_withheld = 0;
@@ -857,7 +859,8 @@ package arb_ref_pkg;
       longint unsigned m, s, e, fin;
       int unsigned c;
       bit is_beat, rec_free, keep_ok, way_clear, overlap, beat_span;
-      bit take, deliver, hold, shadow, is_first, in_order, new_sess;
+      bit first_hold;
+      bit deliver, hold, shadow, is_first, in_order, new_sess;
       ch = h.channel;
       m = mask(ch);
       is_beat = (h.kind == KIND_HEARTBEAT || h.kind == KIND_EOS);
@@ -875,7 +878,7 @@ package arb_ref_pkg;
       overlap = lane_owner >= 0 && is_before(ch, rec_d[lane_owner], fin);
       beat_span = overlap && rec_role[lane_owner] == ROLE_BEAT;
 
-      take = 0;
+      first_hold = 0;
       deliver = 0;
       hold = 0;
       shadow = 0;
@@ -897,19 +900,21 @@ package arb_ref_pkg;
         else if (keep_ok) hold = 1;
         else count_event(EV_HOLD_DROP);
       end else if (is_beat) begin
+        // Beyond E it is always held as [s, s), so the span before it is a range like any other.
         count_event(h.kind == KIND_HEARTBEAT ? EV_HEARTBEAT : EV_EOS);
-        if (valid[ch] && h.session == cur_session[ch] && rec_free && is_before(ch, e, s) &&
-            !draining[ch]) begin
-          if (busy(ch, t + 1) || hold_in_flight(ch, t) || divert_seen(ch) || in_line_lanes(ch)) begin
-            if (keep_ok) hold = 1;
-          end else if (!pending(ch) && src != FIX) take = 1;
-        end
+        if (valid[ch] && h.session == cur_session[ch] && keep_ok && is_before(ch, e, s) &&
+            !draining[ch])
+          hold = 1;
       end else if (valid[ch] && prev_ok[ch] && h.session == prev_session[ch]) begin
         count_event(EV_OLD_SESSION);
       end else if (!valid[ch]) begin
+        // A first packet that cannot go direct is held and starts a promotion.
         if (way_clear && keep_ok) begin
           deliver = 1;
           is_first = 1;
+        end else if (keep_ok) begin
+          hold = 1;
+          first_hold = 1;
         end else count_event(EV_HOLD_DROP);
       end else if (draining[ch] && h.session != cur_session[ch]) begin
         count_event(EV_OLD_SESSION);
@@ -971,6 +976,21 @@ package arb_ref_pkg;
         if (hold) hold_decided[ch] = t;
         kept_add(d.handle, ch, s, c, (src == FIX) ? 1 : 0, d.flags[2], new_sess, shadow, d.winner,
                  t + 3);
+        if (first_hold) begin
+          // The channel takes the packet's state with the promotion phase, so the packet lies
+          // behind E and its grant is the first packet. A failed check while it is the only
+          // promoted one returns the channel to no state.
+          first_holds++;
+          valid[ch] = 1;
+          cur_session[ch] = h.session;
+          prev_ok[ch] = 0;
+          expect_seq[ch] = fin;
+          gap_pending[ch] = 0;
+          promo[ch] = 1;
+          promo_tentative[ch] = src != FIX;
+          promo_open[ch] = (src != FIX) ? 1 : 0;
+          kept[$].promoted = src != FIX;
+        end
         if (new_sess) begin
           // SESSION counts a switch when its session starts to wait.
           if (!draining[ch] && !new_waiting[ch]) count_event(EV_SESSION);
@@ -1015,9 +1035,9 @@ package arb_ref_pkg;
           res_q[FIX].push_back(q);
         end
       end
-      if (deliver && src != FIX || take) begin
+      if (deliver && src != FIX) begin
         rec_open[src] = 1;
-        rec_role[src] = deliver ? ROLE_WINNER : ROLE_BEAT;
+        rec_role[src] = ROLE_WINNER;
         rec_channel[src] = ch[5:0];
         rec_tag[src] = h.tag;
         rec_handle[src] = d.handle;
@@ -1031,9 +1051,9 @@ package arb_ref_pkg;
         rec_saved_gap[src] = gap_pending[ch];
         rec_keep_e[src] = 0;
       end
-      if (deliver || take) begin
+      if (deliver) begin
         expect_seq[ch] = fin;
-        gap_pending[ch] = is_beat;
+        gap_pending[ch] = 0;
         if (is_first) begin
           valid[ch] = 1;
           cur_session[ch] = h.session;
@@ -1115,11 +1135,8 @@ package arb_ref_pkg;
           foreach (kept[j]) if (kept[j].channel == ch) kept[j].new_session = 0;
         end else g.action = ACT_HOLD;
       end else if (k.count == 0) begin
-        if (is_before(ch, e, s) && (pending(ch) || in_line_lanes(ch))) g.action = ACT_HOLD;
-        else if (is_before(ch, e, s)) begin
-          expect_seq[ch] = s;
-          gap_pending[ch] = 1;
-        end
+        // A held heartbeat never moves E. Hold offers it once the range before it is gone.
+        if (is_before(ch, e, s)) g.action = ACT_HOLD;
       end else if (!is_before(ch, e, fin)) begin
         // A shadow offered with its check open needs that check still to come on its line.
         line = -1;

@@ -70,8 +70,10 @@ task automatic test_decide();
   expect_dec(LA, ACT_DISCARD);
   idle(5);
   void'(send(LA, KIND_HEARTBEAT, 1, S2, 9, 0));
-  expect_dec(LA, ACT_DISCARD);
-  idle(5);
+  expect_dec(LA, ACT_HOLD, 9, 0, 3'b000);
+  idle(15);
+  release_expect(1, 9, ACT_DIRECT);
+  offer_kept(1, 9, ACT_DISCARD, 0, -1, -1, 0, 0);
   data(LA, 1, S2, 9, 2);
   expect_dec(LA, ACT_DIRECT, 9, 0, 3'b001);
   idle(15);
@@ -79,10 +81,12 @@ task automatic test_decide();
   expect_dec(LA, ACT_DISCARD);
   idle(5);
   void'(send(LA, KIND_EOS, 1, S2, 13, 16'hFFFF));
+  expect_dec(LA, ACT_HOLD, 13, 0, 3'b000);
   idle(5);
   data(LB, 1, S2, 11, 4);
-  expect_dec(LB, ACT_DIRECT, 13, 2, 3'b001);
+  expect_dec(LB, ACT_DIRECT, 11, 0, 3'b000);
   idle(15);
+  offer_kept(1, 13, ACT_DISCARD, 0, -1, -1, 0, 0);
 
   // parity and dropped packets, heartbeats of other sessions
   void'(send(LR, KIND_PARITY, 1, S2, 15, 1));
@@ -203,7 +207,7 @@ task automatic test_same_cycle();
   // a heartbeat that fails with its own header leaves nothing for the next line
   void'(send(LA, KIND_HEARTBEAT, 2, S1, 240, 0, 1, 0));
   data(LB, 2, S1, 227, 2);
-  expect_dec(LA, ACT_DISCARD);
+  expect_dec(LA, ACT_HOLD, 240, 0, 3'b000);
   expect_dec(LB, ACT_DIRECT, 227, 0, 3'b000);
   idle(15);
 
@@ -300,11 +304,17 @@ task automatic test_check_meet();
   offer_kept(20, 422, ACT_DIRECT, 422, 0, 3'b000);
   idle(15);
 
-  // a heartbeat with its own good check moves E for the next line in the same cycle
+  // a heartbeat with its own good check moves no E, so the next line's packet at its s in the
+  // same cycle is held beyond E as well
   void'(send(LA, KIND_HEARTBEAT, 20, S1, 430, 0, 0, 0));
   data(LB, 20, S1, 430, 2);
-  expect_dec(LA, ACT_DISCARD);
-  expect_dec(LB, ACT_DIRECT, 430, 0, 3'b001);
+  expect_dec(LA, ACT_HOLD, 430, 0, 3'b000);
+  expect_dec(LB, ACT_HOLD, 430, 0, 3'b000);
+  idle(15);
+  check_stat(20, 1, 423);
+  release_expect(20, 430, ACT_DIRECT);
+  offer_kept(20, 430, ACT_DISCARD, 0, -1, -1, 0, 0);
+  offer_kept(20, 430, ACT_DIRECT, 430, 0, 3'b001, 0, 2);
   idle(15);
   check_stat(20, 1, 432);
 endtask
@@ -477,38 +487,56 @@ task automatic test_heartbeat();
   expect_dec(LA, ACT_DISCARD);
   idle(5);
   void'(send(LA, KIND_HEARTBEAT, 11, S1, 60, 0));
+  expect_dec(LA, ACT_HOLD, 60, 0, 3'b000);
   idle(5);
   data(LB, 11, S1, 57, 3);
-  expect_dec(LB, ACT_DISCARD);
-  idle(5);
+  expect_dec(LB, ACT_HOLD, 57, 0, 3'b000);
+  idle(15);
+  check_stat(11, 1, 55);
+  release_expect(11, 57, ACT_DIRECT);
+  offer_kept(11, 57, ACT_DIRECT, 57, 0, 3'b001);
+  offer_kept(11, 60, ACT_DISCARD, 0, -1, -1, 0, 0);
   data(LA, 11, S1, 60, 2);
-  expect_dec(LA, ACT_DIRECT, 60, 0, 3'b001);
+  expect_dec(LA, ACT_DIRECT, 60, 0, 3'b000);
   idle(15);
   data(LA, 11, S1, 62, 1);
   expect_dec(LA, ACT_DIRECT, 62, 0, 3'b000);
   idle(15);
+
+  // own bad check with the header, and a bad check after it: the held packet is freed
   void'(send(LA, KIND_HEARTBEAT, 11, S1, 70, 0, 1, 0));
+  expect_dec(LA, ACT_HOLD, 70, 0, 3'b000);
   idle(5);
   data(LA, 11, S1, 63, 2);
   expect_dec(LA, ACT_DIRECT, 63, 0, 3'b000);
   idle(15);
   tag = send(LA, KIND_HEARTBEAT, 11, S1, 80, 0, 0, -1);
+  expect_dec(LA, ACT_HOLD, 80, 0, 3'b000);
   idle(2);
   data(LB, 11, S1, 65, 1);
-  expect_dec(LB, ACT_HOLD, 65, 0, 3'b000);
+  expect_dec(LB, ACT_DIRECT, 65, 0, 3'b000);
   idle(2);
+  expect_res(LA, 1);
   check_line(LA, tag, 1);
   idle(5);
   data(LB, 11, S1, 65, 1);
-  expect_dec(LB, ACT_DIRECT, 65, 0, 3'b000);
+  expect_dec(LB, ACT_DISCARD);
   idle(15);
-  offer_kept(11, 65, ACT_DISCARD);
+  check_stat(11, 1, 66);
+
+  // end of session at E, then beyond it with a copy beyond E as well
   void'(send(LR, KIND_EOS, 11, S1, 66, 16'hFFFF));
+  expect_dec(LR, ACT_DISCARD);
   idle(5);
   void'(send(LR, KIND_EOS, 11, S1, 70, 16'hFFFF));
+  expect_dec(LR, ACT_HOLD, 70, 0, 3'b000);
   idle(5);
   data(LB, 11, S1, 70, 1);
-  expect_dec(LB, ACT_DIRECT, 70, 0, 3'b001);
+  expect_dec(LB, ACT_HOLD, 70, 0, 3'b000);
+  idle(15);
+  release_expect(11, 70, ACT_DIRECT);
+  offer_kept(11, 70, ACT_DISCARD, 0, -1, -1, 0, 0);
+  offer_kept(11, 70, ACT_DIRECT, 70, 0, 3'b001, 0, 1);
   idle(15);
   check_stat(11, 1, 71);
 endtask
@@ -1403,10 +1431,13 @@ task automatic test_divert_gap();
   offer_kept(57, 120, ACT_DISCARD, 0, -1, -1, 0, 0);
   check_stat(57, 1, 120);
 
-  // diverted at its first message not skipped, after a heartbeat moved E
+  // diverted at its first message not skipped, after a release up to a held heartbeat
   void'(send(LB, KIND_HEARTBEAT, 57, S1, 130, 0, 0, 0));
-  expect_dec(LB, ACT_DISCARD);
+  expect_dec(LB, ACT_HOLD, 130, 0, 3'b000);
   idle(15);
+  check_stat(57, 1, 120);
+  release_expect(57, 130, ACT_DIRECT);
+  offer_kept(57, 130, ACT_DISCARD, 0, -1, -1, 0, 0);
   check_stat(57, 1, 130);
   plan_divert(LA, 57, 2);
   data(LA, 57, S1, 128, 5, 0, 0);
@@ -1741,8 +1772,10 @@ task automatic test_heartbeat_hold();
   offer_kept(39, 30, ACT_DISCARD);
   idle(2);
   void'(send(LR, KIND_HEARTBEAT, 39, S1, 40, 0));
-  expect_dec(LR, ACT_DISCARD);
+  expect_dec(LR, ACT_HOLD, 40, 0, 3'b000);
   idle(15);
+  release_expect(39, 40, ACT_DIRECT);
+  offer_kept(39, 40, ACT_DISCARD, 0, -1, -1, 0, 0);
   check_stat(39, 1, 40);
 endtask
 
@@ -1763,15 +1796,16 @@ task automatic test_no_handle();
   data(LA, 49, S1, 12, 2);
   expect_dec(LA, ACT_DISCARD);
   idle(4);
-  // a heartbeat needs no handle
+  // a heartbeat without a handle cannot be held and changes nothing
   void'(send(LA, KIND_HEARTBEAT, 49, S1, 16, 0));
+  expect_dec(LA, ACT_DISCARD);
   idle(15);
-  check_stat(49, 1, 16);
+  check_stat(49, 1, 12);
 
   // a rebuilt header waits for its handle
   model.hdl_off[FIX] = 1;
   idle(2);
-  fix_send(49, S1, 16, 2);
+  fix_send(49, S1, 12, 2);
   idle(10);
   checks++;
   if (fix_q.size() != 1) fail("rebuilt header taken without a ready handle");
@@ -1781,10 +1815,10 @@ task automatic test_no_handle();
   model.hdl_off[LA] = 0;
   model.hdl_off[LB] = 0;
   idle(4);
-  data(LB, 49, S1, 18, 2);
-  expect_dec(LB, ACT_DIRECT, 18, 0, 3'b000);
+  data(LB, 49, S1, 14, 2);
+  expect_dec(LB, ACT_DIRECT, 14, 0, 3'b000);
   idle(15);
-  check_stat(49, 1, 20);
+  check_stat(49, 1, 16);
 endtask
 
 // A channel with 255 packets in the lanes holds the next one.
@@ -1917,68 +1951,71 @@ task automatic test_first_shadow();
   check_stat(20, 1, 217);
 endtask
 
-// Copies of the span of a pending heartbeat are held behind E. After a bad heartbeat check the
-// copy is delivered from E restored, after a good one its offer is a duplicate, and a copy whose
-// own check fails counts nothing.
+// A heartbeat beyond E is held and moves nothing, so copies of the messages before it are
+// decided against E as if it had not come: delivered direct after a bad and after a good
+// heartbeat check, and a copy whose own check fails counts nothing.
 task automatic test_beat_span();
-  bit [3:0] tag_beat, tag_copy;
+  bit [3:0] tag_beat;
   int from;
   data(LA, 26, S1, 300, 5);
   expect_dec(LA, ACT_DIRECT, 300, 0, 3'b010);
   idle(15);
   tag_beat = send(LA, KIND_HEARTBEAT, 26, S1, 310, 0, 0, -1);
-  expect_dec(LA, ACT_DISCARD);
+  expect_dec(LA, ACT_HOLD, 310, 0, 3'b000);
   idle(3);
   data(LB, 26, S1, 305, 3);
-  expect_dec(LB, ACT_HOLD, 305, 0, 3'b000);
+  expect_dec(LB, ACT_DIRECT, 305, 0, 3'b000);
   idle(6);
-  check_stat(26, 1, 310);
-  offer_kept(26, 305, ACT_HOLD);
+  check_stat(26, 1, 308);
+  expect_res(LA, 1);
   check_line(LA, tag_beat, 1);
   idle(4);
-  check_stat(26, 1, 305);
-  offer_kept(26, 305, ACT_DIRECT, 305, 0, 3'b000);
-  idle(15);
   check_stat(26, 1, 308);
+  checks++;
+  if (kept_index(26, 310) >= 0) fail("failed heartbeat still kept");
 
-  // good heartbeat check
+  // good heartbeat check, then the range up to it released
   tag_beat = send(LA, KIND_HEARTBEAT, 26, S1, 320, 0, 0, -1);
+  expect_dec(LA, ACT_HOLD, 320, 0, 3'b000);
   idle(3);
   data(LB, 26, S1, 308, 4);
-  expect_dec(LB, ACT_HOLD, 308, 0, 3'b000);
+  expect_dec(LB, ACT_DIRECT, 308, 0, 3'b000);
   idle(6);
   check_line(LA, tag_beat, 0);
-  idle(4);
+  idle(15);
+  release_expect(26, 320, ACT_DIRECT);
   from = duplicates_seen;
-  offer_kept(26, 308, ACT_DISCARD);
-  check_duplicates(from, 1);
+  offer_kept(26, 320, ACT_DISCARD, 0, -1, -1, 0, 0);
+  check_duplicates(from, 0);
   check_stat(26, 1, 320);
 
-  // the copy's own check fails
+  // the copy's own check fails, and a later copy fills its place
   tag_beat = send(LA, KIND_HEARTBEAT, 26, S1, 330, 0, 0, -1);
+  expect_dec(LA, ACT_HOLD, 330, 0, 3'b000);
   idle(3);
   from = duplicates_seen;
-  tag_copy = send(LB, KIND_DATA, 26, S1, 322, 2, 1, 2);
-  expect_dec(LB, ACT_HOLD, 322, 0, 3'b000);
-  idle(6);
+  data(LB, 26, S1, 320, 2, 1, 2);
+  expect_dec(LB, ACT_DIRECT, 320, 0, 3'b001);
+  idle(15);
   check_line(LA, tag_beat, 0);
   idle(6);
   check_duplicates(from, 0);
-  checks++;
-  if (kept_index(26, 322) >= 0) fail("failed copy of a heartbeat span still kept");
+  check_stat(26, 1, 320);
+  data(LR, 26, S1, 320, 10);
+  expect_dec(LR, ACT_DIRECT, 320, 0, 3'b001);
+  idle(15);
+  offer_kept(26, 330, ACT_DISCARD, 0, -1, -1, 0, 0);
   check_stat(26, 1, 330);
 
-  // a rebuilt copy of the span, after a bad heartbeat check
+  // a rebuilt copy of the span
   tag_beat = send(LA, KIND_HEARTBEAT, 26, S1, 340, 0, 0, -1);
+  expect_dec(LA, ACT_HOLD, 340, 0, 3'b000);
   idle(3);
   fix_send(26, S1, 330, 2);
-  expect_fix(ACT_HOLD, 330, 0, 3'b100);
+  expect_fix(ACT_DIRECT, 330, 0, 3'b100);
   wait_slot0();
   idle(6);
   check_line(LA, tag_beat, 1);
-  idle(4);
-  check_stat(26, 1, 330);
-  offer_kept(26, 330, ACT_DIRECT, 330, 0, 3'b101);
   idle(15);
   check_stat(26, 1, 332);
 endtask
@@ -2086,14 +2123,157 @@ task automatic test_beat_lane();
   idle(15);
   check_stat(31, 1, 116);
 
-  // nothing in the lanes: the heartbeat moves E
+  // nothing in the lanes: the heartbeat is held all the same
   void'(send(LA, KIND_HEARTBEAT, 31, S1, 120, 0, 0, 0));
-  expect_dec(LA, ACT_DISCARD);
+  expect_dec(LA, ACT_HOLD, 120, 0, 3'b000);
   idle(15);
+  check_stat(31, 1, 116);
+  release_expect(31, 120, ACT_DIRECT);
+  offer_kept(31, 120, ACT_DISCARD, 0, -1, -1, 0, 0);
   check_stat(31, 1, 120);
   data(LB, 31, S1, 120, 1);
   expect_dec(LB, ACT_DIRECT, 120, 0, 3'b001);
   idle(15);
+endtask
+
+// A first packet that fails while another line's copy arrives. The copy cannot go direct while
+// the cancel record waits in lane A, so it is held, and its grant is the channel's first packet
+// with the session flag. The copy is decided 0 to 5 cycles after the bad check.
+task automatic first_held(int ch, int delay);
+  bit [3:0] tag;
+  tag = send(LA, KIND_DATA, ch, S1, 1, 1, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 1, 0, 3'b010);
+  idle(4);
+  expect_chk(LA, 1, 1, 2);
+  check_line(LA, tag, 1);
+  idle(delay);
+  data(LB, ch, S1, 1, 1);
+  expect_dec(LB, ACT_HOLD, 1, 0, 3'b000);
+  idle(8);
+  check_stat(ch, 1, 2);
+  offer_kept(ch, 1, ACT_HOLD);
+  idle(40);
+  offer_kept(ch, 1, ACT_DIRECT, 1, 0, 3'b010);
+  idle(15);
+  check_stat(ch, 1, 2);
+  data(LA, ch, S1, 2, 1);
+  expect_dec(LA, ACT_DIRECT, 2, 0, 3'b000);
+  idle(15);
+  check_stat(ch, 1, 3);
+endtask
+
+task automatic test_first_held();
+  bit [3:0] tag;
+  lat_min = 40;
+  lat_max = 40;
+  for (int n = 0; n < 6; n++) first_held(40 + n, n);
+
+  // Two held packets while the cancel record waits: the lower one is the first packet, and the
+  // other is an ordinary offer at E.
+  tag = send(LA, KIND_DATA, 46, S1, 10, 2, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 10, 0, 3'b010);
+  idle(4);
+  check_line(LA, tag, 1);
+  tick();
+  data(LB, 46, S1, 10, 3);
+  expect_dec(LB, ACT_HOLD, 10, 0, 3'b000);
+  tick();
+  data(LR, 46, S1, 13, 2);
+  expect_dec(LR, ACT_HOLD, 13, 0, 3'b000);
+  idle(50);
+  offer_kept(46, 10, ACT_DIRECT, 10, 0, 3'b010);
+  offer_kept(46, 13, ACT_DIRECT, 13, 0, 3'b000);
+  idle(15);
+  check_stat(46, 1, 15);
+
+  // a rebuilt copy held the same way
+  tag = send(LA, KIND_DATA, 47, S1, 20, 1, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 20, 0, 3'b010);
+  idle(4);
+  check_line(LA, tag, 1);
+  idle(2);
+  fix_send(47, S1, 20, 1);
+  expect_fix(ACT_HOLD, 20, 0, 3'b100);
+  wait_slot0();
+  idle(50);
+  offer_kept(47, 20, ACT_DIRECT, 20, 0, 3'b110);
+  idle(15);
+  check_stat(47, 1, 21);
+  lat_min = 3;
+  lat_max = 8;
+endtask
+
+// A heartbeat or end-of-session packet beyond E is held as [s, s) and never moves E. A later
+// copy of the skipped messages is delivered without the gap flag, and the held packet is then
+// discarded when offered. Without a copy the range is released and the next message carries
+// the gap flag.
+task automatic beat_beyond(int ch, bit [2:0] kind);
+  bit [15:0] count;
+  bit [3:0] tag;
+  count = (kind == KIND_EOS) ? 16'hFFFF : 16'h0;
+  data(LA, ch, S1, 1, 2);
+  expect_dec(LA, ACT_DIRECT, 1, 0, 3'b010);
+  idle(15);
+  void'(send(LA, kind, ch, S1, 6, count));
+  expect_dec(LA, ACT_HOLD, 6, 0, 3'b000);
+  idle(15);
+  check_stat(ch, 1, 3);
+  data(LB, ch, S1, 3, 3);
+  expect_dec(LB, ACT_DIRECT, 3, 0, 3'b000);
+  idle(15);
+  check_stat(ch, 1, 6);
+  offer_kept(ch, 6, ACT_DISCARD, 0, -1, -1, 0, 0);
+  void'(send(LB, kind, ch, S1, 6, count));
+  expect_dec(LB, ACT_DISCARD);
+  idle(5);
+  data(LA, ch, S1, 6, 1);
+  expect_dec(LA, ACT_DIRECT, 6, 0, 3'b000);
+  idle(15);
+
+  // no copy: the range up to s is released with the gap flag
+  void'(send(LR, kind, ch, S1, 10, count));
+  expect_dec(LR, ACT_HOLD, 10, 0, 3'b000);
+  idle(15);
+  check_stat(ch, 1, 7);
+  release_expect(ch, 10, ACT_DIRECT);
+  offer_kept(ch, 10, ACT_DISCARD, 0, -1, -1, 0, 0);
+  check_stat(ch, 1, 10);
+  data(LA, ch, S1, 10, 1);
+  expect_dec(LA, ACT_DIRECT, 10, 0, 3'b001);
+  idle(15);
+
+  // beyond E while a winner is pending
+  tag = send(LA, KIND_DATA, ch, S1, 11, 2, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 11, 0, 3'b000);
+  idle(3);
+  void'(send(LB, kind, ch, S1, 16, count));
+  expect_dec(LB, ACT_HOLD, 16, 0, 3'b000);
+  idle(3);
+  check_line(LA, tag, 0);
+  idle(10);
+  check_stat(ch, 1, 13);
+  data(LR, ch, S1, 13, 3);
+  expect_dec(LR, ACT_DIRECT, 13, 0, 3'b000);
+  idle(15);
+  offer_kept(ch, 16, ACT_DISCARD, 0, -1, -1, 0, 0);
+
+  // a held one whose check fails leaves E alone and sends nothing
+  tag = send(LA, kind, ch, S1, 20, count, 0, -1);
+  expect_dec(LA, ACT_HOLD, 20, 0, 3'b000);
+  idle(3);
+  expect_res(LA, 1);
+  check_line(LA, tag, 1);
+  idle(10);
+  check_stat(ch, 1, 16);
+  data(LB, ch, S1, 16, 4);
+  expect_dec(LB, ACT_DIRECT, 16, 0, 3'b000);
+  idle(15);
+  check_stat(ch, 1, 20);
+endtask
+
+task automatic test_beat_beyond();
+  beat_beyond(50, KIND_HEARTBEAT);
+  beat_beyond(51, KIND_EOS);
 endtask
 
 // Each test runs in its own process, so Verilator emits it as a coroutine of its own. One
@@ -2135,6 +2315,8 @@ task automatic run_test(string name);
     "arb_beat_span": fork test_beat_span(); join
     "arb_promote_next": fork test_promote_next(); join
     "arb_beat_lane": fork test_beat_lane(); join
+    "arb_first_held": fork test_first_held(); join
+    "arb_beat_beyond": fork test_beat_beyond(); join
     "arb_random_1": fork test_random(3000, 0); join
     "arb_random_2": fork test_random(3000, 0); join
     "arb_random_3": fork test_random(3000, 0); join

@@ -1504,6 +1504,7 @@ module tb_arb;
     $display("ready handles withheld for want of a free handle: %0d", model.hdl_withheld);
     $display("promotions %0d, granted %0d, ended with no shadow %0d; copies of a heartbeat span held %0d",
              model.promotions, model.promo_grants, model.promo_lost, model.span_holds);
+    $display("first packets held for want of a clear way: %0d", model.first_holds);
     $display("%s: %s (%0d checks, %0d decisions, %0d direct, %0d check results, %0d grants, %0d cycles)",
              test_name, verdict, checks, dec_seen, direct_seen, chk_seen, grant_seen, cycle);
     if (res_path != "") begin
