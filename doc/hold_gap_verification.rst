@@ -138,8 +138,17 @@ ordering rules of the interface specification:
 * the hold lane, which pairs each decision with its released beats and reports its
   admission, with random ``hold_beat_ready``,
 * a gap unit that releases a real range a set time after it became real. In the span tests
-  it also answers each ``rng_force`` 5 cycles later with a release of the channel's oldest
-  range that was real by the force cycle, unless that range was released already.
+  and the fifth-segment tests it also answers each ``rng_force`` 5 cycles later with a
+  release of the channel's oldest range that was real by the force cycle, unless that range
+  was released already. ``hold_fifth_wait`` leaves every force unanswered, as the gap unit
+  does for a range that waits for FEC,
+* where a test asks, the pending winner's handle on ``arb_dec_winner`` of every line decision
+  of its channel, not only on ``SHADOW``, because the field is free for the other actions,
+* two timing locks. The wake lock holds the last hold lane beat of a packet of one channel
+  until an offer of that channel transfers, and takes it 0 or 1 cycles later, so the
+  ``arb_wake`` of the lane count comes between the offer and its ``HOLD`` answer or with it.
+  The offer lock holds the offer that the model will answer ``SHADOW`` until it transfers a
+  set number of cycles (from -2 to 3) after the decision of a given line packet.
 
 Every channel has a sequence width of 1 to 8 bytes and a field value for reference
 sequence 0. The reference counts sequences without wrapping and the ports carry the field,
@@ -187,9 +196,10 @@ passed, and checks:
   kept copy whose check passed 30 cycles or more before the release,
 * that a held packet is freed only as ``doc/hold.rst`` lists. A copy whose messages beyond
   E are all held already may be freed at its placement or kept, because the other copy can
-  leave its segment before that placement, and both outcomes are accepted. In
-  ``hold_span_random`` the reference also drops a packet that touches none of the
-  channel's four segments,
+  leave its segment before that placement, and both outcomes are accepted. A packet
+  that touches none of the channel's four segments is parked and placed later, or dropped
+  when the channel already has a parked packet. The directed tests compare the outcome
+  exactly, and in ``hold_span_random`` the reference accepts either,
 * that a held packet with undelivered messages is never freed, and at the end of every
   test that no range is open, ``hold_free_words`` is 8,192, and a sweep of direct packets
   on the four lines is handed every handle but the one kept ready for source 4,
@@ -220,7 +230,32 @@ passed, and checks:
      - A packet held behind an open winner offered with its check open, released on the
        hold lane with its check result after, once good and once bad.
    * - ``hold_five_ranges``
-     - Four ranges, a fifth that drops its packet, ``rng_force``, ``HOLD_OVERFLOW``.
+     - Four ranges and a fifth packet, which is parked. ``rng_force`` releases the oldest
+       range, the parked packet is placed and delivered, and no drop is counted.
+   * - ``hold_fifth_park``
+     - A sends 3, 5, 7, 9 and 11 with 2 never sent. 11 is parked, the force releases the
+       range of 2, and once B sends 4 to 12 every message from 3 is delivered with one gap
+       flag and no drop.
+   * - ``hold_fifth_wait``
+     - The same with the force unanswered. 11 stays parked, 13 needs a fifth segment too and
+       is dropped with one drop event on ``hold_event``, B's 4 joins two segments and 11 is
+       placed. R's 2 and B's 13 then fill the holes, so every message is delivered without
+       a gap flag.
+   * - ``hold_session_wake``
+     - Six channels at E = 3 with 3, 4 and 6 on A, then four packets of a new session. The
+       switch releases the range of 5 and 6 leaves on the hold lane. The start offer is
+       answered ``HOLD`` with the wake of the lane count between the offer and the answer
+       or with the answer, and the session must still start.
+   * - ``hold_offer_wake``
+     - Four channels where a held packet at E is offered with its check passed while the
+       channel's previous packet is on the hold lane, answered ``HOLD`` with the wake between
+       the offer and the answer or with it, and must still be delivered.
+   * - ``hold_shadow_offer_leak``
+     - Twelve channels where A's and B's copies of 5 are held behind 4 in the recovery lane,
+       with A or B sending first. One is released with its check open, and the other,
+       offered from its source register, is answered ``SHADOW`` from 2 cycles before to 3
+       cycles after the decision of R's duplicate 3-4, whose ``DISCARD`` names the pending
+       winner. ``HOLD_FREE`` must be back at 8,192 after each channel.
    * - ``hold_shadow_promote``
      - A bad winner whose shadow is still arriving, the shadow promoted and delivered.
    * - ``hold_shadow_good_early``
@@ -441,8 +476,15 @@ In the unit testbenches:
 * A channel without state. The hold testbench's model starts a channel with E set, marks
   its first packet only where a test asks, and does not return a channel to no state when
   every promoted shadow fails.
-* Heartbeats on the lines. The model moves E for a heartbeat by a test's call, so a
-  heartbeat held with count 0 is not driven at the hold unit.
+* Heartbeats on the lines. The model moves E for a heartbeat by a test's call, as the
+  arbiter did before a heartbeat beyond E was always held, so ``hold_beat_copy`` drives a
+  case the arbiter no longer makes, and a heartbeat held with count 0 is not driven at the
+  hold unit.
+* Where the FEC exception of a forced release for a fifth segment is decided. The gap
+  testbench has no test of it, because the split between hold and gap is not stated at
+  their ports. ``hold_fifth_wait`` only leaves the force unanswered.
+* Which event counts the drop of a second packet that needs a fifth segment.
+  ``hold_fifth_wait`` accepts any ``hold_event`` count but ``RANGES_RELEASED``.
 * Exact cycle counts. Both testbenches check documented windows only.
 * The gap unit's scan cancellation and its request bounds re-read after an update are
   seen only through the port windows.

@@ -66,26 +66,203 @@
     expect_delivered(4, 407);
   endtask
 
-  // A packet that needs a fifth range is dropped and the gap unit is told. HOLD_OVERFLOW
-  // counts only store failures, so it stays 0.
+  // A packet that needs a fifth range is parked and the gap unit is told. Once the release of
+  // the oldest range has made room it is placed, and every packet is delivered. Nothing is
+  // lost, so no drop is counted.
   task automatic test_five_ranges();
-    int id;
     auto_release = 0;
+    force_release = 1;
     start_channel(5, 500);
     for (int k = 0; k < 4; k++) void'(copy(k, 5, 502 + 2 * k, 1));
     quiet();
-    id = copy(0, 5, 510, 1);
-    pk[id].expect_drop = 1;
+    void'(copy(0, 5, 510, 1));
     quiet();
     check_ranges(5);
     checks++;
     if (forces != 1) fail($sformatf("%0d forced releases, expected 1", forces));
-    if (overflow_events != 0) fail($sformatf("HOLD_OVERFLOW counted %0d, expected 0", overflow_events));
+    if (drop_events != 0) fail($sformatf("%0d drop events, expected 0", drop_events));
     auto_release = 20;
     for (int k = 0; k < 4; k++) if (slot_real[5*4+k]) slot_real_at[5*4+k] = cycle;
     idle(400);
     quiet();
-    expect_delivered(5, 509);
+    expect_delivered(5, 511);
+  endtask
+
+  // A needs a fifth segment for 11, with 2 never sent. The force releases the range of 2,
+  // 3 goes out with the gap flag, and 11 is placed once that segment has drained. B's copies
+  // then fill every hole, so 4 to 12 follow in order with no other gap flag.
+  task automatic test_fifth_park();
+    int ch;
+    ch = 12;
+    auto_release = 0;
+    force_release = 1;
+    start_channel(ch, 2);
+    for (int k = 0; k < 5; k++) begin
+      void'(copy(0, ch, 3 + 2 * k, 1));
+      idle(100);
+    end
+    quiet();
+    checks++;
+    if (forces != 1) fail($sformatf("%0d forced releases, expected 1", forces));
+    if (gaps_seen != 1) fail($sformatf("%0d gap flags after the force, expected 1", gaps_seen));
+    expect_delivered(ch, 4);
+    for (int k = 0; k < 5; k++) void'(copy(1, ch, 4 + 2 * k, 1));
+    quiet();
+    expect_delivered(ch, 13);
+    checks++;
+    if (gaps_seen != 1) fail($sformatf("%0d gap flags, expected 1", gaps_seen));
+    if (drop_events != 0) fail($sformatf("%0d drop events, expected 0", drop_events));
+  endtask
+
+  // The gap unit releases nothing on the force, as for a range that waits for FEC, so 11 stays
+  // parked. 13 then needs a fifth segment as well and is dropped with a drop event. B's 4 joins
+  // two segments and 11 is placed. The hole at 2, filled late by R, and the one left by 13,
+  // filled by B, end with every message delivered and no gap flag.
+  task automatic test_fifth_wait();
+    int ch;
+    int id;
+    ch = 13;
+    auto_release = 0;
+    force_release = 0;
+    start_channel(ch, 2);
+    for (int k = 0; k < 5; k++) begin
+      void'(copy(0, ch, 3 + 2 * k, 1));
+      idle(60);
+    end
+    quiet();
+    id = copy(0, ch, 13, 1);
+    pk[id].expect_drop = 1;
+    quiet();
+    checks++;
+    if (drop_events != 1) fail($sformatf("%0d drop events for the second parked packet, expected 1", drop_events));
+    expect_delivered(ch, 2);
+    void'(copy(1, ch, 4, 1));
+    quiet();
+    for (int k = 1; k < 5; k++) void'(copy(1, ch, 4 + 2 * k, 1));
+    quiet();
+    void'(copy(2, ch, 2, 1));
+    quiet();
+    expect_delivered(ch, 13);
+    void'(copy(1, ch, 13, 1));
+    quiet();
+    expect_delivered(ch, 14);
+    checks++;
+    if (gaps_seen != 0) fail($sformatf("%0d gap flags, expected 0", gaps_seen));
+    if (drop_events != 1) fail($sformatf("%0d drop events, expected 1", drop_events));
+  endtask
+
+  // A session switch drains an old packet held behind a hole. Its last hold lane beat is
+  // held until the start offer transfers and taken wake_k cycles later, so the start offer is
+  // answered HOLD and the wake of the lane count comes between the offer and its answer (0)
+  // or with the answer (1). Hold must offer the start again.
+  task automatic test_session_wake();
+    int k;
+    int sizes[6][4] = '{'{1, 2, 1, 2}, '{2, 1, 1, 2}, '{1, 1, 2, 2}, '{3, 1, 1, 1}, '{1, 2, 2, 1}, '{1, 3, 1, 1}};
+    auto_release = 0;
+    same_lane = 0;
+    for (int n = 0; n < 6; n++) begin
+      int ch;
+      longint seq;
+      int starts;
+      ch = 40 + n;
+      start_channel(ch, 3);
+      void'(copy(0, ch, 3, 1));
+      void'(copy(0, ch, 4, 1));
+      void'(copy(0, ch, 6, 1, 0, -1, 4 + n));
+      quiet();
+      wake_ch = ch;
+      wake_k = n % 2;
+      if ($value$plusargs("wake_k=%d", k)) wake_k = k;
+      wake_start_only = 1;
+      wake_beat_at = -1;
+      wake_armed_at = cycle;
+      starts = session_starts;
+      seq = 1;
+      for (int k = 0; k < 4; k++) begin
+        void'(copy(0, ch, seq, sizes[n][k], 0, -1, 3 + k + n, 1));
+        seq += sizes[n][k];
+      end
+      quiet();
+      idle(2000);
+      quiet();
+      checks++;
+      if (session_starts != starts + 1 || draining[ch])
+        fail($sformatf("ch %0d: new session not started (wake %0d cycles after the start offer)", ch, wake_k + 1));
+      expect_delivered(ch, seq);
+    end
+    checks++;
+    if (wake_syncs != 6) fail($sformatf("%0d start offers met the held beat, expected 6", wake_syncs));
+  endtask
+
+  // The same for a head offer answered HOLD: 5 and 6 are held behind a hole, the range is
+  // released and 5 leaves on the hold lane, and the offer of 6 meets the lane count's wake.
+  task automatic test_offer_wake();
+    int k;
+    auto_release = 200;
+    same_lane = 0;
+    for (int n = 0; n < 4; n++) begin
+      int ch;
+      ch = 50 + n;
+      start_channel(ch, 3);
+      wake_ch = ch;
+      wake_k = n % 2;
+      if ($value$plusargs("wake_k=%d", k)) wake_k = k;
+      wake_good_only = 1;
+      wake_beat_at = -1;
+      wake_armed_at = cycle;
+      void'(copy(0, ch, 3, 1));
+      void'(copy(0, ch, 5, 1, 0, -1, 6));
+      void'(copy(1, ch, 6, 1, 0, -1, 3));
+      quiet();
+      idle(2000);
+      quiet();
+      expect_delivered(ch, 7);
+    end
+    wake_good_only = 0;
+    checks++;
+    if (wake_syncs != 4) fail($sformatf("%0d offers met the held beat, expected 4", wake_syncs));
+  endtask
+
+  // A held copy offered from its source register is answered SHADOW while another line's
+  // duplicate of the channel is decided within a few cycles of the offer, its decision naming
+  // the pending winner. The shadow must be freed when the winner passes, so every page returns.
+  // The copies of 5 are held behind 4 in the recovery lane, and the line that sends first
+  // alternates, so either copy may be released first.
+  task automatic test_shadow_offer_leak();
+    auto_release = 0;
+    same_lane = 0;
+    winner_always = 1;
+    for (int n = 0; n < 12; n++) begin
+      int ch;
+      int blocker;
+      int r;
+      ch = 20 + n;
+      start_channel(ch, 4);
+      blocker = copy(3, ch, 4, 1, 0, -1, 3);
+      pk[blocker].admit_delay = 60;
+      void'(copy(n < 6 ? 1 : 0, ch, 5, 1, 0, -1, 60));
+      idle(6);
+      void'(copy(n < 6 ? 0 : 1, ch, 5, 1, 0, -1, 60));
+      while (!pw[ch] || pk[pw_id[ch]].s != 5) tick();
+      offer_ch = ch;
+      offer_delta = n % 6 - 2;
+      offer_at = -1;
+      offer_armed_at = cycle;
+      offer_dec_id = -1;
+      offer_waiting = 0;
+      while (!offer_waiting && offer_ch >= 0) tick();
+      r = copy(2, ch, 3, 2, 0, -1, 4);
+      offer_dec_id = r;
+      quiet();
+      expect_delivered(ch, 6);
+      checks++;
+      if (hold_free_words !== 14'd8192)
+        fail($sformatf("ch %0d: HOLD_FREE %0d, expected 8192 (offer %0d cycles after the duplicate's decision)",
+                       ch, hold_free_words, n % 6 - 2));
+    end
+    winner_always = 0;
+    checks++;
+    if (offer_syncs != 12) fail($sformatf("%0d offers met the duplicate's decision, expected 12", offer_syncs));
   endtask
 
   // A bad winner with its shadow still arriving: the shadow is promoted and delivered.
@@ -914,6 +1091,11 @@
       "hold_bad_held": test_bad_held();
       "hold_open_check": test_open_check();
       "hold_five_ranges": test_five_ranges();
+      "hold_fifth_park": test_fifth_park();
+      "hold_fifth_wait": test_fifth_wait();
+      "hold_session_wake": test_session_wake();
+      "hold_offer_wake": test_offer_wake();
+      "hold_shadow_offer_leak": test_shadow_offer_leak();
       "hold_shadow_promote": test_shadow_promote();
       "hold_shadow_good_early": test_shadow_good_early();
       "hold_divert": test_divert();

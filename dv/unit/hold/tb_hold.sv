@@ -288,6 +288,7 @@ module tb_hold;
     bit freed_shadow;  // a shadow of a winner that passed, which hold may still offer
     bit kept;  // took a handle at its decision
     bit dup_copy;  // a second copy of held data, which hold may free at placement
+    bit may_drop;  // needed a fifth segment: parked, or dropped when another one is parked
     bit promoted;  // a shadow of a failed first packet, its check still open
   } pkt_t;
   pkt_t pk[$];
@@ -380,6 +381,7 @@ module tb_hold;
   int rng_watch;  // channel whose range events are checked one by one, -1 none
   int forces;
   int overflow_events;
+  int drop_events;  // every hold_event count but RANGES_RELEASED
   int released_events;
 
   // lines
@@ -406,6 +408,27 @@ module tb_hold;
   int grant_flags;
   int cand_ready_pct;
   int cand_wait_id;  // packet whose offer must transfer two cycles before its check, -1 none
+
+  // Wake sync: the last hold lane beat of a packet of wake_ch waits until an offer of the
+  // channel transfers, and is taken wake_k cycles after it, so the arb_wake of the lane count
+  // comes between the offer and its answer (0) or with the answer (1).
+  int wake_ch;  // -1 off
+  int wake_k;
+  bit wake_start_only;  // only a start offer
+  bit wake_good_only;  // only an offer whose check has passed
+  longint wake_beat_at;  // cycle the held beat is taken, -1 while the offer waits
+  longint wake_armed_at;
+  int wake_syncs;
+
+  // Offer sync: the predicted SHADOW offer of offer_ch (a packet overlapping the pending winner)
+  // transfers offer_delta cycles after the decision of line packet offer_dec_id.
+  int offer_ch;  // -1 off
+  int offer_dec_id;  // -1 while the offer waits for the test to send the packet
+  bit offer_waiting;
+  int offer_delta;
+  longint offer_at;
+  longint offer_armed_at;
+  int offer_syncs;
   int beat_ready_pct;
 
   // hold lane
@@ -561,6 +584,7 @@ module tb_hold;
     skipped_messages += int'(last_end - first);
     for (int i = 0; i < pk.size(); i++)
       if (pk[i].channel == ch && pk[i].kept && pk[i].checked && !pk[i].check_bad && !pk[i].expect_drop &&
+          !pk[i].may_drop &&
           pk[i].checked_at + 30 < gap_set_at[ch] && pk[i].s < last_end && pk[i].s + pk[i].c > first)
         fail($sformatf("ch %0d: gap over [%0d,%0d) skips the good kept copy [%0d,%0d), checked at %0d",
                        ch, first, last_end, pk[i].s, pk[i].s + pk[i].c, pk[i].checked_at));
@@ -572,7 +596,7 @@ module tb_hold;
   function automatic bit busy_ref(int ch);
     foreach (rel_q[r]) if (pk[rel_q[r].id].channel == ch) return 1;
     for (int i = 0; i < pk.size(); i++)
-      if (pk[i].live && pk[i].channel == ch && !pk[i].new_session) begin
+      if (pk[i].live && pk[i].channel == ch && !pk[i].new_session && !pk[i].may_drop) begin
         if (pk[i].action == HOLD && (!pk[i].checked || pk[i].s + pk[i].c > expect_seq[ch])) return 1;
         if (pk[i].action == SHADOW && pw[ch]) return 1;
       end
@@ -582,8 +606,15 @@ module tb_hold;
   function automatic void check_busy();
     checks++;
     for (int c = 0; c < CH; c++)
-      if (hold_chan_busy[c] !== busy_ref(c))
+      if (hold_chan_busy[c] !== busy_ref(c) && !may_drop_live(c))
         fail($sformatf("ch %0d: hold_chan_busy %0d, reference %0d", c, hold_chan_busy[c], busy_ref(c)));
+  endfunction
+
+  // A packet that may have been dropped for a fifth segment leaves busy open either way.
+  function automatic bit may_drop_live(int ch);
+    for (int i = 0; i < pk.size(); i++)
+      if (pk[i].live && pk[i].channel == ch && pk[i].may_drop) return 1;
+    return 0;
   endfunction
 
   function automatic void wake(int ch);
@@ -596,7 +627,7 @@ module tb_hold;
     for (int i = 0; i < pk.size(); i++)
       if (pk[i].live && pk[i].handle == handle) begin
         if (pk[i].s + pk[i].c > expect_seq[pk[i].channel] && pk[i].checked && !pk[i].check_bad &&
-            !pk[i].in_lane && !pk[i].dup_copy)
+            !pk[i].in_lane && !pk[i].dup_copy && !pk[i].may_drop)
           fail($sformatf("ch %0d: held packet [%0d,%0d) freed before delivery (E %0d)", pk[i].channel,
                          pk[i].s, pk[i].s + pk[i].c, expect_seq[pk[i].channel]));
         pk[i].live = 0;
@@ -605,6 +636,7 @@ module tb_hold;
 
   // ARBITER: LINE DECISION
   bit same_lane;  // a line may queue direct packets behind its own lane's packets of the channel
+  bit winner_always;  // every line decision of a channel with a pending winner names it
 
   function automatic bit [1:0] decide(int id, ref int winner);
     int ch;
@@ -678,7 +710,7 @@ module tb_hold;
         if (!pk[id].was_direct && !pk[id].bad && pk[id].live && pk[id].action == HOLD &&
             !pk[id].new_session) begin
           if (held_copy(id)) pk[id].dup_copy = 1;
-          else if (segment_limit && fifth_segment(id)) pk[id].expect_drop = 1;
+          else if (segment_limit && fifth_segment(id)) pk[id].may_drop = 1;
           far_placement(id);
         end
         if (pk[id].was_direct) check_winner(id);
@@ -813,6 +845,8 @@ module tb_hold;
     arb_dec_time[l*64+:64] = pk[id].stamp;
     arb_dec_flags[l*3+:3] = {l == 3, pk[id].new_session && action == HOLD, 1'b0};
     arb_dec_winner[l*10+:10] = 10'(winner);
+    // The winner field is free for other actions, and may name the pending winner.
+    if (winner_always && pw[ch] && action != SHADOW) arb_dec_winner[l*10+:10] = 10'(pk[pw_id[ch]].handle);
     if (action == HOLD && !pk[id].new_session) busy_due[ch] = cycle + 3;
     if (action != DISCARD) begin
       retire_handle(hold_hdl_handle[l*10+:10]);
@@ -1104,7 +1138,57 @@ module tb_hold;
       hold_cand_ready = !cand_taken && go;
       if (go) cand_wait_id = -1;
     end
+
+    if (wake_ch >= 0 && wake_beat_at < 0 && wake_lane_busy() && hold_cand_valid === 1'b1 &&
+        hold_cand_release === 1'b0 &&
+        int'(hold_cand_channel) == wake_ch && (!wake_start_only || hold_cand_start === 1'b1) &&
+        (!wake_good_only || hold_cand_good === 1'b1)) begin
+      hold_cand_ready = 0;
+      if (wake_beat_waiting() && !cand_taken) begin
+        hold_cand_ready = 1;
+        wake_beat_at = cycle + wake_k;
+        wake_syncs++;
+        if (trace) $display("%0d: wake sync ch %0d, last beat at %0d", cycle, wake_ch, wake_beat_at);
+      end else if (cycle - wake_armed_at > 4000) begin
+        fail($sformatf("ch %0d: wake sync found no hold lane beat waiting", wake_ch));
+        wake_ch = -1;
+      end
+    end
+
+    if (offer_ch >= 0 && hold_cand_valid === 1'b1 && hold_cand_release === 1'b0 &&
+        int'(hold_cand_channel) == offer_ch && pw[offer_ch] &&
+        int'(hold_cand_handle) != pk[pw_id[offer_ch]].handle) begin
+      hold_cand_ready = 0;
+      offer_waiting = 1;
+      if (offer_dec_id >= 0 && offer_at < 0 && line_cur[pk[offer_dec_id].line] == offer_dec_id &&
+          line_beat[pk[offer_dec_id].line] == 1 && cycle % 2 == 0)
+        offer_at = cycle + 2 + offer_delta;
+      if (offer_at >= 0 && cycle == offer_at && !cand_taken) begin
+        hold_cand_ready = 1;
+        offer_ch = -1;
+        offer_syncs++;
+        if (trace)
+          $display("%0d: offer sync of handle %0d, winner from line %0d, decision of packet %0d at %0d", cycle,
+                   hold_cand_handle, pk[pw_id[offer_ch]].line, offer_dec_id, cycle - offer_delta);
+      end else if (cycle - offer_armed_at > 4000) begin
+        fail("offer sync never met its decision");
+        offer_ch = -1;
+      end
+    end
   endtask
+
+  // A hold lane packet of the wake sync channel has been granted and not yet ended.
+  function automatic bit wake_lane_busy();
+    foreach (rel_q[r]) if (pk[rel_q[r].id].channel == wake_ch) return 1;
+    foreach (lane_dec_q[r]) if (pk[lane_dec_q[r].id].channel == wake_ch) return 1;
+    return 0;
+  endfunction
+
+  // The last beat of a hold lane packet of the wake sync channel waits for its ready.
+  function automatic bit wake_beat_waiting();
+    return hold_beat_valid === 1'b1 && hold_beat_last === 1'b1 && lane_dec_q.size() > 0 &&
+           pk[lane_dec_q[0].id].channel == wake_ch;
+  endfunction
 
   // Called when a candidate transfers. The grant follows two cycles later.
   function automatic void take_candidate();
@@ -1223,7 +1307,7 @@ module tb_hold;
       if (s > expect_seq[ch] && cycle - rollback_at[ch] > 8) fail($sformatf("ch %0d: packet at %0d offered beyond E %0d", ch, s, expect_seq[ch]));
       for (int i = 0; i < pk.size(); i++)
         if (i != id && pk[i].live && pk[i].channel == ch && pk[i].action == HOLD && pk[i].checked &&
-            !pk[i].check_bad && !pk[i].dup_copy && pk[i].first < s && pk[i].s + pk[i].c > expect_seq[ch] &&
+            !pk[i].check_bad && !pk[i].dup_copy && !pk[i].may_drop && pk[i].first < s && pk[i].s + pk[i].c > expect_seq[ch] &&
             cycle - pk[i].checked_at > 8 && cycle - rollback_at[ch] > 8)
           fail($sformatf("ch %0d: packet at %0d offered before held packet at %0d", ch, s, pk[i].first));
       if (s <= expect_seq[ch] && expect_seq[ch] < e && !pw[ch] && !beat[ch] && in_lanes[ch] == 0) begin
@@ -1377,6 +1461,18 @@ module tb_hold;
       msg_admit_channel[5*6+:6] = 6'(pk[id].channel);
     end
     hold_beat_ready = urand(100) < beat_ready_pct;
+    if (wake_ch >= 0 && wake_beat_waiting()) begin
+      if (wake_beat_at < 0 || cycle < wake_beat_at) begin
+        hold_beat_ready = 0;
+        if (cycle - wake_armed_at > 4000) begin
+          fail($sformatf("ch %0d: wake sync found no offer", wake_ch));
+          wake_ch = -1;
+        end
+      end else begin
+        hold_beat_ready = 1;
+        wake_ch = -1;
+      end
+    end
   endtask
 
   function automatic void observe_lane();
@@ -1504,6 +1600,8 @@ module tb_hold;
                hold_cand_release, hold_cand_channel, hold_cand_handle, hold_cand_seq, hold_cand_count,
                hold_cand_recovered);
     overflow_events += hold_event[HFH_FX_EV_HOLD_OVERFLOW*3+:3];
+    for (int e = 0; e < HFH_FX_EV_N; e++)
+      if (e != HFH_FX_EV_RANGES_RELEASED) drop_events += int'(hold_event[e*3+:3]);
     released_events += hold_event[HFH_FX_EV_RANGES_RELEASED*3+:3];
   endfunction
 
@@ -1716,6 +1814,7 @@ module tb_hold;
     p.freed_shadow = 0;
     p.kept = 0;
     p.dup_copy = 0;
+    p.may_drop = 0;
     p.promoted = 0;
     pk.push_back(p);
     line_q[line].push_back(p.id);
@@ -1759,7 +1858,7 @@ module tb_hold;
     for (int i = 0; i < CH * 4; i++)
       if (slot_used[i]) fail($sformatf("ch %0d slot %0d still open at the end", i / 4, i % 4));
     for (int i = 0; i < pk.size(); i++)
-      if (pk[i].live && pk[i].s + pk[i].c > expect_seq[pk[i].channel])
+      if (pk[i].live && !pk[i].may_drop && pk[i].s + pk[i].c > expect_seq[pk[i].channel])
         fail($sformatf("packet %0d [%0d,%0d) of ch %0d kept and not delivered (E %0d)", i, pk[i].s,
                        pk[i].s + pk[i].c, pk[i].channel, expect_seq[pk[i].channel]));
     if (hold_free_words !== 14'd8192) begin
@@ -1962,6 +2061,22 @@ module tb_hold;
     rng_watch = -1;
     cand_ready_pct = 100;
     cand_wait_id = -1;
+    wake_ch = -1;
+    wake_k = 0;
+    wake_start_only = 0;
+    wake_good_only = 0;
+    wake_beat_at = -1;
+    wake_armed_at = 0;
+    wake_syncs = 0;
+    offer_ch = -1;
+    offer_dec_id = -1;
+    offer_waiting = 0;
+    offer_delta = 0;
+    offer_at = -1;
+    offer_armed_at = 0;
+    offer_syncs = 0;
+    winner_always = 0;
+    drop_events = 0;
     beat_ready_pct = 100;
     cand_taken = 0;
     exp_channel_q = 0;
