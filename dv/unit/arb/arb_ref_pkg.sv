@@ -990,6 +990,8 @@ package arb_ref_pkg;
           promo_tentative[ch] = src != FIX;
           promo_open[ch] = (src != FIX) ? 1 : 0;
           kept[$].promoted = src != FIX;
+          // E is written even when it keeps its value, so hold is woken.
+          wake_late[ch] = 1;
         end
         if (new_sess) begin
           // SESSION counts a switch when its session starts to wait.

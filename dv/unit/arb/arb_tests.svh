@@ -2154,7 +2154,7 @@ task automatic first_held(int ch, int delay);
   offer_kept(ch, 1, ACT_HOLD);
   idle(40);
   offer_kept(ch, 1, ACT_DIRECT, 1, 0, 3'b010);
-  idle(15);
+  idle(50);
   check_stat(ch, 1, 2);
   data(LA, ch, S1, 2, 1);
   expect_dec(LA, ACT_DIRECT, 2, 0, 3'b000);
