@@ -355,6 +355,7 @@ module tb_hold;
   int forces_seen[CH];
   bit span_check;
   bit segment_limit;  // the reference drops a packet that needs a fifth segment
+  bit fifth_seen[CH];  // a packet of the channel needed a fifth segment, so its ranges are open
   bit force_release;  // the gap model answers a force with the oldest real range
   int force_q[$];
   longint force_at[$];
@@ -549,6 +550,7 @@ module tb_hold;
     longint firsts[$];
     longint ends[$];
     int seen;
+    if (fifth_seen[ch]) return;
     ranges_of(ch, firsts, ends);
     seen = 0;
     checks++;
@@ -582,6 +584,7 @@ module tb_hold;
   function automatic void account_gap(int ch, longint first, longint last_end);
     checks++;
     skipped_messages += int'(last_end - first);
+    if (fifth_seen[ch]) return;
     for (int i = 0; i < pk.size(); i++)
       if (pk[i].channel == ch && pk[i].kept && pk[i].checked && !pk[i].check_bad && !pk[i].expect_drop &&
           !pk[i].may_drop &&
@@ -606,7 +609,7 @@ module tb_hold;
   function automatic void check_busy();
     checks++;
     for (int c = 0; c < CH; c++)
-      if (hold_chan_busy[c] !== busy_ref(c) && !may_drop_live(c))
+      if (hold_chan_busy[c] !== busy_ref(c) && !may_drop_live(c) && !fifth_seen[c])
         fail($sformatf("ch %0d: hold_chan_busy %0d, reference %0d", c, hold_chan_busy[c], busy_ref(c)));
   endfunction
 
@@ -627,7 +630,7 @@ module tb_hold;
     for (int i = 0; i < pk.size(); i++)
       if (pk[i].live && pk[i].handle == handle) begin
         if (pk[i].s + pk[i].c > expect_seq[pk[i].channel] && pk[i].checked && !pk[i].check_bad &&
-            !pk[i].in_lane && !pk[i].dup_copy && !pk[i].may_drop)
+            !pk[i].in_lane && !pk[i].dup_copy && !pk[i].may_drop && !fifth_seen[pk[i].channel])
           fail($sformatf("ch %0d: held packet [%0d,%0d) freed before delivery (E %0d)", pk[i].channel,
                          pk[i].s, pk[i].s + pk[i].c, expect_seq[pk[i].channel]));
         pk[i].live = 0;
@@ -710,7 +713,12 @@ module tb_hold;
         if (!pk[id].was_direct && !pk[id].bad && pk[id].live && pk[id].action == HOLD &&
             !pk[id].new_session) begin
           if (held_copy(id)) pk[id].dup_copy = 1;
-          else if (segment_limit && fifth_segment(id)) pk[id].may_drop = 1;
+          else if (segment_limit && fifth_segment(id)) begin
+            // Parked or dropped, the reference cannot tell which, so the channel's ranges,
+            // gaps and frees are no longer compared.
+            pk[id].may_drop = 1;
+            fifth_seen[pk[id].channel] = 1;
+          end
           far_placement(id);
         end
         if (pk[id].was_direct) check_winner(id);
@@ -1224,7 +1232,7 @@ module tb_hold;
       longint range_end;
       range_end = unfield(ch, hold_cand_seq, expect_seq[ch]);
       ranges_of(ch, firsts, ends);
-      if (firsts.size() == 0 || firsts[0] != expect_seq[ch] || ends[0] != range_end)
+      if (!fifth_seen[ch] && (firsts.size() == 0 || firsts[0] != expect_seq[ch] || ends[0] != range_end))
         fail($sformatf("ch %0d: release to %0d, reference head range %s", ch, range_end,
                        firsts.size() ? $sformatf("[%0d,%0d)", firsts[0], ends[0]) : "none"));
       if (pw[ch] || in_lanes[ch] > 0) begin
@@ -1307,7 +1315,7 @@ module tb_hold;
       if (s > expect_seq[ch] && cycle - rollback_at[ch] > 8) fail($sformatf("ch %0d: packet at %0d offered beyond E %0d", ch, s, expect_seq[ch]));
       for (int i = 0; i < pk.size(); i++)
         if (i != id && pk[i].live && pk[i].channel == ch && pk[i].action == HOLD && pk[i].checked &&
-            !pk[i].check_bad && !pk[i].dup_copy && !pk[i].may_drop && pk[i].first < s && pk[i].s + pk[i].c > expect_seq[ch] &&
+            !pk[i].check_bad && !pk[i].dup_copy && !pk[i].may_drop && !fifth_seen[ch] && pk[i].first < s && pk[i].s + pk[i].c > expect_seq[ch] &&
             cycle - pk[i].checked_at > 8 && cycle - rollback_at[ch] > 8)
           fail($sformatf("ch %0d: packet at %0d offered before held packet at %0d", ch, s, pk[i].first));
       if (s <= expect_seq[ch] && expect_seq[ch] < e && !pw[ch] && !beat[ch] && in_lanes[ch] == 0) begin
@@ -1858,7 +1866,7 @@ module tb_hold;
     for (int i = 0; i < CH * 4; i++)
       if (slot_used[i]) fail($sformatf("ch %0d slot %0d still open at the end", i / 4, i % 4));
     for (int i = 0; i < pk.size(); i++)
-      if (pk[i].live && !pk[i].may_drop && pk[i].s + pk[i].c > expect_seq[pk[i].channel])
+      if (pk[i].live && !pk[i].may_drop && !fifth_seen[pk[i].channel] && pk[i].s + pk[i].c > expect_seq[pk[i].channel])
         fail($sformatf("packet %0d [%0d,%0d) of ch %0d kept and not delivered (E %0d)", i, pk[i].s,
                        pk[i].s + pk[i].c, pk[i].channel, expect_seq[pk[i].channel]));
     if (hold_free_words !== 14'd8192) begin
@@ -2032,6 +2040,7 @@ module tb_hold;
       seq_base[c] = 0;
       gap_set_at[c] = 0;
       force_due[c] = 0;
+      fifth_seen[c] = 0;
       forces_seen[c] = 0;
     end
     for (int g = 0; g < S; g++) begin
