@@ -39,6 +39,9 @@ source the points below matter.
   for range releases, so held rebuilt packets reach the hold lane.
 * A datapath clear or a hardware reset withdraws the offered header, as hfh_fix is
   cleared with the arbiter.
+* A first packet after a reset that cannot go direct, rebuilt or not, is held and gives the
+  channel its state with the promotion phase (arbiter notes, Promotion). A heartbeat or
+  end-of-session packet beyond E is held with count 0 and never moves E.
 * The message unit model never diverts on the fix lane, because lane 4 waits for buffer
   space. A rebuilt packet still meets the diversions of the line lanes, which hold its
   channel's later packets while a diversion waits for its write.
@@ -104,9 +107,12 @@ Tests
 Results
 -------
 
-The tests below ran through their ``make test`` result rules, two at a time, on the
-arbiter with its hold ports, the diversion epoch and the follow reports. Every test
-passed. The checks column counts the values the scoreboard compared.
+The tests below ran through their ``make test`` result rules, two at a time, with the
+reference model of this note on the arbiter that holds a first packet which cannot go
+direct (as a promotion) and holds every heartbeat beyond E. Every test passed. On the
+arbiter before that change, which drops such a first packet, ``arb_fix_random_3`` fails
+at its first held first packet (``FAIL 1159 errors``) and the others pass. The checks
+column counts the values the scoreboard compared.
 
 .. list-table::
    :header-rows: 1
@@ -149,16 +155,16 @@ passed. The checks column counts the values the scoreboard compared.
      - 39
    * - ``arb_fix_random_1``
      - pass
-     - 12,194
-     - 6,030
+     - 12,184
+     - 6,034
    * - ``arb_fix_random_2``
      - pass
-     - 12,266
-     - 6,039
+     - 12,148
+     - 6,024
    * - ``arb_fix_random_3``
      - pass
-     - 13,937
-     - 7,025
+     - 12,285
+     - 6,177
 
 After the traffic the hold side goes on offering until it keeps no packet, and a random
 test fails if a packet is still kept 5,000 cycles later. The three runs above ended with
