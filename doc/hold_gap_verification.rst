@@ -144,8 +144,9 @@ ordering rules of the interface specification:
   does for a range that waits for FEC,
 * where a test asks, the pending winner's handle on ``arb_dec_winner`` of every line decision
   of its channel, not only on ``SHADOW``, because the field is free for the other actions,
-* two timing locks. The wake lock holds the last hold lane beat of a packet of one channel
-  until an offer of that channel transfers, and takes it 0 or 1 cycles later, so the
+* two timing locks. The wake lock holds the last hold lane beat of a packet of one channel,
+  and the channel's next offer (a start offer, or one whose check has passed) until both
+  wait, then takes the offer and the beat 0 or 1 cycles later, so the
   ``arb_wake`` of the lane count comes between the offer and its ``HOLD`` answer or with it.
   The offer lock holds the offer that the model will answer ``SHADOW`` until it transfers a
   set number of cycles (from -2 to 3) after the decision of a given line packet.
