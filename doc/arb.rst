@@ -18,8 +18,8 @@ The unit is split into these modules:
    * - ``hfh_arb``
      - The instances below and their connections, no logic of its own.
    * - ``hfh_arb_stage1``
-     - Slot 0 sharing, stage 1 registers, frame-check match, record handles, the
-       heartbeat hold check, and the admission queue pushes.
+     - Slot 0 sharing, stage 1 registers, frame-check match, record handles and the
+       admission queue pushes.
    * - ``hfh_arb_fields``
      - Stage 0 profile lookup, sequence mask, s + c, own-check detection, session compares
        between the cycle's headers, and the recovery-line filter bit.
@@ -84,8 +84,8 @@ Every channel keeps its state in flops:
        `Promotion`_), and the slot of the waiting session.
    * - gap pending
      - 1
-     - E moved without a delivery (a heartbeat beyond E, a range release, an offer
-       without messages), so the next delivered message carries the gap flag.
+     - E moved without a delivery (a range release), so the next delivered message
+       carries the gap flag.
    * - packets in lanes
      - 8
      - Direct decisions and grants (lanes 0 to 5) minus ``msg_done`` events.
@@ -241,12 +241,9 @@ follows, after the session rules below.
 
    * - Condition
      - Action
-   * - s + c <= E, overlaps the pending winner's [d, s + c), the winner is a data
-       packet (direct, released from hold, or the first packet after a reset)
+   * - s + c <= E, overlaps the pending winner's [d, s + c) (a packet direct, released
+       from hold, or the first packet after a reset)
      - ``SHADOW``, with the winner's handle on ``arb_dec_winner``.
-   * - s + c <= E, overlaps the span [d, s) of a pending heartbeat or end-of-session
-       winner
-     - ``HOLD``, sequence s, skip 0 (see `Shadows of a heartbeat`_).
    * - s + c <= E otherwise
      - ``DISCARD``, ``DUPLICATE``.
    * - s <= E < s + c, no winner, no packet of the channel in another lane, fewer than
@@ -275,22 +272,22 @@ We decided the following cases that the interface specification leaves open.
   packet with shadows starts a promotion (see `Promotion`_) instead of returning the
   channel to no state. The checker asserts for every line ``SHADOW`` decision that its
   s + c lies after d of its channel's pending record (``a_shadow_after_d``).
-* A heartbeat or end-of-session packet beyond E is held with count 0 when
-  ``hold_chan_busy`` of its channel is set, a packet of the channel is in lanes 0 to 3
-  (read in stage 1 as for a range release, see `Hold ports`_), a diversion of the
-  channel is in flight (see `Diversions`_), or a ``HOLD`` without the new-session flag of
-  the channel leaves stage 2 in its stage 1 cycle or is decided earlier in the same cycle.
-  Otherwise it only moves E forward, and only in the current session with no pending
-  winner. Its move is tentative like a direct packet: it takes its line's record without
-  a lane or handle, d is the E before it, and a bad frame check restores E and gap
-  pending. It sends no check result. On a channel without state, in another session,
-  while a switch drains or during a promotion, it changes nothing.
+* A heartbeat or end-of-session packet of the current session whose s is beyond E is
+  always held with count 0 (sequence s, skip 0), whatever hold keeps and whatever is in
+  the lanes. It never moves E and never takes a record. The span [E, s) is then a range
+  of hold like any other, and the held packet is answered ``DISCARD`` when hold offers it
+  at or behind E. Without a ready handle it changes nothing. On a channel without state,
+  in another session, while a switch drains, during a promotion, or with s at or behind
+  E, it changes nothing either.
 * A header whose line still has an open record or kept packet (the receiver broke its
   order) is discarded and counted as ``HOLD_DROP``.
 * The first packet after a reset records d = s and is direct when nothing is in the way.
   A bad check without shadows returns the channel to no state, its session phase
   included, so the next packet is again a first packet with the session flag. If it
-  cannot go direct, it is discarded as ``HOLD_DROP``.
+  cannot go direct (a pending winner, a packet of the channel in another lane, its
+  cancel record included, no free record on its line, or the lane count at its limit),
+  it is held and starts a promotion (see `Promotion`_). Only without a ready handle is
+  it discarded as ``HOLD_DROP``.
 * Every direct decision needs no pending winner, no packet of the channel in another
   lane, fewer than 255 packets of the channel in the lanes and a free record on its line.
   The lane count is read in stage 1 and never wraps.
@@ -330,26 +327,11 @@ channels"). We keep the step in the channel's phase.
   returns the previous (old) session, so a request for an old-session range carries the
   session of that range.
 
-Shadows of a heartbeat
-----------------------
-
-A heartbeat or end-of-session packet that moved E is a pending winner without a store
-handle, so hold has nothing to tie a shadow to. We keep the tie in the arbiter. A data
-header (line or rebuilt) with s + c <= E that overlaps the heartbeat's span [d, s) is
-decided ``HOLD``, sequence s, skip 0, and hold keeps it as a held packet behind E. It
-needs the source's ready handle like any kept packet. An offer that overlaps the span is
-answered ``HOLD``, whatever its check, and no ``SHADOW`` names the heartbeat.
-
-The heartbeat's check clears its record and raises ``arb_wake``, so hold offers the copy
-again. After a good check it lies behind E with no winner and is answered ``DISCARD``,
-which counts it ``DUPLICATE``. After a bad check E is back at d, and the copy is decided
-like any other offer. A copy whose own check fails is freed by hold and never counted.
-
 Promotion
 ---------
 
 A promotion makes a held packet of the channel the first packet after a reset. It starts
-in two cases:
+in three cases:
 
 * A bad check of the first packet after a reset while it has a shadow: a shadow of its
   record whose check passed, or a kept shadow whose check is open and does not fail in
@@ -358,6 +340,12 @@ in two cases:
 * A leading diversion of the first packet after a reset at its first message
   (``msg_admit_index`` equal to its skip), applied while the phase is normal. E is
   written to s as for any diversion.
+* A data header of a channel without state that cannot go direct and has a ready
+  handle. It is decided ``HOLD``, sequence s, skip 0, without the new-session flag. The
+  header writes the channel's state as a first packet does (valid, its session in slot
+  0, E = s + c) with the phase promotion, so the packet lies behind E and hold offers it
+  with no range before it. Its kept record is marked promoted, and tentative while its
+  check is open, so its failure returns the channel to no state.
 
 The channel keeps its state and its session slots, the phase becomes promotion and gap
 pending is cleared. A bad check does not restore E, so every shadow lies at or behind E
@@ -522,7 +510,7 @@ These ports join the arbiter to hfh_hold. Sources are numbered A 0, B 1, R 2, re
    * - ``hold_chan_busy``
      - in
      - 64
-     - Hold keeps a current-session packet of the channel.
+     - Hold keeps a current-session packet of the channel. Not read by the arbiter.
    * - ``msg_admit_valid`` ``msg_admit_divert`` ``msg_admit_index`` ``msg_admit_channel``
        ``msg_admit_follow``
      - in
@@ -556,8 +544,7 @@ leaves. Otherwise, with E the channel's E as a line header would see it:
    * - Release, range end at or behind E
      - ``DISCARD``.
    * - Offer without messages (held heartbeat), s beyond E
-     - ``DISCARD``, and E becomes s with gap pending, under the same conditions as a
-       release. ``HOLD`` otherwise.
+     - ``HOLD``. E is not moved.
    * - Offer without messages, s at or behind E
      - ``DISCARD``.
    * - Offer with ``hold_cand_start``
@@ -565,9 +552,6 @@ leaves. Otherwise, with E the channel's E as a line header would see it:
    * - Offer behind E, overlapping the pending data winner, ``hold_cand_good`` 1 or its
        check still open
      - ``SHADOW`` with ``arb_grant_winner``.
-   * - Offer behind E, overlapping the span of a pending heartbeat or end-of-session
-       winner
-     - ``HOLD``.
    * - Offer behind E otherwise
      - ``DISCARD``, ``DUPLICATE``.
    * - Offer with seq <= E < seq + count, no winner, no packet of the channel in lanes 0
@@ -639,10 +623,8 @@ lane delivered none of its messages), and clears it otherwise. The held rest con
 exactly where the lane stopped, so it carries the gap flag only when the packet's first
 message was to carry it. The diversion of the first packet after a reset at its first
 message also starts a promotion (see `Promotion`_), so the rest carries the session flag.
-No heartbeat can have moved E since the packet's decision, because a heartbeat beyond E
-is held while a packet of the channel is in lanes 0 to 3 and while a diversion of the
-channel is in flight. When the diverted packet is the channel's pending winner, its record's end moves to
-E' too, so a later bad check cancels only what the lane delivered. A diversion is ignored,
+No heartbeat moves E, so E' is never written under a heartbeat's move. When the diverted
+packet is the channel's pending winner, its record's end moves to E' too, so a later bad check cancels only what the lane delivered. A diversion is ignored,
 and writes nothing, when the packet's own check failed with its header or when its
 record's bad check is applied before the write.
 
@@ -654,8 +636,7 @@ in stage 1 in cycle t treats its channel as having a packet in the lane of its l
 direct packet while a diversion or follow of the channel is in flight: reported in t, or
 reported earlier and not yet retired or applied before t. It can then go ``DIRECT`` only
 on that lane, where it follows the diversion, and a ``hold_cand_start`` offer is not
-granted. A heartbeat or end-of-session packet beyond E is held with count 0 instead of
-moving E. When the last diversion or follow of a channel in flight retires or leaves the
+granted. When the last diversion or follow of a channel in flight retires or leaves the
 write slot at the end of cycle t, ``arb_wake`` of the channel rises in t + 1, so hold offers
 again a packet that was answered ``HOLD`` meanwhile.
 
@@ -772,9 +753,11 @@ reported as a follow (``a_follow_order``), which is the ordering the epochs exis
 It also asserts that a range release is never granted while a diversion or follow of its
 channel is in flight (``a_release_divert``) or a packet of the channel is in lanes 0 to 3
 (``a_release_lane``).
-In the same way a heartbeat or end-of-session packet never moves E while the checker
-counts a packet of its channel in lanes 0 to 3 (``a_beat_line_lane``), and a grant with
-the session flag is ``DIRECT`` and answers an offer whose check passed
+A heartbeat, an end-of-session packet or an offer without messages never moves E
+(``a_beat_no_advance``). A line packet is discarded as ``HOLD_DROP`` only in a decision
+whose source had no ready handle or still kept a packet with its check open
+(``a_drop_no_handle``), so a first packet that cannot go direct is always held. A grant
+with the session flag is ``DIRECT`` and answers an offer whose check passed
 (``a_session_grant_good``), which covers the start of a switched session and the end of
 a promotion.
 

@@ -111,21 +111,26 @@ two entries:
 * Feed 0 is three data packets, the middle one of one or two messages, on a
   channel in its session.
 * Feed 1 is two data packets of one message and a heartbeat that line A sends
-  after them, whose s is the end of the feed. hfh_msg may divert the packet it
-  holds from a line lane before its first message. The rest goes to hold, and
-  the diversion's E write waits for a cycle with nothing in the decide stage.
-  Until then the channel counts as busy for direct decisions, offers and
-  releases.
+  after them, whose s is the end of the feed. The heartbeat is held as a packet
+  without messages, so the span it skips is a range that copies fill or a
+  release closes, and its offer is discarded once E has reached its s. hfh_msg
+  may divert the packet it holds from a line lane before its first message. The
+  rest goes to hold, and the diversion's E write waits for a cycle with nothing
+  in the decide stage. Until then the channel counts as busy for direct
+  decisions, offers and releases.
 * Feed 2 is three data packets of one message on a channel without state. The
   first packet goes direct with d = s and takes shadows. Its bad check with a
-  shadow starts a promotion, and without one returns the channel to no state.
+  shadow starts a promotion, and without one returns the channel to no state. A
+  first packet that cannot go direct (a packet of the channel or its cancel
+  record is in hfh_msg) is held and starts a promotion of its own, with E at its
+  end. It is granted from hold as the first packet, and its failure returns the
+  channel to no state.
 
 The model checks order, duplicates and cancels at the sink as the message model
 does, that at most one packet of the channel is inside hfh_msg, and that the
 channel drains consistently. The sink also checks that a session starts at the
 first message of a packet, without the gap flag, and that no message comes
-before a session start. A diversion's E write asserts that no heartbeat moved E
-after the diverted packet was admitted (``HB_HOLD``, the heartbeat rule below).
+before a session start.
 
 Left out of the pipeline model: sessions, corrupted fields, other channels,
 payload beats and the fixed delay that matches them. It does not check
@@ -136,16 +141,20 @@ message and never a hold lane packet, feed 2 has no diversion (so the
 promotion that a diversion of the first packet starts is not modeled), and
 only feed 0 has a packet of two messages. Hold offers its entries in any order,
 not lowest first, so a promotion may grant a higher shadow first and the sink's
-order check then covers the lower one. The message model has no heartbeats,
+order check then covers the lower one. On a channel without state the sink
+takes a session start at any packet, so the model does not check that a good copy
+of a failed first packet is delivered rather than skipped by a later start. The
+held first packet is checked for order, duplicates and a consistent drain only.
+The message model has no heartbeats,
 diversions or resets, so these rules are checked in the pipeline model only.
 
 Results
 -------
 
 Both models pass. The runs used rumur 2025.02.02 on an 8-thread host. The table gives
-one run of ``make model`` on the current models, made while two proofs and a synthesis
-ran beside it (about 30 minutes of processor time over 8 threads for both models).
-Both fit the five-minute limit there. An earlier run of arb_pipe at a load average of 25
+one run of ``make model`` on the current models, made at a load average of about 11
+from other builds (23 minutes of processor time over 8 threads for both models, 7.6
+minutes of wall time). Both fit the five-minute limit there, arb_pipe with 18 s to spare. An earlier run of arb_pipe at a load average of 25
 to 28 took 879 s, so the limit is met only with most threads free.
 
 .. list-table::
@@ -160,23 +169,25 @@ to 28 took 879 s, so the limit is met only with most threads free.
      - pass
      - 6,818,297
      - 22,267,642
-     - 95
+     - 156
    * - arb_pipe
      - pass
-     - 3,738,064
-     - 23,143,026
-     - 228
+     - 4,428,670
+     - 27,846,303
+     - 282
 
 We also ran three probes that are not part of ``make model``:
 
 * arb_pipe with ``FORWARD`` false fails within three cycles. A line's frame
   check is decided on the state read before its own header was admitted, so
   the winner record is lost and the count of packets in hfh_msg goes wrong.
-* arb_pipe with ``HB_HOLD`` false fails in feed 1 (208,312 states, 34 s). B's
-  copy of the first packet goes direct, A loses the next one and sends the
-  heartbeat while B's lane still holds the packet, so the heartbeat moves E. The
-  lane then diverts the packet before its first message, and the diversion's E
-  write moves E back under the heartbeat.
+* arb_pipe with an earlier heartbeat rule, in which a heartbeat beyond E moved E
+  whenever nothing was held, failed in feed 1 (208,312 states, 34 s). B's copy
+  of the first packet goes direct, A loses the next one and sends the heartbeat
+  while B's lane still holds the packet, so the heartbeat moves E. The lane then
+  diverts the packet before its first message, and the diversion's E write moves
+  E back under the heartbeat. The current rule holds every heartbeat beyond E,
+  so no heartbeat moves E.
 * ordering with the session switched as soon as a copy of an unseen session
   arrives (and kept after its bad check) fails at once. A copy of session 0
   whose session field reads 2 moves the channel to session 2, and the real
@@ -243,7 +254,7 @@ header decision and the frame check of a copy.
      - The range [100,110) stays open after A's failure and becomes real with
        B's check. After the release, 110 to 119 once with the gap flag on 110.
        The channel does not stall.
-   * - CE4, heartbeat undone by a diversion (pipeline model, ``HB_HOLD`` off)
+   * - CE4, heartbeat undone by a diversion (pipeline model, earlier heartbeat rule)
      - E = 100. B: [100,101) hdr, fcs good (direct on lane B). Both lines lose
        [101,102). A: heartbeat with s = 102 while lane B still holds
        [100,101), then lane B diverts [100,101) before its first message.
@@ -296,11 +307,13 @@ Pending winner and cancel
   former shadows are held, every other packet is held, and the first offer of a
   held packet whose check passed is delivered from its first message with the
   session flag. When the last promoted shadow fails, the channel has no state.
-* A heartbeat beyond E with no pending winner moves E and is the pending winner
-  of the span it skipped. A copy of that span is held, not shadowed, and offered
-  again after the heartbeat's check. While the channel holds packets, or a line
-  lane has a packet of the channel or its diversion is not yet written, the
-  heartbeat is held instead, because that diversion would move E back under it.
+* A heartbeat or end-of-session packet beyond E is always held as a packet
+  without messages. It never moves E by itself. The span it skips is a range
+  like any other, and the held packet is discarded when it is offered at or
+  behind E.
+* A first packet after a reset that cannot go direct is held. It starts a
+  promotion with E at its end, and its grant from hold is decided as the first
+  packet, with the session flag.
 
 Ranges
 

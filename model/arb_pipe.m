@@ -5,7 +5,6 @@ const
   NUM_SLOTS: 2;       -- hold entries for the channel
   START: 6;
   FORWARD: true;      -- bypass of the previous cycle's write into the decide stage
-  HB_HOLD: true;      -- a heartbeat beyond E is held while a line lane has a packet
 
 type
   Seq: 0..7;
@@ -98,9 +97,6 @@ var
   sink_tail_expected: Seq;
   sink_tail_started: boolean;
 
-  -- a heartbeat moved E after the packet in the message unit was admitted
-  moved_behind: boolean;
-
 -- HELPERS
 
 function First(p: Packet): Seq;
@@ -188,11 +184,6 @@ end;
 function LaneBusy(): boolean;
 begin
   return (output.valid & !output.released & !output.cancel) | divert.valid;
-end;
-
-function Held(): boolean;
-begin
-  return exists h: Slot do hold[h].valid end;
 end;
 
 -- Hold and gap raise a candidate only when the table says it can act.
@@ -290,7 +281,6 @@ begin
   output.session := false;
   output.cancel := false;
   output.released := released;
-  moved_behind := false;
   view.admitted := (view.admitted + 1) % 8;
   if open then
     view.winner_valid := true;
@@ -317,24 +307,34 @@ begin
   if open then view.winner_first := true; end;
 end;
 
--- A heartbeat beyond E moves E and is the pending winner of the span it skips. It is held
--- while the channel holds packets or a line lane can still move E back.
+-- A heartbeat beyond E is always held as a packet without messages. The span it skips is
+-- a range like any other, so E reaches its s only by copies or a release.
 procedure DecideHeartbeat(var view: ChannelState; ref: Ref);
 begin
   if view.valid & !view.promote & Locate(First(ref.packet), ref.packet, view.expected) = AHEAD then
-    if Held() | (HB_HOLD & LaneBusy()) then
+    Park(ref, First(ref.packet), false, false);
+  end;
+end;
+
+-- A first packet that cannot go direct is held, and the channel waits in a promotion with
+-- E at the packet's end, so hold offers it with no range before it. Nothing changes when
+-- hold has no room.
+procedure HoldFirst(var view: ChannelState; ref: Ref);
+var placed: boolean;
+begin
+  placed := false;
+  for h: Slot do
+    if !placed & !hold[h].valid then
       Park(ref, First(ref.packet), false, false);
-    elsif !view.winner_valid then
-      view.winner_valid := true;
-      view.winner := ref;
-      view.restart := view.expected;
-      view.finish := First(ref.packet);
-      view.winner_gap := view.gap_next;
-      view.winner_first := false;
-      view.expected := First(ref.packet);
-      view.gap_next := true;
-      moved_behind := output.valid | divert.valid;
+      hold[h].promoted := true;
+      placed := true;
     end;
+  end;
+  if placed then
+    view.valid := true;
+    view.promote := true;
+    view.expected := Finish(ref.packet);
+    view.gap_next := false;
   end;
 end;
 
@@ -346,6 +346,8 @@ begin
   elsif !view.valid then
     if view.admitted = known_left & !divert.valid then
       AdmitFirst(view, ref, First(ref.packet), true, false);
+    else
+      HoldFirst(view, ref);
     end;
   elsif view.promote then
     Park(ref, First(ref.packet), false, false);
@@ -353,8 +355,7 @@ begin
     place := Locate(First(ref.packet), ref.packet, view.expected);
     if place = BEHIND then
       if view.winner_valid & Overlaps(First(ref.packet), ref.packet, view.restart, view.finish) then
-        -- a heartbeat winner has no handle, so a copy of its span is held behind E
-        Park(ref, First(ref.packet), false, !Beat(view.winner.packet));
+        Park(ref, First(ref.packet), false, true);
       end;
     elsif (place = AT | place = STRADDLE) & !view.winner_valid & view.admitted = known_left
           & !divert.valid then
@@ -377,7 +378,7 @@ begin
         end;
       end;
     else
-      -- a heartbeat, or a winner diverted before its first message, left nothing to cancel
+      -- a winner diverted before its first message left nothing to cancel
       if output.valid & SameRef(output.ref, ref) then
         output.cancel := true;
       elsif sink_tail_valid & SameRef(sink_tail, ref) then
@@ -457,7 +458,7 @@ begin
         if place != AHEAD then Free(h); end;
       elsif place = BEHIND then
         if view.winner_valid & Overlaps(hold[h].from, hold[h].ref.packet, view.restart, view.finish) then
-          if !Beat(view.winner.packet) then hold[h].shadow := true; end;
+          hold[h].shadow := true;
         else
           Free(h);
         end;
@@ -497,7 +498,6 @@ end;
 -- stage. E goes back to where the lane stopped.
 procedure DivertWrite(var view: ChannelState);
 begin
-  assert !moved_behind "a diversion undoes the E move of a heartbeat";
   view.expected := divert.value;
   view.gap_next := divert.gap;
   if view.winner_valid & SameRef(view.winner, divert.ref) then
@@ -554,7 +554,6 @@ ruleset middle: 1..2; feed: 0..2 do
     undefine sink_tail;
     undefine sink_tail_expected;
     undefine sink_tail_started;
-    moved_behind := false;
   end;
 end;
 

@@ -85,7 +85,9 @@ module hfh_arb_chk #(
     input logic [4*6-1:0] stage1_channel,
     input logic stage1_cand,
     input logic [3:0] check_valid,
-    input logic [3:0] beat_advance
+    input logic [3:0] beat_advance,
+    input logic [3:0] keep_ok,
+    input logic [3:0] hold_drop
 );
 
   localparam int LINES = 4;
@@ -492,18 +494,17 @@ module hfh_arb_chk #(
       !(arb_grant_valid && arb_grant_flags[1]) ||
       (arb_grant_action == ACT_DIRECT && cand_good_q[1] && !cand_release_q[1]));
 
-  // HEARTBEATS
-  // A heartbeat moves E only with no packet of its channel in a line lane, whose diversion
-  // would move E back under it.
-  function automatic logic line_lanes_busy(logic [5:0] c);
-    for (int m = 0; m < LINES; m++) if (in_lane[m][c] != 8'd0) return 1'b1;
-    return 1'b0;
-  endfunction
-
+  // HEARTBEATS AND DROPS
+  // A heartbeat, an end of session or a held one offered without messages never moves E.
+  // A packet is dropped as HOLD_DROP only when its source has no ready handle or still
+  // keeps a packet whose check is open, so a first packet that cannot go direct is held.
   for (genvar gl = 0; gl < LINES; gl++) begin : g_beat
-    a_beat_line_lane :
+    a_beat_no_advance :
+    assert property (@(posedge clk) disable iff (!rst_n || clear) !beat_advance[gl]);
+
+    a_drop_no_handle :
     assert property (@(posedge clk) disable iff (!rst_n || clear)
-        !beat_advance[gl] || !line_lanes_busy(stage1_channel[gl*6+:6]));
+        !(hold_drop[gl] && keep_ok[gl]));
   end
 
   // CHANNEL RESET
@@ -675,5 +676,8 @@ bind hfh_arb hfh_arb_chk #(
     .stage1_channel        (h1_channel),
     .stage1_cand           (h1_cand),
     .check_valid           (f1_valid),
-    .beat_advance          (dec_advance & (dec_heartbeat | dec_eos))
+    .beat_advance          (dec_advance & (dec_heartbeat | dec_eos |
+        {3'd0, h1_cand && h1_cand_empty && !h1_cand_release})),
+    .keep_ok               (keep_ok),
+    .hold_drop             (dec_hold_drop)
 );

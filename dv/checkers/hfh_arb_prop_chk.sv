@@ -52,7 +52,8 @@ module hfh_arb_prop_chk #(
     input logic divert_apply,
     input logic [3:0] divert_busy,
     input logic stage1_cand,
-    input logic stage1_cand_release
+    input logic stage1_cand_release,
+    input logic [3:0] first_held
 );
 
   localparam int LINES = 4;
@@ -433,6 +434,7 @@ module hfh_arb_prop_chk #(
   logic [LINES-1:0] session_commit;
   logic [LANES-1:0] follow;
   logic [LINES-1:0] shadow;
+  logic [LINES-1:0] beat_held;
   logic promote_next;
 
   always_comb begin
@@ -442,6 +444,8 @@ module hfh_arb_prop_chk #(
       range_real[l] = arb_res_valid[l] && !arb_res_bad[l] && beyond_open[l];
       session_commit[l] = arb_res_valid[l] && !arb_res_bad[l] && new_open[l];
       shadow[l] = arb_dec_valid[l] && arb_dec_action[l*2+:2] == ACT_SHADOW;
+      beat_held[l] = arb_dec_valid[l] && arb_dec_action[l*2+:2] == ACT_HOLD &&
+          arb_dec_count[l*16+:16] == 16'd0;
     end
     for (int m = 0; m < LANES; m++) follow[m] = msg_admit_valid[m] && msg_admit_follow[m];
     promote_next = grant_promote && promote_open[cand_channel_q[1]] &&
@@ -471,12 +475,14 @@ module hfh_arb_prop_chk #(
   `HFH_ARB_COVER(c_session_start, grant_offer && cand_start_q[1])
   `HFH_ARB_COVER(c_promote, grant_promote)
   `HFH_ARB_COVER(c_promote_next, promote_next)
+  `HFH_ARB_COVER(c_first_held, |first_held)
+  `HFH_ARB_COVER(c_beat_held, |beat_held)
 
   `undef HFH_ARB_COVER
 
 `ifndef FORMAL
   // HIT COUNTS
-  localparam int COVERS = 13;
+  localparam int COVERS = 15;
   localparam string COVER_NAME[COVERS] = '{
       "c_shadow",
       "c_shadow_winner_bad",
@@ -490,12 +496,16 @@ module hfh_arb_prop_chk #(
       "c_session_commit",
       "c_session_start",
       "c_promote",
-      "c_promote_next"
+      "c_promote_next",
+      "c_first_held",
+      "c_beat_held"
   };
   logic [COVERS-1:0] cover_now;
   int unsigned hits[COVERS];
 
   assign cover_now = {
+    |beat_held,
+    |first_held,
     promote_next,
     grant_promote,
     grant_offer && cand_start_q[1],
@@ -582,5 +592,6 @@ bind hfh_arb hfh_arb_prop_chk #(
     .divert_apply          (divert_apply),
     .divert_busy           (divert_busy),
     .stage1_cand           (h1_cand),
-    .stage1_cand_release   (h1_cand_release)
+    .stage1_cand_release   (h1_cand_release),
+    .first_held            (dec_first & ~dec_direct)
 );

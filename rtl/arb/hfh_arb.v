@@ -282,7 +282,10 @@ module hfh_arb (
   input wire [HFH_LANES*HFH_CH_W-1:0] msg_admit_channel;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [HFH_LANES-1:0] msg_admit_follow;
+  // Not read, because a heartbeat beyond E is held whatever hold keeps of its channel.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [HFH_CHANNELS-1:0] hold_chan_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // SLOT 0 AND STAGE 0 INPUTS
   wire [L-1:0] in_valid;
@@ -458,7 +461,6 @@ module hfh_arb (
   wire [L*HFH_CH_W-1:0] kept_channel;
   wire [L-1:0] kept_open;
   wire [HFH_EV_CNT_W-1:0] shadow_dup;
-  wire [L-1:0] hold_near;
   wire divert_apply;
   wire [HFH_CH_W-1:0] divert_channel;
   wire [HFH_SEQ_W-1:0] divert_value;
@@ -584,15 +586,8 @@ module hfh_arb (
       .hold_cand_recovered(hold_cand_recovered),
       .hold_hdl_valid     (hold_hdl_valid),
       .hold_hdl_handle    (hold_hdl_handle[L*H_W-1:0]),
-      .hold_chan_busy     (hold_chan_busy),
-      .arb_dec_valid      (arb_dec_valid),
-      .arb_dec_action     (arb_dec_action),
-      .arb_dec_channel    (arb_dec_channel),
-      .arb_dec_flags      (arb_dec_flags),
       .fix_dec_valid      (fix_dec_valid),
       .fix_dec_action     (fix_dec_action),
-      .fix_dec_channel    (fix_dec_channel),
-      .fix_dec_session    (fix_dec_flags[1]),
       .in_valid           (in_valid),
       .in_kind            (in_kind),
       .in_channel         (in_channel),
@@ -656,7 +651,6 @@ module hfh_arb (
       .h1_epoch           (h1_epoch),
       .cand_record_line   (cand_record_line),
       .record_handle      (record_handle),
-      .hold_near          (hold_near),
       .push_valid         (push_valid),
       .push_seq           (push_seq),
       .push_top           (push_top),
@@ -685,7 +679,6 @@ module hfh_arb (
       .hdr_cand        (h1_cand),
       .hdr_keep_ok     (keep_ok),
       .hdr_handle      (record_handle),
-      .hdr_hold_near   (hold_near | divert_busy),
       .cand_release    (h1_cand_release),
       .cand_good       (h1_cand_good),
       .cand_empty      (h1_cand_empty),
@@ -913,6 +906,7 @@ module hfh_arb (
       .fc_hit         (fc_hit),
       .dec_keep       (dec_keep),
       .dec_new        (dec_held_new),
+      .dec_first_held (dec_first & ~dec_direct),
       .dec_shadow     (dec_shadow),
       .dec_winner     (dec_winner),
       .dec_winner_line(dec_winner_line),

@@ -15,7 +15,6 @@ module hfh_arb_decide (
     hdr_cand,
     hdr_keep_ok,
     hdr_handle,
-    hdr_hold_near,
     cand_release,
     cand_good,
     cand_empty,
@@ -137,7 +136,6 @@ module hfh_arb_decide (
   input wire hdr_cand;  // slot 0 holds a hold candidate for the hold lane
   input wire [L-1:0] hdr_keep_ok;  // a handle is ready and the source register is free
   input wire [L*H_W-1:0] hdr_handle;  // handle that slot i's packet takes
-  input wire [L-1:0] hdr_hold_near;  // hold keeps a packet of the channel, or one leaves stage 2
   input wire cand_release;  // the candidate releases the range that ends at its s
   input wire cand_good;
   input wire cand_empty;  // no messages: a held heartbeat or end of session
@@ -323,7 +321,6 @@ module hfh_arb_decide (
   wire [L*SLOT_W-1:0] out_wait;
   wire [L-1:0] out_busy;
   wire [L*HFH_LANE_W-1:0] out_lane;
-  wire [L-1:0] out_near;
   wire [L-1:0] out_new_open;
   wire [L-1:0] out_pending;
   wire [L-1:0] out_win_data;
@@ -351,7 +348,6 @@ module hfh_arb_decide (
       reg [SLOT_W-1:0] in_wait;
       reg in_busy;
       reg [HFH_LANE_W-1:0] in_lane;
-      reg in_near;
       reg in_new_open;
       reg in_pending;
       reg in_win_data;
@@ -374,7 +370,6 @@ module hfh_arb_decide (
         in_wait = st_wait[gi*SLOT_W+:SLOT_W];
         in_busy = st_busy[gi];
         in_lane = st_lane[gi*HFH_LANE_W+:HFH_LANE_W];
-        in_near = hdr_hold_near[gi];
         in_new_open = base_new_open[gi];
         in_pending = base_pending[gi];
         in_win_data = base_win_data[gi];
@@ -395,7 +390,6 @@ module hfh_arb_decide (
             in_wait = out_wait[k*SLOT_W+:SLOT_W];
             in_busy = out_busy[k];
             in_lane = out_lane[k*HFH_LANE_W+:HFH_LANE_W];
-            in_near = out_near[k];
             in_new_open = out_new_open[k];
             in_pending = out_pending[k];
             in_win_data = out_win_data[k];
@@ -458,7 +452,6 @@ module hfh_arb_decide (
           .in_wait         (in_wait),
           .in_busy         (in_busy),
           .in_lane         (in_lane),
-          .in_near         (in_near),
           .in_new_open     (in_new_open),
           .in_pending      (in_pending),
           .in_win_data     (in_win_data),
@@ -477,7 +470,6 @@ module hfh_arb_decide (
           .out_wait        (out_wait[gi*SLOT_W+:SLOT_W]),
           .out_busy        (out_busy[gi]),
           .out_lane        (out_lane[gi*HFH_LANE_W+:HFH_LANE_W]),
-          .out_near        (out_near[gi]),
           .out_new_open    (out_new_open[gi]),
           .out_pending     (out_pending[gi]),
           .out_win_data    (out_win_data[gi]),

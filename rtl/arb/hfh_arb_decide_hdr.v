@@ -47,7 +47,6 @@ module hfh_arb_decide_hdr (
     in_wait,
     in_busy,
     in_lane,
-    in_near,
     in_new_open,
     in_pending,
     in_win_data,
@@ -66,7 +65,6 @@ module hfh_arb_decide_hdr (
     out_wait,
     out_busy,
     out_lane,
-    out_near,
     out_new_open,
     out_pending,
     out_win_data,
@@ -183,7 +181,6 @@ module hfh_arb_decide_hdr (
   input wire [SLOT_W-1:0] in_wait;
   input wire in_busy;
   input wire [HFH_LANE_W-1:0] in_lane;
-  input wire in_near;  // a packet of the channel is held in stage 1 or later
   input wire in_new_open;
   input wire in_pending;
   input wire in_win_data;  // the pending winner is a data packet with a handle
@@ -204,7 +201,6 @@ module hfh_arb_decide_hdr (
   output reg [SLOT_W-1:0] out_wait;
   output reg out_busy;
   output reg [HFH_LANE_W-1:0] out_lane;
-  output reg out_near;
   output reg out_new_open;
   output reg out_pending;
   output reg out_win_data;
@@ -217,7 +213,7 @@ module hfh_arb_decide_hdr (
 
   // DECISION
   output reg direct;
-  output reg first;
+  output reg first;  // the header gives the channel its state, direct or held
   output reg in_order;
   output reg held;
   output reg held_new;  // held packet of a new session
@@ -270,8 +266,7 @@ module hfh_arb_decide_hdr (
   reg ge_seq;
   reg ge_end;
   reg d_ge_end;  // the pending winner's d is at or after s + c
-  reg overlap;  // with a data winner, kept as its shadow
-  reg beat_overlap;  // with the span of a heartbeat winner, held
+  reg overlap;  // with the pending winner, kept as its shadow
   reg started;
   reg [HFH_SKIP_W-1:0] offset;
   reg [HFH_SEQ_W-1:0] e_before;
@@ -280,10 +275,14 @@ module hfh_arb_decide_hdr (
   reg is_beat;
   reg active;
   reg promote;
+  reg first_direct;
+  reg first_held;  // held as the first packet, which starts a promotion
 
   always @* begin
     direct = 1'b0;
     first = 1'b0;
+    first_direct = 1'b0;
+    first_held = 1'b0;
     in_order = 1'b0;
     held = 1'b0;
     held_new = 1'b0;
@@ -358,7 +357,6 @@ module hfh_arb_decide_hdr (
       end
     end
     overlap = in_pending && in_win_data && !d_ge_end;
-    beat_overlap = in_pending && !in_win_data && !d_ge_end;
 
     if (in_cur != 2'd0 && !(in_prev_ok && in_prev == 2'd0)) begin
       free_slot = 2'd0;
@@ -394,10 +392,10 @@ module hfh_arb_decide_hdr (
     unmatched = active && is_data && hdr_unmatched;
 
     if (active && is_cand && in_valid) begin
-      // Offers and range releases, decided like line headers. An offer without messages
-      // moves E like a heartbeat and is then discarded. None is decided while a diversion
-      // may still move E back, and none moves E forward while a packet that its lane can
-      // still divert is in lanes 0 to 3.
+      // Offers and range releases, decided like line headers. An offer without messages is
+      // discarded once E has reached its s, and never moves E. None is decided while a
+      // diversion may still move E back, and no release moves E forward while a packet
+      // that its lane can still divert is in lanes 0 to 3.
       if (cand_divert) begin
         held = 1'b1;
       end else if (cand_start) begin
@@ -408,13 +406,14 @@ module hfh_arb_decide_hdr (
         started = cand_good && !cand_release && !cand_empty && !in_pending && !in_busy &&
             !cand_wait;
         held = !started;
-      end else if (cand_release || cand_empty) begin
+      end else if (cand_release) begin
         advance = !in_pending && !line_busy && !ge_seq;
         held = (in_pending || line_busy) && !ge_seq;
+      end else if (cand_empty) begin
+        held = !ge_seq;
       end else if (ge_end) begin
         shadow = overlap;
-        held = beat_overlap;
-        duplicate = !overlap && !beat_overlap;
+        duplicate = !overlap;
       end else if (ge_seq && can_direct) begin
         in_order = 1'b1;
       end else begin
@@ -424,8 +423,11 @@ module hfh_arb_decide_hdr (
       if (in_valid && eq_prev) begin
         old_session = 1'b1;
       end else if (!in_valid) begin
-        first = can_direct && hdr_keep_ok;
-        hold_drop = !first;
+        // A first packet that cannot go direct is held, and the channel waits for its
+        // offer in a promotion, with E at the packet's end so that no range lies before it.
+        first_direct = can_direct && hdr_keep_ok;
+        first_held = !can_direct && hdr_keep_ok;
+        hold_drop = !hdr_keep_ok;
       end else if ((in_phase == PH_DRAIN && !eq_cur) || (in_phase == PH_WAIT && !eq_cur && !eq_wait) ||
                    (promote && !eq_cur)) begin
         // A third session while a switch runs.
@@ -437,12 +439,9 @@ module hfh_arb_decide_hdr (
         held_new  = hdr_keep_ok;
         hold_drop = !hdr_keep_ok;
       end else if (ge_end) begin
-        // A heartbeat winner has no handle, so a copy of its span is held behind E and
-        // offered again after the heartbeat's check.
         shadow = overlap && hdr_keep_ok;
-        held = beat_overlap && hdr_keep_ok;
-        duplicate = !overlap && !beat_overlap;
-        hold_drop = (overlap || beat_overlap) && !hdr_keep_ok;
+        duplicate = !overlap;
+        hold_drop = overlap && !hdr_keep_ok;
       end else if (ge_seq && can_direct && hdr_keep_ok) begin
         in_order = 1'b1;
       end else begin
@@ -451,21 +450,20 @@ module hfh_arb_decide_hdr (
       end
     end
 
-    // A heartbeat beyond E is held without messages while hold keeps packets of the
-    // channel, so it cannot move E past them, and while a line lane has a packet of the
-    // channel, whose diversion would move E back under it.
+    // A heartbeat beyond E is held without messages, so the span it skips is a range that
+    // copies, FEC and requests can still fill. It never moves E itself.
     if (active && is_beat) begin
       heartbeat = hdr_kind == HFH_KIND_HEARTBEAT;
       end_of_session = hdr_kind == HFH_KIND_EOS;
       if (in_valid && eq_cur && !eq_prev && in_phase != PH_DRAIN && !promote && !ge_seq) begin
-        held_empty = (in_near || line_busy) && hdr_keep_ok;
-        advance = !in_near && !line_busy && !in_pending && record_free;
+        held_empty = hdr_keep_ok;
       end
     end
 
-    held   = held || held_new || held_empty;
-    direct = first || in_order || started;
-    commit = (direct || advance) && !own_fail;
+    first  = first_direct || first_held;
+    held   = held || held_new || held_empty || first_held;
+    direct = first_direct || in_order || started;
+    commit = (direct || advance || first_held) && !own_fail;
     if (is_cand) begin
       cand_record = in_order && !cand_good;
       cand_grant  = direct || (cand_release && advance);
@@ -487,7 +485,7 @@ module hfh_arb_decide_hdr (
       sess_cur = 2'd0;
       sess_prev = 2'd0;
       sess_prev_ok = 1'b0;
-      sess_phase = PH_NORMAL;
+      sess_phase = first_held ? PH_PROMOTE : PH_NORMAL;
     end
     if (started && commit) begin
       sess_set   = 1'b1;
@@ -526,12 +524,12 @@ module hfh_arb_decide_hdr (
       out_skip = offset;
     end
     out_flags[2] = (LINE[HFH_LINE_W-1:0] == HFH_LINE_REC) || is_fix || (is_cand && cand_recovered);
-    out_flags[1] = first || held_new || started;
+    out_flags[1] = first_direct || held_new || started;
     out_flags[0] = in_order && in_gap;
     winner = in_win_handle;
     winner_line = in_win_line;
     save_gap = in_gap;
-    cancel_first = first ? hdr_seq : e_before;
+    cancel_first = first_direct ? hdr_seq : e_before;
 
     // STATE FOR THE LATER HEADERS OF THE CHANNEL
     out_valid = in_valid;
@@ -562,7 +560,6 @@ module hfh_arb_decide_hdr (
       out_wait = sess_wait;
     end
     out_new_open = in_new_open || (held_new && !hdr_own);
-    out_near = in_near || (held && !held_new);
     out_pending = in_pending;
     out_win_data = in_win_data;
     out_win_first = in_win_first;
@@ -572,10 +569,10 @@ module hfh_arb_decide_hdr (
     if (set_record) begin
       out_pending = 1'b1;
       out_win_data = direct;
-      out_win_first = first;
+      out_win_first = first_direct;
       out_win_handle = hdr_handle;
       out_win_line = LINE[HFH_LINE_W-1:0];
-      out_win_source = first ? SRC_HDR + LINE[SRC_W-1:0] : in_source;
+      out_win_source = first_direct ? SRC_HDR + LINE[SRC_W-1:0] : in_source;
     end
     out_busy = in_busy || direct;
     out_lane = direct ? LINE[HFH_LANE_W-1:0] : in_lane;

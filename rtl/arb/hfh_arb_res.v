@@ -29,6 +29,7 @@ module hfh_arb_res (
     fc_hit,
     dec_keep,
     dec_new,
+    dec_first_held,
     dec_shadow,
     dec_winner,
     dec_winner_line,
@@ -94,6 +95,7 @@ module hfh_arb_res (
   input wire [L-1:0] fc_hit;  // the check of line l resolves its record
   input wire [L-1:0] dec_keep;  // decision of slot i is not a discard
   input wire [L-1:0] dec_new;  // held packet of a new session
+  input wire [L-1:0] dec_first_held;  // held first packet of a channel without state
   input wire [L-1:0] dec_shadow;
   input wire [L*H_W-1:0] dec_winner;
   input wire [L*HFH_LINE_W-1:0] dec_winner_line;
@@ -306,7 +308,8 @@ module hfh_arb_res (
   // PROMOTIONS
   // A first packet that fails with a shadow hands the channel to a promotion. Its open
   // shadows are marked promoted, and tentative while none of its shadows has passed, so
-  // the failure of the last tentative one ends the promotion.
+  // the failure of the last tentative one ends the promotion. A first packet held because
+  // it could not go direct starts a promotion of its own and is marked in the same way.
   reg [L-1:0] promote_set;
   reg [L-1:0] tentative_set;
   reg [L-1:0] tentative_clear;
@@ -336,6 +339,12 @@ module hfh_arb_res (
           promote_set[m]   = 1'b1;
           tentative_set[m] = !good_seen;
         end
+      end
+    end
+    for (m = 0; m < L; m = m + 1) begin
+      if (line_keep[m] && dec_first_held[m] && !h1_own[m]) begin
+        promote_set[m]   = 1'b1;
+        tentative_set[m] = 1'b1;
       end
     end
 

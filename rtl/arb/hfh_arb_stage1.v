@@ -40,15 +40,8 @@ module hfh_arb_stage1 (
     hold_cand_recovered,
     hold_hdl_valid,
     hold_hdl_handle,
-    hold_chan_busy,
-    arb_dec_valid,
-    arb_dec_action,
-    arb_dec_channel,
-    arb_dec_flags,
     fix_dec_valid,
     fix_dec_action,
-    fix_dec_channel,
-    fix_dec_session,
     in_valid,
     in_kind,
     in_channel,
@@ -112,7 +105,6 @@ module hfh_arb_stage1 (
     h1_epoch,
     cand_record_line,
     record_handle,
-    hold_near,
     push_valid,
     push_seq,
     push_top,
@@ -176,17 +168,10 @@ module hfh_arb_stage1 (
   input wire hold_cand_recovered;
   input wire [HFH_SOURCES-1:0] hold_hdl_valid;
   input wire [L*H_W-1:0] hold_hdl_handle;  // ready handles of the lines
-  input wire [HFH_CHANNELS-1:0] hold_chan_busy;
 
   // STAGE 2 DECISIONS
-  input wire [L-1:0] arb_dec_valid;
-  input wire [L*HFH_ACT_W-1:0] arb_dec_action;
-  input wire [L*HFH_CH_W-1:0] arb_dec_channel;
-  input wire [L*3-1:0] arb_dec_flags;
   input wire fix_dec_valid;
   input wire [HFH_ACT_W-1:0] fix_dec_action;
-  input wire [HFH_CH_W-1:0] fix_dec_channel;
-  input wire fix_dec_session;  // session flag of the fix lane's decision
 
   // STAGE 0
   output wire [L-1:0] in_valid;
@@ -256,7 +241,6 @@ module hfh_arb_stage1 (
   input wire [L-1:0] h1_epoch;
   output reg [L-1:0] cand_record_line;
   output reg [L*H_W-1:0] record_handle;
-  output reg [L-1:0] hold_near;
 
   // ADMISSION QUEUE PUSHES
   output reg [HFH_LANES-1:0] push_valid;
@@ -451,28 +435,6 @@ module hfh_arb_stage1 (
     record_handle = hold_hdl_handle;
     if (h1_cand) begin
       record_handle[H_W-1:0] = h1_cand_handle;
-    end
-  end
-
-  // A heartbeat beyond E is held while hold keeps a current-session packet of its channel,
-  // including one whose HOLD leaves stage 2 now and is not yet seen in hold_chan_busy.
-  always @* begin : b_hold_near
-    integer i;
-    integer m;
-
-    for (i = 0; i < L; i = i + 1) begin
-      hold_near[i] = hold_chan_busy[h1_channel[i*HFH_CH_W+:HFH_CH_W]];
-      for (m = 0; m < L; m = m + 1) begin
-        if (arb_dec_valid[m] && arb_dec_action[m*HFH_ACT_W+:HFH_ACT_W] == HFH_ACT_HOLD &&
-            !arb_dec_flags[m*3+1] &&
-            arb_dec_channel[m*HFH_CH_W+:HFH_CH_W] == h1_channel[i*HFH_CH_W+:HFH_CH_W]) begin
-          hold_near[i] = 1'b1;
-        end
-      end
-      if (fix_dec_valid && fix_dec_action == HFH_ACT_HOLD && !fix_dec_session &&
-          fix_dec_channel == h1_channel[i*HFH_CH_W+:HFH_CH_W]) begin
-        hold_near[i] = 1'b1;
-      end
     end
   end
 
