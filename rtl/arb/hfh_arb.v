@@ -375,6 +375,7 @@ module hfh_arb (
   wire [L*HFH_SEQ_W-1:0] read0_restore;
   wire [L-1:0] st_valid;
   wire [L-1:0] st_gap;
+  wire [L-1:0] st_start;
   wire [L*SLOT_W-1:0] st_cur;
   wire [L*SLOT_W-1:0] st_prev;
   wire [L-1:0] st_prev_ok;
@@ -395,6 +396,7 @@ module hfh_arb (
   wire [L*HFH_SEQ_W-1:0] rec_end;
   wire [L*HFH_TS_W-1:0] rec_time;
   wire [L-1:0] rec_gap;
+  wire [L-1:0] rec_start;
   wire [CHANNELS-1:0] chan_wake;
 
   // Read only by the bound checker.
@@ -443,6 +445,7 @@ module hfh_arb (
   wire [L*HFH_SKIP_W-1:0] dec_out_skip;
   wire [L*3-1:0] dec_out_flags;
   wire [L-1:0] dec_save_gap;
+  wire [L-1:0] dec_save_start;
   wire [L*HFH_SEQ_W-1:0] dec_cancel_first;
   wire [L-1:0] fc_hit;
 
@@ -701,6 +704,7 @@ module hfh_arb (
       .pair_d_ge_end   (pair_d_ge_end),
       .st_valid        (st_valid),
       .st_gap          (st_gap),
+      .st_start        (st_start),
       .st_cur          (st_cur),
       .st_prev         (st_prev),
       .st_prev_ok      (st_prev_ok),
@@ -718,6 +722,7 @@ module hfh_arb (
       .rec_hold        (rec_hold),
       .rec_first       (rec_first),
       .rec_gap         (rec_gap),
+      .rec_start       (rec_start),
       .fc_hit          (fc_hit),
       .fc_bad          (restore_bad),
       .new_commit      (new_commit),
@@ -755,6 +760,7 @@ module hfh_arb (
       .out_skip        (dec_out_skip),
       .out_flags       (dec_out_flags),
       .save_gap        (dec_save_gap),
+      .save_start      (dec_save_start),
       .cancel_first    (dec_cancel_first),
       .sess_set        (dec_sess_set),
       .sess_cur        (dec_sess_cur),
@@ -784,6 +790,7 @@ module hfh_arb (
       .read1_session     (h1_session),
       .read1_valid       (st_valid),
       .read1_gap         (st_gap),
+      .read1_start       (st_start),
       .read1_cur         (st_cur),
       .read1_prev        (st_prev),
       .read1_prev_ok     (st_prev_ok),
@@ -806,6 +813,7 @@ module hfh_arb (
       .rec_restore       (rec_restore),
       .rec_time          (rec_time),
       .rec_gap           (rec_gap),
+      .rec_start         (rec_start),
       .fc_hit            (fc_hit),
       .fc_bad            (restore_bad),
       .wr_channel        (h1_channel),
@@ -829,6 +837,7 @@ module hfh_arb (
       .wr_cancel_first   (dec_cancel_first),
       .wr_restore        (dec_cancel_first),
       .wr_gap            (dec_save_gap),
+      .wr_start          (dec_save_start),
       .wr_handle         (record_handle),
       .wr_cand           (h1_cand),
       .wr_cand_record    (cand_record_line),

@@ -37,6 +37,7 @@ module hfh_arb_decide (
     pair_d_ge_end,
     st_valid,
     st_gap,
+    st_start,
     st_cur,
     st_prev,
     st_prev_ok,
@@ -54,6 +55,7 @@ module hfh_arb_decide (
     rec_hold,
     rec_first,
     rec_gap,
+    rec_start,
     fc_hit,
     fc_bad,
     new_commit,
@@ -91,6 +93,7 @@ module hfh_arb_decide (
     out_skip,
     out_flags,
     save_gap,
+    save_start,
     cancel_first,
     sess_set,
     sess_cur,
@@ -158,6 +161,7 @@ module hfh_arb_decide (
   input wire [L*PAIRS-1:0] pair_d_ge_end;  // [i*3+k] s of header k against header i
   input wire [L-1:0] st_valid;
   input wire [L-1:0] st_gap;
+  input wire [L-1:0] st_start;  // the next delivered message carries the session flag
   input wire [L*SLOT_W-1:0] st_cur;
   input wire [L*SLOT_W-1:0] st_prev;
   input wire [L-1:0] st_prev_ok;
@@ -175,6 +179,7 @@ module hfh_arb_decide (
   input wire [L-1:0] rec_hold;
   input wire [L-1:0] rec_first;
   input wire [L-1:0] rec_gap;
+  input wire [L-1:0] rec_start;
   input wire [L-1:0] fc_hit;
   input wire [L-1:0] fc_bad;
   input wire [L-1:0] new_commit;  // good check of line l's new-session packet
@@ -212,6 +217,7 @@ module hfh_arb_decide (
   output wire [L*HFH_SKIP_W-1:0] out_skip;
   output wire [L*3-1:0] out_flags;
   output wire [L-1:0] save_gap;
+  output wire [L-1:0] save_start;
   output wire [L*HFH_SEQ_W-1:0] cancel_first;
   output wire [L-1:0] sess_set;  // the header writes the session fields below
   output wire [L*SLOT_W-1:0] sess_cur;
@@ -224,6 +230,7 @@ module hfh_arb_decide (
   // Stored state with this cycle's frame checks and new-session checks applied.
   reg [L-1:0] base_valid;
   reg [L-1:0] base_gap;
+  reg [L-1:0] base_start;
   reg [L*SLOT_W-1:0] base_cur;
   reg [L*SLOT_W-1:0] base_prev;
   reg [L-1:0] base_prev_ok;
@@ -248,6 +255,7 @@ module hfh_arb_decide (
       channel = hdr_channel[i*HFH_CH_W+:HFH_CH_W];
       base_valid[i] = st_valid[i];
       base_gap[i] = st_gap[i];
+      base_start[i] = st_start[i];
       base_cur[i*SLOT_W+:SLOT_W] = st_cur[i*SLOT_W+:SLOT_W];
       base_prev[i*SLOT_W+:SLOT_W] = st_prev[i*SLOT_W+:SLOT_W];
       base_prev_ok[i] = st_prev_ok[i];
@@ -272,7 +280,8 @@ module hfh_arb_decide (
             base_win_handle[i*H_W+:H_W] = rec_handle[l*H_W+:H_W];
             base_win_line[i*HFH_LINE_W+:HFH_LINE_W] = l[HFH_LINE_W-1:0];
           end else if (fc_bad[l]) begin
-            base_gap[i] = rec_gap[l];
+            base_gap[i]   = rec_gap[l];
+            base_start[i] = rec_start[l];
             if (rec_first[l] && rec_shadowed[l]) begin
               base_gap[i] = 1'b0;
               base_phase[i*PH_W+:PH_W] = PH_PROMOTE;
@@ -292,6 +301,7 @@ module hfh_arb_decide (
           if (promote_drop[l] && st_phase[i*PH_W+:PH_W] == PH_PROMOTE) begin
             base_valid[i] = 1'b0;
             base_phase[i*PH_W+:PH_W] = PH_NORMAL;
+            base_start[i] = 1'b0;
           end
         end
       end
@@ -314,6 +324,7 @@ module hfh_arb_decide (
   // from the base state. The channel compares are made in stage 0, so the select is early.
   wire [L-1:0] out_valid;
   wire [L-1:0] out_gap;
+  wire [L-1:0] out_start;
   wire [L*SLOT_W-1:0] out_cur;
   wire [L*SLOT_W-1:0] out_prev;
   wire [L-1:0] out_prev_ok;
@@ -341,6 +352,7 @@ module hfh_arb_decide (
     for (gi = 0; gi < L; gi = gi + 1) begin : g_hdr
       reg in_valid;
       reg in_gap;
+      reg in_start;
       reg [SLOT_W-1:0] in_cur;
       reg [SLOT_W-1:0] in_prev;
       reg in_prev_ok;
@@ -363,6 +375,7 @@ module hfh_arb_decide (
 
         in_valid = base_valid[gi];
         in_gap = base_gap[gi];
+        in_start = base_start[gi];
         in_cur = base_cur[gi*SLOT_W+:SLOT_W];
         in_prev = base_prev[gi*SLOT_W+:SLOT_W];
         in_prev_ok = base_prev_ok[gi];
@@ -383,6 +396,7 @@ module hfh_arb_decide (
           if (hdr_same_channel[gi*PAIRS+k]) begin
             in_valid = out_valid[k];
             in_gap = out_gap[k];
+            in_start = out_start[k];
             in_cur = out_cur[k*SLOT_W+:SLOT_W];
             in_prev = out_prev[k*SLOT_W+:SLOT_W];
             in_prev_ok = out_prev_ok[k];
@@ -445,6 +459,7 @@ module hfh_arb_decide (
           .st_slot_eq      (st_slot_eq[gi*3+:3]),
           .in_valid        (in_valid),
           .in_gap          (in_gap),
+          .in_start        (in_start),
           .in_cur          (in_cur),
           .in_prev         (in_prev),
           .in_prev_ok      (in_prev_ok),
@@ -463,6 +478,7 @@ module hfh_arb_decide (
           .in_slot_source  (in_slot_source),
           .out_valid       (out_valid[gi]),
           .out_gap         (out_gap[gi]),
+          .out_start       (out_start[gi]),
           .out_cur         (out_cur[gi*SLOT_W+:SLOT_W]),
           .out_prev        (out_prev[gi*SLOT_W+:SLOT_W]),
           .out_prev_ok     (out_prev_ok[gi]),
@@ -507,6 +523,7 @@ module hfh_arb_decide (
           .out_skip        (out_skip[gi*HFH_SKIP_W+:HFH_SKIP_W]),
           .out_flags       (out_flags[gi*3+:3]),
           .save_gap        (save_gap[gi]),
+          .save_start      (save_start[gi]),
           .cancel_first    (cancel_first[gi*HFH_SEQ_W+:HFH_SEQ_W]),
           .sess_set        (sess_set[gi]),
           .sess_cur        (sess_cur[gi*SLOT_W+:SLOT_W]),

@@ -40,6 +40,7 @@ module hfh_arb_decide_hdr (
     st_slot_eq,
     in_valid,
     in_gap,
+    in_start,
     in_cur,
     in_prev,
     in_prev_ok,
@@ -58,6 +59,7 @@ module hfh_arb_decide_hdr (
     in_slot_source,
     out_valid,
     out_gap,
+    out_start,
     out_cur,
     out_prev,
     out_prev_ok,
@@ -102,6 +104,7 @@ module hfh_arb_decide_hdr (
     out_skip,
     out_flags,
     save_gap,
+    save_start,
     cancel_first,
     sess_set,
     sess_cur,
@@ -174,6 +177,7 @@ module hfh_arb_decide_hdr (
   // CHANNEL STATE BEFORE THIS HEADER
   input wire in_valid;
   input wire in_gap;
+  input wire in_start;  // the next delivered message carries the session flag
   input wire [SLOT_W-1:0] in_cur;
   input wire [SLOT_W-1:0] in_prev;
   input wire in_prev_ok;
@@ -194,6 +198,7 @@ module hfh_arb_decide_hdr (
   // CHANNEL STATE AFTER THIS HEADER
   output reg out_valid;
   output reg out_gap;
+  output reg out_start;
   output reg [SLOT_W-1:0] out_cur;
   output reg [SLOT_W-1:0] out_prev;
   output reg out_prev_ok;
@@ -240,6 +245,7 @@ module hfh_arb_decide_hdr (
   output reg [HFH_SKIP_W-1:0] out_skip;
   output reg [2:0] out_flags;
   output reg save_gap;
+  output reg save_start;
   output reg [HFH_SEQ_W-1:0] cancel_first;
   output reg sess_set;  // the header writes the session fields below
   output reg [SLOT_W-1:0] sess_cur;
@@ -414,7 +420,8 @@ module hfh_arb_decide_hdr (
       end else if (ge_end) begin
         shadow = overlap;
         duplicate = !overlap;
-      end else if (ge_seq && can_direct) begin
+      end else if (ge_seq && can_direct && (cand_good || !in_start)) begin
+        // The session flag is given only to an offer whose check passed.
         in_order = 1'b1;
       end else begin
         held = 1'b1;
@@ -524,21 +531,26 @@ module hfh_arb_decide_hdr (
       out_skip = offset;
     end
     out_flags[2] = (LINE[HFH_LINE_W-1:0] == HFH_LINE_REC) || is_fix || (is_cand && cand_recovered);
-    out_flags[1] = first_direct || held_new || started;
-    out_flags[0] = in_order && in_gap;
+    out_flags[1] = first_direct || held_new || started || (in_order && in_start);
+    out_flags[0] = in_order && in_gap && !in_start;
     winner = in_win_handle;
     winner_line = in_win_line;
     save_gap = in_gap;
+    save_start = in_start && !first_direct;
     cancel_first = first_direct ? hdr_seq : e_before;
 
     // STATE FOR THE LATER HEADERS OF THE CHANNEL
     out_valid = in_valid;
     out_gap = in_gap;
+    out_start = in_start;
     out_source = in_source;
     out_slot_source = in_slot_source;
     if (commit) begin
       out_source = SRC_HDR + LINE[SRC_W-1:0];
       out_gap = advance;
+      if (first || direct) begin
+        out_start = 1'b0;
+      end
       if (first) begin
         out_valid = 1'b1;
         out_slot_source[2:0] = LINE[2:0] + 3'd1;

@@ -16,6 +16,7 @@ module hfh_arb_rec (
     wr_restore,
     wr_time,
     wr_gap,
+    wr_start,
     wr_cand_record,
     wr_cand_tag,
     divert_record,
@@ -31,7 +32,8 @@ module hfh_arb_rec (
     rec_end,
     rec_restore,
     rec_time,
-    rec_gap
+    rec_gap,
+    rec_start
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -53,6 +55,7 @@ module hfh_arb_rec (
   input wire [HFH_LINES*HFH_SEQ_W-1:0] wr_restore;
   input wire [HFH_LINES*HFH_TS_W-1:0] wr_time;
   input wire [HFH_LINES-1:0] wr_gap;
+  input wire [HFH_LINES-1:0] wr_start;  // session flag pending before the winner
   input wire [HFH_LINES-1:0] wr_cand_record;  // the candidate's record goes to this line
   input wire [HFH_TAG_W-1:0] wr_cand_tag;
   input wire [HFH_LINES-1:0] divert_record;  // record whose end moves with E
@@ -69,6 +72,7 @@ module hfh_arb_rec (
   output reg [HFH_LINES*HFH_SEQ_W-1:0] rec_restore;
   output reg [HFH_LINES*HFH_TS_W-1:0] rec_time;
   output reg [HFH_LINES-1:0] rec_gap;
+  output reg [HFH_LINES-1:0] rec_start;
 
   reg [HFH_LINES-1:0] rec_valid_d;
   reg [HFH_LINES*HFH_CH_W-1:0] rec_channel_d;
@@ -82,6 +86,7 @@ module hfh_arb_rec (
   reg [HFH_LINES*HFH_SEQ_W-1:0] rec_restore_d;
   reg [HFH_LINES*HFH_TS_W-1:0] rec_time_d;
   reg [HFH_LINES-1:0] rec_gap_d;
+  reg [HFH_LINES-1:0] rec_start_d;
 
   // NEXT STATE
   always @* begin : b_next
@@ -99,6 +104,7 @@ module hfh_arb_rec (
     rec_restore_d = rec_restore;
     rec_time_d = rec_time;
     rec_gap_d = rec_gap;
+    rec_start_d = rec_start;
 
     for (l = 0; l < HFH_LINES; l = l + 1) begin
       if (fc_hit[l]) begin
@@ -117,6 +123,7 @@ module hfh_arb_rec (
         rec_restore_d[l*HFH_SEQ_W+:HFH_SEQ_W] = wr_restore[l*HFH_SEQ_W+:HFH_SEQ_W];
         rec_time_d[l*HFH_TS_W+:HFH_TS_W] = wr_time[l*HFH_TS_W+:HFH_TS_W];
         rec_gap_d[l] = wr_gap[l];
+        rec_start_d[l] = wr_start[l];
       end
 
       // A hold candidate released with its check open takes the record of its line.
@@ -133,6 +140,7 @@ module hfh_arb_rec (
         rec_restore_d[l*HFH_SEQ_W+:HFH_SEQ_W] = wr_restore[0+:HFH_SEQ_W];
         rec_time_d[l*HFH_TS_W+:HFH_TS_W] = wr_time[0+:HFH_TS_W];
         rec_gap_d[l] = wr_gap[0];
+        rec_start_d[l] = wr_start[0];
       end
 
       // A diverted winner ends where its lane stopped.
@@ -157,6 +165,7 @@ module hfh_arb_rec (
       rec_restore <= {(HFH_LINES * HFH_SEQ_W) {1'b0}};
       rec_time <= {(HFH_LINES * HFH_TS_W) {1'b0}};
       rec_gap <= {HFH_LINES{1'b0}};
+      rec_start <= {HFH_LINES{1'b0}};
     end else if (clear) begin
       rec_valid <= {HFH_LINES{1'b0}};
     end else begin
@@ -172,6 +181,7 @@ module hfh_arb_rec (
       rec_restore <= rec_restore_d;
       rec_time <= rec_time_d;
       rec_gap <= rec_gap_d;
+      rec_start <= rec_start_d;
     end
   end
 

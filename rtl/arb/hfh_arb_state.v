@@ -17,6 +17,7 @@ module hfh_arb_state (
     read1_session,
     read1_valid,
     read1_gap,
+    read1_start,
     read1_cur,
     read1_prev,
     read1_prev_ok,
@@ -39,6 +40,7 @@ module hfh_arb_state (
     rec_restore,
     rec_time,
     rec_gap,
+    rec_start,
     fc_hit,
     fc_bad,
     wr_channel,
@@ -62,6 +64,7 @@ module hfh_arb_state (
     wr_cancel_first,
     wr_restore,
     wr_gap,
+    wr_start,
     wr_handle,
     wr_cand,
     wr_cand_record,
@@ -128,6 +131,7 @@ module hfh_arb_state (
   input wire [HFH_LINES*HFH_SESS_W-1:0] read1_session;
   output wire [HFH_LINES-1:0] read1_valid;
   output wire [HFH_LINES-1:0] read1_gap;
+  output wire [HFH_LINES-1:0] read1_start;
   output wire [HFH_LINES*SLOT_W-1:0] read1_cur;
   output wire [HFH_LINES*SLOT_W-1:0] read1_prev;
   output wire [HFH_LINES-1:0] read1_prev_ok;
@@ -152,6 +156,7 @@ module hfh_arb_state (
   output wire [HFH_LINES*HFH_SEQ_W-1:0] rec_restore;
   output wire [HFH_LINES*HFH_TS_W-1:0] rec_time;
   output wire [HFH_LINES-1:0] rec_gap;
+  output wire [HFH_LINES-1:0] rec_start;
 
   // UPDATES
   input wire [HFH_LINES-1:0] fc_hit;
@@ -177,6 +182,7 @@ module hfh_arb_state (
   input wire [HFH_LINES*HFH_SEQ_W-1:0] wr_cancel_first;
   input wire [HFH_LINES*HFH_SEQ_W-1:0] wr_restore;
   input wire [HFH_LINES-1:0] wr_gap;
+  input wire [HFH_LINES-1:0] wr_start;
   input wire [HFH_LINES*HFH_HANDLE_W-1:0] wr_handle;
   input wire wr_cand;  // header 0 is a hold candidate on the hold lane
   input wire [HFH_LINES-1:0] wr_cand_record;  // the candidate's record goes to this line
@@ -225,6 +231,7 @@ module hfh_arb_state (
   wire [CHANNELS*PH_W-1:0] phase_q;
   wire [CHANNELS*SLOT_W-1:0] wait_q;
   wire [CHANNELS-1:0] gap_q;
+  wire [CHANNELS-1:0] start_q;
   wire [CHANNELS*PKT_W-1:0] count_q;
   wire [CHANNELS*HFH_LANE_W-1:0] lane_q;
 
@@ -240,6 +247,7 @@ module hfh_arb_state (
   wire [CHANNELS*PH_W-1:0] phase_w;
   wire [CHANNELS*SLOT_W-1:0] wait_w;
   wire [CHANNELS-1:0] gap_w;
+  wire [CHANNELS-1:0] start_w;
   wire [CHANNELS*PKT_W-1:0] count_w;
   wire [CHANNELS*HFH_LANE_W-1:0] lane_w;
 
@@ -316,6 +324,7 @@ module hfh_arb_state (
       .phase_q        (phase_q),
       .wait_q         (wait_q),
       .gap_q          (gap_q),
+      .start_q        (start_q),
       .count_q        (count_q),
       .lane_q         (lane_q),
       .valid_w        (valid_w),
@@ -329,6 +338,7 @@ module hfh_arb_state (
       .phase_w        (phase_w),
       .wait_w         (wait_w),
       .gap_w          (gap_w),
+      .start_w        (start_w),
       .count_w        (count_w),
       .lane_w         (lane_w),
       .read0_channel  (read0_channel),
@@ -337,6 +347,7 @@ module hfh_arb_state (
       .read1_slot_eq  (read1_slot_eq),
       .read1_valid    (read1_valid),
       .read1_gap      (read1_gap),
+      .read1_start    (read1_start),
       .read1_cur      (read1_cur),
       .read1_prev     (read1_prev),
       .read1_prev_ok  (read1_prev_ok),
@@ -365,6 +376,7 @@ module hfh_arb_state (
       .phase_w       (phase_w),
       .wait_w        (wait_w),
       .gap_w         (gap_w),
+      .start_w       (start_w),
       .count_w       (count_w),
       .lane_w        (lane_w),
       .valid_q       (valid_q),
@@ -378,6 +390,7 @@ module hfh_arb_state (
       .phase_q       (phase_q),
       .wait_q        (wait_q),
       .gap_q         (gap_q),
+      .start_q       (start_q),
       .count_q       (count_q),
       .lane_q        (lane_q),
       .fc_hit        (fc_hit),
@@ -386,6 +399,7 @@ module hfh_arb_state (
       .rec_first     (rec_first),
       .rec_restore   (rec_restore),
       .rec_gap       (rec_gap),
+      .rec_start     (rec_start),
       .rec_shadowed  (rec_shadowed),
       .divert_apply  (divert_apply),
       .divert_channel(divert_channel),
@@ -559,6 +573,7 @@ module hfh_arb_state (
       .wr_restore      (wr_restore),
       .wr_time         (wr_time),
       .wr_gap          (wr_gap),
+      .wr_start        (wr_start),
       .wr_cand_record  (wr_cand_record),
       .wr_cand_tag     (wr_cand_tag),
       .divert_record   (divert_record),
@@ -574,7 +589,8 @@ module hfh_arb_state (
       .rec_end         (rec_end),
       .rec_restore     (rec_restore),
       .rec_time        (rec_time),
-      .rec_gap         (rec_gap)
+      .rec_gap         (rec_gap),
+      .rec_start       (rec_start)
   );
 
   // E READ AND WAKE-UPS

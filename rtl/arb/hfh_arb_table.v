@@ -15,6 +15,7 @@ module hfh_arb_table (
     phase_w,
     wait_w,
     gap_w,
+    start_w,
     count_w,
     lane_w,
     valid_q,
@@ -28,6 +29,7 @@ module hfh_arb_table (
     phase_q,
     wait_q,
     gap_q,
+    start_q,
     count_q,
     lane_q,
     fc_hit,
@@ -36,6 +38,7 @@ module hfh_arb_table (
     rec_first,
     rec_restore,
     rec_gap,
+    rec_start,
     rec_shadowed,
     divert_apply,
     divert_channel,
@@ -82,6 +85,7 @@ module hfh_arb_table (
   input wire [CHANNELS*PH_W-1:0] phase_w;
   input wire [CHANNELS*SLOT_W-1:0] wait_w;
   input wire [CHANNELS-1:0] gap_w;
+  input wire [CHANNELS-1:0] start_w;
   input wire [CHANNELS*PKT_W-1:0] count_w;
   input wire [CHANNELS*HFH_LANE_W-1:0] lane_w;
 
@@ -97,6 +101,7 @@ module hfh_arb_table (
   output reg [CHANNELS*PH_W-1:0] phase_q;
   output reg [CHANNELS*SLOT_W-1:0] wait_q;
   output reg [CHANNELS-1:0] gap_q;
+  output reg [CHANNELS-1:0] start_q;  // the next delivered message carries the session flag
   output reg [CHANNELS*PKT_W-1:0] count_q;
   output reg [CHANNELS*HFH_LANE_W-1:0] lane_q;
 
@@ -107,6 +112,7 @@ module hfh_arb_table (
   input wire [HFH_LINES-1:0] rec_first;
   input wire [HFH_LINES*HFH_SEQ_W-1:0] rec_restore;
   input wire [HFH_LINES-1:0] rec_gap;
+  input wire [HFH_LINES-1:0] rec_start;
   input wire [HFH_LINES-1:0] rec_shadowed;  // the winner in record l keeps a shadow
   input wire divert_apply;
   input wire [HFH_CH_W-1:0] divert_channel;
@@ -128,6 +134,7 @@ module hfh_arb_table (
   reg [CHANNELS-1:0] prev_ok_d;
   reg [CHANNELS*PH_W-1:0] phase_d;
   reg [CHANNELS-1:0] gap_d;
+  reg [CHANNELS-1:0] start_d;
   reg [CHANNELS*PKT_W-1:0] count_d;
 
   // WRITE ENABLES
@@ -168,6 +175,7 @@ module hfh_arb_table (
     prev_ok_d = prev_ok_w;
     phase_d = phase_w;
     gap_d = gap_w;
+    start_d = start_w;
     count_d = count_w;
     phase_now = PH_NORMAL;
 
@@ -180,16 +188,21 @@ module hfh_arb_table (
       if (divert_we[c]) begin
         expect_d[c*HFH_SEQ_W+:HFH_SEQ_W] = divert_value;
         gap_d[c] = divert_gap;
-        // The lane delivered nothing of a first packet, so its rest is granted as one.
+        // The lane delivered nothing of a first packet, so its rest is granted as one. A
+        // switch that waits or drains keeps its phase, and the session flag waits in start
+        // for the channel's next delivered message instead.
         if (divert_first && phase_w[c*PH_W+:PH_W] == PH_NORMAL) begin
           phase_d[c*PH_W+:PH_W] = PH_PROMOTE;
+        end else if (divert_first) begin
+          start_d[c] = 1'b1;
         end
       end
 
       // FRAME CHECKS
       for (l = 0; l < HFH_LINES; l = l + 1) begin
         if (fc_we[l*CHANNELS+c]) begin
-          gap_d[c] = rec_gap[l];
+          gap_d[c]   = rec_gap[l];
+          start_d[c] = rec_start[l];
           // A first packet with a shadow leaves E where it is, so every shadow is offered
           // at or behind E.
           if (rec_first[l] && rec_shadowed[l]) begin
@@ -214,6 +227,7 @@ module hfh_arb_table (
         if (new_we[l*CHANNELS+c] && promote_drop[l] && phase_now == PH_PROMOTE) begin
           valid_d[c] = 1'b0;
           phase_d[c*PH_W+:PH_W] = PH_NORMAL;
+          start_d[c] = 1'b0;
         end
       end
       for (l = 0; l < HFH_LINES; l = l + 1) begin
@@ -239,6 +253,7 @@ module hfh_arb_table (
         prev_ok_d[c] = 1'b0;
         phase_d[c*PH_W+:PH_W] = PH_NORMAL;
         gap_d[c] = 1'b0;
+        start_d[c] = 1'b0;
       end
     end
   end
@@ -257,6 +272,7 @@ module hfh_arb_table (
       phase_q <= {(CHANNELS * PH_W) {1'b0}};
       wait_q <= {(CHANNELS * SLOT_W) {1'b0}};
       gap_q <= {CHANNELS{1'b0}};
+      start_q <= {CHANNELS{1'b0}};
       count_q <= {(CHANNELS * PKT_W) {1'b0}};
       lane_q <= {(CHANNELS * HFH_LANE_W) {1'b0}};
     end else if (clear) begin
@@ -268,6 +284,7 @@ module hfh_arb_table (
       phase_q <= {(CHANNELS * PH_W) {1'b0}};
       wait_q <= {(CHANNELS * SLOT_W) {1'b0}};
       gap_q <= {CHANNELS{1'b0}};
+      start_q <= {CHANNELS{1'b0}};
       count_q <= {(CHANNELS * PKT_W) {1'b0}};
       lane_q <= {(CHANNELS * HFH_LANE_W) {1'b0}};
     end else begin
@@ -282,6 +299,7 @@ module hfh_arb_table (
       phase_q <= phase_d;
       wait_q <= wait_w;
       gap_q <= gap_d;
+      start_q <= start_d;
       count_q <= count_d;
       lane_q <= lane_w;
     end

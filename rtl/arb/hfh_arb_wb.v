@@ -31,6 +31,7 @@ module hfh_arb_wb (
     phase_q,
     wait_q,
     gap_q,
+    start_q,
     count_q,
     lane_q,
     valid_w,
@@ -44,6 +45,7 @@ module hfh_arb_wb (
     phase_w,
     wait_w,
     gap_w,
+    start_w,
     count_w,
     lane_w,
     read0_channel,
@@ -52,6 +54,7 @@ module hfh_arb_wb (
     read1_slot_eq,
     read1_valid,
     read1_gap,
+    read1_start,
     read1_cur,
     read1_prev,
     read1_prev_ok,
@@ -108,6 +111,7 @@ module hfh_arb_wb (
   input wire [CHANNELS*PH_W-1:0] phase_q;
   input wire [CHANNELS*SLOT_W-1:0] wait_q;
   input wire [CHANNELS-1:0] gap_q;
+  input wire [CHANNELS-1:0] start_q;
   input wire [CHANNELS*PKT_W-1:0] count_q;
   input wire [CHANNELS*HFH_LANE_W-1:0] lane_q;
 
@@ -123,6 +127,7 @@ module hfh_arb_wb (
   output reg [CHANNELS*PH_W-1:0] phase_w;
   output reg [CHANNELS*SLOT_W-1:0] wait_w;
   output reg [CHANNELS-1:0] gap_w;
+  output reg [CHANNELS-1:0] start_w;
   output reg [CHANNELS*PKT_W-1:0] count_w;
   output reg [CHANNELS*HFH_LANE_W-1:0] lane_w;
 
@@ -135,6 +140,7 @@ module hfh_arb_wb (
   // STAGE 1 READS
   output reg [HFH_LINES-1:0] read1_valid;
   output reg [HFH_LINES-1:0] read1_gap;
+  output reg [HFH_LINES-1:0] read1_start;
   output reg [HFH_LINES*SLOT_W-1:0] read1_cur;
   output reg [HFH_LINES*SLOT_W-1:0] read1_prev;
   output reg [HFH_LINES-1:0] read1_prev_ok;
@@ -272,6 +278,7 @@ module hfh_arb_wb (
     phase_w = phase_q;
     wait_w = wait_q;
     gap_w = gap_q;
+    start_w = start_q;
     lane_w = lane_q;
     count_up = 3'd0;
     for (c = 0; c < CHANNELS; c = c + 1) begin
@@ -281,6 +288,9 @@ module hfh_arb_wb (
           gap_w[c] = wb_advance[i];
           if (wb_first[i]) begin
             valid_w[c] = 1'b1;
+          end
+          if (wb_first[i] || wb_direct[i]) begin
+            start_w[c] = 1'b0;
           end
         end
         if (hdr_we[i*CHANNELS+c] && wb_sess_set[i]) begin
@@ -415,6 +425,7 @@ module hfh_arb_wb (
       // Stored state, AND-OR over the channels
       read1_valid[i] = 1'b0;
       read1_gap[i] = 1'b0;
+      read1_start[i] = 1'b0;
       read1_cur[i*SLOT_W+:SLOT_W] = {SLOT_W{1'b0}};
       read1_prev[i*SLOT_W+:SLOT_W] = {SLOT_W{1'b0}};
       read1_prev_ok[i] = 1'b0;
@@ -426,6 +437,7 @@ module hfh_arb_wb (
         read1_hot = read1_hot_q[i*CHANNELS+c];
         read1_valid[i] = read1_valid[i] | (read1_hot & valid_q[c]);
         read1_gap[i] = read1_gap[i] | (read1_hot & gap_q[c]);
+        read1_start[i] = read1_start[i] | (read1_hot & start_q[c]);
         read1_cur[i*SLOT_W+:SLOT_W] = read1_cur[i*SLOT_W+:SLOT_W] |
             ({SLOT_W{read1_hot}} & cur_q[c*SLOT_W+:SLOT_W]);
         read1_prev[i*SLOT_W+:SLOT_W] = read1_prev[i*SLOT_W+:SLOT_W] |
@@ -448,6 +460,9 @@ module hfh_arb_wb (
           read1_gap[i] = wb_advance[k];
           if (wb_first[k]) begin
             read1_valid[i] = 1'b1;
+          end
+          if (wb_first[k] || wb_direct[k]) begin
+            read1_start[i] = 1'b0;
           end
         end
         if (read1_hit && wb_sess_set[k]) begin
