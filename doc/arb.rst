@@ -86,6 +86,11 @@ Every channel keeps its state in flops:
      - 1
      - E moved without a delivery (a range release), so the next delivered message
        carries the gap flag.
+   * - start pending
+     - 1
+     - A first packet after a reset was diverted at its first message while a switch
+       waited or drained, so the next delivered message carries the session flag
+       instead of the gap flag.
    * - packets in lanes
      - 8
      - Direct decisions and grants (lanes 0 to 5) minus ``msg_done`` events.
@@ -99,7 +104,8 @@ and previous pointers, so no session value is copied.
 Pending winners are kept per line, not per channel. A line has at most one packet whose
 frame check is open, because the receiver sends a packet's frame check before or with the
 next header of that line. The record holds the channel, the tag, the store handle, d,
-s + c, the restore value of E, the timestamp and the saved gap-pending bit, and whether
+s + c, the restore value of E, the timestamp and the saved gap-pending and start-pending bits,
+and whether
 the packet is direct on the line's lane, released from hold, or the channel's first
 packet. A channel has a pending winner when a record names it. A frame check is matched
 by its line and tag. A packet released from hold with its check open takes the record of
@@ -248,7 +254,9 @@ follows, after the session rules below.
      - ``DISCARD``, ``DUPLICATE``.
    * - s <= E < s + c, no winner, no packet of the channel in another lane, fewer than
        255 packets of the channel in the lanes
-     - ``DIRECT`` on the line's lane, skip E - s, d = E, E becomes s + c.
+     - ``DIRECT`` on the line's lane, skip E - s, d = E, E becomes s + c. The first
+       message carries the session flag when start is pending (see `Diversions`_), and
+       the gap flag when gap is pending and start is not.
    * - any other
      - ``HOLD``, sequence s, skip 0.
 
@@ -555,9 +563,11 @@ leaves. Otherwise, with E the channel's E as a line header would see it:
    * - Offer behind E otherwise
      - ``DISCARD``, ``DUPLICATE``.
    * - Offer with seq <= E < seq + count, no winner, no packet of the channel in lanes 0
-       to 4, fewer than 255 packets in the lanes
+       to 4, fewer than 255 packets in the lanes, and ``hold_cand_good`` 1 while start is
+       pending
      - ``DIRECT`` on the hold lane: grant sequence E, skip ``hold_cand_index`` + E - seq,
-       flags {recovered, 0, gap pending}. E becomes seq + count.
+       flags {recovered, start pending, gap pending and not start pending}. E becomes
+       seq + count.
    * - Any other offer
      - ``HOLD``.
 
@@ -622,7 +632,13 @@ diverted packet's own decision when ``msg_admit_index`` equals the packet's skip
 lane delivered none of its messages), and clears it otherwise. The held rest continues
 exactly where the lane stopped, so it carries the gap flag only when the packet's first
 message was to carry it. The diversion of the first packet after a reset at its first
-message also starts a promotion (see `Promotion`_), so the rest carries the session flag.
+message also starts a promotion (see `Promotion`_) when it is applied while the phase is
+normal, so the rest carries the session flag. Applied while a switch waits or drains, it
+keeps the phase and sets start pending instead. The channel's next direct decision, a
+line packet or an offer, then carries the session flag and no gap flag, and clears it.
+An offer is granted with it only once its check passed, and a line packet saves it in
+its record, so a bad check restores it with E. A header that gives the channel state
+clears it, and so do a channel reset, ``clear`` and the end of a promotion.
 No heartbeat moves E, so E' is never written under a heartbeat's move. When the diverted
 packet is the channel's pending winner, its record's end moves to E' too, so a later bad check cancels only what the lane delivered. A diversion is ignored,
 and writes nothing, when the packet's own check failed with its header or when its
@@ -759,7 +775,8 @@ whose source had no ready handle or still kept a packet with its check open
 (``a_drop_no_handle``), so a first packet that cannot go direct is always held. A grant
 with the session flag is ``DIRECT`` and answers an offer whose check passed
 (``a_session_grant_good``), which covers the start of a switched session and the end of
-a promotion.
+a promotion. No decision or grant carries both the session and the gap flag
+(``a_session_no_gap``, ``a_grant_session_no_gap``).
 
 The hold side never hands out a handle that a kept packet still has. When a source has
 none free it lowers ``hold_hdl_valid``, and the model expects ``DISCARD`` and

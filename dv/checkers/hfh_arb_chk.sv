@@ -494,6 +494,19 @@ module hfh_arb_chk #(
       !(arb_grant_valid && arb_grant_flags[1]) ||
       (arb_grant_action == ACT_DIRECT && cand_good_q[1] && !cand_release_q[1]));
 
+  // SESSION AND GAP FLAGS
+  // A message with the session flag never carries the gap flag, on a line decision or on a
+  // grant from hold.
+  for (genvar gl = 0; gl < LINES; gl++) begin : g_flags
+    a_session_no_gap :
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+        !(arb_dec_valid[gl] && arb_dec_flags[gl*3+1] && arb_dec_flags[gl*3]));
+  end
+
+  a_grant_session_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      !(arb_grant_valid && arb_grant_flags[1] && arb_grant_flags[0]));
+
   // HEARTBEATS AND DROPS
   // A heartbeat, an end of session or a held one offered without messages never moves E.
   // A packet is dropped as HOLD_DROP only when its source has no ready handle or still
