@@ -710,13 +710,9 @@ slot is dropped, with no E write and no toggle.
 Status
 ------
 
-The hold ports, the diversion rules, the shadows of every pending winner and the
-promotion above are built. These limits are known:
+The hold ports, the diversion rules, the shadows of every pending winner, the held first
+packet and the promotion above are built. These limits are known:
 
-* A first packet after a reset that its lane diverts at its first message starts no
-  promotion when the diversion is applied while a session waits or drains. The rest is
-  then granted with flags {recovered, 0, gap pending}, without the session flag
-  (``top_first_divert_session_chan`` and ``_dp`` fail on it).
 * A promoted shadow that passes its check is placed by hold a few cycles later. If
   ``arb_wake`` of the channel rises in between (a lane count or E write), hold can offer
   a higher packet first, which is then granted as the first packet, and the lower one is
@@ -725,6 +721,13 @@ promotion above are built. These limits are known:
   only when a later held packet of the channel is granted as the first packet, and the
   shadow's messages are lost (``top_promote_fifth_segment`` and ``top_promote_store_full``
   fail on it).
+* A promotion that ends because its held first packet or its last tentative shadow
+  fails returns the channel to no state, and the data packets that were held during the
+  promotion are then answered ``DISCARD`` when offered. A good packet held behind the
+  failed one is therefore lost, and the next packet is a first packet with the session
+  flag.
+* A data packet of another session that arrives while a channel waits for a held first
+  packet is dropped as ``OLD_SESSION`` instead of becoming a first packet itself.
 * A ``SHADOW`` can lie past its winner's recorded end when a diversion of an earlier
   packet has moved E below a follow winner's d and the copy is more than half the
   sequence space behind E (one-byte sequences of the formal harness, step 10 of an
@@ -812,8 +815,8 @@ the random wait, so the random tests meet that case.
    * - ``arb_wrap``
      - Sequence wrap at 1-byte and 2-byte widths, releases far ahead of E.
    * - ``arb_heartbeat``
-     - Heartbeats beyond E with good, bad and same-cycle checks, and a copy of a pending
-       heartbeat's span held behind E.
+     - Heartbeats beyond E with good, bad and same-cycle checks, held with count 0 and
+       moving no E, and a copy of the skipped span that fills the range.
    * - ``arb_chan_reset``
      - Channel reset with a direct packet whose check fails after the request, a header in
        the first cycle after the reset ends, and a reset that waits for a held packet's
@@ -873,11 +876,18 @@ the random wait, so the random tests meet that case.
      - Promoted shadows that fail before their grant give way to the next, and the channel
        returns to no state when the last tentative one fails.
    * - ``arb_beat_span``
-     - Copies of a pending heartbeat's span held behind E, discarded after its good check
-       and decided again after its bad check.
+     - Copies of the span skipped by a held heartbeat, line and rebuilt, that fill the
+       range, and a copy whose own check fails replaced by a later one.
    * - ``arb_beat_lane``
-     - Heartbeat and end-of-session packets beyond E held while a packet of the channel is
-       in a line lane.
+     - Heartbeat and end-of-session packets beyond E held whether or not a packet of the
+       channel is in a line lane.
+   * - ``arb_first_held``
+     - A first packet that cannot go direct while a cancel record waits, held and granted
+       as the first packet, a second held packet granted after it as an ordinary offer,
+       and a rebuilt first packet held the same way.
+   * - ``arb_beat_beyond``
+     - Heartbeat and end-of-session packets beyond E with no copy (the range released with
+       the gap flag), beyond E while a winner is pending, and a held one whose check fails.
    * - ``arb_release_divert``
      - A release and a held heartbeat's offer answered ``HOLD`` while a packet of the
        channel is in lane A, and a release, a held heartbeat and a held packet answered
@@ -891,12 +901,11 @@ the random wait, so the random tests meet that case.
        first good check, drain of the old range and packet, start, the rest of the new
        session in order; a waiting session whose packets all fail.
    * - ``arb_heartbeat_hold``
-     - Heartbeats and end-of-session packets held with count 0 while ``hold_chan_busy`` is
-       set or a ``HOLD`` of the channel is in stage 1 or 2, their ranges released and their
-       offers discarded.
+     - Heartbeats and end-of-session packets held with count 0 while the channel holds
+       packets, their ranges released and their offers discarded.
    * - ``arb_no_handle``
-     - Sources without a ready handle get ``DISCARD`` and ``HOLD_DROP``, a heartbeat moves
-       E without one, a rebuilt header waits for its handle.
+     - Sources without a ready handle get ``DISCARD`` and ``HOLD_DROP``, a heartbeat
+       without one changes nothing, a rebuilt header waits for its handle.
    * - ``arb_lane_limit``
      - A channel with 255 packets in the lanes holds the next one, which goes once the
        lanes drain.
@@ -1079,9 +1088,18 @@ was hit.
    * - ``c_promote_next``
      - A promotion grant after a shadow of the same failed first packet failed.
      - 9
+   * - ``c_first_held``
+     - A first packet after a reset that cannot go direct, held as a promotion.
+     - 3
+   * - ``c_beat_held``
+     - A heartbeat or end-of-session packet beyond E held with count 0.
+     - 4
 
-The first steps are from a ``bmc`` run to depth 12 on the arbiter that keeps shadows of a
-first packet and promotes them, in which every cover was reached and the 39 assertions
+The first steps of ``c_first_held`` and ``c_beat_held`` are from the ``bmc`` run on the
+arbiter that holds a first packet it cannot deliver direct and every heartbeat beyond E,
+in which all 15 covers were reached by step 9 with the same steps for the other 13. The
+other first steps are from a ``bmc`` run to depth 12 on the arbiter that keeps shadows of
+a first packet and promotes them, in which every cover was reached and the 39 assertions
 outside the ``unbounded`` set held in steps 0 to 11 (4.4 CPU minutes). No cover is listed
 as a miss. On the arbiter before that change ``c_promote`` and ``c_promote_next`` were not
 reached in steps 0 to 15, ``c_shadow`` came at step 6 and ``c_shadow_winner_bad`` at step
