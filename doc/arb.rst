@@ -1118,12 +1118,15 @@ Results
      - 44 of 44 assertions proven unbounded.
      - 8.3 min
    * - ``bmc`` (``abc bmc3 -a``, depth 16), ``a_env_offer_once`` assumed
-     - 40 of 40 assertions hold in steps 0 to 15, every cover reached (steps below).
-     - 46.3 min
+     - 41 of 41 assertions hold in steps 0 to 15, all 15 covers reached (steps below).
+     - 43.6 min
 
-These are the runs of ``make formal`` in a CI run of the current arbiter, beside the unit
-and top-level tests on a loaded machine. The CPU times are the process times sby reports.
-Steps 14 and 15 alone take about three quarters of the ``bmc`` time. An earlier run with
+These are the two tasks of ``make formal`` run side by side on the current arbiter RTL at
+a load average of 20 to 30, with the report script run on each afterwards. The checker
+then did not yet hold ``a_session_no_gap`` and ``a_grant_session_no_gap``, and no
+simulation has run them yet either. The CPU time of ``prove`` is the process time sby
+reports, and that of ``bmc`` is the time abc reports for its 16 frames (60 minutes of wall
+time). Steps 14 and 15 alone take about half of the ``bmc`` time. An earlier run with
 ``a_env_offer_once`` asserted failed it at step 14, because the harness offered a packet
 again with a handle it had reused, so it is an assumption of the bounded run.
 
