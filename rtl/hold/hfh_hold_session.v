@@ -201,6 +201,7 @@ module hfh_hold_session (
   reg [2:0] cand_top_q;
   reg [DATA_W-1:0] cand_data_q;
   reg cand_gone_q;  // the channel was reset during the search
+  reg cand_woken_q;  // arb_wake of the channel seen since the offer went out
   reg [HFH_CH_W-1:0] last_q;
   reg [S-1:0] open_below_q;
 
@@ -465,14 +466,21 @@ module hfh_hold_session (
       state_q <= ST_IDLE;
       last_q <= {HFH_CH_W{1'b0}};
       cand_gone_q <= 1'b0;
+      cand_woken_q <= 1'b0;
     end else if (clear) begin
       state_q <= ST_IDLE;
       cand_gone_q <= 1'b0;
+      cand_woken_q <= 1'b0;
     end else begin
       if (state_q == ST_IDLE) begin
         cand_gone_q <= 1'b0;
       end else if (chan_clear_valid && chan_clear_channel == chan_q) begin
         cand_gone_q <= 1'b1;
+      end
+      if (state_q != ST_OFFER && state_q != ST_WAIT) begin
+        cand_woken_q <= 1'b0;
+      end else if (arb_wake[chan_q]) begin
+        cand_woken_q <= 1'b1;
       end
       case (state_q)
         ST_IDLE: begin
@@ -643,8 +651,10 @@ module hfh_hold_session (
           if (push_do && push_hot[c]) begin
             drain[c] <= 1'b1;
           end
+          // A wake between the offer and its HOLD answer may be what the arbiter waited
+          // for, so the start is tried again at once instead of after the next wake.
           if (grant_apply && grant_hold && cand_hot[c]) begin
-            wait_q[c] <= 1'b1;
+            wait_q[c] <= !cand_woken_q && !arb_wake[c];
           end else if (arb_wake[c]) begin
             wait_q[c] <= 1'b0;
           end

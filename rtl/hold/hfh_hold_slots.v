@@ -210,6 +210,7 @@ module hfh_hold_slots (
   reg [S-1:0] divert_q;
   reg [S-1:0] calc_q;  // first and end are being computed
   reg [S-1:0] offer_q;  // first at or before E
+  reg [S-1:0] reoffer_q;  // a wake-up found it at or before E while its offer was out
   reg [S-1:0] stored_q;  // handle already returned through the free queue
   reg [S-1:0] new_q;  // held with the new-session flag
   reg [S-1:0] after_q;  // decided after the start of its channel's session
@@ -477,6 +478,7 @@ module hfh_hold_slots (
       divert_q <= {S{1'b0}};
       calc_q <= {S{1'b0}};
       offer_q <= {S{1'b0}};
+      reoffer_q <= {S{1'b0}};
       stored_q <= {S{1'b0}};
       new_q <= {S{1'b0}};
       after_q <= {S{1'b0}};
@@ -488,6 +490,7 @@ module hfh_hold_slots (
       divert_q <= {S{1'b0}};
       calc_q <= {S{1'b0}};
       offer_q <= {S{1'b0}};
+      reoffer_q <= {S{1'b0}};
       stored_q <= {S{1'b0}};
       new_q <= {S{1'b0}};
       after_q <= {S{1'b0}};
@@ -550,8 +553,14 @@ module hfh_hold_slots (
         end
 
         // GRANTS OF SLOT OFFERS
+        // The wake-up that a HOLD answer waits for may come while the offer is out, so a
+        // wake-up seen then offers the packet again.
+        if (offer_valid && offer_slot == g[SRC_W-1:0] && slot_offer_set[g]) begin
+          reoffer_q[g] <= 1'b1;
+        end
         if (grant_valid && grant_slot == g[SRC_W-1:0]) begin
-          offer_q[g] <= 1'b0;
+          offer_q[g] <= grant_action == HFH_ACT_HOLD && reoffer_q[g];
+          reoffer_q[g] <= 1'b0;
           case (grant_action)
             HFH_ACT_DIRECT:
             kind_q[g*KIND_W+:KIND_W] <= KIND_RELEASED;  // dropped if its check is known
@@ -586,6 +595,7 @@ module hfh_hold_slots (
           divert_q[g] <= 1'b0;
           calc_q[g] <= 1'b1;
           offer_q[g] <= 1'b0;
+          reoffer_q[g] <= 1'b0;
           stored_q[g] <= 1'b0;
           new_q[g] <= dec_action[g*HFH_ACT_W+:HFH_ACT_W] == HFH_ACT_HOLD && dec_flags[g*3+1];
           after_q[g] <= dec_after[g];
