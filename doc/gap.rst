@@ -42,6 +42,11 @@ ranges below a released one and the old session's ranges.
      - Release the channel's oldest real range (hold overflow, a fifth range, or a held
        packet far ahead of E). See `Range events`_ for how a force is ordered with the
        events.
+   * - ``rng_force_keep``
+     - in
+     - 1
+     - With ``rng_force_valid``: the force is for a fifth range, so an oldest range that
+       waits for FEC is spared.
    * - ``fec_busy``
      - in
      - 64
@@ -173,6 +178,13 @@ Three conditions release a range ahead of the transitions above:
 * ``rng_force`` names the channel and the range is the channel's oldest real range
   (``HFH_REL_OVERFLOW``). A force on a channel with no real range, or whose oldest real
   range is already released, changes nothing.
+* A force with ``rng_force_keep`` set (hold parked a packet that needs a fifth range)
+  changes nothing either when the oldest real range waits for FEC: it is in FEC wait, or
+  it is in the skew state on a channel with ``FEC_EN`` set, ``fec_busy`` high and no FEC
+  failure report or mark that applies to it. FEC of the block in flight may still fill
+  it, and its own timers release it otherwise. Hold overflow and a packet far ahead of E
+  force with ``rng_force_keep`` low, and their force releases the range whatever its
+  state.
 
 "Oldest" is the order in which the ranges became real. The hold unit releases the
 named range and every range before it, so a force always frees the head of the channel.
@@ -269,8 +281,8 @@ in compile order.
    * - ``hfh_gap_force``
      - Force pipeline and the search for the channel's oldest real slot.
    * - ``hfh_gap_delay``
-     - Three-stage delay of a force or a FEC failure report, cleared by ``clear``. The
-       force and the failure mark each use one.
+     - Three-stage delay of a channel report and its flags, cleared by ``clear``. The force
+       (with ``rng_force_keep``) and the failure mark each use one.
    * - ``hfh_gap_port``
      - Request and release ports with the bounds RAM.
    * - ``hfh_gap_pick``
@@ -301,7 +313,9 @@ The datapath works as follows:
 * A force runs through three registers like an event. In the third it finds the
   channel's oldest real slot from the slot states and the age order, with the event of
   the same stage applied to both (a slot that becomes real is the youngest), and the
-  slot update gives the force priority over that event's ``HFH_RNG_REAL``.
+  slot update gives the force priority over that event's ``HFH_RNG_REAL``. A force with
+  ``rng_force_keep`` compares that slot's state with the channel's FEC enable, busy and
+  failure state in the same stage, as the scan does at a declaration.
 
 Datapath clear and reset
 ------------------------

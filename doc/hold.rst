@@ -87,10 +87,12 @@ Hold frees a handle in these cases:
 * a shadow whose pending winner passed its check;
 * a head packet that the arbiter answers with ``DISCARD``;
 * a packet whose range was already filled by held packets (a duplicate of held data);
+* a packet that would need a fifth segment while its channel has a parked run that it
+  does not continue (see `Segments and ranges`_);
 * a packet that the store could not keep (``st_done_ok`` 0), at its placement or, when the
   report came after it was placed, at the head of its segment;
-* every held packet of a channel at its channel reset, including new-session packets and
-  placements that were queued before the reset;
+* every held packet of a channel at its channel reset, including its parked run,
+  new-session packets and placements that were queued before the reset;
 * every new-session packet of a channel whose start offer is answered ``DISCARD`` or
   ``SHADOW``.
 
@@ -227,14 +229,41 @@ released (E becomes s, with the gap flag), hold offers it and the arbiter answer
 ``DISCARD``, so nothing of it reaches the hold lane. The arbiter must put count 0 on the
 decision of a held end-of-session packet, whose count field carries ``EOS_VAL``.
 
-A packet that would need a fifth segment is dropped and reported on ``rng_force_*``, so
-the gap unit releases the channel's head range. The same happens when the store reports
-that a kept packet found no free page (``st_done_ok`` 0), and that packet also counts
-``HOLD_OVERFLOW``, which hfh_top adds to the arbiter's ``HOLD_DROP`` count. Such a packet
-is dropped when it is placed, or when it reaches the head of its segment if it was
-placed before the report. A head dropped this way is followed by a read of the next
-packet's descriptor, and the segment then starts at that packet's first undelivered
-sequence, so no message of the next packet is skipped by the forced release.
+A packet that would need a fifth segment is parked, and the channel's head range is
+asked on ``rng_force_*`` with ``rng_force_keep`` set. The gap unit releases the oldest
+real range as for any force, unless that range waits for FEC, and then it releases
+nothing (see the gap unit note). Parking works as follows:
+
+* Each channel has one parked run, a chain of packets in the link RAM with no hole
+  between them. Its first sequence, end and width sit in a 64-entry RAM by channel, and
+  its head and tail handles in flops. The run bounds no range, so the gap unit never
+  sees the hole in front of it.
+* A later packet that would need a fifth segment and starts exactly where the run ends
+  is linked behind the run's tail. Any other such packet is dropped and raises
+  ``hold_drop_event``, which counts ``HOLD_DROP``, and no force is sent for it.
+* After every other operation of the channel (a placement, a wake-up or a reset) and
+  after every pop of its head, the run is placed again as one packet from its head to its
+  tail. Stage 1 reads its bounds from the RAM beside the bounds row. A run that still
+  finds no room stays parked and sends no force. A run that lies inside a segment by then
+  is linked behind that segment's tail, and its packets are discarded when offered
+  behind E.
+* A channel reset links the run behind the lowest segment's tail, or walks it alone, so
+  the reset walk frees it.
+* The next placement of a run is picked a cycle ahead from the flops, after the
+  placement queue and before wake-ups.
+
+A parked run that lies below the head range is not seen by that range, so a release of
+the head range, forced or timed, can move E past it. Its packets are then discarded when
+it is placed again, and the released messages carry the gap flag as for any release.
+
+When the store reports that a kept packet found no free page (``st_done_ok`` 0), the
+packet is dropped and reported on ``rng_force_*`` with ``rng_force_keep`` low, so the gap
+unit releases the channel's head range. That packet also counts ``HOLD_OVERFLOW``, which
+hfh_top adds to the arbiter's ``HOLD_DROP`` count. Such a packet is dropped when it is
+placed, or when it reaches the head of its segment if it was placed before the report. A
+head dropped this way is followed by a read of the next packet's descriptor, and the
+segment then starts at that packet's first undelivered sequence, so no message of the
+next packet is skipped by the forced release.
 
 With a short sequence field, a channel that holds behind a range for long could fall half
 the sequence space behind its held packets, and the arbiter's serial compare would then
@@ -277,7 +306,10 @@ the transfer:
 * ``SHADOW``: the packet overlaps the pending winner. A source register packet becomes a
   shadow. A head stays at the head and is offered again after the next wake-up.
 * ``DISCARD``: the packet lies behind E and is freed.
-* ``HOLD``: not now. The channel is offered again after its next wake-up.
+* ``HOLD``: not now. The channel is offered again after its next wake-up. A head stays
+  locked from its offer to the segment update after the answer, so a wake-up in that time
+  waits and runs after it. A source register packet is offered again at once when a
+  wake-up found it at or before E while its offer was out.
 
 A release starts the store reader (``st_rel``), sends the lane decision when the store
 reports the first beat accepted (``st_rel_first``), and sends the packet's check result
@@ -319,7 +351,8 @@ A switch of a channel runs as follows:
   counts as below. While the offer is out, packets of its channel are not taken into the
   store, so the offered packet stays the head until the grant. ``DIRECT`` releases the
   head and marks the channel started. ``HOLD`` is retried after the channel's next
-  ``arb_wake``. ``DISCARD`` or ``SHADOW`` frees the whole list.
+  ``arb_wake``, or at once when an ``arb_wake`` of the channel came between the offer and
+  the answer, because that wake may be the one the arbiter waits for. ``DISCARD`` or ``SHADOW`` frees the whole list.
 * Placement. At the start grant the rest of the list is handed to a walk, which sends its
   packets to the placement queue, one every three cycles. New-session packets of the
   channel that were decided before the grant and pass their check later go to the
@@ -337,7 +370,7 @@ one at a time, lowest channel first.
 
 ``hold_chan_busy`` is high for a channel with a packet in a source register (not a direct
 packet and not a new-session one), the placement queue, the placement pipeline, a
-segment, the shadow table, the candidate port, or the release queue before its hold lane
+segment, its parked run, the shadow table, the candidate port, or the release queue before its hold lane
 decision, and while the channel is started. A ``HOLD`` decision without the new-session
 flag raises it in the next cycle.
 
@@ -459,6 +492,12 @@ g at bit g or at ``[g*W +: W]``. The ports that go straight to the store (``src_
      - out, out, in
      - see ``doc/microarchitecture.rst``
      - Ranges to hfh_gap and releases from it. ``gap_rel_ready`` is always high.
+       ``rng_force_keep`` marks a force for a parked packet.
+   * - ``hold_drop_event``
+     - out
+     - 1
+     - A packet dropped because it needs a fifth segment beside a parked run. hfh_top adds
+       it to ``HOLD_DROP``.
    * - ``hold_event``
      - out
      - ``HFH_FX_EV_N`` x 3
@@ -536,7 +575,8 @@ also passed when run by hand.
      - A packet at E offered with its check open, its decision and then its check result
        on the hold lane.
    * - 4
-     - A fifth range drops the packet and forces a release.
+     - A fifth range parks the packet and forces a release, and the parked packet is
+       placed once the release made room.
    * - 5
      - A channel reset closes every range and returns every handle.
    * - 6

@@ -75,6 +75,12 @@ module hfh_hold_chk #(
     input logic [5:0] bounds_waddr,
     input logic bounds_re,
     input logic [5:0] bounds_raddr,
+    input logic park_we,
+    input logic [5:0] park_waddr,
+    input logic park_re,
+    input logic [5:0] park_raddr,
+    input logic park_new,
+    input logic park_had,
     input logic [CHANNELS-1:0] chan_offer_want,
     input logic [CHANNELS-1:0] chan_rel_want
 );
@@ -346,6 +352,16 @@ module hfh_hold_chk #(
       bounds_we && bounds_re |-> bounds_waddr != bounds_raddr)
   else $error("%m: bounds row of channel %0d read and written in one cycle", bounds_raddr);
 
+  // The parked run's bounds follow the same rule, and a channel parks one run at a time.
+  a_park_read_apart :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      park_we && park_re |-> park_waddr != park_raddr)
+  else $error("%m: parked run of channel %0d read and written in one cycle", park_raddr);
+
+  a_park_one :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) park_new |-> !park_had)
+  else $error("%m: a second run parked on channel %0d", park_waddr);
+
   // The end of a head range release is the head first sequence, which a pop would move.
   a_release_not_offered :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
@@ -429,6 +445,12 @@ bind hfh_hold hfh_hold_chk #(
     .bounds_waddr     (u_chan.u_segs.u_bounds.waddr),
     .bounds_re        (u_chan.u_segs.u_bounds.re),
     .bounds_raddr     (u_chan.u_segs.u_bounds.raddr),
+    .park_we          (u_chan.u_park.we),
+    .park_waddr       (u_chan.u_park.waddr),
+    .park_re          (u_chan.u_park.re),
+    .park_raddr       (u_chan.u_park.raddr),
+    .park_new         (u_chan.c3_fire && u_chan.c3_park),
+    .park_had         (u_chan.park_valid_q[u_chan.c3_channel_q]),
     .chan_offer_want  (offer_want),
     .chan_rel_want    (rel_want)
 );

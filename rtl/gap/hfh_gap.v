@@ -12,6 +12,7 @@ module hfh_gap (
     rng_end,
     rng_force_valid,
     rng_force_channel,
+    rng_force_keep,
     fec_busy,
     fec_fail_valid,
     fec_fail_channel,
@@ -54,6 +55,7 @@ module hfh_gap (
   input wire [HFH_SEQ_W-1:0] rng_end;
   input wire rng_force_valid;
   input wire [HFH_CH_W-1:0] rng_force_channel;
+  input wire rng_force_keep;  // a fifth range: spare a range that waits for FEC
 
   input wire [HFH_CHANNELS-1:0] fec_busy;
   input wire fec_fail_valid;
@@ -223,6 +225,7 @@ module hfh_gap (
       .clear            (clear),
       .rng_force_valid  (rng_force_valid),
       .rng_force_channel(rng_force_channel),
+      .rng_force_keep   (rng_force_keep),
       .event_valid_e3   (event_valid_e3),
       .event_index_e3   (event_index_e3),
       .event_open_e3    (event_open_e3),
@@ -230,6 +233,10 @@ module hfh_gap (
       .event_real_e3    (event_real_e3),
       .state_q          (state_q),
       .older_q          (older_q),
+      .fail_mark_q      (fail_mark_q),
+      .fec_failed       (fec_failed),
+      .fec_busy         (fec_busy),
+      .csr_chan_fec     (csr_chan_fec),
       .force_act_f3     (force_act_f3),
       .force_index_f3   (force_index_f3)
   );
@@ -393,14 +400,16 @@ module hfh_gap (
   wire                fail_valid_f3;
   wire [HFH_CH_W-1:0] fail_channel_f3;
 
-  hfh_gap_delay u_fail_delay (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .clear         (clear),
-      .in_valid      (fec_fail_valid),
-      .in_channel    (fec_fail_channel),
-      .out_valid_f3  (fail_valid_f3),
-      .out_channel_f3(fail_channel_f3)
+  hfh_gap_delay #(
+      .WIDTH(HFH_CH_W)
+  ) u_fail_delay (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .in_valid    (fec_fail_valid),
+      .in_data     (fec_fail_channel),
+      .out_valid_f3(fail_valid_f3),
+      .out_data_f3 (fail_channel_f3)
   );
 
   generate

@@ -1,54 +1,55 @@
-// Three-stage delay of a channel report, dropped by clear in any stage.
+// Three-stage delay of a channel report and its flags, dropped by clear in any stage.
 
 module hfh_gap_delay (
     clk,
     rst_n,
     clear,
     in_valid,
-    in_channel,
+    in_data,
     out_valid_f3,
-    out_channel_f3
+    out_data_f3
 );
 
-  `include "hfh_defs.vh"
+  // Channel and flags carried with the report
+  parameter integer WIDTH = 6;
 
   input wire clk;
   input wire rst_n;
   input wire clear;
 
   input wire in_valid;
-  input wire [HFH_CH_W-1:0] in_channel;
+  input wire [WIDTH-1:0] in_data;
 
   output wire out_valid_f3;
-  output wire [HFH_CH_W-1:0] out_channel_f3;
+  output wire [WIDTH-1:0] out_data_f3;
 
   // DELAY STAGES
-  reg                valid_f1;
-  reg [HFH_CH_W-1:0] channel_f1;
-  reg                valid_f2;
-  reg [HFH_CH_W-1:0] channel_f2;
-  reg                valid_f3;
-  reg [HFH_CH_W-1:0] channel_f3;
+  reg             valid_f1;
+  reg [WIDTH-1:0] data_f1;
+  reg             valid_f2;
+  reg [WIDTH-1:0] data_f2;
+  reg             valid_f3;
+  reg [WIDTH-1:0] data_f3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_f1   <= 1'b0;
-      channel_f1 <= {HFH_CH_W{1'b0}};
-      valid_f2   <= 1'b0;
-      channel_f2 <= {HFH_CH_W{1'b0}};
-      valid_f3   <= 1'b0;
-      channel_f3 <= {HFH_CH_W{1'b0}};
+      valid_f1 <= 1'b0;
+      data_f1  <= {WIDTH{1'b0}};
+      valid_f2 <= 1'b0;
+      data_f2  <= {WIDTH{1'b0}};
+      valid_f3 <= 1'b0;
+      data_f3  <= {WIDTH{1'b0}};
     end else begin
-      valid_f1   <= in_valid & ~clear;
-      channel_f1 <= in_channel;
-      valid_f2   <= valid_f1 & ~clear;
-      channel_f2 <= channel_f1;
-      valid_f3   <= valid_f2 & ~clear;
-      channel_f3 <= channel_f2;
+      valid_f1 <= in_valid & ~clear;
+      data_f1  <= in_data;
+      valid_f2 <= valid_f1 & ~clear;
+      data_f2  <= data_f1;
+      valid_f3 <= valid_f2 & ~clear;
+      data_f3  <= data_f2;
     end
   end
 
-  assign out_valid_f3   = valid_f3;
-  assign out_channel_f3 = channel_f3;
+  assign out_valid_f3 = valid_f3;
+  assign out_data_f3  = data_f3;
 
 endmodule

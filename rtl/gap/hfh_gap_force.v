@@ -6,6 +6,7 @@ module hfh_gap_force (
     clear,
     rng_force_valid,
     rng_force_channel,
+    rng_force_keep,
     event_valid_e3,
     event_index_e3,
     event_open_e3,
@@ -13,6 +14,10 @@ module hfh_gap_force (
     event_real_e3,
     state_q,
     older_q,
+    fail_mark_q,
+    fec_failed,
+    fec_busy,
+    csr_chan_fec,
     force_act_f3,
     force_index_f3
 );
@@ -26,6 +31,7 @@ module hfh_gap_force (
 
   input wire rng_force_valid;
   input wire [HFH_CH_W-1:0] rng_force_channel;
+  input wire rng_force_keep;
 
   input wire event_valid_e3;
   input wire [HFH_GAP_IDX_W-1:0] event_index_e3;
@@ -35,6 +41,10 @@ module hfh_gap_force (
 
   input wire [HFH_GAP_RANGES*HFH_GAP_ST_W-1:0] state_q;
   input wire [HFH_CHANNELS*HFH_GAP_ORDER_W-1:0] older_q;
+  input wire [HFH_GAP_RANGES-1:0] fail_mark_q;
+  input wire [HFH_CHANNELS-1:0] fec_failed;
+  input wire [HFH_CHANNELS-1:0] fec_busy;
+  input wire [HFH_CHANNELS-1:0] csr_chan_fec;
 
   output wire force_act_f3;  // release the slot at force_index_f3
   output wire [HFH_GAP_IDX_W-1:0] force_index_f3;
@@ -45,15 +55,18 @@ module hfh_gap_force (
   // oldest real slot of the channel is the one no other real slot is older than.
   wire                force_valid_f3;
   wire [HFH_CH_W-1:0] force_channel_f3;
+  wire                force_keep_f3;
 
-  hfh_gap_delay u_delay (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .clear         (clear),
-      .in_valid      (rng_force_valid),
-      .in_channel    (rng_force_channel),
-      .out_valid_f3  (force_valid_f3),
-      .out_channel_f3(force_channel_f3)
+  hfh_gap_delay #(
+      .WIDTH(HFH_CH_W + 1)
+  ) u_delay (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .in_valid    (rng_force_valid),
+      .in_data     ({rng_force_keep, rng_force_channel}),
+      .out_valid_f3(force_valid_f3),
+      .out_data_f3 ({force_keep_f3, force_channel_f3})
   );
 
   // OLDEST REAL SLOT
@@ -116,7 +129,18 @@ module hfh_gap_force (
     end
   end
 
+  // WAIT FOR FEC
+  // A force for a fifth range spares an oldest range that waits for FEC, or will at its
+  // declaration, because FEC of the block in flight may still fill it.
+  wire [HFH_GAP_ST_W-1:0] force_state = force_becomes_real[force_slot] ? HFH_GAP_ST_SKEW :
+      force_states[force_slot*HFH_GAP_ST_W+:HFH_GAP_ST_W];
+  wire force_fec_live = csr_chan_fec[force_channel_f3] && fec_busy[force_channel_f3] &&
+      !fec_failed[force_channel_f3] && !fail_mark_q[{force_channel_f3, force_slot}];
+  wire force_spare = force_keep_f3 && (force_state == HFH_GAP_ST_FEC ||
+      (force_state == HFH_GAP_ST_SKEW && force_fec_live));
+
   assign force_index_f3 = {force_channel_f3, force_slot};
-  assign force_act_f3   = force_valid_f3 && force_found && !force_released[force_slot];
+  assign force_act_f3   = force_valid_f3 && force_found && !force_released[force_slot] &&
+      !force_spare;
 
 endmodule

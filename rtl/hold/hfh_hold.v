@@ -123,12 +123,14 @@ module hfh_hold (
     rng_end,
     rng_force_valid,
     rng_force_channel,
+    rng_force_keep,
     gap_rel_valid,
     gap_rel_ready,
     gap_rel_channel,
     gap_rel_slot,
     gap_rel_reason,
-    hold_event
+    hold_event,
+    hold_drop_event
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -268,6 +270,7 @@ module hfh_hold (
   output wire [HFH_SEQ_W-1:0] rng_end;
   output wire rng_force_valid;
   output wire [HFH_CH_W-1:0] rng_force_channel;
+  output wire rng_force_keep;  // a fifth segment: spare a range that waits for FEC
   input wire gap_rel_valid;
   output wire gap_rel_ready;
   input wire [HFH_CH_W-1:0] gap_rel_channel;
@@ -276,6 +279,7 @@ module hfh_hold (
   input wire [HFH_REL_W-1:0] gap_rel_reason;  // every reason releases the same way
   /* verilator lint_on UNUSEDSIGNAL */
   output wire [HFH_FX_EV_N*HFH_EV_CNT_W-1:0] hold_event;
+  output wire hold_drop_event;  // a packet dropped for a fifth segment, counts HOLD_DROP
 
   // SOURCES
   // The fix decision is source 4 on every five-source bus.
@@ -907,7 +911,9 @@ module hfh_hold (
   wire [H_W-1:0] chan_free_handle;
   wire chan_force_valid;
   wire [HFH_CH_W-1:0] chan_force_channel;
+  wire chan_force_keep;
   wire chan_overflow;
+  wire chan_lost;
   wire chan_released;
 
   hfh_hold_chan #(
@@ -980,7 +986,9 @@ module hfh_hold (
       .rng_end           (rng_end),
       .rng_force_valid   (chan_force_valid),
       .rng_force_channel (chan_force_channel),
+      .rng_force_keep    (chan_force_keep),
       .overflow_event    (chan_overflow),
+      .lost_event        (chan_lost),
       .released_event    (chan_released)
   );
 
@@ -1178,11 +1186,15 @@ module hfh_hold (
       .offer_force_channel(offer_force_channel),
       .chan_force_valid   (chan_force_valid),
       .chan_force_channel (chan_force_channel),
+      .chan_force_keep    (chan_force_keep),
       .chan_overflow      (chan_overflow),
+      .chan_lost          (chan_lost),
       .chan_released      (chan_released),
       .rng_force_valid    (rng_force_valid),
       .rng_force_channel  (rng_force_channel),
-      .hold_event         (hold_event)
+      .rng_force_keep     (rng_force_keep),
+      .hold_event         (hold_event),
+      .hold_drop_event    (hold_drop_event)
   );
 
 endmodule

@@ -68,7 +68,9 @@ module hfh_hold_chan (
     rng_end,
     rng_force_valid,
     rng_force_channel,
+    rng_force_keep,
     overflow_event,
+    lost_event,
     released_event
 );
 
@@ -171,10 +173,13 @@ module hfh_hold_chan (
   output wire [HFH_SEQ_W-1:0] rng_end;
   output wire rng_force_valid;
   output wire [HFH_CH_W-1:0] rng_force_channel;
+  output wire rng_force_keep;  // a fifth segment: spare a range that waits for FEC
   output wire overflow_event;
+  output wire lost_event;  // a packet dropped for a fifth segment, HOLD_DROP
   output reg released_event;
 
   // CHANNEL PIPELINE STATE
+  wire [CHANNELS-1:0] segs_any;
   reg [CHANNELS-1:0] wake_q;
   reg [CHANNELS-1:0] busy_q;  // an operation is in the pipeline
 
@@ -222,6 +227,46 @@ module hfh_hold_chan (
   reg [HFH_CH_W-1:0] c0_channel_d;
   reg [OP_W-1:0] c0_op_d;
   reg c0_valid_d;
+  reg c0_park_d;  // the placement is the parked packet's
+
+  // PARKED PACKETS
+  // A packet that would need a fifth segment waits apart, one run per channel, and is
+  // placed again after any other operation of its channel or a pop. A packet that starts
+  // where the run ends joins it. The run's bounds sit in a RAM by channel that stage 1
+  // reads beside the bounds row, and its head and tail handles in flops. The channel of
+  // the next placement of a run is picked a cycle ahead from flops only.
+  localparam PARK_W = 2 * HFH_SEQ_W + 3;
+  reg [CHANNELS-1:0] park_valid_q;
+  reg [CHANNELS-1:0] park_retry_q;
+  reg [CHANNELS*H_W-1:0] park_head_q;
+  reg [CHANNELS*H_W-1:0] park_tail_q;
+  reg park_next_q;  // park_channel_q is picked for a placement
+  reg [HFH_CH_W-1:0] park_channel_q;
+  wire [PARK_W-1:0] park_rdata;
+  wire [HFH_SEQ_W-1:0] park_first = park_rdata[PARK_W-1-:HFH_SEQ_W];
+  wire [HFH_SEQ_W-1:0] park_end = park_rdata[3+:HFH_SEQ_W];
+  wire [2:0] park_top = park_rdata[2:0];
+  wire park_ready = park_next_q && park_valid_q[park_channel_q] && !busy_q[park_channel_q] &&
+      !lock[park_channel_q];
+  reg [CHANNELS-1:0] park_ask;
+  reg [HFH_CH_W-1:0] park_pick;
+  reg park_any;
+
+  always @* begin : b_park_pick
+    integer c;
+
+    park_ask  = park_valid_q & park_retry_q & ~busy_q & ~lock;
+    park_pick = {HFH_CH_W{1'b0}};
+    park_any  = 1'b0;
+    for (c = CHANNELS - 1; c >= 0; c = c - 1) begin
+      if (park_ask[c]) begin
+        park_pick = c[HFH_CH_W-1:0];
+        park_any  = 1'b1;
+      end
+    end
+  end
+
+  wire park_take = !park_next_q && park_any;
 
   always @* begin : b_pick
     integer c;
@@ -238,6 +283,7 @@ module hfh_hold_chan (
     c0_valid_d = 1'b0;
     c0_op_d = OP_WAKE;
     c0_channel_d = wake_pick;
+    c0_park_d = 1'b0;
     if (clear_pending_q && !busy_q[clear_channel_q] && !lock[clear_channel_q]) begin
       c0_valid_d = 1'b1;
       c0_op_d = OP_CLEAR;
@@ -246,6 +292,11 @@ module hfh_hold_chan (
       c0_valid_d = 1'b1;
       c0_op_d = OP_PLACE;
       c0_channel_d = place_channel;
+    end else if (park_ready) begin
+      c0_valid_d = 1'b1;
+      c0_op_d = OP_PLACE;
+      c0_channel_d = park_channel_q;
+      c0_park_d = 1'b1;
     end else if (wake_any) begin
       c0_valid_d = 1'b1;
     end
@@ -269,6 +320,8 @@ module hfh_hold_chan (
   reg [HFH_SEQ_W-1:0] c1_end_q;
   reg [2:0] c1_top_q;
   reg c1_failed_q;
+  reg c1_park_q;
+  reg [H_W-1:0] c1_tail_q;
 
   assign exp_channel = c1_channel_q;
 
@@ -283,8 +336,14 @@ module hfh_hold_chan (
   reg [HFH_SEQ_W-1:0] c2_expect_q;
   reg [2:0] c2_top_q;
   reg c2_failed_q;
+  reg c2_park_q;
+  reg [H_W-1:0] c2_tail_q;
+  // A parked run takes its bounds from the RAM read in stage 1.
+  wire [HFH_SEQ_W-1:0] c2_first = c2_park_q ? park_first : c2_first_q;
+  wire [HFH_SEQ_W-1:0] c2_end = c2_park_q ? park_end : c2_end_q;
+  wire [2:0] c2_top = c2_park_q ? park_top : c2_top_q;
   wire [HFH_SEQ_W-1:0] expect_now = c2_fresh_q ? exp_value : c2_expect_q;
-  wire [HFH_SEQ_W-1:0] expect_masked = expect_now & mask_of(c2_top_q);
+  wire [HFH_SEQ_W-1:0] expect_masked = expect_now & mask_of(c2_top);
 
   // STAGE 3: DECISION
   reg c3_valid_q;
@@ -296,6 +355,11 @@ module hfh_hold_chan (
   reg [HFH_SEQ_W-1:0] c3_expect_q;
   reg [2:0] c3_top_q;
   reg c3_failed_q;
+  reg c3_park_q;
+  reg [H_W-1:0] c3_tail_q;
+  reg c3_append_q;  // starts where the channel's parked run ends
+  reg c3_park_copy_q;  // lies inside the channel's parked run
+  reg [HFH_SEQ_W-1:0] c3_park_first_q;
   reg [K-1:0] c3_s_ge_first_q;  // s at or after the segment's first
   reg [K-1:0] c3_end_ge_s_q;  // s at or before the segment's end
   reg [K-1:0] c3_e_ge_first_q;
@@ -347,13 +411,15 @@ module hfh_hold_chan (
     if (!stall) begin
       c1_op_q <= c0_op_d;
       c1_channel_q <= c0_channel_d;
-      c1_handle_q <= place_handle;
+      c1_handle_q <= c0_park_d ? park_head_q[park_channel_q*H_W+:H_W] : place_handle;
+      c1_tail_q <= c0_park_d ? park_tail_q[park_channel_q*H_W+:H_W] : place_handle;
       c1_first_q <= (place_first + {{(HFH_SEQ_W - HFH_CNT_W) {1'b0}}, place_index}) & mask_of(
           place_top
       );
       c1_end_q <= place_end;
       c1_top_q <= (c0_op_d == OP_PLACE) ? place_top : top_value;
-      c1_failed_q <= place_failed;
+      c1_failed_q <= place_failed && !c0_park_d;
+      c1_park_q <= c0_park_d;
 
       c2_op_q <= c1_op_q;
       c2_channel_q <= c1_channel_q;
@@ -362,28 +428,37 @@ module hfh_hold_chan (
       c2_end_q <= c1_end_q;
       c2_top_q <= c1_top_q;
       c2_failed_q <= c1_failed_q;
+      c2_park_q <= c1_park_q;
+      c2_tail_q <= c1_tail_q;
 
       c3_op_q <= c2_op_q;
       c3_channel_q <= c2_channel_q;
       c3_handle_q <= c2_handle_q;
-      c3_first_q <= c2_first_q;
-      c3_end_q <= c2_end_q;
+      c3_first_q <= c2_first;
+      c3_end_q <= c2_end;
       c3_expect_q <= expect_masked;
-      c3_top_q <= c2_top_q;
+      c3_top_q <= c2_top;
       c3_failed_q <= c2_failed_q;
+      c3_park_q <= c2_park_q;
+      c3_tail_q <= c2_tail_q;
+      c3_append_q <= c2_op_q == OP_PLACE && !c2_park_q && park_valid_q[c2_channel_q] &&
+          c2_first_q == park_end;
+      c3_park_copy_q <= c2_op_q == OP_PLACE && !c2_park_q && park_valid_q[c2_channel_q] &&
+          ge_at(c2_first_q, park_first, c2_top) && ge_at(park_end, c2_end_q, c2_top);
+      c3_park_first_q <= park_first;
       for (k = 0; k < K; k = k + 1) begin
-        c3_s_ge_first_q[k] <= ge_at(c2_first_q, c2_seg_first[k*HFH_SEQ_W+:HFH_SEQ_W], c2_top_q);
-        c3_end_ge_s_q[k] <= ge_at(c2_seg_end[k*HFH_SEQ_W+:HFH_SEQ_W], c2_first_q, c2_top_q);
-        c3_e_ge_first_q[k] <= ge_at(c2_end_q, c2_seg_first[k*HFH_SEQ_W+:HFH_SEQ_W], c2_top_q);
-        c3_end_ge_e_q[k] <= ge_at(c2_seg_end[k*HFH_SEQ_W+:HFH_SEQ_W], c2_end_q, c2_top_q);
+        c3_s_ge_first_q[k] <= ge_at(c2_first, c2_seg_first[k*HFH_SEQ_W+:HFH_SEQ_W], c2_top);
+        c3_end_ge_s_q[k] <= ge_at(c2_seg_end[k*HFH_SEQ_W+:HFH_SEQ_W], c2_first, c2_top);
+        c3_e_ge_first_q[k] <= ge_at(c2_end, c2_seg_first[k*HFH_SEQ_W+:HFH_SEQ_W], c2_top);
+        c3_end_ge_e_q[k] <= ge_at(c2_seg_end[k*HFH_SEQ_W+:HFH_SEQ_W], c2_end, c2_top);
         c3_exp_ge_first_q[k] <= ge_at(
-            expect_masked, c2_seg_first[k*HFH_SEQ_W+:HFH_SEQ_W], c2_top_q
+            expect_masked, c2_seg_first[k*HFH_SEQ_W+:HFH_SEQ_W], c2_top
         );
-        c3_exp_ge_end_q[k] <= ge_at(expect_masked, c2_seg_end[k*HFH_SEQ_W+:HFH_SEQ_W], c2_top_q);
+        c3_exp_ge_end_q[k] <= ge_at(expect_masked, c2_seg_end[k*HFH_SEQ_W+:HFH_SEQ_W], c2_top);
       end
-      c3_exp_ge_s_q <= ge_at(expect_masked, c2_first_q, c2_top_q);
-      c3_exp_ge_e_q <= ge_at(expect_masked, c2_end_q, c2_top_q);
-      c3_far_q <= c2_op_q == OP_PLACE && far_at(c2_end_q, expect_masked, c2_top_q);
+      c3_exp_ge_s_q <= ge_at(expect_masked, c2_first, c2_top);
+      c3_exp_ge_e_q <= ge_at(expect_masked, c2_end, c2_top);
+      c3_far_q <= c2_op_q == OP_PLACE && !c2_park_q && far_at(c2_end, expect_masked, c2_top);
       for (g = 0; g < S; g = g + 1) begin
         c3_slot_set_q[g] <= c2_op_q == OP_WAKE && slot_valid[g] &&
             slot_channel[g*HFH_CH_W+:HFH_CH_W] == c2_channel_q &&
@@ -411,6 +486,10 @@ module hfh_hold_chan (
   wire [K-1:0] asked;
   wire c3_drop;
   wire c3_force;
+  wire c3_park;
+  wire c3_keep;
+  wire c3_lost;
+  wire c3_append;
   wire c3_link;
   wire [H_W-1:0] c3_link_addr;
   wire [H_W-1:0] c3_link_data;
@@ -440,10 +519,17 @@ module hfh_hold_chan (
   hfh_hold_update u_update (
       .op             (c3_op_q),
       .pkt_handle     (c3_handle_q),
+      .pkt_tail       (c3_tail_q),
       .pkt_first      (c3_first_q),
       .pkt_end        (c3_end_q),
       .expect_seq     (c3_expect_q),
       .failed         (c3_failed_q),
+      .parked         (park_valid_q[c3_channel_q]),
+      .replace        (c3_park_q),
+      .append_ok      (c3_append_q),
+      .park_copy      (c3_park_copy_q),
+      .park_head      (park_head_q[c3_channel_q*H_W+:H_W]),
+      .park_tail      (park_tail_q[c3_channel_q*H_W+:H_W]),
       .drain_now      (drain[c3_channel_q]),
       .s_ge_first     (c3_s_ge_first_q),
       .end_ge_s       (c3_end_ge_s_q),
@@ -475,6 +561,10 @@ module hfh_hold_chan (
       .ev_lower       (ev_lower),
       .drop           (c3_drop),
       .forced         (c3_force),
+      .park           (c3_park),
+      .keep           (c3_keep),
+      .lost           (c3_lost),
+      .append         (c3_append),
       .link           (c3_link),
       .link_addr      (c3_link_addr),
       .link_data      (c3_link_data),
@@ -510,7 +600,9 @@ module hfh_hold_chan (
       .in_lower         (ev_lower),
       .in_first         (first),
       .in_force         (c3_force || c3_far_q),
+      .in_keep          (c3_park && !c3_far_q),
       .in_drop          (c3_drop),
+      .in_lost          (c3_lost),
       .in_link          (c3_link),
       .in_link_addr     (c3_link_addr),
       .in_link_data     (c3_link_data),
@@ -532,7 +624,9 @@ module hfh_hold_chan (
       .rng_end          (rng_end),
       .rng_force_valid  (rng_force_valid),
       .rng_force_channel(rng_force_channel),
-      .overflow_event   (overflow_event)
+      .rng_force_keep   (rng_force_keep),
+      .overflow_event   (overflow_event),
+      .lost_event       (lost_event)
   );
 
   // WALK OUTPUTS
@@ -669,7 +763,71 @@ module hfh_hold_chan (
       .rel_want       (rel_want),
       .rel_end        (rel_end),
       .offer_want     (offer_want),
-      .seg_any        (seg_any)
+      .seg_any        (segs_any)
   );
+
+  assign seg_any = segs_any | park_valid_q;
+
+  // PARKED PACKET STATE
+  wire c3_clear_park = c3_op_q == OP_CLEAR && park_valid_q[c3_channel_q];
+
+  hfh_ram_1r1w #(
+      .WIDTH(PARK_W),
+      .DEPTH(CHANNELS)
+  ) u_park (
+      .clk  (clk),
+      .we   (c3_fire && (c3_park || c3_append)),
+      .waddr(c3_channel_q),
+      .wdata({c3_append ? c3_park_first_q : c3_first_q, c3_end_q, c3_top_q}),
+      .re   (c1_valid_q && !stall),
+      .raddr(c1_channel_q),
+      .rdata(park_rdata)
+  );
+
+  always @(posedge clk or negedge rst_n) begin : b_park
+    integer c;
+
+    if (!rst_n) begin
+      park_valid_q <= {CHANNELS{1'b0}};
+      park_retry_q <= {CHANNELS{1'b0}};
+      park_next_q <= 1'b0;
+      park_channel_q <= {HFH_CH_W{1'b0}};
+    end else if (clear) begin
+      park_valid_q <= {CHANNELS{1'b0}};
+      park_retry_q <= {CHANNELS{1'b0}};
+      park_next_q  <= 1'b0;
+    end else begin
+      if (park_take) begin
+        park_next_q <= 1'b1;
+        park_channel_q <= park_pick;
+      end else if (park_next_q && (!park_valid_q[park_channel_q] || (c0_fire && c0_park_d))) begin
+        park_next_q <= 1'b0;
+      end
+      for (c = 0; c < CHANNELS; c = c + 1) begin
+        // A run placed, a run taken into the walk of a reset, or a new run
+        if (c3_we[c] && (c3_park || c3_clear_park || (c3_park_q && !c3_keep))) begin
+          park_valid_q[c] <= c3_park;
+        end
+        if (park_take && park_pick == c[HFH_CH_W-1:0]) begin
+          park_retry_q[c] <= 1'b0;
+        end else if ((c3_we[c] && !c3_park_q && !c3_park && !c3_append) || pop_we[c]) begin
+          park_retry_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : b_park_handles
+    integer c;
+
+    for (c = 0; c < CHANNELS; c = c + 1) begin
+      if (c3_we[c] && c3_park) begin
+        park_head_q[c*H_W+:H_W] <= c3_handle_q;
+      end
+      if (c3_we[c] && (c3_park || c3_append)) begin
+        park_tail_q[c*H_W+:H_W] <= c3_handle_q;
+      end
+    end
+  end
 
 endmodule

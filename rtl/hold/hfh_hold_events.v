@@ -14,7 +14,9 @@ module hfh_hold_events (
     in_lower,
     in_first,
     in_force,
+    in_keep,
     in_drop,
+    in_lost,
     in_link,
     in_link_addr,
     in_link_data,
@@ -36,7 +38,9 @@ module hfh_hold_events (
     rng_end,
     rng_force_valid,
     rng_force_channel,
-    overflow_event
+    rng_force_keep,
+    overflow_event,
+    lost_event
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -62,7 +66,9 @@ module hfh_hold_events (
   input wire [K*HFH_SEQ_W-1:0] in_lower;
   input wire [K*HFH_SEQ_W-1:0] in_first;
   input wire in_force;
+  input wire in_keep;  // the force is for a fifth segment
   input wire in_drop;
+  input wire in_lost;  // the dropped packet counts HOLD_DROP
   input wire in_link;
   input wire [H_W-1:0] in_link_addr;
   input wire [H_W-1:0] in_link_data;
@@ -86,7 +92,9 @@ module hfh_hold_events (
   output reg [HFH_SEQ_W-1:0] rng_end;
   output reg rng_force_valid;
   output reg [HFH_CH_W-1:0] rng_force_channel;
+  output reg rng_force_keep;
   output reg overflow_event;
+  output reg lost_event;
 
   // EVENT STATE
   reg em_busy_q;
@@ -99,6 +107,7 @@ module hfh_hold_events (
   reg [K*HFH_SEQ_W-1:0] em_first_q;
   reg em_force_q;
   reg em_overflow_q;  // the forced release is for a packet the store could not keep
+  reg em_keep_q;
   reg [K-2:0] link_more_q;  // link writes still to go, lowest first
   reg [(K-1)*H_W-1:0] link_more_addr_q;
   reg [(K-1)*H_W-1:0] link_more_data_q;
@@ -155,11 +164,14 @@ module hfh_hold_events (
       em_update_q <= {K{1'b0}};
       em_force_q <= 1'b0;
       em_overflow_q <= 1'b0;
+      em_keep_q <= 1'b0;
       link_more_q <= {(K - 1) {1'b0}};
       drop_q <= 1'b0;
       rng_valid <= 1'b0;
       rng_force_valid <= 1'b0;
+      rng_force_keep <= 1'b0;
       overflow_event <= 1'b0;
+      lost_event <= 1'b0;
     end else if (clear) begin
       em_busy_q <= 1'b0;
       em_close_q <= {K{1'b0}};
@@ -168,15 +180,19 @@ module hfh_hold_events (
       em_update_q <= {K{1'b0}};
       em_force_q <= 1'b0;
       em_overflow_q <= 1'b0;
+      em_keep_q <= 1'b0;
       link_more_q <= {(K - 1) {1'b0}};
       drop_q <= 1'b0;
       rng_valid <= 1'b0;
       rng_force_valid <= 1'b0;
+      rng_force_keep <= 1'b0;
       overflow_event <= 1'b0;
+      lost_event <= 1'b0;
     end else begin
       rng_valid <= 1'b0;
       rng_force_valid <= 1'b0;
       overflow_event <= 1'b0;
+      lost_event <= fire && in_lost;
       if (em_busy_q) begin
         rng_valid   <= |em_pick;
         em_close_q  <= rem_close;
@@ -187,6 +203,7 @@ module hfh_hold_events (
         // operation made real before it picks the oldest one.
         if (em_force_q && !(|(rem_close | rem_open | rem_real | rem_update))) begin
           rng_force_valid <= 1'b1;
+          rng_force_keep <= em_keep_q;
           overflow_event <= em_overflow_q;
           em_force_q <= 1'b0;
         end
@@ -206,6 +223,7 @@ module hfh_hold_events (
         em_update_q <= in_update;
         em_force_q <= in_force;
         em_overflow_q <= in_force && in_failed;
+        em_keep_q <= in_keep;
         link_more_q <= in_more;
         drop_q <= in_drop;
       end

@@ -35,11 +35,15 @@ module hfh_hold_free (
     offer_force_channel,
     chan_force_valid,
     chan_force_channel,
+    chan_force_keep,
     chan_overflow,
+    chan_lost,
     chan_released,
     rng_force_valid,
     rng_force_channel,
-    hold_event
+    rng_force_keep,
+    hold_event,
+    hold_drop_event
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -88,11 +92,15 @@ module hfh_hold_free (
   input wire [HFH_CH_W-1:0] offer_force_channel;
   input wire chan_force_valid;
   input wire [HFH_CH_W-1:0] chan_force_channel;
+  input wire chan_force_keep;
   input wire chan_overflow;
+  input wire chan_lost;
   input wire chan_released;
   output wire rng_force_valid;
   output wire [HFH_CH_W-1:0] rng_force_channel;
+  output wire rng_force_keep;
   output wire [HFH_FX_EV_N*HFH_EV_CNT_W-1:0] hold_event;
+  output reg hold_drop_event;
 
   // FREES
   // One free per cycle: source registers first, because a register must settle before its
@@ -127,11 +135,14 @@ module hfh_hold_free (
       force_wait_channel_q <= {HFH_CH_W{1'b0}};
       overflow_q <= 1'b0;
       released_q <= 1'b0;
+      hold_drop_event <= 1'b0;
     end else if (clear) begin
       force_wait_q <= 1'b0;
       overflow_q   <= 1'b0;
       released_q   <= 1'b0;
+      hold_drop_event <= 1'b0;
     end else begin
+      hold_drop_event <= chan_lost;
       if (offer_force_valid) begin
         force_wait_q <= 1'b1;
         force_wait_channel_q <= offer_force_channel;
@@ -145,6 +156,7 @@ module hfh_hold_free (
 
   assign rng_force_valid   = chan_force_valid || (force_wait_q && !chan_force_valid);
   assign rng_force_channel = chan_force_valid ? chan_force_channel : force_wait_channel_q;
+  assign rng_force_keep    = chan_force_valid && chan_force_keep;
 
   reg [HFH_FX_EV_N*HFH_EV_CNT_W-1:0] event_d;
 

@@ -3,10 +3,17 @@
 module hfh_hold_update (
     op,
     pkt_handle,
+    pkt_tail,
     pkt_first,
     pkt_end,
     expect_seq,
     failed,
+    parked,
+    replace,
+    append_ok,
+    park_copy,
+    park_head,
+    park_tail,
     drain_now,
     s_ge_first,
     end_ge_s,
@@ -38,6 +45,10 @@ module hfh_hold_update (
     ev_lower,
     drop,
     forced,
+    park,
+    keep,
+    lost,
+    append,
     link,
     link_addr,
     link_data,
@@ -67,10 +78,17 @@ module hfh_hold_update (
   // OPERATION
   input wire [OP_W-1:0] op;
   input wire [H_W-1:0] pkt_handle;
+  input wire [H_W-1:0] pkt_tail;  // last packet of a parked run, else the packet itself
   input wire [HFH_SEQ_W-1:0] pkt_first;  // first undelivered sequence
   input wire [HFH_SEQ_W-1:0] pkt_end;
   input wire [HFH_SEQ_W-1:0] expect_seq;
   input wire failed;  // the store could not keep it
+  input wire parked;  // the channel has a parked packet
+  input wire replace;  // this placement is the parked run's
+  input wire append_ok;  // the packet starts where the parked run ends
+  input wire park_copy;  // the packet lies inside the parked run
+  input wire [H_W-1:0] park_head;
+  input wire [H_W-1:0] park_tail;
   input wire drain_now;  // release every range, the session has switched
 
   // COMPARES OF STAGE 2
@@ -104,6 +122,10 @@ module hfh_hold_update (
   output reg [K-1:0] asked;
   output reg drop;
   output reg forced;
+  output reg park;  // park the packet, it needs a fifth segment
+  output reg keep;  // the parked packet still needs one
+  output reg lost;  // needs a fifth segment while another packet is parked
+  output reg append;  // appended to the parked run
   output reg link;
   output reg [H_W-1:0] link_addr;
   output reg [H_W-1:0] link_data;
@@ -131,6 +153,7 @@ module hfh_hold_update (
   reg [K_W:0] below;
   reg [K_W-1:0] lo_slot;
   reg [K_W-1:0] new_slot;
+  reg [K_W-1:0] used_slot;  // lowest valid segment
   reg new_free;
   reg [K*H_W-1:0] chain_addr;
   reg [K*H_W-1:0] chain_data;
@@ -166,6 +189,7 @@ module hfh_hold_update (
     below = {(K_W + 1) {1'b0}};
     lo_slot = {K_W{1'b0}};
     new_slot = {K_W{1'b0}};
+    used_slot = {K_W{1'b0}};
     new_free = 1'b0;
     hi_min = {K_W{1'b1}};
     for (k = K - 1; k >= 0; k = k - 1) begin
@@ -178,6 +202,8 @@ module hfh_hold_update (
       if (!v[k]) begin
         new_slot = k[K_W-1:0];
         new_free = 1'b1;
+      end else begin
+        used_slot = k[K_W-1:0];
       end
     end
     for (k = 0; k < K; k = k + 1) begin
@@ -211,7 +237,7 @@ module hfh_hold_update (
       n = 1;
     end
     chain_valid[n] = 1'b1;
-    chain_addr[n*H_W+:H_W] = pkt_handle;
+    chain_addr[n*H_W+:H_W] = pkt_tail;
     chain_data[n*H_W+:H_W] = head[hi_at[0+:K_W]*H_W+:H_W];
     for (j = 1; j < K; j = j + 1) begin
       if (j < hi_count && n + j < K) begin
@@ -223,6 +249,10 @@ module hfh_hold_update (
 
     drop = 1'b0;
     forced = 1'b0;
+    park = 1'b0;
+    keep = 1'b0;
+    lost = 1'b0;
+    append = 1'b0;
     link = 1'b0;
     link_addr = {H_W{1'b0}};
     link_data = {H_W{1'b0}};
@@ -233,11 +263,30 @@ module hfh_hold_update (
 
     // PLACEMENT
     if (op == OP_PLACE) begin
-      if (failed || (!(|lo) && !(|hi) && !new_free)) begin
-        // A store failure or a fifth segment drops the packet and asks the gap unit to
-        // release the head range.
+      if (failed) begin
+        // A store failure drops the packet and asks the gap unit to release the head range.
         drop   = 1'b1;
         forced = 1'b1;
+      end else if (!(|lo) && !(|hi) && !new_free) begin
+        // A fifth segment parks the packet and asks for the head range, which the gap unit
+        // spares while it waits for FEC. A packet that continues the parked run joins it, a
+        // copy of parked data is freed, and any other one is dropped.
+        keep      = replace;
+        park      = !replace && !parked;
+        forced    = !replace && !parked;
+        append    = !replace && parked && append_ok;
+        drop      = !replace && parked && !append_ok;
+        lost      = !replace && parked && !append_ok && !park_copy;
+        link      = append;
+        link_addr = park_tail;
+        link_data = pkt_handle;
+      end else if ((|dup) && replace) begin
+        // A parked run that held data now covers is put behind its segment's tail. Its
+        // packets are offered behind E there and discarded one by one.
+        link = 1'b1;
+        link_addr = tail[lo_slot*H_W+:H_W];
+        link_data = pkt_handle;
+        tail[lo_slot*H_W+:H_W] = pkt_tail;
       end else if (|dup) begin
         drop = 1'b1;
       end else if (|hi) begin
@@ -273,7 +322,7 @@ module hfh_hold_update (
         link = 1'b1;
         link_addr = tail[lo_slot*H_W+:H_W];
         link_data = pkt_handle;
-        tail[lo_slot*H_W+:H_W] = pkt_handle;
+        tail[lo_slot*H_W+:H_W] = pkt_tail;
         last[lo_slot*HFH_SEQ_W+:HFH_SEQ_W] = pkt_end;
         exp_ge_end[lo_slot] = exp_ge_e;
       end else begin
@@ -286,7 +335,7 @@ module hfh_hold_update (
         first[new_slot*HFH_SEQ_W+:HFH_SEQ_W] = pkt_first;
         last[new_slot*HFH_SEQ_W+:HFH_SEQ_W] = pkt_end;
         head[new_slot*H_W+:H_W] = pkt_handle;
-        tail[new_slot*H_W+:H_W] = pkt_handle;
+        tail[new_slot*H_W+:H_W] = pkt_tail;
         rank[new_slot*K_W+:K_W] = below[K_W-1:0];
         opened[new_slot] = 1'b0;
         asked[new_slot] = 1'b0;
@@ -296,9 +345,21 @@ module hfh_hold_update (
     end
 
     // CHANNEL RESET
+    // A parked run is walked too, behind the tail of the lowest valid segment or alone in
+    // slot 0.
     walk_snapshot = v;
     if (op == OP_CLEAR) begin
-      walk = |v;
+      walk = (|v) || parked;
+      if (parked && !(|v)) begin
+        walk_snapshot[0] = 1'b1;
+        head[0+:H_W] = park_head;
+        tail[0+:H_W] = park_tail;
+      end else if (parked) begin
+        link = 1'b1;
+        link_addr = tail[used_slot*H_W+:H_W];
+        link_data = park_head;
+        tail[used_slot*H_W+:H_W] = park_tail;
+      end
       v = {K{1'b0}};
     end
 
