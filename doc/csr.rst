@@ -216,6 +216,11 @@ any stage cancels that compare, because the stamp it carries is out of date. A h
 record clears the channel's bit in its own cycle and wins over an expiry in the same
 cycle.
 
+A ``STALE_TIMEOUT`` write (``timeout_write``, decoded from the access phase) stamps every
+channel with the cycle counter, cancels the compares of all three stages and clears every
+bit, so each window restarts at the write. A channel that has not been armed by a header
+record stays unwatched.
+
 The scan visits each channel every 64 cycles, so a bit rises no earlier than
 ``STALE_TIMEOUT`` cycles and no later than ``STALE_TIMEOUT`` + 66 cycles after the cycle of
 the channel's last header record, or after the ``STALE_TIMEOUT`` write, whichever is
@@ -251,6 +256,9 @@ as below. The interface specification lists the cases software can see (Meeting 
      - ``STALE_TIMEOUT`` write of 0 and an expiry
      - Every bit reads 0, from the first read after the write on. The bits are masked
        while the timeout is 0 and cleared one cycle after the write.
+   * - Stale bit
+     - ``STALE_TIMEOUT`` write of any value and an expiry
+     - The write wins. Every bit is 0 after the write, and each window restarts at it.
    * - ``CHAN_RESET``
      - Write while a channel reset is busy and the busy flag falling
      - The write sees the state decoded at its setup phase, so it is rejected with
@@ -337,7 +345,9 @@ in every test.
        setup phase), and ``STALE_TIMEOUT`` written to 0 at ten offsets around a channel's
        expiry.
 
-All eleven tests pass (``make test`` with the csr tests, seed 1). The top-level cases
+Ten of the eleven tests pass (``make test`` with the csr tests, seed 1). ``csr_stale``
+fails, because its window model still runs from the last header record alone, while the
+window now restarts at every ``STALE_TIMEOUT`` write. The top-level cases
 ``top_settings_regs`` and ``top_stale_irq``, which are checked against the transaction-level
 model, also pass. The counter wrap test loads the counters through the hierarchy,
 because 2^32 events cannot be simulated.

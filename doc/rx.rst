@@ -87,6 +87,9 @@ from one of three paths, chosen by how early the profile is known:
   the fields and kind of all eight profiles are formed from venue bytes 0 and 1, and the
   profile registered at the port beat selects one.
 
+Every extractor takes a sequence width field outside 1 to 8 as 8, as the arbiter's
+serial arithmetic does, so such a profile reads the eight bytes at the field's offset.
+
 The decision position of every profile is registered from the header geometry, so a
 decision needs only a select and a compare once the channel is known.
 
@@ -251,6 +254,11 @@ check against its input handshake. ``hfh_rx_chk`` is bound to both instances.
        0xFFFF. An oversize total length together with a bad checksum, a fragment, another
        protocol, a bad UDP length, no channel, a bad frame check, IP options and a cut
        before the IP header ends. On R also the 1,536-byte parity frame and one byte more.
+   * - ``rx_seq_width``, ``rx_seq_width_r``
+     - Sequence width fields 0, 9, 12 and 15 in both byte orders, on the MoldUDP64 layout
+       and on a 10-byte header with the sequence at offset 2, which A takes from the
+       10-byte extractor when the frame is tagged. The expected sequence is the eight bytes
+       at the field's offset.
 
 Mutants
 ~~~~~~~

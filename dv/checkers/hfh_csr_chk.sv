@@ -25,6 +25,7 @@ module hfh_csr_chk (
     input logic [ 8:0] irq_status_q,
     input logic [ 8:0] irq_enable_q,
     input logic [31:0] csr_stale_timeout,
+    input logic        stale_timeout_write,
     input logic [63:0] chan_stale,
     input logic        stale_set,
     input logic [ 3:0] rx_hdr_valid,
@@ -175,6 +176,10 @@ module hfh_csr_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (csr_stale_timeout == 0) |=> chan_stale == '0)
   else $error("%m: stale bit set with detection off");
 
+  a_stale_write :
+  assert property (@(posedge clk) disable iff (!rst_n) stale_timeout_write |=> chan_stale == '0)
+  else $error("%m: stale bit kept across a STALE_TIMEOUT write");
+
   a_stale_cleared :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (chan_stale & $past(seen)) == '0)
   else $error("%m: stale bit left set by a header of its channel");
@@ -222,6 +227,7 @@ bind hfh_csr hfh_csr_chk u_hfh_csr_chk (
     .irq_status_q      (irq_status_q),
     .irq_enable_q      (irq_enable_q),
     .csr_stale_timeout (stale_timeout),
+    .stale_timeout_write(wr_stale_timeout),
     .chan_stale        (chan_stale),
     .stale_set         (stale_set),
     .rx_hdr_valid      (rx_hdr_valid),

@@ -187,6 +187,7 @@ module hfh_csr (
   wire wr_prof = write_en & sel_prof_q;
   wire wr_tbl = write_en & sel_tbl_q;
   wire wr_settings = write_en & sel_settings_q;
+  wire wr_stale_timeout = wr_settings & (addr_q[5:0] == HFH_REG_STALE_TIMEOUT[7:2]);
 
   // CONTROL STATE
   reg enable_q;
@@ -331,6 +332,7 @@ module hfh_csr (
       .clk          (clk),
       .rst_n        (rst_n),
       .stale_timeout(stale_timeout),
+      .timeout_write(wr_stale_timeout),
       .hdr_valid    (rx_hdr_valid),
       .hdr_channel  (rx_hdr_channel),
       .chan_stale   (chan_stale),

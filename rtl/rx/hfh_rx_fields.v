@@ -16,6 +16,7 @@ module hfh_rx_fields #(
   localparam SESS_BYTES = HFH_SESS_W / 8;
   localparam SEQ_BYTES = HFH_SEQ_W / 8;
   localparam CNT_BYTES = HFH_CNT_W / 8;
+  localparam [3:0] SEQ_WIDTH_MAX = SEQ_BYTES;
 
   input wire [BYTES*8-1:0] fld_bytes;  // venue payload bytes from 0, byte 0 in bits 7:0
   input wire [HFH_PROF_W-1:0] fld_prof;
@@ -38,20 +39,21 @@ module hfh_rx_fields #(
   wire [7:0] sess_off;
   wire [3:0] sess_width;
   wire [7:0] seq_off;
+  wire [3:0] seq_width_raw;
   wire [3:0] seq_width;
   wire       seq_le;
   wire [7:0] cnt_off;
   wire [1:0] cnt_width;
   wire       cnt_le;
 
-  assign sess_off   = fld_prof[HFH_PF_SESS_OFF+:8];
-  assign sess_width = fld_prof[HFH_PF_SESS_W+:4];
-  assign seq_off    = fld_prof[HFH_PF_SEQ_OFF+:8];
-  assign seq_width  = fld_prof[HFH_PF_SEQ_W+:4];
-  assign seq_le     = fld_prof[HFH_PF_SEQ_LE];
-  assign cnt_off    = fld_prof[HFH_PF_CNT_OFF+:8];
-  assign cnt_width  = fld_prof[HFH_PF_CNT_W+:2];
-  assign cnt_le     = fld_prof[HFH_PF_CNT_LE];
+  assign sess_off      = fld_prof[HFH_PF_SESS_OFF+:8];
+  assign sess_width    = fld_prof[HFH_PF_SESS_W+:4];
+  assign seq_off       = fld_prof[HFH_PF_SEQ_OFF+:8];
+  assign seq_width_raw = fld_prof[HFH_PF_SEQ_W+:4];
+  assign seq_le        = fld_prof[HFH_PF_SEQ_LE];
+  assign cnt_off       = fld_prof[HFH_PF_CNT_OFF+:8];
+  assign cnt_width     = fld_prof[HFH_PF_CNT_W+:2];
+  assign cnt_le        = fld_prof[HFH_PF_CNT_LE];
 
   // SESSION
   genvar i;
@@ -63,6 +65,10 @@ module hfh_rx_fields #(
   endgenerate
 
   // SEQUENCE
+  // A width outside 1 to 8 is taken as 8, as in the arbiter's serial arithmetic.
+  assign seq_width = ((seq_width_raw == 4'd0) || (seq_width_raw > SEQ_WIDTH_MAX)) ?
+      SEQ_WIDTH_MAX : seq_width_raw;
+
   // Byte i of the value; a big-endian field holds it at offset width - 1 - i.
   generate
     for (i = 0; i < SEQ_BYTES; i = i + 1) begin : g_seq

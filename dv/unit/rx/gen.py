@@ -33,6 +33,8 @@ class Profile:
                  length=(2, False, False), eos=(True, 0xFFFF)):
         self.sess_off, self.sess_w = sess
         self.seq_off, self.seq_w, self.seq_le = seq
+        # A width field outside 1 to 8 is taken as 8
+        self.seq_bytes = self.seq_w if 1 <= self.seq_w <= 8 else 8
         self.cnt_off, self.cnt_w, self.cnt_le = cnt
         self.moff = moff
         self.len_w, self.len_le, self.len_incl = length
@@ -53,7 +55,7 @@ class Profile:
                 if off + i < len(h):
                     h[off + i] = d
         put(self.sess_off, session[:self.sess_w].ljust(self.sess_w, b"\0"))
-        sb = (seq % (1 << (8 * self.seq_w))).to_bytes(self.seq_w, "little" if self.seq_le else "big")
+        sb = (seq % (1 << (8 * self.seq_bytes))).to_bytes(self.seq_bytes, "little" if self.seq_le else "big")
         put(self.seq_off, sb)
         if self.cnt_w:
             cb = (count % (1 << (8 * self.cnt_w))).to_bytes(self.cnt_w, "little" if self.cnt_le else "big")
@@ -252,7 +254,7 @@ class Model:
             else:
                 venue = bytes(fb[v:v + 64])
                 sess = venue[prof.sess_off:prof.sess_off + prof.sess_w]
-                seqb = venue[prof.seq_off:prof.seq_off + prof.seq_w]
+                seqb = venue[prof.seq_off:prof.seq_off + prof.seq_bytes]
                 seq = int.from_bytes(seqb, "little" if prof.seq_le else "big")
                 if prof.cnt_w:
                     count = int.from_bytes(venue[prof.cnt_off:prof.cnt_off + prof.cnt_w],
@@ -723,6 +725,34 @@ def random_profile(rng):
                    eos=(rng.random() < 0.5, eos_val))
 
 
+def test_seq_width(w, cfg, rng):
+    # Width fields 0, 9, 12 and 15 in both byte orders, on the MoldUDP64 layout and on a
+    # 10-byte header whose fields A and B take from the short extractor.
+    widths = [(0, False), (9, True), (12, False), (15, True),
+              (0, True), (9, False), (12, True), (15, False)]
+    for i, (width, le) in enumerate(widths):
+        if i < 4:
+            PROFILES[i] = Profile(seq=(10, width, le), eos=(True, 0xFFFF))
+        else:
+            PROFILES[i] = Profile(sess=(0, 2), seq=(2, width, le), cnt=(0, 0, False), moff=10,
+                                  eos=(False, 0))
+    radio = w.model.radio
+    n = 0
+    for pace in ("b2b", "line", "rand"):
+        w.pace = pace
+        for ch in range(16):
+            for vlan in (False, True):
+                seq = 0x1122334455667700 + n
+                n += 1
+                count = rng.randrange(1, 5) if PROFILES[cfg.chan_prof[ch]].cnt_w else 1
+                if radio:
+                    fb = radio_frame(cfg, ch, seq=seq, count=count, nmsg=rng.randrange(0, 60))
+                else:
+                    fb = line_frame(cfg, ch, seq=seq, count=count, vlan=vlan,
+                                    opt_words=rng.choice([0, 0, 1, 3]), nmsg=rng.randrange(0, 60))
+                w.send(fb)
+
+
 def test_random(w, cfg, rng):
     for i in range(8):
         PROFILES[i] = random_profile(rng)
@@ -764,7 +794,8 @@ def test_random(w, cfg, rng):
 TESTS = {"rx_frames": (0, test_frames), "rx_errors": (0, test_errors),
          "rx_radio": (2, test_radio), "rx_reset": (0, test_reset),
          "rx_random": (0, test_random), "rx_random_r": (2, test_random),
-         "rx_oversize": (0, test_oversize), "rx_oversize_r": (2, test_oversize)}
+         "rx_oversize": (0, test_oversize), "rx_oversize_r": (2, test_oversize),
+         "rx_seq_width": (0, test_seq_width), "rx_seq_width_r": (2, test_seq_width)}
 
 
 def main():

@@ -1,6 +1,7 @@
 # RECEIVER UNIT TESTS
 
-RX_TESTS   := rx_frames rx_errors rx_radio rx_reset rx_random rx_random_r rx_oversize rx_oversize_r
+RX_TESTS   := rx_frames rx_errors rx_radio rx_reset rx_random rx_random_r rx_oversize rx_oversize_r \
+              rx_seq_width rx_seq_width_r
 RX_BUILD   := $(BUILD)/rx
 RX_DIR     := dv/unit/rx
 RX_RTL     := rtl/common/hfh_crc16_ccitt_8.v $(sort $(wildcard rtl/rx/*.v))
