@@ -277,6 +277,40 @@ outputs come straight from the two state flops. At the edge where the clear ends
 ``SW_RESET`` reads 0 and ``DP_RESET_DONE`` is set. A second ``SW_RESET`` write during the
 sequence has no effect.
 
+A packet delivered before the write may still have its frame check open, and a bad check
+must retract it with a cancel record before the clear. The MACs cannot be stalled, so we
+wait for the check instead of cutting the frame. ``hfh_top`` forms the two idle inputs
+from the conditions below, and the clear starts only when all of them hold.
+
+.. list-table:: Conditions for the datapath clear
+   :header-rows: 1
+
+   * - Condition
+     - Signal
+     - Enters as
+   * - Every receiver has finished the frame it was in at the write, and that frame's
+       check has left the receiver. Frames that start later are not waited for.
+     - ``rx_settled`` of each ``hfh_rx``
+     - ``msg_idle``, ANDed in ``hfh_top``
+   * - No lane holds a direct packet that has written a beat and waits for its check
+       result, and every lane buffer is empty, so every cancel record has been sent.
+     - ``lane_quiet`` of each lane of ``hfh_msg``
+     - ``msg_idle``
+   * - The output is between messages and its register is empty.
+     - ``hfh_msg_sched``
+     - ``msg_idle``
+   * - The request output is between frames, and the FEC units are idle.
+     - ``req_idle`` of ``hfh_req``, ``fec_idle``
+     - ``req_idle``, ANDed in ``hfh_top``
+
+The arbiter takes no header while ``csr_quiesce`` is high, so no packet is decided after
+the write, but it still applies frame checks and sends their results to the lanes. A check
+resolves with its frame's last beat, so a lane that waits for one waits at most one frame
+time and the arbiter's pipeline. Its ``lane_quiet`` is low from the write until its cancel
+record has left, so ``msg_idle`` cannot rise between the check and the cancel record. A
+frame that starts after the write is never delivered and may be cut by the clear, after
+which its receiver discards the rest of it.
+
 Channel reset
 -------------
 

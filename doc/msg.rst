@@ -60,7 +60,7 @@ The lane (``hfh_msg_lane``) connects one module per job:
      - 4 beats with TUSER and stamp
      - ``hfh_fifo``
    * - Done tokens
-     - 32 entries
+     - 32 entries, 31 of them for reservations
      - ``hfh_fifo``
    * - Diversion marks (lanes 0 to 3)
      - 64 x {valid, epoch}
@@ -114,10 +114,21 @@ that has a beat in the RAM keeps to the RAM. RAM data is written straight into t
 flops.
 
 A direct packet reserves one beat for its cancel record when it is loaded. The
-reservation is given back by a good check result. On lanes 0 to 3 a packet that finds
-no room for the reservation delivers nothing. On lanes 4 and 5 the
-lane waits for room instead of cutting, and ``*_beat_ready`` falls when the input queue
-is full or the decision queue holds 6 entries.
+reservation is given back by a good check result. On lanes 0 to 3 the reservation also
+needs two free entries in the done-token queue, one for the packet and one for a token
+the packet before may push in the same cycle. A packet that writes a beat needs a token
+to finish, and only the packet in the context pushes tokens, so room at its load is room
+at its finish. On lanes 0 to 3 a packet that finds no room for the reservation delivers
+nothing. It is diverted at its first message to send and finishes without a token, so its
+context never waits for the output and the input queue keeps draining however many short
+packets wait behind a stalled output. On lanes 4 and 5 the lane waits for room instead of
+cutting, and ``*_beat_ready`` falls when the input queue is full or the decision queue
+holds 6 entries.
+
+The other lane queues cannot overflow. The input queue holds 16 beats and is popped as
+the pointer passes, and a packet takes at least one beat, so the 32 packet ends never
+run out. Decisions and check results come at most one per frame, and a frame takes at
+least 8 beats.
 
 Scheduler
 ---------
@@ -138,6 +149,10 @@ round robin order from the offers, which come late in the cycle, and the pick al
 selects the data. The lane buffer shows the splitter's beat on ``head_data`` while its
 head is empty, and a pop of an empty head means the beat was taken and is not written to
 the head. Cut-through is off while ``quiesce`` is high.
+
+While ``quiesce`` is high, a lane may send only the rest of a message it has started and
+cancel records. Every other head beat is popped and discarded, so a cancel record behind
+messages that never started still leaves before the clear.
 
 Latency
 -------
@@ -334,9 +349,12 @@ Special cases
   handshaken and its check result has been taken. A packet that put no beat in the buffer
   pulses as soon as it finishes, so pulses of one lane need not follow packet order.
 * While ``quiesce`` is high, the splitter finishes the message it is on and then drops
-  every queued beat, decision and check result. The scheduler sends only the rest of
-  messages already started, and ``msg_idle`` rises when none is left and the output
-  register is empty.
+  every queued beat, decision and check result, except for a direct packet that has
+  written a beat and waits for its check result. That packet keeps its context and its
+  check queue until the result arrives, and a bad result writes its cancel record as
+  usual. The scheduler sends only the rest of messages already started and cancel
+  records. ``msg_idle`` rises when no packet waits for its check, every lane buffer is
+  empty and the output register is empty (``lane_quiet`` of every lane).
 
 Verification
 ------------
@@ -387,6 +405,11 @@ full queue. Every test runs on a fixed seed.
      - four lanes at once with discards and random backpressure
    * - ``msg_side``
      - lanes 4 and 5 at one beat per cycle with backpressure on both sides
+   * - ``msg_quiesce_check``
+     - datapath reset after the third message of a 12-message packet has left while its
+       frame still arrives: a bad check sends its cancel record before the clear, a good
+       one sends nothing more, and a bad packet on lane 2 that has delivered nothing needs
+       no cancel record
    * - ``msg_quiesce``
      - datapath reset in mid-message, then traffic from the first cycle after the clear
    * - ``msg_reset``

@@ -28,7 +28,8 @@ module hfh_msg_chk #(
     input logic [   LANES-1:0] ram_write,
     input logic [   LANES-1:0] admit_valid,
     input logic [   LANES-1:0] admit_divert,
-    input logic [   LANES-1:0] admit_follow
+    input logic [   LANES-1:0] admit_follow,
+    input logic [   LANES-1:0] lane_quiet
 );
 
   localparam int U_CANCEL = 136;
@@ -114,6 +115,16 @@ module hfh_msg_chk #(
       quiesce
   ))
   else $error("%m: clear started while a message was partly sent");
+
+  a_clear_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      clear
+  ) |-> $past(
+      &lane_quiet
+  ) || !$past(
+      quiesce
+  ))
+  else $error("%m: clear started while a packet waited for its check or a cancel record was unsent");
 
   // DONE PULSES AND ADMISSION REPORTS
   int unsigned directs[LANES];
@@ -237,5 +248,6 @@ bind hfh_msg hfh_msg_chk u_hfh_msg_chk (
     }),
     .admit_valid(msg_admit_valid),
     .admit_divert(msg_admit_divert),
-    .admit_follow(msg_admit_follow)
+    .admit_follow(msg_admit_follow),
+    .lane_quiet(lane_quiet)
 );

@@ -325,6 +325,8 @@ module hfh_msg (
   end
 
   wire [HFH_LANES-1:0] head_pop;
+  wire [HFH_LANES-1:0] head_cancel;
+  wire [HFH_LANES-1:0] lane_quiet;
   wire [HFH_LANES-1:0] beat_sent;
   wire [HFH_LANES-1:0] ev_overflow;
   wire [HFH_LANES-1:0] ev_malformed;
@@ -382,7 +384,9 @@ module hfh_msg (
           .head_data         (head_data[g*HEAD_W+:HEAD_W]),
           .head_stamp        (head_stamp[g*(STAMP_W+1)+:STAMP_W+1]),
           .head_pop          (head_pop[g]),
+          .head_cancel       (head_cancel[g]),
           .fast_valid        (fast_valid[g]),
+          .lane_quiet        (lane_quiet[g]),
           .beat_sent         (beat_sent[g]),
           .done_valid        (msg_done_valid[g]),
           .done_channel      (msg_done_channel[g*HFH_CH_W+:HFH_CH_W]),
@@ -425,7 +429,7 @@ module hfh_msg (
   wire ev_message;
   wire sched_idle;
 
-  assign msg_idle = sched_idle & quiesce_q;
+  assign msg_idle = sched_idle & quiesce_q & (&lane_quiet);
 
   hfh_msg_sched u_sched (
       .clk       (clk),
@@ -437,6 +441,7 @@ module hfh_msg (
       .lane_data (head_data),
       .lane_stamp(head_stamp),
       .lane_fast (fast_valid),
+      .lane_cancel(head_cancel),
       .lane_pop  (head_pop),
       .lane_sent (beat_sent),
       .m_tdata   (m_tdata),

@@ -5,6 +5,7 @@ module hfh_msg_decq (
     rst_n,
     clear,
     flushing,
+    chk_flush,
     ctx_free,
     ctx_load,
     in_count,
@@ -71,6 +72,7 @@ module hfh_msg_decq (
   input wire rst_n;
   input wire clear;
   input wire flushing;
+  input wire chk_flush;  // flushing, except while a packet waits for its check result
   input wire ctx_free;  // the context takes a decision in this cycle if one is there
   output wire ctx_load;
   input wire [IN_ADDR_W:0] in_count;
@@ -178,7 +180,7 @@ module hfh_msg_decq (
   );
 
   // CHECK RESULTS
-  assign chk_push = ~flushing & chk_valid;
+  assign chk_push = ~chk_flush & chk_valid;
 
   hfh_fifo #(
       .WIDTH(CHK_W),

@@ -9,6 +9,7 @@ module hfh_msg_done (
     beat_sent,
     token_push,
     token_full,
+    token_room,
     token_retire,
     direct_done,
     overflow,
@@ -45,6 +46,7 @@ module hfh_msg_done (
 
   input wire token_push;  // the packet's last beat is written, done once it is sent
   output wire token_full;
+  output wire token_room;  // a packet loaded now will find a free token when it finishes
   output wire token_retire;
   input wire direct_done;  // a packet that wrote no beat is done
 
@@ -88,6 +90,13 @@ module hfh_msg_done (
   // as many beats have been sent.
   assign {token_channel, token_mark} = token_head;
   assign token_retire = ~token_empty & (sent_q == token_mark);
+
+  // Two free entries are needed, because the packet before may push its token in the cycle
+  // the next one is loaded. Only the packet in the lane's context pushes tokens, so room at
+  // its load is room at its finish.
+  localparam [$clog2(TOKEN_DEPTH):0] TOKEN_ROOM_MAX = TOKEN_DEPTH - 2;
+
+  assign token_room = (token_count <= TOKEN_ROOM_MAX);
 
   hfh_fifo #(
       .WIDTH(TOKEN_W),
@@ -156,7 +165,5 @@ module hfh_msg_done (
   assign admit_follow  = admit_follow_q;
   assign admit_index   = admit_index_q;
   assign admit_channel = admit_channel_q;
-
-  wire unused_done = ^token_count;
 
 endmodule

@@ -44,7 +44,9 @@ module hfh_msg_lane (
     head_data,
     head_stamp,
     head_pop,
+    head_cancel,
     fast_valid,
+    lane_quiet,
     beat_sent,
     done_valid,
     done_channel,
@@ -127,7 +129,9 @@ module hfh_msg_lane (
   output wire [HEAD_W-1:0] head_data;
   output wire [STAMP_W:0] head_stamp;  // {fresh, arrival of the first byte}
   input wire head_pop;
+  output wire head_cancel;
   output wire fast_valid;  // the beat on head_data may be sent in this cycle
+  output wire lane_quiet;  // no packet waits for its check, lane buffer empty
   input wire beat_sent;
 
   output wire done_valid;
@@ -147,6 +151,8 @@ module hfh_msg_lane (
   // ---------------------------------------------------------------------------------------
 
   wire                  flushing;
+  wire                  chk_flush;
+  wire                  holding;
   wire                  beat_take;
   wire                  beat_store;
   wire                  beat_drop;
@@ -238,6 +244,7 @@ module hfh_msg_lane (
       .rst_n             (rst_n),
       .clear             (clear),
       .flushing          (flushing),
+      .chk_flush         (chk_flush),
       .ctx_free          (ctx_free),
       .ctx_load          (ctx_load),
       .in_count          (in_count),
@@ -306,6 +313,7 @@ module hfh_msg_lane (
   wire [       STAMP_W-1:0] wr_stamp;
   wire                      token_push;
   wire                      token_full;
+  wire                      token_room;
   wire                      token_retire;
   wire                      direct_done;
   wire                      overflow;
@@ -338,6 +346,8 @@ module hfh_msg_lane (
       .w_end           (w_end),
       .pop_count       (pop_count),
       .flushing        (flushing),
+      .chk_flush       (chk_flush),
+      .holding         (holding),
       .ctx_free        (ctx_free),
       .ctx_load        (ctx_load),
       .nx_direct       (nx_direct),
@@ -379,6 +389,7 @@ module hfh_msg_lane (
       .wr_stamp        (wr_stamp),
       .token_push      (token_push),
       .token_full      (token_full),
+      .token_room      (token_room),
       .token_retire    (token_retire),
       .direct_done     (direct_done),
       .overflow        (overflow),
@@ -424,6 +435,7 @@ module hfh_msg_lane (
       .head_data   (head_data),
       .head_stamp  (head_stamp),
       .head_pop    (head_pop),
+      .head_cancel (head_cancel),
       .fast_valid  (fast_valid),
       .ram_count   (lbuf_ram_count),
       .path_idle   (lbuf_path_idle)
@@ -444,6 +456,7 @@ module hfh_msg_lane (
       .beat_sent       (beat_sent),
       .token_push      (token_push),
       .token_full      (token_full),
+      .token_room      (token_room),
       .token_retire    (token_retire),
       .direct_done     (direct_done),
       .overflow        (overflow),
@@ -464,7 +477,8 @@ module hfh_msg_lane (
   );
 
   assign in_dropped = beat_drop;
+  assign lane_quiet = ~holding & lbuf_path_idle & ~head_valid;
 
-  wire unused_lane = beat_first ^ lbuf_path_idle ^ (^lbuf_ram_count);
+  wire unused_lane = beat_first ^ (^lbuf_ram_count);
 
 endmodule

@@ -20,6 +20,7 @@ module hfh_msg_lbuf (
     head_data,
     head_stamp,
     head_pop,
+    head_cancel,
     fast_valid,
     ram_count,
     path_idle
@@ -62,6 +63,7 @@ module hfh_msg_lbuf (
   output wire [HEAD_W-1:0] head_data;
   output wire [STAMP_W:0] head_stamp;
   input wire head_pop;  // with the head empty, the cut-through beat was taken
+  output wire head_cancel;  // the head entry is a cancel record
   output wire fast_valid;
 
   output wire [CREDIT_W-1:0] ram_count;
@@ -174,6 +176,7 @@ module hfh_msg_lbuf (
   assign head_read  = head_pop & ~head_empty;
   assign head_stamp = head_entry[ENTRY_W-1:HEAD_W];
   assign head_data  = head_empty ? {wr_user, wr_last, wr_keep, wr_data} : head_entry[HEAD_W-1:0];
+  assign head_cancel = ~head_empty & head_entry[BEAT_W+HFH_OU_CANCEL];
 
   // CUT-THROUGH
   // A beat written while the lane holds nothing else may go straight to the output

@@ -10,6 +10,7 @@ module hfh_msg_sched (
     lane_data,
     lane_stamp,
     lane_fast,
+    lane_cancel,
     lane_pop,
     lane_sent,
     m_tdata,
@@ -44,6 +45,7 @@ module hfh_msg_sched (
   input wire [HFH_LANES*HEAD_W-1:0] lane_data;
   input wire [HFH_LANES*(STAMP_W+1)-1:0] lane_stamp;  // {fresh, arrival} per lane
   input wire [HFH_LANES-1:0] lane_fast;  // splitter beat shown on lane_data, head empty
+  input wire [HFH_LANES-1:0] lane_cancel;  // head entry is a cancel record
   output wire [HFH_LANES-1:0] lane_pop;
   output wire [HFH_LANES-1:0] lane_sent;
 
@@ -91,8 +93,13 @@ module hfh_msg_sched (
   integer                  lane;
 
   // ELIGIBILITY
-  // While a datapath reset is pending, only a lane in the middle of a message may send.
-  assign eligible = lane_valid & (~{HFH_LANES{quiesce}} | mid_q);
+  // While a datapath reset is pending, a lane may send only the rest of a message it has
+  // started and cancel records. Every other head beat is popped and discarded, so a cancel
+  // record behind unsent messages still leaves before the clear.
+  wire [HFH_LANES-1:0] discard;
+
+  assign eligible = lane_valid & (~{HFH_LANES{quiesce}} | mid_q | lane_cancel);
+  assign discard  = lane_valid & {HFH_LANES{quiesce}} & ~mid_q & ~lane_cancel;
 
   // AGES
   // A beat that has waited in the RAM is older than any age the stamps can tell.
@@ -140,7 +147,7 @@ module hfh_msg_sched (
   assign any_grant = |grant;
 
   // SENT BEAT
-  assign lane_pop  = grant | fast_grant;
+  assign lane_pop  = grant | fast_grant | discard;
   assign send      = any_grant | fast_found;
   assign send_lane = any_grant ? grant_lane : fast_lane;
   assign send_data = lane_data[send_lane*HEAD_W+:HEAD_W];

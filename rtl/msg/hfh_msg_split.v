@@ -22,6 +22,8 @@ module hfh_msg_split (
     w_end,
     pop_count,
     flushing,
+    chk_flush,
+    holding,
     ctx_free,
     ctx_load,
     nx_direct,
@@ -63,6 +65,7 @@ module hfh_msg_split (
     wr_stamp,
     token_push,
     token_full,
+    token_room,
     token_retire,
     direct_done,
     overflow,
@@ -110,6 +113,8 @@ module hfh_msg_split (
   input wire [PTR_W-1:0] w_end;
   output reg [IN_ADDR_W:0] pop_count;
   output wire flushing;
+  output wire chk_flush;
+  output wire holding;
 
   output wire ctx_free;
   input wire ctx_load;
@@ -156,6 +161,7 @@ module hfh_msg_split (
 
   output wire token_push;
   input wire token_full;
+  input wire token_room;
   input wire token_retire;
   output wire direct_done;
   output wire overflow;
@@ -304,6 +310,12 @@ module hfh_msg_split (
   wire [     HFH_SEQ_W-1:0] seq_now;
 
   assign flushing = quiesce & ~in_msg_q;
+
+  // A direct packet that has written a beat keeps its context through a flush until its
+  // check result arrives, so a bad check still sends its cancel record before the clear.
+  // Its beats, later decisions and later check results are flushed meanwhile.
+  assign holding = ctx_valid_q & direct_q & resv_q & wrote_q & ~chk_done_q;
+  assign chk_flush = flushing & ~holding;
   assign step_msgs = ctx_valid_q & ~msgs_done_q;
   assign cont_beat = step_msgs & in_msg_q & bytes_ok;
   assign at_start = step_msgs & ~in_msg_q & ~flushing;
@@ -343,12 +355,16 @@ module hfh_msg_split (
   };
 
   // CHECK AND CANCEL
-  assign chk_step = ctx_valid_q & msgs_done_q & ~chk_done_q & ~chk_empty & ~flushing;
-  assign chk_pop = chk_step | (flushing & ~chk_empty);
+  assign chk_step = ~chk_empty &
+      (flushing ? holding : (ctx_valid_q & msgs_done_q & ~chk_done_q));
+  assign chk_pop = chk_step | (chk_flush & ~chk_empty);
   assign cancel_emit = chk_step & chk_head_bad & resv_q;
   assign resv_release = chk_step & ~chk_head_bad & resv_q;
-  // A follow packet delivers nothing, so it holds no space for a cancel record.
-  assign resv_load = ctx_load & nx_direct & ~nx_follow & resv_ok;
+  // A follow packet delivers nothing, so it holds no space for a cancel record. On lanes 0
+  // to 3 the reservation also needs room in the done-token queue. A packet loaded without it
+  // delivers nothing and needs no token, so its context never waits for the output and the
+  // input queue keeps draining.
+  assign resv_load = ctx_load & nx_direct & ~nx_follow & resv_ok & ((STALL_EN != 0) | token_room);
   assign resv_take = resv_load | (resv_wait_q & resv_ok);
 
   // FINISH
@@ -416,7 +432,7 @@ module hfh_msg_split (
       skip_q       <= {HFH_SKIP_W{1'b0}};
       ptr_q        <= {PTR_W{1'b0}};
       rem_q        <= {LEN_W{1'b0}};
-    end else if (clear | flushing) begin
+    end else if (clear | chk_flush) begin
       ctx_valid_q  <= 1'b0;
       direct_q     <= 1'b0;
       msgs_done_q  <= 1'b0;

@@ -9,6 +9,7 @@ module hfh_rx #(
     clk,
     rst_n,
     clear,
+    quiesce,
     enable,
     s_tdata,
     s_tkeep,
@@ -41,7 +42,8 @@ module hfh_rx #(
     rx_fc_valid,
     rx_fc_bad,
     rx_fc_tag,
-    rx_event
+    rx_event,
+    rx_settled
 );
 
   `include "hfh_defs.vh"
@@ -63,6 +65,7 @@ module hfh_rx #(
   input wire clk;
   input wire rst_n;
   input wire clear;
+  input wire quiesce;
   input wire enable;
 
   input wire [HFH_DATA_W-1:0] s_tdata;
@@ -102,6 +105,7 @@ module hfh_rx #(
   output reg [HFH_TAG_W-1:0] rx_fc_tag;
 
   output reg [HFH_RX_EV_N-1:0] rx_event;
+  output wire rx_settled;
 
   // INPUT HANDSHAKE
   // The ready is a register, so the reset net never reaches the handshake or the
@@ -142,6 +146,30 @@ module hfh_rx #(
       in_index_q <= (in_index == INDEX_MAX) ? INDEX_MAX : in_index + 1'b1;
     end
   end
+
+  // DATAPATH RESET
+  // While quiesce is high, settled rises once the frame in progress at its start has ended
+  // and that frame's check has left the output registers. Frames that start later are not
+  // waited for.
+  localparam SETTLE_STAGES = 3;
+
+  reg                     between_q;
+  reg [SETTLE_STAGES-1:0] settled_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      between_q <= 1'b0;
+      settled_q <= {SETTLE_STAGES{1'b0}};
+    end else if (!quiesce) begin
+      between_q <= 1'b0;
+      settled_q <= {SETTLE_STAGES{1'b0}};
+    end else begin
+      between_q <= between_q || !in_frame_q || (in_fire && s_tlast);
+      settled_q <= {settled_q[SETTLE_STAGES-2:0], between_q};
+    end
+  end
+
+  assign rx_settled = settled_q[SETTLE_STAGES-1];
 
   // A frame is live from its first beat until clear; beats of a cut frame are dropped.
   reg  in_live_q;

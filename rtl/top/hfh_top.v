@@ -381,6 +381,7 @@ module hfh_top (
   wire [L-1:0] s_tuser = {s_rec_tuser, s_r_tuser, s_b_tuser, s_a_tuser};
   wire [L-1:0] s_tvalid = {s_rec_tvalid, s_r_tvalid, s_b_tvalid, s_a_tvalid};
   wire [L-1:0] s_tready;
+  wire [L-1:0] rx_settled;
 
   // Handshake outputs are gated with the synchronized reset, so they are low from the
   // moment rst_n falls. A flop whose reset is already low at power-up would otherwise
@@ -400,6 +401,7 @@ module hfh_top (
           .clk           (clk),
           .rst_n         (rst_sync_n),
           .clear         (csr_clear),
+          .quiesce       (csr_quiesce),
           .enable        (csr_enable),
           .s_tdata       (s_tdata[line*HFH_DATA_W+:HFH_DATA_W]),
           .s_tkeep       (s_tkeep[line*HFH_KEEP_W+:HFH_KEEP_W]),
@@ -432,7 +434,8 @@ module hfh_top (
           .rx_fc_valid   (rx_fc_valid[line]),
           .rx_fc_bad     (rx_fc_bad[line]),
           .rx_fc_tag     (rx_fc_tag[line*HFH_TAG_W+:HFH_TAG_W]),
-          .rx_event      (rx_event[line*HFH_RX_EV_N+:HFH_RX_EV_N])
+          .rx_event      (rx_event[line*HFH_RX_EV_N+:HFH_RX_EV_N]),
+          .rx_settled    (rx_settled[line])
       );
     end
   endgenerate
@@ -727,7 +730,7 @@ module hfh_top (
       .hold_free_words     (hold_free_words),
       .rx_hdr_valid        (rx_hdr_valid),
       .rx_hdr_channel      (rx_hdr_channel),
-      .msg_idle            (msg_idle),
+      .msg_idle            (msg_idle & (&rx_settled)),
       .req_idle            (req_idle & fec_idle)
   );
 

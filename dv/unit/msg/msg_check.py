@@ -150,7 +150,7 @@ def run(args):
             if lane in stopped:
                 continue
             result = model.packet(pkt, observe, allow_cut=(mode == "flexible"),
-                                  prefix_ok=prefix)
+                                  prefix_ok=prefix, retract=prefix and quiesce)
             if result == "stop":
                 stopped.add(lane)
             elif result != "ok":
@@ -167,11 +167,11 @@ def run(args):
                 transfers[(lane, item.expect.packet)].append(item)
 
         if prefix:
-            # Nothing may start on the output after the quiesce point.
+            # Nothing but a cancel record may start on the output after the quiesce point.
             limit = cfg.get("quiesce_at", 0) + 1
             for lane, items in stream.items():
                 for item in items:
-                    if quiesce and item.cycles[0] > limit:
+                    if quiesce and item.cycles[0] > limit and not (item.user >> OU_CANCEL) & 1:
                         raise Failure(f"tid {lane} message started at {item.cycles[0]} after "
                                       f"quiesce at {cfg['quiesce_at']}")
             for lane, channel in cfg.get("prefix_diverts", []):

@@ -412,6 +412,36 @@ def scenario_quiesce(rng, lanes, cfg):
     cfg["ready_pct"] = 100
 
 
+def scenario_quiesce_check(rng, lanes, cfg):
+    # A datapath reset after the third message of a 12-message packet has left, while its
+    # frame is still arriving: lane 0's check is bad, lane 1's is good, lane 2's packet is
+    # bad and still in its header.
+    for lane in lanes[:3]:
+        for number in range(2):
+            pkt = make_packet(rng, lane.lane, "mold", random_lengths(rng, "mold", 3, 40, 80))
+            lane.add_packet(pkt, rng.randrange(8))
+    lengths = [rng.randint(60, 100) for _ in range(12)]
+    big = {}
+    for lane, bad in ((lanes[0], True), (lanes[1], False)):
+        pkt = make_packet(rng, lane.lane + 10, "mold", lengths, bad=bad)
+        big[lane.lane] = lane.add_packet(pkt, 2, chk_delay=3)
+    pkt = make_packet(rng, 12, "mold", lengths, bad=True)
+    lane = lanes[2]
+    for _ in range(30):
+        lane.next_slot()
+    lane.add_packet(pkt, 2, chk_delay=3)
+    first = big[0]
+    end_third = 2 + first["moff"] + sum(lengths[:3])
+    cfg["quiesce_at"] = first["beat_cycles"][end_third // 8] + 8
+    for lane in lanes[:3]:
+        lane.new_phase(0)
+        for number in range(3):
+            pkt = make_packet(rng, lane.lane, "mold", random_lengths(rng, "mold", 3, 8, 100),
+                              flags=2 if number == 0 else 0)
+            lane.add_packet(pkt, rng.randrange(8), header_beats=0 if number == 0 else 5)
+    cfg["ready_pct"] = 100
+
+
 def scenario_reset(rng, lanes, cfg):
     scenario_quiesce(rng, lanes, cfg)
     del cfg["quiesce_at"]
@@ -584,6 +614,7 @@ SCENARIOS = {
     "msg_divert": scenario_divert,
     "msg_short": scenario_short,
     "msg_quiesce": scenario_quiesce,
+    "msg_quiesce_check": scenario_quiesce_check,
     "msg_reset": scenario_reset,
     "msg_latency": scenario_latency,
     "msg_latency_solo": scenario_latency_solo,

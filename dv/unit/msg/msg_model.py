@@ -109,13 +109,15 @@ class LaneModel:
         for key in [k for k in self.marks if k[1] == channel]:
             del self.marks[key]
 
-    def packet(self, pkt, observe, allow_cut=False, prefix_ok=False):
+    def packet(self, pkt, observe, allow_cut=False, prefix_ok=False, retract=False):
         """Match one packet's transfers against the lane's observed output.
 
         observe takes an expected Message and returns True when the next observed transfer of
         the lane equals it (it is then consumed). allow_cut lets a lane buffer cut the packet
         before any message. Returns "ok", "stop" (prefix_ok and the output ended) or
-        "mismatch".
+        "mismatch". With retract (a datapath reset ends the output) a packet with a bad check
+        that delivered a message must still be followed by its cancel record, and one that
+        delivered nothing may be.
         """
         if pkt["action"] != ACT_DIRECT:
             return "ok"
@@ -164,6 +166,9 @@ class LaneModel:
                                pkt["payload"][off:off + length], off)
             if not observe(msg):
                 if prefix_ok:
+                    if retract and pkt["bad"]:
+                        if not observe(self.cancel(pkt)) and delivered > 0:
+                            return "mismatch"
                     return "stop"
                 if not allow_cut:
                     return "mismatch"
@@ -208,11 +213,10 @@ class LaneModel:
             pend[0] |= (flags >> 1) & 1
             pend[1] |= flags & 1
         if pkt["bad"]:
-            user = make_user(pkt["chk_channel"], pkt["chk_first"], pkt["chk_time"], cancel=1)
-            cancel = Message(user, pkt["chk_end"].to_bytes(8, "little"), pkt["lane"],
-                             pkt["index"])
-            if not observe(cancel):
+            if not observe(self.cancel(pkt)):
                 if prefix_ok:
+                    if retract and delivered > 0:
+                        return "mismatch"
                     return "stop"
                 # A packet that delivered nothing may go without its cancel record when the
                 # lane buffer had no room at its start.
@@ -220,6 +224,11 @@ class LaneModel:
                     return "mismatch"
             pend[0], pend[1] = snap
         return "ok"
+
+    @staticmethod
+    def cancel(pkt):
+        user = make_user(pkt["chk_channel"], pkt["chk_first"], pkt["chk_time"], cancel=1)
+        return Message(user, pkt["chk_end"].to_bytes(8, "little"), pkt["lane"], pkt["index"])
 
     @staticmethod
     def message(pkt, channel, mask, index, first, pend, data, offset):

@@ -2,7 +2,7 @@
 
 MSG_TESTS   := msg_offsets msg_skip msg_cancel msg_malformed msg_overflow msg_short msg_lanes \
                msg_side msg_quiesce msg_reset msg_latency msg_latency_solo msg_divert \
-               msg_follow msg_follow_clear msg_follow_reset
+               msg_follow msg_follow_clear msg_follow_reset msg_quiesce_check
 MSG_BUILD   := $(BUILD)/msg
 MSG_DIR     := dv/unit/msg
 MSG_SRC     := rtl/common/hfh_fifo.v rtl/common/hfh_skid.v rtl/common/hfh_ram_1r1w.v \

@@ -57,6 +57,7 @@ module tb_rx;
       .clk           (clk),
       .rst_n         (rst_n),
       .clear         (clear),
+      .quiesce       (1'b0),
       .enable        (enable),
       .s_tdata       (tdata),
       .s_tkeep       (tkeep),
@@ -89,7 +90,8 @@ module tb_rx;
       .rx_fc_valid   (fc_valid_a),
       .rx_fc_bad     (fc_bad_a),
       .rx_fc_tag     (fc_tag_a),
-      .rx_event      (event_a)
+      .rx_event      (event_a),
+      .rx_settled    ()
   );
 
   hfh_rx #(
@@ -99,6 +101,7 @@ module tb_rx;
       .clk           (clk),
       .rst_n         (rst_n),
       .clear         (clear),
+      .quiesce       (1'b0),
       .enable        (enable),
       .s_tdata       (tdata),
       .s_tkeep       (tkeep),
@@ -131,7 +134,8 @@ module tb_rx;
       .rx_fc_valid   (fc_valid_r),
       .rx_fc_bad     (fc_bad_r),
       .rx_fc_tag     (fc_tag_r),
-      .rx_event      (event_r)
+      .rx_event      (event_r),
+      .rx_settled    ()
   );
 
   // Selected device
