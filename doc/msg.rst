@@ -347,7 +347,9 @@ Special cases
   and the reservation is held. A follow packet holds none.
 * ``msg_done`` pulses once the packet's last beat (or its cancel record) has been
   handshaken and its check result has been taken. A packet that put no beat in the buffer
-  pulses as soon as it finishes, so pulses of one lane need not follow packet order.
+  pulses as soon as it finishes, so pulses of one lane need not follow packet order. It
+  takes the done port ahead of a retiring token, which then pulses one cycle later, so a
+  run of retiring tokens never holds up the lane's context.
 * While ``quiesce`` is high, the splitter finishes the message it is on and then drops
   every queued beat, decision and check result, except for a direct packet that has
   written a beat and waits for its check result. That packet keeps its context and its

@@ -10,7 +10,6 @@ module hfh_msg_done (
     token_push,
     token_full,
     token_room,
-    token_retire,
     direct_done,
     overflow,
     malformed,
@@ -47,7 +46,6 @@ module hfh_msg_done (
   input wire token_push;  // the packet's last beat is written, done once it is sent
   output wire token_full;
   output wire token_room;  // a packet loaded now will find a free token when it finishes
-  output wire token_retire;
   input wire direct_done;  // a packet that wrote no beat is done
 
   input wire overflow;
@@ -86,10 +84,16 @@ module hfh_msg_done (
   wire [$clog2(TOKEN_DEPTH):0] token_count;
 
   // DONE TOKENS
-  // A token holds the count of buffer writes up to the packet's last beat and retires when
-  // as many beats have been sent.
+  // A token holds the count of buffer writes up to the packet's last beat and retires once
+  // as many beats have been sent. A packet that wrote no beat takes the done port first, so
+  // a run of retiring tokens never holds up the context and the input queue behind it. The
+  // token then retires a cycle later, which the compare by difference allows.
+  wire [MARK_W-1:0] sent_past_mark;
+  wire              token_retire;
+
   assign {token_channel, token_mark} = token_head;
-  assign token_retire = ~token_empty & (sent_q == token_mark);
+  assign sent_past_mark = sent_q - token_mark;
+  assign token_retire = ~token_empty & ~sent_past_mark[MARK_W-1] & ~direct_done;
 
   // Two free entries are needed, because the packet before may push its token in the cycle
   // the next one is loaded. Only the packet in the lane's context pushes tokens, so room at

@@ -314,7 +314,6 @@ module hfh_msg_lane (
   wire                      token_push;
   wire                      token_full;
   wire                      token_room;
-  wire                      token_retire;
   wire                      direct_done;
   wire                      overflow;
   wire                      malformed;
@@ -390,7 +389,6 @@ module hfh_msg_lane (
       .token_push      (token_push),
       .token_full      (token_full),
       .token_room      (token_room),
-      .token_retire    (token_retire),
       .direct_done     (direct_done),
       .overflow        (overflow),
       .malformed       (malformed),
@@ -457,7 +455,6 @@ module hfh_msg_lane (
       .token_push      (token_push),
       .token_full      (token_full),
       .token_room      (token_room),
-      .token_retire    (token_retire),
       .direct_done     (direct_done),
       .overflow        (overflow),
       .malformed       (malformed),

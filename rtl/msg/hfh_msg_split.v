@@ -66,7 +66,6 @@ module hfh_msg_split (
     token_push,
     token_full,
     token_room,
-    token_retire,
     direct_done,
     overflow,
     malformed,
@@ -162,7 +161,6 @@ module hfh_msg_split (
   output wire token_push;
   input wire token_full;
   input wire token_room;
-  input wire token_retire;
   output wire direct_done;
   output wire overflow;
   output wire malformed;
@@ -370,7 +368,7 @@ module hfh_msg_split (
   // FINISH
   assign finish_ready = ctx_valid_q & msgs_done_q & beats_done_q & chk_done_q & ~flushing;
   assign token_push = finish_ready & direct_q & wrote_q & ~token_full;
-  assign direct_done = finish_ready & direct_q & ~wrote_q & ~token_retire;
+  assign direct_done = finish_ready & direct_q & ~wrote_q;
   assign finish = finish_ready & (~direct_q | token_push | direct_done);
 
   // QUEUE POPS
