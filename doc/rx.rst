@@ -212,6 +212,13 @@ when ``clear`` rises are cancelled. ``rst_n`` clears the frame tracker as
 well, so the receiver takes the first beat after a hardware reset as a frame start.
 This is correct only when the MAC is reset with the block.
 
+During a datapath reset ``quiesce`` is high from the ``SW_RESET`` write until the clear
+ends. ``rx_settled`` rises once the frame that was in progress at the write has ended and
+its frame check has left the output registers, four cycles after the handshake of its last
+beat, or four cycles after ``quiesce`` rises when the line was between frames. It stays high until ``quiesce``
+falls. Frames that start after the write are parsed as usual, but the arbiter takes none
+of their headers, and the clear may cut them.
+
 ``enable`` is sampled with the first beat of a frame. A frame that starts while it is
 low is discarded whole, and a frame that starts while it is high is parsed to its end.
 

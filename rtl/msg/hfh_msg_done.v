@@ -98,7 +98,8 @@ module hfh_msg_done (
   // Two free entries are needed, because the packet before may push its token in the cycle
   // the next one is loaded. Only the packet in the lane's context pushes tokens, so room at
   // its load is room at its finish.
-  localparam [$clog2(TOKEN_DEPTH):0] TOKEN_ROOM_MAX = TOKEN_DEPTH - 2;
+  localparam integer TOKEN_ROOM_LIMIT = TOKEN_DEPTH - 2;
+  localparam [$clog2(TOKEN_DEPTH):0] TOKEN_ROOM_MAX = TOKEN_ROOM_LIMIT[$clog2(TOKEN_DEPTH):0];
 
   assign token_room = (token_count <= TOKEN_ROOM_MAX);
 

@@ -16,7 +16,7 @@ module hfh_rx_fields #(
   localparam SESS_BYTES = HFH_SESS_W / 8;
   localparam SEQ_BYTES = HFH_SEQ_W / 8;
   localparam CNT_BYTES = HFH_CNT_W / 8;
-  localparam [3:0] SEQ_WIDTH_MAX = SEQ_BYTES;
+  localparam [3:0] SEQ_WIDTH_MAX = SEQ_BYTES[3:0];
 
   input wire [BYTES*8-1:0] fld_bytes;  // venue payload bytes from 0, byte 0 in bits 7:0
   input wire [HFH_PROF_W-1:0] fld_prof;
