@@ -18,9 +18,6 @@ export SYNTH_HIERARCHICAL = 1
 # without ABC's choice computation (syn/synth.tcl, syn/abc_map.script).
 export SYNTH_SCRIPT      = $(SYN_ROOT)/synth.tcl
 export SYNTH_ABC_MAP_ONLY = hfh_hold_segs hfh_arb_wb hfh_arb_table hfh_arb_state
-# The area script of ABC maps the 64-channel state tables in about half the time of the
-# speed script.
-export ABC_AREA          = 1
 # Small arrays are kept in flops: the position tables of hfh_syn (256 x 32) and the
 # admission queues of hfh_hold (8,256 bits), so the flow's limit on inferred memories is
 # raised to the largest of them.
@@ -42,12 +39,13 @@ export CORE_UTILIZATION  = 40
 export PLACE_DENSITY     = 0.55
 
 # UNIT SELECTION
-# With UNIT set (make pnr UNIT=<module>), one module of rtl/hfh_top.f is the top, from the
-# same sources, libraries and SDC. Its floorplan settings are in syn/units/<module>.mk.
+# With UNIT set (make pnr UNIT=<module>, make unit-timing UNIT=<module>), one module of
+# rtl/hfh_top.f is the top, from the same sources, libraries, mapping and SDC. Its
+# parameters and floorplan settings are in syn/units/<module>.mk, which make pnr requires.
 ifneq ($(strip $(UNIT)),)
 export DESIGN_NAME       = $(UNIT)
 export DESIGN_NICKNAME   = $(UNIT)
 export POST_FINAL_REPORT_TCL = $(SYN_ROOT)/pnr_report.tcl
-include $(SYN_ROOT)/units/$(UNIT).mk
+-include $(SYN_ROOT)/units/$(UNIT).mk
 export UNIT_TOP_PARAMS   = $(VERILOG_TOP_PARAMS)
 endif
