@@ -18,8 +18,10 @@ flags as ``make test``, so ccache serves them every file their mutant leaves unc
 The target is 90% of the lines and 90% of the branches of every unit. A unit below it is
 listed as a miss, never given a lower target. ``make coverage`` fails when a test of the
 list has no data file, when a data file cannot be parsed, or when an RTL module maps to no
-unit. A test listed in ``dv/known_issues.txt`` that fails before writing its data is
-reported and not counted. A miss of the target is reported and does not fail the target.
+unit, or when ``dv/known_issues.txt`` cannot be read. A listed test that fails before
+writing its data, with a verdict that matches its row's pattern, is reported and not
+counted. Any other failure of it without data fails the target. A miss of the target is
+reported and does not fail the target.
 
 How points are counted
 ----------------------

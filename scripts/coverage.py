@@ -8,6 +8,8 @@ import re
 import subprocess
 import sys
 
+import summary
+
 TARGET = 90.0
 
 # RTL folder or file prefix to unit, first match wins
@@ -159,13 +161,11 @@ def main():
         return 1
     tests = sorted(set(tests_file.read_text().split()))
     no_data = set(args.no_data.split())
-    known = set()
-    known_path = pathlib.Path(args.known)
-    if known_path.exists():
-        for line in known_path.read_text().splitlines():
-            line = line.split("#", 1)[0].strip()
-            if line:
-                known.add(line.split()[0])
+    try:
+        known = summary.read_known(args.known)
+    except (summary.KnownIssuesError, OSError, UnicodeDecodeError) as error:
+        print("coverage: FAIL, known issues unusable: %s" % error)
+        return 1
     data_files = []
     missing_known = []
     for test in tests:
@@ -175,10 +175,8 @@ def main():
         if dat.exists() and dat.stat().st_size > 0:
             data_files.append(dat)
             continue
-        res = pathlib.Path(args.results) / (test + ".res")
-        verdict = res.read_text().strip().splitlines()[0] if res.exists() and res.read_text().strip() \
-            else "no result"
-        if test in known and not verdict.startswith("PASS"):
+        verdict = summary.first_line(pathlib.Path(args.results) / (test + ".res"))
+        if summary.classify(test, verdict, known) == "KNOWN":
             missing_known.append((test, verdict))
         else:
             errors.append("%s: no coverage data (%s)" % (test, verdict))
