@@ -40,6 +40,19 @@ The proofs hold one core for most of the run, and the lower priority of the othe
 leaves that core to them. Every step runs to the end, and the run fails if any step fails.
 A failing, undecided or unparsed formal result fails ``make formal``, and so does a time-out.
 
+Known issues
+------------
+
+A test that fails and stays in the suite has a row in ``dv/known_issues.txt``: its name,
+a Python regular expression and the reason, separated by `` | ``. ``scripts/summary.py``
+searches the pattern in the first line of the test's verdict. A listed test whose verdict
+matches is counted as known and does not fail ``make test``. Any other failing verdict of
+it fails, like that of an unlisted test. A listed test that passes counts as passing, and
+the summary names its row for removal. A row without a pattern or reason, a pattern that
+does not compile or that matches a bare ``FAIL`` or a missing result, and a test listed
+twice fail ``make test`` and ``make coverage``, and so does a missing file.
+``make coverage`` excuses the missing data of a listed test only when its verdict matches.
+
 Simulation builds
 -----------------
 
@@ -150,6 +163,54 @@ run was stopped, before the top-level and syndrome builds:
 
 All 40 tests of the arbiter testbench give the same verdict and the same result line with
 tests in processes of their own as before (``arb_first_shadow`` and ``arb_random_reset``
-fail in both, as listed in ``dv/known_issues.txt``).
+failed in both).
 The 11 ``arb_fix`` tests, whose sources did not change, pass except ``arb_fix_random_2``,
 which is listed there too. No earlier result lines of them were at hand to compare.
+
+Two cores
+---------
+
+CI must finish within 90 minutes on a 2-core machine, that is 180 CPU minutes with both
+cores busy all the time. The last full run of ``.ci/run`` (README, Use) took 300 CPU
+minutes on six cores. No 2-core run has finished. The split below is taken from that run
+and from the figures above. Only formal and the mutant copies were counted apart, so the
+rest of the test step is the remainder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - CPU minutes
+     - Source
+   * - ``make formal``
+     - 55 (``prove`` 8, ``bmc`` 46)
+     - the last CI run, on one core beside the other steps
+   * - ``make lint`` and ``make elab``
+     - about 7 (193 s and 241 s of wall clock, one process each)
+     - the last CI run
+   * - ``make test`` and ``make coverage``
+     - about 180, the remainder, of which the testbench builds listed above take about 58
+     - the last CI run, and GNU time of the build recipes
+   * - ``make mutants``
+     - 56 in the copies, none for the catching tests
+     - ``wait4`` of each copy's make
+
+On two cores formal holds one core for about an hour, so the other core would have to do
+about 245 CPU minutes. These would cut it without dropping a check:
+
+* A compiler cache kept between CI runs. Every testbench build and mutant copy compiles
+  through ccache, and a fresh clone starts with an empty cache, so the builds (about 58
+  CPU minutes listed, plus the top-level and syndrome testbenches) and most of the 56 CPU
+  minutes of the copies are compiled again on every run. A warm cache leaves only the C++
+  files that changed.
+* Mutant copies that keep the class header of their testbench. A mutant that adds or
+  removes a temporary recompiles every file through the precompiled header, which is the
+  largest part of a copy's time.
+* The bounded proof's depth. ``bmc`` is 46 of the 55 formal minutes, and each step about
+  doubles its time, so its depth sets whether formal fits beside the rest on one core.
+  A strengthening invariant that lets ``prove`` take the 40 assertions checked only to
+  depth 16 would leave ``bmc`` only the covers, which are reached at steps 4 to 9.
+
+Even with all three, the simulations of ``make test`` stay, and whether they fit on two
+cores is not known until a 2-core run finishes.
+
