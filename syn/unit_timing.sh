@@ -66,6 +66,15 @@ cat > "$outdir/sta.tcl" << EOF
 foreach lib [list $cells $macro_libs] { read_liberty \$lib }
 read_db $results/1_synth.odb
 read_sdc $sdc
+
+set macro_count 0
+set macro_area 0.0
+foreach inst [get_cells -hierarchical -filter "ref_name =~ fake*" *] {
+  incr macro_count
+  set macro_area [expr {\$macro_area + [get_property [get_lib_cells -of_objects \$inst] area]}]
+}
+puts "macros \$macro_count [format %.1f \$macro_area]"
+
 set_max_fanout 16 [current_design]
 repair_design -pre_placement -buffer_gain 4.0 -max_utilization 100
 
@@ -95,9 +104,11 @@ sta_time=$(($(date +%s) - start))
 [ "$rc" -eq 0 ] || fail "openroad exit $rc, see $outdir/sta.log"
 
 # REPORT
-# Cells and area are the flow's synthesis statistics of the whole unit.
+# Cells and area are the flow's synthesis statistics of the whole unit, macros included.
 cell_count=$(awk '$NF == "cells" && $1 ~ /^[0-9]+$/ {n = $1} END {print n}' "$stat")
 area=$(awk '/Chip area/ {a = $NF} END {print a}' "$stat")
+macro_count=$(awk '/^macros / {print $2}' "$outdir/sta.log")
+macro_area=$(awk '/^macros / {print $3}' "$outdir/sta.log")
 slack=$(awk '/^worst setup / {print $3}' "$outdir/sta.log")
 recovery=$(awk '/^worst recovery / {print $3}' "$outdir/sta.log")
 removal=$(awk '/^worst removal / {print $3}' "$outdir/sta.log")
@@ -105,7 +116,7 @@ hold=$(awk '/^worst hold / {print $3}' "$outdir/sta.log")
 tns=$(awk '/^tns max/ {print $NF}' "$outdir/sta.log")
 [ -n "$cell_count" ] || fail "no cell count in $stat"
 [ -n "$area" ] || fail "no area in $stat"
-for figure in slack recovery removal hold tns; do
+for figure in slack recovery removal hold tns macro_count macro_area; do
   [ -n "${!figure}" ] || fail "no $figure in $outdir/sta.log"
 done
 [ "$slack" != none ] || fail "no constrained data path in $outdir/sta.log"
@@ -122,6 +133,7 @@ ends=$(awk '/^Startpoint:/ && !s {s = $2} /^Endpoint:/ && !e {e = $2} END {print
   echo "worst_path    $ends"
   echo "cells         $cell_count"
   echo "area_um2      $area"
+  echo "macros        $macro_count, $macro_area um2"
   echo "worst_slack   $slack ps"
   echo "tns           $tns ps"
   echo "recovery      $recovery ps"
