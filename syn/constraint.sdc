@@ -5,16 +5,17 @@ set_clock_uncertainty 50 [get_clocks core_clock]
 
 # PORTS
 # The MACs, the sink and the APB master are registered on the same clock, so each side
-# gets a fifth of the period for its own logic and wiring. In a unit run every input is
-# driven by a flop of another unit on the same clock, and rst_n is the synchronized reset
-# from the synchronizer's flop, so rst_n is timed like any other input and its release
-# gets recovery and removal checks at every flop it clears.
+# gets a fifth of the period for its own logic and wiring. In a unit run rst_n is the
+# synchronized reset, driven by the synchronizer's flop on the same clock, so it is timed
+# like any other input and its release gets recovery and removal checks at every flop it
+# clears.
 #
-# Input delays are taken from the clock pin of a flop of the design, because the launching
-# flop sits on the same clock tree and its latency after clock tree synthesis matches the
-# capturing flops' (from the ideal edge the inputs would need 160 to 250 ps of hold
-# buffering each). The earliest input change is that flop's clock-to-output delay, at
-# least 32 ps for DFFHQNx1 at the fast corner, so the minimum input delay is 30 ps.
+# Every input path starts at a flop on the same clock tree, so input delays are taken from
+# the clock pin of a flop of the design, whose latency after clock tree synthesis stands
+# for the launching flop's (from the ideal edge every input would need 160 to 250 ps of
+# hold buffering). The earliest input change is a flop's clock-to-output delay, at least
+# 32 ps at the fast corner (DFFHQNx1, the fastest flop of the library), so the minimum
+# input delay is 30 ps.
 set data_inputs [all_inputs -no_clocks]
 set launch_pin [lindex [all_registers -clock_pins] 0]
 if {$launch_pin eq ""} {
