@@ -9,8 +9,13 @@ is the top of its own run of the flow for ASAP7, built from the sources of
 * one config, ``syn/config.mk``, which with ``UNIT`` set makes that module the top and
   reads its floorplan settings from ``syn/units/<unit>.mk``;
 * one SDC, ``syn/constraint.sdc``: the 2.78 ns clock with 50 ps of uncertainty, a maximum
-  input and output delay of a fifth of the period and a minimum of zero on every port,
-  and the false path from ``rst_n``;
+  input and output delay of a fifth of the period on every port, a minimum input delay of
+  30 ps and a minimum output delay of zero. Input delays are taken from the clock pin of a
+  flop of the design;
+* ``rst_n`` timed like any other input, with recovery and removal checks at every flop it
+  clears. In a unit it is the synchronized reset, driven by a flop on the core clock. Only
+  at ``hfh_top`` is there an exception, a false path from ``rst_n`` to the clear pins of
+  the reset synchronizer ``hfh_rst_sync``, whose release is asynchronous by design;
 * both corners of ``CORNERS``, WC (slow) and BC (fast), timed together by the flow.
 
 Units are laid out at full size (64 channels, 8 profiles). The flow's own steps run
