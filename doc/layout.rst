@@ -70,8 +70,9 @@ fixed in the unit's RTL, never by a longer clock or a timing exception.
 Results
 -------
 
-``make pnr UNIT=hfh_req`` stops in clock tree synthesis, so no unit passes yet and
-``make layout-table`` has no row to print. Its figures at the point where it stopped:
+No unit passes yet, so ``make layout-table`` has no row to print. ``make pnr UNIT=hfh_req``
+(with ``PNR_CORES=2``) passed clock tree synthesis and global routing and was stopped in
+detailed routing, with 2,223 violations left in its second pass. Its figures:
 
 .. list-table::
    :header-rows: 1
@@ -84,37 +85,29 @@ Results
      - Utilization
      - Setup WNS after placement
      - Hold WNS at CTS
+     - After global routing
      - Result
      - Measured by
    * - ``hfh_req``
      - 64 channels, 8 profiles
-     - 75.5 x 75.5
-     - 15,940 + 2 macros
-     - 1,754
+     - 70.8 x 70.8
+     - 12,801 + 2 macros
+     - 1,487
      - 43%
-     - +1,110 ps
-     - -271 ps before repair, -187 ps after 3,229 hold buffers
-     - stops in CTS (RSZ-0060, maximum buffer count)
+     - +1,049.8 ps
+     - -32.8 ps before repair, +0.002 ps after 1,204 hold buffers
+     - setup +995.5 ps, hold +0.08 ps after 17 more hold buffers
+     - stopped in detailed routing
      - ``make pnr UNIT=hfh_req``
 
 The setup and hold figures are the flow's own, over both corners. Cells include the flow's
 tap, tie and repair cells.
 
-The repair of ``make pnr UNIT=hfh_req`` finds 1,495 endpoints that fail hold after clock
-tree synthesis, and its worst path runs from the input ``gap_req_first[33]`` to
-``first_q[33]``. We listed the failing paths of each corner once by hand, with the flow's
-clock tree synthesis run again on the placed design and no repair. All of them at WC
-(1,367) and all but 36 at BC (1,487) start at an input port. The 36 others start at flops
-and miss by at most 21 ps.
-
-The SDC gives inputs a minimum delay of zero from the ideal clock edge, while the flops
-that capture them see the propagated clock about 160 ps (BC) to 250 ps (WC) later, plus
-50 ps of uncertainty and their hold time. An input that reaches a flop through a few cells
-therefore needs 200 to 270 ps of added delay, and the repair stops at its limit on
-inserted buffers. The RTL cannot remove this, because the flop that launches such an
-input sits outside the unit on the same clock tree, with a latency the SDC does not
-describe. The minimum input and output delays of ``syn/constraint.sdc`` have to give the
-flops outside the unit a clock latency before any unit can pass hold.
+The repair after clock tree synthesis finds 834 endpoints that fail hold. The worst is the
+removal check of ``first_q[42]`` at its clear pin, by 32.8 ps. The input delays of
+``syn/constraint.sdc`` are taken from a flop's clock pin, so an input arrives with the
+same clock latency as the flops that capture it, and the repair only has to cover the
+clock skew between them, the 50 ps of uncertainty and the hold time.
 
 ``syn/units/hfh_rx.mk`` holds the floorplan of the radio receiver, which has not been run.
 

@@ -11,8 +11,8 @@ flow=${FLOW_HOME:-/opt/orfs/flow}
 nldm=$flow/platforms/asap7/lib/NLDM
 repo=$(pwd)
 sdc=$repo/syn/constraint.sdc
-synth_limit=${SYNTH_LIMIT:-3600} # hfh_syn took 1,491 s and hfh_hold 1,254 s on a shared host
-sta_limit=${STA_LIMIT:-3600} # hfh_hold took 1,755 s
+synth_limit=${SYNTH_LIMIT:-3600} # hfh_hold took 1,180 s and hfh_syn 902 s on a shared host
+sta_limit=${STA_LIMIT:-3600} # hfh_syn took 159 s
 export TMPDIR=/tmp
 
 mkdir -p "$outdir"
