@@ -128,8 +128,9 @@ layout-table:
 	$(PYTHON) scripts/layout_table.py $(PNR_DIR)
 
 # UNIT TIMING
-# One unit synthesized alone, with slow-corner setup timing before placement. The report
-# goes to $(BUILD)/unit_timing/$(UNIT)/report.txt.
+# One unit synthesized alone by the flow's synthesis step, with slow-corner setup, recovery
+# and removal timing before placement. The report goes to
+# $(BUILD)/unit_timing/$(UNIT)/report.txt.
 unit-timing:
 	@test -n "$(UNIT)" || { echo "unit-timing: set UNIT to a module of rtl/hfh_top.f"; exit 1; }
 	FLOW_HOME=$(FLOW_HOME) bash syn/unit_timing.sh $(UNIT) $(BUILD)/unit_timing/$(UNIT)

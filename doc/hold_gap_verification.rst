@@ -239,7 +239,7 @@ passed, and checks:
        flag and no drop.
    * - ``hold_fifth_wait``
      - The same with the force unanswered. 11 stays parked, 13 needs a fifth segment too and
-       is dropped with one drop event on ``hold_event``, B's 4 joins two segments and 11 is
+       is dropped with one drop event on ``hold_event`` or ``hold_drop_event``, B's 4 joins two segments and 11 is
        placed. R's 2 and B's 13 then fill the holes, so every message is delivered without
        a gap flag.
    * - ``hold_session_wake``
@@ -485,7 +485,8 @@ In the unit testbenches:
   testbench has no test of it, because the split between hold and gap is not stated at
   their ports. ``hold_fifth_wait`` only leaves the force unanswered.
 * Which event counts the drop of a second packet that needs a fifth segment.
-  ``hold_fifth_wait`` accepts any ``hold_event`` count but ``RANGES_RELEASED``.
+  ``hold_fifth_wait`` accepts any ``hold_event`` count but ``RANGES_RELEASED``, and
+  counts the drop on ``hold_drop_event`` too.
 * Exact cycle counts. Both testbenches check documented windows only.
 * The gap unit's scan cancellation and its request bounds re-read after an update are
   seen only through the port windows.

@@ -21,7 +21,8 @@ report_tns -max -digits 1 >> $report
 
 # WORST PATH OF EVERY UNIT
 # A unit is an instance of hfh_top, or of hfh_fec for the FEC units. Endpoints are the
-# data pins of its flops and macros.
+# D pins of its flops and the input pins of its macros; the asynchronous set and reset
+# pins are left out, so a unit's row is its worst setup path, not a recovery check.
 proc unit_of {name} {
   set parts [lrange [split $name /] 0 end-1]
   if {[llength $parts] < 2} {
@@ -36,6 +37,9 @@ proc unit_of {name} {
 
 set ends [dict create]
 foreach pin [all_registers -data_pins] {
+  if {![string match */D [get_full_name $pin]]} {
+    continue
+  }
   dict lappend ends [unit_of [get_full_name $pin]] $pin
 }
 foreach inst [get_cells -hierarchical -filter "ref_name =~ fake*" *] {

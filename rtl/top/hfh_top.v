@@ -304,6 +304,8 @@ module hfh_top (
   wire [HFH_SEQ_W-1:0] rng_end;
   wire rng_force_valid;
   wire [HFH_CH_W-1:0] rng_force_channel;
+  wire rng_force_keep;
+  wire hold_drop_event;
   wire gap_rel_ready;
   wire sus_wr_ready;
   wire sus_done_valid;
@@ -668,10 +670,12 @@ module hfh_top (
   // REGISTER FILE
   // The arbiter and the message unit raise disjoint events, so OR merges them. A packet
   // the hold store could not keep counts HOLD_DROP too, and the arbiter may count one in
-  // the same cycle, so that field is added.
+  // the same cycle, so that field is added, as is a packet hold dropped beside a parked
+  // fifth-segment run.
   wire [HFH_EV_CNT_W-1:0] hold_drop_count =
       arb_event[HFH_AM_EV_HOLD_DROP*HFH_EV_CNT_W+:HFH_EV_CNT_W] +
-      hold_event[HFH_FX_EV_HOLD_OVERFLOW*HFH_EV_CNT_W+:HFH_EV_CNT_W];
+      hold_event[HFH_FX_EV_HOLD_OVERFLOW*HFH_EV_CNT_W+:HFH_EV_CNT_W] +
+      {{(HFH_EV_CNT_W - 1) {1'b0}}, hold_drop_event};
   reg [EV_W-1:0] am_event;
 
   always @* begin
@@ -866,12 +870,14 @@ module hfh_top (
       .rng_end               (rng_end),
       .rng_force_valid       (rng_force_valid),
       .rng_force_channel     (rng_force_channel),
+      .rng_force_keep        (rng_force_keep),
       .gap_rel_valid         (gap_rel_valid),
       .gap_rel_ready         (gap_rel_ready),
       .gap_rel_channel       (gap_rel_channel),
       .gap_rel_slot          (gap_rel_slot),
       .gap_rel_reason        (gap_rel_reason),
-      .hold_event            (hold_event)
+      .hold_event            (hold_event),
+      .hold_drop_event       (hold_drop_event)
   );
 
   // GAP UNIT
@@ -887,6 +893,7 @@ module hfh_top (
       .rng_end          (rng_end),
       .rng_force_valid  (rng_force_valid),
       .rng_force_channel(rng_force_channel),
+      .rng_force_keep   (rng_force_keep),
       .fec_busy         (fec_busy),
       .fec_fail_valid   (fec_fail_valid),
       .fec_fail_channel (fec_fail_channel),

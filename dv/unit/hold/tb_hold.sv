@@ -120,6 +120,7 @@ module tb_hold;
   logic [5:0] gap_rel_channel;
   logic [1:0] gap_rel_slot;
   wire [HFH_FX_EV_N*HFH_EV_CNT_W-1:0] hold_event;
+  wire hold_drop_event;
   wire [CH-1:0] hold_chan_busy;
 
   hfh_hold dut (
@@ -250,6 +251,7 @@ module tb_hold;
       .gap_rel_slot(gap_rel_slot),
       .gap_rel_reason(2'd0),
       .hold_event(hold_event),
+      .hold_drop_event(hold_drop_event),
       .hold_chan_busy(hold_chan_busy)
   );
 
@@ -1611,6 +1613,7 @@ module tb_hold;
     for (int e = 0; e < HFH_FX_EV_N; e++)
       if (e != HFH_FX_EV_RANGES_RELEASED) drop_events += int'(hold_event[e*3+:3]);
     released_events += hold_event[HFH_FX_EV_RANGES_RELEASED*3+:3];
+    if (hold_drop_event === 1'b1) drop_events++;
   endfunction
 
   // A range event of the watched channel must carry a range of the reference. A slot stays

@@ -118,6 +118,7 @@ module tb_req;
       .rng_end          (rng_end),
       .rng_force_valid  (rng_force_valid),
       .rng_force_channel(rng_force_channel),
+      .rng_force_keep(1'b0),
       .fec_busy         (fec_busy),
       .fec_fail_valid   (fec_fail_valid),
       .fec_fail_channel (fec_fail_channel),
