@@ -174,7 +174,7 @@ R).
      - 0 to 63
      - 1 to 8 bytes
      - big or little endian
-     - First sequence number s of the packet.
+     - First sequence number s of the packet. A width field of 0 or 9 to 15 is taken as 8, so the field is the eight bytes at its offset.
    * - Message count
      - 0 to 63
      - 0 to 2 bytes
@@ -444,6 +444,15 @@ Ranges:
   channel's oldest real range is released at once, as if its time had run out. E then
   never falls half the sequence space behind a held packet, unless a single packet spans
   more than a quarter of it.
+* A held packet that would need a fifth range of its channel is parked, one run per
+  channel. At parking, the channel's oldest real range is released at once, unless it
+  waits for FEC (``FEC_EN`` set, a block of the channel in flight and no FEC failure
+  reported for it), and then nothing is released. A later such packet that starts exactly
+  where the parked packets end joins them, and one that lies inside them is freed as a
+  duplicate. The parked packets bound no range. They are placed again whenever the
+  channel's held packets or E change, and are then offered like any held packet. Any
+  other packet that would need a fifth range while the channel has parked packets is
+  dropped and counts ``HOLD_DROP``.
 * Hold offers a packet only when no range lies before it.
 * A held heartbeat or end-of-session packet bounds a range like any held packet. Hold
   offers it once the range before it is filled or released, and the arbiter answers
@@ -467,6 +476,13 @@ Sessions:
   without the gap flag, d = its s, and E becomes its s + c. A promoted shadow that fails
   before its grant gives way to the next. With no shadow left, the channel's held packets
   are freed and the next packet from any line is again a first packet.
+* A first packet after a reset that cannot go direct is held in the same way. The channel
+  takes its state (E = s + c) and waits for its grant, and a packet of another session
+  that arrives meanwhile is dropped and counted ``OLD_SESSION``. If its check fails, the
+  channel returns to no state and its other held packets are freed.
+* When a lane diverts a first packet after a reset at its first message while a session
+  switch waits or drains, the session flag stays pending and goes on the channel's next
+  delivered message.
 * On that good check, the current session becomes the previous one and the old
   session's ranges are released. The old session's held packets then drain in order,
   and all new-session packets are held while they do.
@@ -496,8 +512,10 @@ channel has packets in at most one lane at a time.
 A lane buffer takes a message only if the whole message fits. On lanes 0 to 3, a message
 that does not fit, or that starts while 12 input beats wait behind it, is not delivered,
 and the rest of its packet goes to hold, which delivers it from that message. The lane
-counts it as ``MSG_OVERFLOW`` and sets no gap flag for it. Lanes 4 and 5 hold back their
-input until the message fits, so they never pass a packet to hold.
+counts it as ``MSG_OVERFLOW`` and sets no gap flag for it. A packet on lanes 0 to 3 that
+arrives while 31 packets of its lane wait to finish on the output is diverted the same way
+from its first message. Lanes 4 and 5 hold back their input until the message fits, so
+they never pass a packet to hold.
 
 Packets of the channel that lanes 0 to 3 already hold behind a diverted packet are
 diverted whole, from their first message not skipped, so hold delivers them after the
@@ -601,7 +619,8 @@ cycles until it closes, and after ``RETRY_LIMIT`` requests it is released with t
 flag. With ``RETRY_LIMIT`` 0 it is released where it would be requested. A range is also
 released ``GAP_TIMEOUT`` cycles after its declaration and ``HOLD_TIMEOUT`` cycles after it
 became real. A range is never released before it is declared, except when the hold store
-is full, when the channel would need a fifth range, or when a session switch releases it. Timers are checked in turn, so each of
+is full, when the channel would need a fifth range and its oldest real range does not wait
+for FEC, or when a session switch releases it. Timers are checked in turn, so each of
 these times may be late by up to 260 cycles.
 
 The request names the range's first missing sequence and its length, at most 65,535
@@ -641,7 +660,7 @@ Resets
      - Every register and every unit returns to reset. All ``s_*_tready`` are low until three cycles after ``rst_n`` rises, and ``pready`` is low until two cycles after. Outputs are idle.
    * - Datapath
      - ``CTRL.SW_RESET`` written 1
-     - The block stops admitting packets. Every lane finishes the message it is sending and sends no other. When the output and the request output are between frames, every unit but the register file is cleared, and ``s_*_tready`` is low for the 16 clear cycles. Then ``CTRL.SW_RESET`` reads 0 again and ``IRQ_STATUS.DP_RESET_DONE`` is set. Registers, tables and counters keep their values.
+     - The block stops admitting packets. Every receiver finishes the frame it is in, and that frame's check is applied as usual, so a packet delivered before the write whose check fails is retracted by its cancel record. Every lane finishes the message it is sending and then sends only cancel records. When every receiver has finished the frame it was in at the write, every lane has sent its cancel records, and the output and the request output are between frames, every unit but the register file is cleared, and ``s_*_tready`` is low for the 16 clear cycles. Then ``CTRL.SW_RESET`` reads 0 again and ``IRQ_STATUS.DP_RESET_DONE`` is set. Registers, tables and counters keep their values. A frame that starts after the write is never delivered, and the clear may cut it.
    * - Channel
      - ``CHAN_RESET`` written with ``GO``
      - ``tready`` is not touched. The channel's packets already in the output lanes finish, with their cancel records if their checks fail. New packets of the channel are dropped (``CHAN_RESET_DROP``). When none of the channel's packets is in flight, its state is cleared (E, sessions, pending winner), ``CHAN_RESET.BUSY`` falls and ``IRQ_STATUS.CHAN_RESET_DONE`` is set.
@@ -859,7 +878,7 @@ wait state. Channel status reads take one wait state.
      - ``STALE_TIMEOUT``
      - RW
      - 0
-     - Cycles without a header of the channel on any line (heartbeats included) before the channel is stale. 0 disables, and every bit then reads 0. A channel with no header since the last hardware reset is not stale. A bit rises no earlier than ``STALE_TIMEOUT`` cycles and no later than ``STALE_TIMEOUT`` + 66 cycles after the channel's last header or the last ``STALE_TIMEOUT`` write, whichever is later. A timeout above 0xFFFFFF00 may be missed. The next header of the channel clears the bit.
+     - Cycles without a header of the channel on any line (heartbeats included) before the channel is stale. 0 disables, and every bit then reads 0. A channel with no header since the last hardware reset is not stale. A bit rises no earlier than ``STALE_TIMEOUT`` cycles and no later than ``STALE_TIMEOUT`` + 66 cycles after the channel's last header or the last ``STALE_TIMEOUT`` write, whichever is later. A write of ``STALE_TIMEOUT`` clears every bit and restarts the window of every watched channel. A timeout above 0xFFFFFF00 may be missed. The next header of the channel clears the bit.
    * - 0x0058, 0x005C
      - ``CHAN_STALE_LO``, ``CHAN_STALE_HI``
      - RO
@@ -1052,7 +1071,8 @@ is lost.
      - Messages sent with the gap flag.
    * - 6
      - ``HOLD_DROP``
-     - Packets dropped because they could not be held. This includes every packet of a
+     - Packets dropped because they could not be held. This includes a packet that would
+       need a fifth range while its channel has parked packets, and every packet of a
        line that arrives while five direct packets of that line wait in hold for their
        lane's admission report, four of them reported late. Such a drop opens a range
        like any other loss.
@@ -1085,6 +1105,10 @@ These are the places where two requests can meet on one resource, with the outco
 
    * - Case
      - Outcome
+   * - ``CTRL.SW_RESET`` written while a delivered packet's frame check is open
+     - The clear waits for the check. A bad check sends its cancel record first.
+   * - A ``STALE_TIMEOUT`` write and the expiry of a channel's stale timeout in the same cycle
+     - The write wins. The bit stays 0 and the channel's window restarts.
    * - Headers of two lines for one channel complete in the same cycle
      - Decided in line order A, B, R, recovery. The first one that is in order is direct. The others see its E.
    * - A bad frame check and the next header of the same channel in the same cycle
