@@ -769,8 +769,8 @@ module tb_arb_smoke;
     if (ev_total[HFH_AM_EV_DUPLICATE] != dups + 1)
       fail($sformatf("%0d duplicates counted, expected 1", ev_total[HFH_AM_EV_DUPLICATE] - dups));
 
-    // 10. Heartbeat and end of session beyond E are held with count 0 while hold keeps
-    // packets of the channel, and move E otherwise.
+    // 10. Heartbeat and end of session beyond E are held with count 0 and never move E,
+    // whether or not hold keeps packets of the channel.
     hold_chan_busy[0] = 1'b1;
     header(2, 180, 0, 0, HFH_KIND_HEARTBEAT);
     header(3, 185, 16'hFFFF, 0, HFH_KIND_EOS);
@@ -785,13 +785,20 @@ module tb_arb_smoke;
     hold_chan_busy[0] = 1'b0;
     header(2, 170, 0, 0, HFH_KIND_HEARTBEAT);
     settle();
-    expect_dec(2, DISCARD, 170);
-    expect_e(170);
+    expect_dec(2, HOLD, 170);
+    if (dec_count != 16'd0) fail("held heartbeat has a count");
+    expect_res(2, 1'b0, dec_handle);
+    expect_e(168);
 
-    // 11. An offer without messages beyond E moves E with the gap flag and is discarded.
+    // 11. An offer without messages beyond E is held and leaves E, and the release of the
+    // range before it moves E with the gap flag.
     offer(10'd903, 175, 0);
     settle();
-    expect_grant(DISCARD, 0, 0, 3'b000, 1'b0);
+    expect_grant(HOLD, 0, 0, 3'b000, 1'b0);
+    expect_e(168);
+    offer(10'd0, 175, 0, 0, 1'b1, 1'b1);
+    settle();
+    expect_grant(DIRECT, 0, 0, 3'b000, 1'b0);
     expect_e(175);
     header(0, 175, 2, 0);
     settle();
