@@ -87,6 +87,17 @@ without it. A row whose test fails or gives no result without the mutant is repo
 is never a kill. Each row's CPU time is printed (``wait4`` of its make), and the last lines
 give the CPU seconds of the catching tests and of the copies.
 
+A row listed in ``dv/mutants/equivalent.tsv`` is not simulated while its proof is current.
+Its ``inputs`` column holds the SHA-256 of what the proof read: the ``.eqy`` or ``.sby``
+file, every RTL file named on its ``read_verilog`` lines with the headers these include,
+and the row's file, line, old and new text (``scripts/mutants.py digest ID FILE`` prints
+it). ``dv/mutants/eqy/prove.sh`` takes the digest before it copies the sources and records
+it when the proof passes. ``make mutants`` recomputes the digest of every listed row of
+the units it runs, in well under a second. A row with a matching digest is reported as
+``EQUIVALENT``. A row whose digest differs or is missing is reported as ``STALE PROOF``
+with the command that runs its proof again, and it fails the step like a survivor. It is
+not simulated, because a mutant that a proof showed equivalent survives its test.
+
 Formal
 ------
 

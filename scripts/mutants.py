@@ -2,6 +2,7 @@
 """Draw and run one-line RTL mutants. These are deliberate test bugs, applied to copies."""
 import argparse
 import csv
+import hashlib
 import os
 import pathlib
 import re
@@ -93,6 +94,99 @@ def read_column(path, column):
             if len(parts) > column:
                 table[parts[0]] = parts[column]
     return table
+
+
+def find_source(name):
+    """A source file by base name, as prove.sh copies rtl/include/*.vh and rtl/*/*.v flat."""
+    hits = sorted((ROOT / "rtl").glob("*/" + name))
+    if len(hits) != 1:
+        raise SystemExit(f"proof input {name}: {len(hits)} files of that name under rtl/")
+    return hits[0]
+
+
+def proof_digest(mid, proof):
+    """SHA-256 over what an equivalence proof reads: the proof file, every RTL file it names on
+    a read_verilog line with the headers these include, and the mutant row's file, line, old
+    and new text. Any change to one of them makes the recorded proof stale."""
+    rows = {r["id"]: r for r in load()}
+    if mid not in rows:
+        raise SystemExit(f"{mid} not in {TABLE}")
+    row = rows[mid]
+    proof_path = ROOT / proof
+    text = proof_path.read_text()
+    inline = set(re.findall(r"^\[file\s+(\S+)\]", text, re.M))
+    names = set()
+    for line in text.splitlines():
+        if line.strip().startswith("read_verilog"):
+            names.update(pathlib.PurePath(t).name for t in line.split()[1:]
+                         if re.search(r"\.(v|sv|vh)$", t))
+    names -= inline
+    names.add(pathlib.PurePath(row["file"]).name)
+    files = {}
+    pending = sorted(names)
+    while pending:
+        name = pending.pop()
+        if name in files:
+            continue
+        files[name] = find_source(name)
+        pending.extend(re.findall(r'`include\s+"([^"]+)"', files[name].read_text()))
+    sha = hashlib.sha256()
+    sha.update(b"proof\0" + text.encode() + b"\0")
+    sha.update("\t".join([row["file"], row["line"], row["old"], row["new"]]).encode() + b"\0")
+    for name in sorted(files):
+        sha.update(name.encode() + b"\0" + files[name].read_bytes() + b"\0")
+    return sha.hexdigest(), sorted(files)
+
+
+def proof_file(command):
+    """The .eqy or .sby file of a proof command of equivalent.tsv."""
+    for word in command.split():
+        if word.endswith((".eqy", ".sby")):
+            return word
+    raise SystemExit(f"no .eqy or .sby file in proof command: {command}")
+
+
+def proof_state(mid, command, recorded):
+    """CURRENT when the recorded digest matches the files as they are now, else STALE."""
+    try:
+        digest, _ = proof_digest(mid, proof_file(command))
+    except SystemExit as error:
+        return "STALE", str(error)
+    if recorded != digest:
+        return "STALE", ("no input digest recorded" if not recorded
+                         else "an input of the proof changed since it ran")
+    return "CURRENT", ""
+
+
+def cmd_digest(args):
+    digest, names = proof_digest(args.id, args.proof)
+    print(digest)
+    if args.verbose:
+        for name in names:
+            print(name, file=sys.stderr)
+    return 0
+
+
+def cmd_stamp(args):
+    """Record the digest that prove.sh took before its proof passed."""
+    path = TABLE.parent / "equivalent.tsv"
+    lines = path.read_text().splitlines()
+    header = lines[0].split("\t")
+    if "inputs" not in header:
+        header.append("inputs")
+    out = ["\t".join(header)]
+    found = False
+    for line in lines[1:]:
+        parts = line.split("\t")
+        parts += [""] * (len(header) - len(parts))
+        if parts[0] == args.id:
+            found = True
+            parts[header.index("inputs")] = args.digest
+        out.append("\t".join(parts))
+    if not found:
+        raise SystemExit(f"{args.id} has no row in {path}")
+    path.write_text("\n".join(out) + "\n")
+    return 0
 
 
 def shuf(items, count, seed):
@@ -239,14 +333,27 @@ def cmd_run(args):
     rows = load()
     waived = read_column(TABLE.parent / "waivers.tsv", 1)
     proven = read_column(TABLE.parent / "equivalent.tsv", 2)
+    commands = read_column(TABLE.parent / "equivalent.tsv", 1)
+    digests = read_column(TABLE.parent / "equivalent.tsv", 3)
     active = [r for r in rows if r["unit"] in set(args.units.split(","))] if args.units else rows
     if not active:
         print("no mutants to run")
         return 1
-    # Rows proven equivalent are not simulated; make mutants-prove runs their proofs again.
+
+    # Rows proven equivalent are not simulated. A proof counts only while every file it read is
+    # as it was when the proof ran, else its row fails until the proof is run again.
+    stale = 0
+    current = 0
     for row in active:
-        if row["id"] in proven:
+        if row["id"] not in proven:
+            continue
+        state, why = proof_state(row["id"], commands[row["id"]], digests.get(row["id"], ""))
+        if state == "CURRENT":
+            current += 1
             print(f"{row['id']}\tEQUIVALENT\t{proven[row['id']]}")
+        else:
+            stale += 1
+            print(f"{row['id']}\tSTALE PROOF\t{why}; rerun: EQY_JOBS=2 {commands[row['id']]}")
     active = [r for r in active if r["id"] not in proven]
     if args.only:
         active = [r for r in active if r["id"] in set(args.only.split(","))]
@@ -296,10 +403,12 @@ def cmd_run(args):
         else:
             failed += 1
         print(f"{mid}\t{status}\t{detail}{note}")
-    print(f"mutants: {killed} killed of {len(results)} run, {len(rows) - len(results)} not run"
-          f" (proven equivalent or of units not in this run)")
+    print(f"mutants: {killed} killed of {len(results)} run, {current} proven equivalent,"
+          f" {stale} with a stale proof, {len(rows) - len(results) - current - stale} of units"
+          f" not in this run")
     print(f"mutants: {reference_cpu:.0f} CPU seconds for the catching tests without a mutant,"
           f" {copy_cpu:.0f} in the copies")
+    failed += stale
     print(f"{killed} passed, {failed} failed")
     return 1 if failed else 0
 
@@ -321,7 +430,18 @@ def main():
     run.add_argument("--units", default=os.environ.get("MUTANT_UNITS", ""))
     run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run.add_argument("--only", default="", help="row ids to run, comma separated")
+    digest = sub.add_parser("digest", help="digest of the files an equivalence proof reads")
+    digest.add_argument("id")
+    digest.add_argument("proof", help=".eqy or .sby file, from the repository root")
+    digest.add_argument("--verbose", action="store_true", help="list the files on stderr")
+    stamp = sub.add_parser("stamp", help="record a passed proof's digest in equivalent.tsv")
+    stamp.add_argument("id")
+    stamp.add_argument("digest")
     args = parser.parse_args()
+    if args.cmd == "digest":
+        return cmd_digest(args)
+    if args.cmd == "stamp":
+        return cmd_stamp(args)
     if args.cmd == "draw":
         cmd_draw(args)
         return 0
