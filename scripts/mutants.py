@@ -184,7 +184,8 @@ def cmd_stamp(args):
             parts[header.index("inputs")] = args.digest
         out.append("\t".join(parts))
     if not found:
-        raise SystemExit(f"{args.id} has no row in {path}")
+        print(f"{args.id} has no row in {path}, so its digest is not recorded")
+        return 0
     path.write_text("\n".join(out) + "\n")
     return 0
 

@@ -16,6 +16,11 @@ if [ -z "$row" ]; then
 fi
 IFS=$'\t' read -r _ _ file line _ old new _ <<< "$row"
 
+# The digest of the files this proof reads is taken before they are copied. A passed proof
+# records it in equivalent.tsv, and make mutants skips the row only while it still matches.
+digest=$(python3 scripts/mutants.py digest "$id" "$(realpath --relative-to=. "$eqy_file")")
+root=$(pwd)
+
 # GOLD AND GATE COPIES
 rm -rf "$work/$id"
 mkdir -p "$work/$id/gold" "$work/$id/gate"
@@ -53,7 +58,8 @@ if [ "${eqy_file##*.}" = sby ]; then
     echo "prove: $id property NOT PROVEN"
     exit 1
   fi
-  echo "prove: $id property PROVEN ON BOTH DESIGNS"
+  echo "prove: $id property PROVEN ON BOTH DESIGNS, inputs $digest"
+  (cd "$root" && python3 scripts/mutants.py stamp "$id" "$digest")
   exit 0
 fi
 
@@ -70,4 +76,6 @@ if [ "$status" -ne 0 ] || ! grep -q "Successfully proved designs equivalent" eqy
   echo "prove: $id NOT PROVEN"
   exit 1
 fi
-echo "prove: $id PROVEN EQUIVALENT"
+echo "prove: $id PROVEN EQUIVALENT, inputs $digest"
+cd "$root"
+python3 scripts/mutants.py stamp "$id" "$digest"
