@@ -331,6 +331,20 @@ lines. A test fails when its figure is missing or misses the target.
      - As above, with 14 or 15 erased data positions (e = 16) in each of the three blocks.
      - ``fec_first_beat_worst``
      - 63 cycles
+   * - Slow path, 1,478 columns in 9,000 cycles, two blocks closed together
+     - From the cycle a block is closed (its ``BLOCK_TIMEOUT`` or ``FEC_SETTLE`` expiry, as
+       the placement model of ``dv/fec`` gives it) to the block's first rebuilt word on
+       ``u_fix.fix_out_valid``. Two blocks of n = 64, k = 48 and 1,472-byte packets close
+       in the same cycle, one at its timeout and one at its settle time. Each has 14 lost
+       data positions and 3 suspects, one of them wrong in every column after the header.
+     - ``fec_slow_two_blocks``
+     - 13,773 cycles (6,898 for the first block), misses
+
+The slow path decodes one block at a time, so the second of two blocks closed together
+waits for the whole first decode and misses the target. ``fec_slow_two_blocks`` fails on
+that miss alone. Its correctness checks (every rebuilt packet released once with the right
+bytes, the expected failure pulses, the first rebuilt position) are reported first, so any
+other fault gives a different verdict.
 
 At the hfh_kes boundary alone (job taken to done) every n-k = 16 block takes 6,875
 cycles, or 18 cycles per column per lane (``kes_slow_path``). The first-word figures are

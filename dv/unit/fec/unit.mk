@@ -16,7 +16,7 @@ $(RES)/fec_selftest.res: $(wildcard dv/fec/*.py) dv/stim/radio.py
 # fails this target.
 
 FEC_FIGURES := kes_era_slow_path:kes_era fec_first_beat:fec fec_first_beat_four:fec \
-               fec_first_beat_worst:fec
+               fec_first_beat_worst:fec fec_slow_two_blocks:fec
 
 .PHONY: fec-figures
 fec-figures:

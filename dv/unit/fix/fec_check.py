@@ -6,6 +6,7 @@ from collections import Counter
 
 FIRST_BEAT_TARGET = 64      # k-th position complete to first rebuilt word, requirements target
 RX_BEAT_LATENCY = 3         # input handshake to rx_beat_* of the same beat, hfh_rx
+SLOW_PATH_TARGET = 9000     # slow path, 1,478 columns, requirements target
 
 
 def main():
@@ -71,8 +72,8 @@ def main():
     for key in got:
         if key not in want:
             error("channel %d: released a packet that is not a lost packet of its block" % key[0])
-    if fails:
-        error("failure pulses for channels %s" % fails)
+    if sorted(fails) != sorted(expect.get("fails", [])):
+        error("failure pulses for channels %s, expected %s" % (fails, expect.get("fails", [])))
 
     # First rebuilt word of every fast-path block: the first word of the block's slot after
     # its job record, which the syn_job nets of hfh_fec give.
@@ -101,15 +102,52 @@ def main():
         if latency > FIRST_BEAT_TARGET:
             error(name + ": first rebuilt word %d cycles after the k-th position, target %d"
                   % (latency, FIRST_BEAT_TARGET))
+    # Slow-path blocks: from the cycle the placement model closes the block (its BLOCK_TIMEOUT
+    # or FEC_SETTLE expiry) to the first word of its slot after its job record. A miss of the
+    # target is reported after every correctness error, so it is the verdict only alone.
+    slow_figures = []
+    misses = []
+    for job in sorted((j for j in expect["jobs"] if j["slow"]), key=lambda j: j["freeze"]):
+        name = "channel %d block %d" % (job["channel"], job["block"])
+        record = next((item for item in job_slots
+                       if item[2:] == (job["channel"], job["block"])), None)
+        if record is None:
+            error(name + ": no job record")
+            continue
+        sent, slot = record[0], record[1]
+        first = next(((cycle, pos) for cycle, s, pos in outs if s == slot and cycle >= sent), None)
+        if first is None:
+            error(name + ": no rebuilt word after its job at cycle %d" % sent)
+            continue
+        cycle, pos = first
+        latency = cycle - job["freeze"]
+        slow_figures.append((latency, name))
+        notes.append("%s: closed at %d, job at %d, first rebuilt word (slot %d, position %d) at "
+                     "%d, %d cycles" % (name, job["freeze"], sent, slot, pos, cycle, latency))
+        if pos != min(job["rebuild"]):
+            error(name + ": first rebuilt position %d, expected %d" % (pos, min(job["rebuild"])))
+        if latency > SLOW_PATH_TARGET:
+            misses.append("slow-path %s: first rebuilt word %d cycles after its close, target %d"
+                          % (name, latency, SLOW_PATH_TARGET))
+    slow_closes = sorted({j["freeze"] for j in expect["jobs"] if j["slow"]})
+    if slow_figures:
+        notes.append("FIGURE slow-path first rebuilt word (u_fix.fix_out_valid) after the block's "
+                     "close: %s, max %d cycles over %d blocks closed at cycles %s, target %d"
+                     % (", ".join("%s %d" % (n, v) for v, n in slow_figures),
+                        max(v for v, _ in slow_figures), len(slow_figures),
+                        " ".join(map(str, slow_closes)), SLOW_PATH_TARGET))
+
     if figures:
         notes.append("FIGURE first rebuilt word (u_fix.fix_out_valid) after the input handshake of "
                      "the k-th position's last beat: max %d cycles over %d blocks, target %d"
                      % (max(figures), len(figures), FIRST_BEAT_TARGET))
-    else:
+    elif not slow_figures:
         error("no first-word figure was measured")
 
     if not ended and not errors:
         error("log has no END line")
+    for text in misses:
+        error(text)
     verdict = "PASS" if not errors else "FAIL " + errors[0]
     (run / "verdict.txt").write_text(verdict + "\n")
     for note in notes:

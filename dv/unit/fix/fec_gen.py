@@ -11,7 +11,8 @@ sys.path.insert(0, str(HERE.parent.parent / "stim"))
 
 import jobs  # noqa: E402
 import profiles  # noqa: E402
-from syn_gen import A, B, R, Stimulus  # noqa: E402
+import radio  # noqa: E402
+from syn_gen import FIRST_MESSAGE, A, B, R, Stimulus  # noqa: E402
 
 
 def write(stim, out):
@@ -28,7 +29,7 @@ def write(stim, out):
                              "payload": case.payloads[p].hex()})
         for entry in expected["jobs"]:
             if (entry["channel"], entry["block"]) == (job["channel"], job["block"]):
-                entry["kth_last_beat"] = job["kth_last_beat"]
+                entry["kth_last_beat"] = job.get("kth_last_beat")
                 entry["freeze"] = job["cycle"]
     expected["releases"] = releases
     (out / "expect.json").write_text(json.dumps(expected))
@@ -99,6 +100,36 @@ def t_fec_first_beat_worst(stim):
     stim.send(B, y, 1, at=start + max(0, frame - (stim.now(A) - start)))
 
 
+def t_fec_slow_two_blocks(stim):
+    # Blocks X and Y of two channels, n = 64 and k = 48 with 1,472-byte packets, each lose 14
+    # data positions and get 3 suspects, so neither reaches k and both go to the slow path.
+    # One suspect of each is corrupted in every column after the header, the one error
+    # n - k - e = 2 allows. X closes at its BLOCK_TIMEOUT and Y, one frame younger, at its
+    # FEC_SETTLE after R moves to Y's next block, and FEC_SETTLE is chosen so both close in
+    # the same cycle. Y's next block gets one copy only and fails at its own timeout.
+    timeout = 60000
+    stim.settings.update(timeout=timeout)
+    sizes = [radio.PAYLOAD_COLUMNS] * 48
+    x = stim.new_block(60, 0, 64, 48, 1000, sizes=sizes)
+    y = stim.new_block(61, 0, 64, 48, 400000, sizes=sizes)
+    lost = range(2, 16)
+    suspects = (20, 21, 22)
+    full = radio.PAYLOAD_COLUMNS - FIRST_MESSAGE
+    first = {}
+    for p in range(x.n):
+        if p in lost:
+            continue
+        for case in (x, y):
+            bad = p in suspects
+            copy = stim.send(R, case, p, bad=bad, corrupt=full if p == suspects[0] else 0)
+            first.setdefault(case.number + case.channel, copy.header_cycle)
+    follow = stim.new_block(61, 1, 12, 8, y.seqs[-1][0] + y.seqs[-1][1], sizes=[100] * 8)
+    moved = stim.send(R, follow, 0).header_cycle
+    stim.settings["settle"] = first[x.channel] + timeout - moved
+    if not 0 < stim.settings["settle"] < 1 << 16:
+        raise SystemExit("FEC_SETTLE %d out of range" % stim.settings["settle"])
+
+
 TESTS = {name[2:]: fn for name, fn in globals().items() if name.startswith("t_fec_")}
 
 
@@ -115,7 +146,7 @@ def main():
     model = write(stim, pathlib.Path(args.out))
     for job in model.jobs:
         print("job channel %d block %d freeze %d kth last beat %s rebuild %s"
-              % (job["channel"], job["block"], job["cycle"], job["kth_last_beat"], job["rebuild"]))
+              % (job["channel"], job["block"], job["cycle"], job.get("kth_last_beat"), job["rebuild"]))
 
 
 if __name__ == "__main__":

@@ -54,7 +54,7 @@ $(addprefix $(RES)/,$(addsuffix .res,$(FIX_TESTS))): $(RES)/%.res: $(FIX_BUILD)/
 # hfh_fec with line streams in, and hold-store and arbiter models out. These tests measure
 # the first rebuilt word of every block against the 64-cycle target.
 
-FEC_TESTS   := fec_first_beat fec_first_beat_four fec_first_beat_worst
+FEC_TESTS   := fec_first_beat fec_first_beat_four fec_first_beat_worst fec_slow_two_blocks
 FEC_BUILD   := $(BUILD)/fec
 FEC_SRC     := $(shell cat rtl/common/hfh_common.f) rtl/rx/hfh_rx_fields.v \
                $(if $(wildcard rtl/fec/hfh_fec.f),$(shell cat rtl/fec/hfh_fec.f))
