@@ -332,6 +332,9 @@ empty input or output capture, or a ``FAIL`` in ``tb_status.txt``. It then:
   one-beat cancel records and TIDs 0 to 3 only;
 * runs the model against each channel's messages and cancel records per lane (bytes,
   sequence, session, gap and recovered flags, cancel range);
+* binds a message to the copy whose line gives its recovered flag where copies of two
+  lines have equal bytes and timestamps (a recovery-line copy and a line copy whose first
+  beats were taken in the same cycle), because either may be decided first;
 * checks the invariants on each channel's stream in output order: the sequence rises by
   one except at a gap or session flag, and no sequence is delivered twice outside a
   cancelled range, within each reset epoch;
@@ -551,7 +554,7 @@ Tests
      - A heartbeat or end of session beyond a packet lost on A while B's copy of it is swept from 100 cycles before the beat to 475 after. Every copy fills the range below the beat and counts no ``DUPLICATE``. ``DUPLICATE`` and the other counters are read during the run and compared with the counts due at each read (``counter_times``).
      - 
    * - ``lane_small_stall``
-     - Sixty one-message packets of 8 bytes on line A under a 20,000-cycle sink stall. The lane buffer has room for all of them, so all must go direct and be delivered in order. It fails: the lane drops an input beat at a full queue at the 38th packet.
+     - Sixty one-message packets of 8 bytes on line A under a 20,000-cycle sink stall. The first 31 go direct. The 32nd arrives while 31 packets of lane A wait to finish, so the lane diverts it from its first message (``MSG_OVERFLOW``) and hold delivers the 32nd to 60th. The cover minimums (``counter_DIRECT`` 31, one divert report, ``MSG_OVERFLOW`` 1, 29 hold-lane messages) show that the lane reached its packet limit, and all 60 must be delivered once and in order. A lane that drops an input beat stops the run on the checker's ``a_input_drop`` assertion.
      - 
    * - ``first_failed_copy_held``
      - A first packet after the power-on, a channel and a datapath reset fails on A, and B's good copy is decided 0 to 5 cycles after A's last beat while A's cancel record waits in lane A. Sixteen copies sweep B in single cycles from 5 before to 10 after. The copy must be held and delivered as the channel's first packet with the session flag. It fails: the copy is discarded and the channel restarts at the next packet.
@@ -566,7 +569,7 @@ Tests
      - A block of k 12 and n 18 with data 1, 3, 5, 7 and 9 lost on every line. The fifth range must wait for FEC, which rebuilds all five, so all 19 messages come with no gap flag. It fails: data 1 is released with the gap flag.
      - 
    * - ``lane_small_stall_ab``
-     - Eighty one-message packets of 8 bytes on both lines A and B at line rate, the leading line alternating, under a 20,000-cycle sink stall. A's copies fill lane A, and its lane must divert the rest to hold. It fails: the lane drops an input beat at a full queue.
+     - Eighty one-message packets of 8 bytes on both lines A and B at line rate, the leading line alternating, under a 20,000-cycle sink stall. A's copies go direct until 31 packets of lane A wait to finish, and the lane must divert the rest to hold. The cover minimums are ``counter_DIRECT`` 30, one divert report and ``MSG_OVERFLOW`` 1, and all 80 must be delivered once and in order.
      - 
    * - ``session_drain_wake``
      - Sixteen channels each hold 6 behind a range and then switch session, with packet sizes and spacing varied. The new session must start with the session flag. It fails: on some channels the new session stays in hold, and the final ``HOLD_FREE`` poll does not read 0x2000.

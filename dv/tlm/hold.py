@@ -41,6 +41,14 @@ def span(first, end, modulus):
 
 
 # ATTRIBUTION
+def recovered_flag(pkt):
+    return 1 if pkt.line == spec.LINE_REC or pkt.line >= len(spec.LINES) else 0
+
+
+def copy_order(pkt, item):
+    return (pkt.bad_check, recovered_flag(pkt) != item.recovered)
+
+
 class Delivery:
     """A packet as seen on the output: its messages and its cancel record."""
 
@@ -198,9 +206,10 @@ class HoldCheck:
                           "message with this timestamp" % (ch, item.seq, item.tid,
                                                            item.first_cycle))
                 continue
-            # Copies with equal bytes and timestamps cannot be told apart, so a copy whose
-            # check passed is taken first.
-            options.sort(key=lambda option: option[0].bad_check)
+            # Copies with equal bytes and timestamps are told apart only by the recovered
+            # flag (a recovery-line copy and a line copy that started in the same cycle),
+            # so a copy whose check passed and whose line gives the seen flag is taken first.
+            options.sort(key=lambda option: copy_order(option[0], item))
             pkt, index = options[0]
             for other, other_index in options:
                 open_delivery = self.deliveries.get((other.key, item.tid))
@@ -213,7 +222,7 @@ class HoldCheck:
             if delivery.cancel is not None:
                 self.fail("ch %d seq %d: message of frame %s after its cancel record" % (
                     ch, item.seq, pkt.key))
-            recovered = 1 if pkt.line == spec.LINE_REC or pkt.line >= len(spec.LINES) else 0
+            recovered = recovered_flag(pkt)
             if item.recovered != recovered:
                 self.fail("ch %d seq %d: recovered flag %d, frame came on line %s" % (
                     ch, item.seq, item.recovered, spec.LINES[pkt.line]))

@@ -333,3 +333,24 @@ def test_frame_across_dp_reset_clear_fails():
     frames[(0, 1)] = _Frame(0, 1, 960, 1100)
     problems = check.dp_reset_frames(frames, resets)
     assert len(problems) == 1 and "still arriving" in problems[0], problems
+
+
+class _Copy:
+    def __init__(self, line, bad_check=False):
+        self.line, self.bad_check = line, bad_check
+
+
+class _Item:
+    def __init__(self, recovered):
+        self.recovered = recovered
+
+
+def test_same_cycle_copies_bound_by_recovered_flag():
+    import hold
+    radio, recovery = _Copy(2), _Copy(3)
+    flagged = sorted([radio, recovery], key=lambda pkt: hold.copy_order(pkt, _Item(1)))
+    plain = sorted([recovery, radio], key=lambda pkt: hold.copy_order(pkt, _Item(0)))
+    assert flagged[0] is recovery and plain[0] is radio
+    failed = sorted([_Copy(3, bad_check=True), radio],
+                    key=lambda pkt: hold.copy_order(pkt, _Item(1)))
+    assert failed[0] is radio
