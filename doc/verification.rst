@@ -577,6 +577,9 @@ Tests
    * - ``shadow_offer_leak``
      - Bad copies of 2 on B and A, R's good 2, B's 5 released from hold with its check open, and A's 5 offered and answered ``SHADOW``. R's duplicate 3-4 is swept in single cycles across the offer in two frame sizes of 5, and ``HOLD_FREE`` must read 0x2000 at the end.
      - 
+   * - ``shadow_offer_leak_exact``
+     - The line timings of ``shadow_offer_leak`` moved to B's 5 at t + 217 and A's 5 at t + 222 (up to 3 cycles apart between four templates), with R's 3-4 swept in single cycles from t + 200 to t + 259 over 60 channels. ``HOLD_FREE`` must read 0x2000 at the end, and an offer answered ``SHADOW`` must meet a line decision of its channel in the same cycle at least once.
+     - 
    * - ``dp_reset_open_check``
      - ``SW_RESET`` written after the third message of a 12-message A packet with a bad check has left, in three copies 30 cycles apart. The frame must end and its cancel record leave before the clear. It fails: the clear starts while the frame is arriving and no cancel record is sent.
      - 
