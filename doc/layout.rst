@@ -1,7 +1,7 @@
 Layout
 ======
 
-The whole design synthesizes to about a million cells, far more than the stock OpenROAD
+The whole design synthesizes to about 2.4 million cells, far more than the stock OpenROAD
 flow can place and route on our build machines, so we lay it out unit by unit. Each unit
 is the top of its own run of the flow for ASAP7, built from the sources of
 ``rtl/hfh_top.f`` with the same libraries, macros and constraints as ``make synth``:

@@ -226,12 +226,14 @@ output beats than one per cycle, and then the latency grows without bound.
 The critical path of the unit is the splitter path (queue read, byte select, field
 compares, buffer write), which cut-through extends by the scheduler's round robin pick
 over four late offers, the lane data select and the output register's input select.
-``make unit-timing UNIT=hfh_msg`` reports a worst setup slack of +321.8 ps at the slow
-corner before placement (204,645 cells, 38 cells deep). The worst path starts at the
-packet read pointer of a lane's input queue, goes through the packet's sideband, the
-window compares and the splitter's admission, and ends in the output register. The path
-cannot take another register, because cut-through is the cycle that keeps
-``same_cycle_headers`` within 12.
+``make unit-timing UNIT=hfh_msg`` reports a worst setup slack of -247.2 ps at the slow
+corner before placement (288,085 cells, 64 cells deep), so the unit misses 360 MHz. The
+worst path starts at a lane's input beat, goes through the splitter's window and the lane
+buffer's cut-through offer to the scheduler's pick, and ends in another lane's head
+memory, because the pick decides whether that lane's cut-through beat is written to its
+head. Cut-through cannot be dropped, because it is the cycle that keeps
+``same_cycle_headers`` within 12. Making the head's pointer and count updates independent
+of the pick is the way to take the pick off this path.
 
 Two changes took the arriving beat off this path:
 

@@ -536,7 +536,7 @@ Tests
      - A line heartbeat beyond E arrives while a packet of the channel is in lane A under a stalled output. It is held, the next packet goes direct and is diverted, and E moves in order with no gap flag and no request. Six copies place the heartbeat 40 to 340 cycles after the packet.
      - 
    * - ``first_divert_session_chan``, ``first_divert_session_dp``
-     - The first packet after a channel or datapath reset meets a full lane buffer and is diverted at its first message, while B's packet of a new session waits for a switch or drains one. Copies sweep the new-session packet in single cycles from 3 before the first packet's header to 8 after. The held rest must carry the session flag. Both fail (dv/known_issues.txt).
+     - The first packet after a channel or datapath reset meets a full lane buffer and is diverted at its first message, while B's packet of a new session waits for a switch or drains one. Copies sweep the new-session packet in single cycles from 3 before the first packet's header to 8 after. The held rest must carry the session flag.
      - 
    * - ``promote_wake_higher``
      - A failed first packet's B copy is promoted while A's next packet is held, and the copy's check passes within about 25 cycles of the failed packet's cancel record leaving lane A. The promoted copy must be delivered first and whole. It fails: the higher packet is granted first and the copy is lost without a gap flag.

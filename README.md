@@ -130,10 +130,11 @@ SymbiYosys, eqy, OpenROAD and rumur.
 | Same, three blocks completing within 3 cycles while a fourth is rebuilt (`fec_first_beat_four`) | 64 cycles | 54 cycles | `make fec-figures` |
 | Same, with 14 to 15 erased data positions per block (`fec_first_beat_worst`) | 64 cycles | 63 cycles | `make fec-figures` |
 | Slow path, 1,478 columns at n = 64, k = 48 (`kes_era_slow_path`) | 9,000 cycles | 6,885 cycles | `make fec-figures` |
+| Slow path, two blocks at n = 64, k = 48 closed in one cycle, close to first rebuilt word (`fec_slow_two_blocks`) | 9,000 cycles | 6,898 and 13,773 cycles (misses) | `make fec-figures` |
 | First request beat after the gap unit's decision, four channels declared together (`request_latency`) | 32 cycles | 16 cycles | `make request-latency` |
 | Same on the gap and request units, 56 requests in bursts with `REQ_RATE` 0 (`req_latency`) | 32 cycles | 25 cycles | `make req-latency` |
-| Ordering protocol model, two lines, 3-bit sequences | no error, under 5 minutes | no error, 6,818,297 states, 95 s | `make model` |
-| Arbiter pipeline model, with heartbeats, diversions and first-packet promotion | no error, under 5 minutes | no error, 3,738,064 states, 228 s | `make model` |
+| Ordering protocol model, two lines, 3-bit sequences | no error, under 5 minutes | no error, 6,818,297 states, 156 s | `make model` |
+| Arbiter pipeline model, with heartbeats, diversions and first-packet promotion | no error, under 5 minutes | no error, 4,428,670 states, 282 s | `make model` |
 
 Latency is measured per byte, from the input handshake of the beat that brought it to the
 output handshake of the beat that carries it, with the output ready. The three-lane burst
@@ -144,62 +145,59 @@ input handshake of the last beat of the position that completes the block's k-th
 first rebuilt word leaving the dot-product datapath of `hfh_fix`. The worst case has one
 cycle of margin. It was constructed by hand and not found by a search. The slow-path
 figure runs from the job record into `hfh_era` to the last column written back, and
-leaves out the time `hfh_syn` takes from the close to the job. The request figures run
+leaves out the time `hfh_syn` takes from the close to the job. The two-block figure runs
+from the cycle the block is closed by its `BLOCK_TIMEOUT` or `FEC_SETTLE` to its first
+rebuilt word leaving `hfh_fix`. The request figures run
 from the gap unit's decision, an internal pulse that the testbench probes, to the first
 beat of the request frame on `m_req`.
 
 ### Synthesis and timing
 
-`make unit-timing UNIT=<module>` synthesizes one unit alone with the flow's slow-corner
-RVT libraries (ABC at 2.78 ns), buffers high-fanout nets before placement, and times it at
-2.78 ns with 50 ps of uncertainty and the port delays of `syn/constraint.sdc`. No wire
-load or placement is included, so every figure below is optimistic by the wiring.
+`make unit-timing UNIT=<module>` synthesizes one unit alone with the flow's own synthesis
+step (the front end, ABC speed script, kept hierarchy and macros of `make synth`), buffers
+high-fanout nets before placement, and times it at the slow corner at 2.78 ns with 50 ps of
+uncertainty and the port delays of `syn/constraint.sdc` (a fifth of the period on every
+port, taken from a launching flop's clock pin). Setup, recovery and removal are timed, the
+reset release included. No wire load or placement is included, so every figure below is
+optimistic by the wiring. All rows were measured on the RTL of this tree.
 
-| Unit | Cells | Area (um^2) | Worst slack | Measured by |
-| --- | --- | --- | --- | --- |
-| `hfh_rx` | 24,454 | 2,953 | +697.9 ps | `make unit-timing UNIT=hfh_rx` |
-| `hfh_msg` | 204,645 | 31,546 | +321.8 ps | `make unit-timing UNIT=hfh_msg` |
-| `hfh_csr` | 93,551 | 13,813 | +1,281.9 ps | `make unit-timing UNIT=hfh_csr` |
-| `hfh_gap` | 25,272 | 3,483 | +473.8 ps | `make unit-timing UNIT=hfh_gap` |
-| `hfh_req` | 8,893 | 1,277 | +1,070.5 ps | `make unit-timing UNIT=hfh_req` |
-| `hfh_hold_store` | 66,784 | 9,445 | +987.1 ps | `make unit-timing UNIT=hfh_hold_store` |
-| `hfh_era` | 30,794 | 4,060 | +1,437.6 ps | `make unit-timing UNIT=hfh_era` |
-| `hfh_kes` | 131,271 | 18,320 | +1,404.0 ps | `make unit-timing UNIT=hfh_kes` |
-| `hfh_fix` | 61,316 | 8,415 | +519.8 ps | `make unit-timing UNIT=hfh_fix` |
-| `hfh_syn` | 258,482 | 37,855 | +1,003.5 ps | `make unit-timing UNIT=hfh_syn` |
-| `hfh_hold` | 267,076 | 39,403 | -1,265.8 ps | `make unit-timing UNIT=hfh_hold`, before the offer fix of a dropped head |
+| Unit | Cells | Area (um^2), macros | Worst setup slack | Removal slack | Measured by |
+| --- | --- | --- | --- | --- | --- |
+| `hfh_rx` | 27,524 | 3,321 | +1,062.5 ps | -29.5 ps | `make unit-timing UNIT=hfh_rx` |
+| `hfh_msg` | 288,085 | 64,316, 96 macros 26,418 | -247.2 ps | +4.5 ps | `make unit-timing UNIT=hfh_msg` |
+| `hfh_csr` | 116,312 | 15,492 | +1,336.5 ps | +39.1 ps | `make unit-timing UNIT=hfh_csr` |
+| `hfh_gap` | 38,092 | 7,150, 10 macros 2,752 | +602.2 ps | +5.6 ps | `make unit-timing UNIT=hfh_gap` |
+| `hfh_req` | 9,644 | 1,883, 2 macros 550 | +1,441.0 ps | +5.0 ps | `make unit-timing UNIT=hfh_req` |
+| `hfh_hold_store` | 84,048 | 105,493, 56 macros 94,665 | +562.7 ps | -30.2 ps | `make unit-timing UNIT=hfh_hold_store` |
+| `hfh_era` | 39,218 | 4,877 | +1,452.4 ps | -23.1 ps | `make unit-timing UNIT=hfh_era` |
+| `hfh_kes` | 153,678 | 20,104 | +1,309.4 ps | -29.5 ps | `make unit-timing UNIT=hfh_kes` |
+| `hfh_fix` | 77,343 | 19,707, 36 macros 9,907 | +1,174.3 ps | +4.5 ps | `make unit-timing UNIT=hfh_fix` |
+| `hfh_syn` | 312,403 | 77,273, 137 macros 34,766 | +840.5 ps | +39.1 ps | `make unit-timing UNIT=hfh_syn` |
+| `hfh_hold` | 381,353 | 172,940, 165 macros 124,064 | -537.1 ps | +39.1 ps | `make unit-timing UNIT=hfh_hold` |
+| `hfh_arb` | 876,336 | 89,848 | -1,066.7 ps | +39.1 ps | `make unit-timing UNIT=hfh_arb` |
 
-`hfh_hold` misses by 1,265.8 ps on a path from the `arb_wake` input through the placement
-pipeline's wake pick, the offer engine's round-robin pick and the head-handle select to
-the descriptor RAM's read address (logic depth 82). `hfh_arb` has no figure: a run on the
-restructured state tables was stopped after 37 minutes, still in ABC. The `hfh_hold`
-figure was taken before a five-line change to the offer state machine. The synthesis and
-timing limits of `syn/unit_timing.sh` are an hour each, because `hfh_syn` and `hfh_hold`
-took 1,491 s and 1,254 s to synthesize and `hfh_hold` 1,755 s to time on a shared machine.
+Recovery slack is above +2,000 ps in every unit. The removal misses of up to 30.2 ps are
+at the ideal clock, before clock tree synthesis, where `make pnr UNIT=hfh_req` met hold
+after inserting hold buffers. The hold slacks that the reports print at the ideal clock
+(down to -70 ps) are of the same kind.
 
-`make synth` of the whole design does not finish on this machine. A run on the current
-arbiter was killed by the kernel after 48 minutes for lack of memory, in Yosys's generic
-passes (6.6 GB) while other builds ran. A second run, with the state-table modules
-`hfh_hold_segs`, `hfh_arb_wb` and `hfh_arb_state` mapped by a lighter ABC script
-(`syn/abc_map.script`), reached ABC after 73 minutes, mapped `hfh_arb_state` in about two
-minutes and was stopped unfinished. Most of the design's two-input multiplexers come from
-three modules, which read per-channel tables at variable channels inside the cone of their
-next-state logic: `hfh_hold_segs` (about 186,000 after techmap, from 64 x 4 segment bounds,
-handles and ranks read at three channels), `hfh_arb_wb` and `hfh_arb_state`. An earlier
-run, of the design before the hold, gap, FEC and request units, finished in 74 minutes
-with 1,025,888 cells and 142,474 um^2, and `make timing` gave -851 ps on a 64-deep
-priority chain in the arbiter's table reads, which have since been rewritten. No timing of
-the whole design exists. A further run, started on the tree before the segment bounds
-moved into a register file, was killed by the kernel for lack of memory after 31 minutes
-in Yosys's generic passes while other builds ran.
+- `hfh_arb` misses on paths from stage 1's registered one-hot channel select
+  (`u_state/u_wb/read1_hot_q`) through the table read to the admission queues, the
+  resolution unit's shadows and the output events.
+- `hfh_hold` misses on a path from the release engine's read register through placement
+  and the channel state to the descriptor RAM address of the offer engine (logic depth
+  about 60). The parked fifth-range packets added logic to the channel state on that path.
+- `hfh_msg` misses on a path from a lane's input beat through the splitter's window and
+  the lane buffer's cut-through offer to the scheduler's pick, which decides whether
+  another lane's cut-through beat is written to its head.
 
-The segment bounds and handles of `hfh_hold_segs` are now one 592-bit row per channel in a
-64-row register file, read a stage ahead, and the module has 24,300 two-input multiplexers
-after techmap (a Yosys read with the hierarchy kept, outside any make target). The
-arbiter's channel registers moved into `hfh_arb_table`, and stage 1 reads them through
-one-hot selects registered in stage 0 with the last writes forwarded. Its session slots
-(three of 80 bits per channel, four writers and five readers a cycle, about 150,000
-multiplexers) are still in flops. Neither change has been through `make synth`.
+`make synth` of the whole design finished in 5,711 s (Yosys 61 minutes at 6.3 GB; the
+flow's synthesis report 31 minutes at 13.8 GB): 2,430,691 cells and 489,158 um^2, of which
+85,328 um^2 are sequential. `make timing` on that netlist gives a worst setup slack of
+-1,120.7 ps and a total of -3,935,870.5 ps. The units that miss are the same three:
+`hfh_arb` (-1,120.7 ps, admission queues), `hfh_hold` (-483.0 ps) and `hfh_msg`
+(-293.0 ps, lane heads). Every other unit has at least +600.9 ps (`hfh_gap`) in the whole
+design. The table of every unit's worst path is in `build/syn/timing.rpt`.
 
 ### Layout
 
@@ -209,14 +207,11 @@ prints every unit's figures (`doc/layout.rst`). No unit has passed yet.
 
 | Unit | Size | Die (um) | Cells after placement | Area (um^2) | Utilization | Setup slack after placement | Hold slack at CTS | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `hfh_req` | 64 channels, 8 profiles | 75.5 x 75.5 | 15,940 and 2 macros | 1,754 | 43% | +1,110 ps | -271 ps, -187 ps after 3,229 hold buffers | stops in CTS (`make pnr UNIT=hfh_req`) |
+| `hfh_req` | 64 channels, 8 profiles | 70.8 x 70.8 | 12,801 and 2 macros | 1,487 | 43% | +1,049.8 ps | -32.8 ps, +0.002 ps after 1,204 hold buffers | stopped in detailed routing (`make pnr UNIT=hfh_req`) |
 
-The hold misses start at input ports. The SDC sets the minimum input delay to 0 from the
-ideal clock edge, while after clock tree synthesis the capturing flops see the clock 160
-to 250 ps later, so every input path needs that much hold delay. A trial outside the
-repository with port delays taken from a register's clock pin met hold at CTS with 2,586
-hold buffers and reached global routing with +885 ps setup and +0.05 ps hold, and was
-stopped in detailed routing. The SDC was not changed.
+With input delays taken from a flop's clock pin, `hfh_req` met hold at clock tree
+synthesis and reached global routing with +995.5 ps setup and +0.08 ps hold. It was
+stopped in detailed routing with 2,223 violations left in the router's second pass.
 
 ## Verification
 
@@ -229,7 +224,7 @@ stopped in detailed routing. The SDC was not changed.
   the hold and message units, `hfh_msg`'s diversion marks against its Python model, and
   `hfh_csr` against every register of the map. The other tests of `hfh_req`, `hfh_rx` and
   `hfh_msg`, and the smoke tests in `dv/unit/*_smoke`, are their designers' own.
-- Top-level scenarios (`dv/tests/cases/`, 93 cases) run through the line, APB, sink,
+- Top-level scenarios (`dv/tests/cases/`, 106 cases) run through the line, APB, sink,
   recovery server and request bus-functional models and are checked against the Python
   transaction-level model (`dv/tlm/`) under the ordering rules with the hold store:
   sequence order, duplicates, gap flags, session switches, shadows, ranges, releases,
@@ -247,26 +242,24 @@ stopped in detailed routing. The SDC was not changed.
   top-level tests (`dv/checkers/hfh_arb_prop_chk.sv`). The rule of the harness that hold
   offers a packet again only after the answer to its last offer (`a_env_offer_once`) is an
   assumption of the bounded run, because the harness may reuse a freed handle sooner than
-  hold can. In the CI run on this arbiter (with the stage 0 compares against stage 1 and
-  the table reads through registered selects) 44 of 44 were proven in 560 s, and 40 of 40
-  assertions held in steps 0 to 15 with every cover reached at steps 4 to 9 (listed in
-  doc/arb.rst), in 57 minutes of one loaded core.
+  hold can. In the last CI run on this arbiter (with the held first packet and the held
+  heartbeats) 44 of 44 assertions were proven unbounded and 44 of 44 held in steps 0 to
+  15, with every cover reached (listed in doc/arb.rst).
 - Coverage: `make coverage` merges the per-test coverage of `make test` and reports Verilator
   line and branch coverage per unit with the hit counts of the cover points
   (`doc/coverage.rst`; exclusions with their reasons in `dv/coverage_exclusions.tsv`).
-  The last CI run's coverage step failed because `top_session_all_channels` failed there
-  (with the message-lane change that was then taken out) and left no data. The same data
-  reported with that test excused gives every unit at or above the
-  90% target for lines and for branches (99.3% of lines and 98.4% of branches in all,
-  lowest `hfh_gap` with 90.9% of lines). Coverage of the landed message unit was not
-  measured again. Verilator counts a line only where a statement block opens, so continuous
+  The target is 90% of lines and of branches per unit, and `make coverage` fails below
+  it. A test listed in `dv/known_issues.txt` excuses its missing data only when its
+  verdict matches its row. Verilator counts a line only where a statement block opens, so continuous
   assignments count only through their `?:` arms, and toggle, expression and FSM coverage
   are not collected.
 - `make mutants` runs the mutant table (`dv/mutants/mutants.tsv`, deliberate test bugs
   applied to copies) for the units listed in the Makefile. Rows are never removed unless
   their line is gone, and a row whose line moved keeps its id and text. Rows proven
-  equivalent by eqy are listed in `dv/mutants/equivalent.tsv` and are not simulated, and
-  `make mutants-prove` reruns their proofs. Two rows are waived with reasons in
+  equivalent by eqy are listed in `dv/mutants/equivalent.tsv` with the SHA-256 of the
+  files each proof read, and they are not simulated while that digest matches the tree.
+  A row whose proof inputs changed, or whose digest is missing, fails `make mutants` with
+  the command that runs its proof again, and `make mutants-prove` reruns every proof. Two rows are waived with reasons in
   `dv/mutants/waivers.tsv`.
 
 ## Known issues
@@ -282,15 +275,6 @@ reason. Open items:
   minutes (lint 218 s, elab 300 s), so no 2-core figure exists. The mutant copies took
   56 CPU minutes, counted per process. `make test` is most of the rest, with 93
   top-level cases on one coverage build, and `make formal` took 55 CPU minutes.
-- A message lane drops an input beat when the output stalls while many small packets
-  arrive (`top_lane_small_stall`: 60 one-message packets of 8 bytes, dropped at the 38th).
-  The lane's done-token queue holds 32 packets, each packet keeps its token until its beat
-  is sent, and once it is full the splitter stops taking beats and the 16-beat input queue
-  overflows. A fix that moved the tokens into a RAM sized from the lane buffer (519
-  entries) and refused a new packet while the queue is full passed that case but left 64
-  hold pages unfreed in `top_session_all_channels` (one per channel after a venue
-  restart), and was taken out. The requirement that short messages cannot overflow the sideband before the
-  buffer RAM is full is not met.
 - `top_admit_queue_full` and `top_fix_admit_queue` fail on their cover points. Hold
   withholds a source's ready handle while its lane owes five admission reports
   (doc/hold.rst, Source registers), and the hold unit tests reach this. From the ports it
@@ -298,40 +282,39 @@ reason. Open items:
   beats wait, so at most two direct packets of a line wait for their report (reasoning in
   `dv/tests/cases/admit_queue_full.yaml`). The rebuilt source presents its next header only
   after the fix lane has reported the one before, so it owes at most one.
-- Promotion of a failed first packet's shadow (doc/arb.rst, Status) fails in four top
+- Promotion of a failed first packet's shadow (doc/arb.rst, Promotion) fails in three top
   cases. `top_promote_wake_higher`: when the promoted copy passes its check close to the
   failed packet's cancel record leaving its lane, a higher held packet is granted first and
   the copy is never delivered, with no gap flag. `top_promote_fifth_segment`: a promotion
-  that needs a fifth run of the channel in hold loses the copy and restarts at the next
-  held packet. `top_promote_store_full`: with the store full a failed first packet's
-  shadow is not stored, and at the end 64 hold pages are not freed (`HOLD_FREE` reads
-  0x1fc0 of 0x2000). `top_first_divert_session_chan`
-  and `_dp`: a first packet diverted at its first message while a session switch waits or
-  drains loses the session flag. The first two lose messages.
-- `hfh_hold` misses timing by 1,265.8 ps (`make unit-timing UNIT=hfh_hold`) on the path
-  from `arb_wake` through the wake pick, the offer engine's round-robin pick and the
-  head-handle select to the descriptor RAM address. The proposed fix, not made, is an
-  offer pick from registered eligibility that is cancelled late when the placement
-  pipeline takes the same channel. `hfh_arb` has no figure at 64 channels. Its
-  `quiesce` path to the E read no longer passes the slot 0 select, which is worked out,
-  not timed.
-- `make synth` of the whole design does not finish here, so no whole-design cell count,
-  area or slack exists (see Synthesis and timing).
-- `hfh_msg` (+321.8 ps, `make unit-timing UNIT=hfh_msg`) is below the 420 ps that wiring
-  is expected to take, after two attempts (registered `quiesce`, window compares made
-  before the arriving beat selects). Its worst path runs from a lane's packet read pointer
-  through the sideband, window and splitter to the output register, and cannot take a
-  register because the 12-cycle latency has no cycle to spare.
+  on a channel with four held runs loses the copy and restarts at the next held packet.
+  `top_promote_store_full`: with the store full, a shadow answered `SHADOW` is not stored,
+  the arbiter still promotes it and answers every range release `HOLD` during the
+  promotion, so the promotion never ends and the channel's held packets behind the range
+  are never offered or freed (32 pages, `HOLD_FREE` 0x1f00 of 0x2000). A change that lets a
+  range release through during a promotion once no shadow is open freed every page in that
+  case, but it was not merged: the arbiter's unit reference still answers such a release
+  `HOLD`, and formal, unit timing and the other cases were not run on it. The arbiter is
+  never told that a shadow could not be stored. The first two cases lose messages.
+- Three units miss 360 MHz before wiring (see Synthesis and timing): `hfh_arb` by
+  1,066.7 ps, `hfh_hold` by 537.1 ps and `hfh_msg` by 247.2 ps
+  (`make unit-timing UNIT=<unit>`), and the whole design by 1,120.7 ps (`make timing`).
+  `hfh_hold` was at -284.1 ps and `hfh_msg` at -98.2 ps before the parked fifth-range
+  packets and the lane's done-token guard. For `hfh_msg`, a trial that writes every
+  cut-through beat to the head and pops a taken one a cycle later reached -193.0 ps and met
+  `make latency`, and one without cut-through reached +86.3 ps but gave 13 cycles in
+  `same_cycle_headers`, so neither was kept. Making the head's pointer and count updates
+  independent of the scheduler's pick is the next step.
+- `make synth` takes 95 minutes here: Yosys 61 minutes at 6.3 GB, then the flow's
+  synthesis report 31 minutes at 13.8 GB, so it needs a machine with about 14 GB free.
 - Unit figures put 20% of the period on every input port, including ports that another
   unit drives from a flop, so paths that start at a port are pessimistic.
 - The arbiter pipeline model (`model/arb_pipe.m`) now covers heartbeats, diversions and
   first-packet shadows with promotion. `model/ordering.m` has no heartbeats,
   diversions or resets, and the promotion started by a diversion is in neither model.
 - The bounded run of `make formal` stops at depth 16, because each step about doubles its
-  time, and 40 of the arbiter's assertions are checked only to that depth. No
-  strengthening invariant was written for them. The harness drives lines A and B only,
-  no rebuilt headers, no offers of a diverted packet's rest and one-byte sequences.
-  `make formal` took 55 CPU minutes in the last CI run (prove 8, bmc 46).
+  time, and the covers and any assertion abc pdr does not prove are checked only to that
+  depth. The harness drives lines A and B only, no rebuilt headers, no offers of a
+  diverted packet's rest and one-byte sequences.
 - Coverage counts Verilator's line and branch points only (`doc/coverage.rst`). An `if`
   without `else` has no point for the path that skips it, and continuous assignments
   without `?:` carry no point.
@@ -341,10 +324,13 @@ reason. Open items:
 - The request target holds for up to five requests decided in consecutive cycles, or
   eight channels on one slot. A larger burst misses 32 cycles, because each 62-byte
   frame takes 8 cycles on the port. This is worked out, not simulated beyond four.
-- The slow path decodes one block at a time. A second block that closes during a decode
-  waits and misses the 9,000-cycle target (11,456 cycles in `kes_smoke`). Starting the
-  next block while the previous one drains saves about 160 cycles, so meeting it needs
-  about twice the decode rate.
+- The slow path decodes one block at a time. Of two blocks that close in the same cycle,
+  the second waits a whole decode and its first rebuilt word leaves 13,773 cycles after
+  its close (`fec_slow_two_blocks`, the first block takes 6,898), so it misses the
+  9,000-cycle target. Three or four slow blocks closing a few cycles apart would wait two
+  or three decodes (about 20,000 to 27,000 cycles, estimated, not simulated). Starting the
+  next block while the previous one drains saves about 160 cycles, so meeting the target
+  needs about twice the decode rate.
 - `fec_first_beat_worst` meets the 64-cycle target with one cycle of margin.
 - `hfh_syn` places neighbour copies by 32 sequence bits without the session, does not
   watch the recovery line, and gets at most 16 suspect rows per slot and 8 ring records
@@ -363,9 +349,9 @@ reason. Open items:
 - `hfh_arb.v`, `hfh_hold.v` and `hfh_top.v` are past 600 lines without blanks and comments,
   but are instances and connections with a few lines of glue. Every other RTL file is
   below 600 such lines.
-- No unit passes `make pnr`: `hfh_req` stops in clock tree synthesis on hold at its input
-  ports, because the SDC times minimum input delays from the ideal clock edge (see
-  Layout). No gate-level run exists.
+- No unit passes `make pnr`: `hfh_req` met hold at clock tree synthesis and was stopped in
+  detailed routing with 2,223 violations in the router's second pass (see Layout). No
+  gate-level run exists.
 - Found by reasoning or a bounded trace, not simulated: with one-byte sequences, a copy
   that lies more than half the sequence space behind E after a diversion moved E below a
   pending winner's record can be answered SHADOW past the record's end (the arbiter's
@@ -374,6 +360,18 @@ reason. Open items:
   those are taken, which no assertion checks; hold drops the head of a packet whose store
   failure came after its placement only through a one-cycle race that no unit test
   reaches.
-- The eqy proofs of M15 (message lane) and M22 (arbiter) in `dv/mutants/equivalent.tsv`
-  were made before the shared one-hot decoder and the arbiter's new compares and table
-  reads, and were not run again. `make mutants` does not simulate those rows.
+- Removal slack at the ideal clock is -30.2 ps in `hfh_hold_store` and down to -29.5 ps in
+  `hfh_rx` and `hfh_kes` (`make unit-timing`). It is expected to close with hold buffers at
+  clock tree synthesis, as hold did in `make pnr UNIT=hfh_req`, but no such unit has been
+  laid out.
+- A hold page leak when a held copy is answered `SHADOW` on its offer in the cycle of
+  another line's duplicate of the channel was reported from a probe and is not
+  reproduced. `top_shadow_offer_leak` and `top_shadow_offer_leak_exact` (60 iterations
+  at the reported field timings, R's duplicate swept one cycle at a time, the alignment
+  reached) and the hold unit test `hold_shadow_offer_leak` pass with `HOLD_FREE` back to
+  0x2000.
+- Found by reasoning, not simulated: a slow-path column with n - k - e = 0 has no syndrome
+  left to check, so a suspect decoded there is released unchecked; a datapath reset waits
+  without bound for a receiver whose MAC never ends its frame; where two lines' copies have
+  the same bytes and timestamp, the top-level checker picks the copy by the recovered flag
+  it sees, so a wrong recovered flag on such a copy is not caught.
