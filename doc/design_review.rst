@@ -146,3 +146,39 @@ interface specification again before the fix.
      - Invariant broken (a position enters the syndromes once)
      - An add begins only when it and every running add can finish before their lines reach them, and a record that would be overrun before its add starts is dropped whole.
      - ``syn_overrun``, ``syn_overrun_mid`` (unit), assertion ``a_whole_copy``.
+   * - L6. The first packet after a reset cannot go direct because the failed first packet's cancel record still waits in its lane. B's good copy was dropped, and the next packet restarted the channel with the session flag.
+     - Data loss
+     - A first packet that cannot go direct is held and starts a promotion, so it is granted as the first packet once the lane is clear.
+     - ``arb_first_held`` (unit), ``top_first_failed_copy_held``.
+   * - L7. A heartbeat or end-of-session packet beyond E moved E at once, so the slower line's copies of the skipped messages were dropped as duplicates.
+     - Data loss
+     - A heartbeat or end-of-session packet beyond E is always held with count 0, and the span before it is a range like any other.
+     - ``arb_beat_beyond`` (unit), ``top_heartbeat_beyond_e``.
+   * - L8. A packet that needed a fifth range of its channel was freed uncounted, and its forced release could take a range that FEC was about to rebuild.
+     - Data loss
+     - The packet is parked, one run per channel, and placed again when the channel changes. The forced release spares a range that waits for FEC, and a further packet beside a parked run counts ``HOLD_DROP``.
+     - ``hold_fifth_park``, ``hold_fifth_wait`` (unit), ``top_fifth_hole_plain``, ``top_fifth_hole_fec``.
+   * - L9. Many one-message packets behind a stalled output filled the lane's 32-entry done-token queue, and the 16-beat input queue then dropped a beat.
+     - Data loss
+     - A direct packet reserves its done token at load. A packet that finds 31 tokens waiting is diverted from its first message and finishes without a token.
+     - ``top_lane_small_stall``, ``top_lane_small_stall_ab``, assertion ``a_input_drop``.
+   * - L10. A slow-path column with n - k - e odd was released with a wrong correction, so a suspect radio packet went out with its corrupted bytes.
+     - Wrong output
+     - The solver runs one iteration per syndrome left after the erasures and fails a column when 2L > n - k - e.
+     - ``kes_odd_fail``, ``kes_odd_correct`` (unit), ``top_fec_slow_suspect_odd``.
+   * - L11. A wake that came while a session start offer waited for its answer was lost, so the new session's packets stayed held.
+     - Stall
+     - Hold retries the offer after a ``HOLD`` answer when a wake came in between.
+     - ``hold_session_wake`` (unit), ``top_session_drain_wake``.
+   * - L12. A datapath reset cleared the block while a delivered packet's frame check was open, so a failed packet's messages were never cancelled.
+     - Wrong output
+     - The clear waits for every receiver to finish its frame and for every lane to send its cancel records.
+     - ``msg_quiesce_check`` (unit), ``top_dp_reset_open_check``.
+   * - L13. The stale window ignored ``STALE_TIMEOUT`` writes, a sequence width field outside 1 to 8 gave different widths in the receiver and the arbiter, and a late finish report moved a channel's finished-block record back.
+     - Wrong output
+     - A ``STALE_TIMEOUT`` write restarts every window, a width outside 1 to 8 is 8 everywhere, and an older finish report leaves the record alone.
+     - ``csr_stale_write``, ``rx_seq_width``, ``rx_seq_width_r``, ``syn_older_finish`` (unit), ``top_stale_timeout_write``, ``top_seq_width_wide``, ``top_fec_finished_order``.
+   * - L14. L3 again, while a session switch waits or drains: the diversion cannot start a promotion, and the held rest went out without the session flag.
+     - Wrong output
+     - The session flag stays pending for the channel's next delivered message.
+     - ``top_first_divert_session_chan``, ``top_first_divert_session_dp``.
