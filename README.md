@@ -249,7 +249,8 @@ stopped in detailed routing with 2,223 violations left in the router's second pa
   line and branch coverage per unit with the hit counts of the cover points
   (`doc/coverage.rst`; exclusions with their reasons in `dv/coverage_exclusions.tsv`).
   The target is 90% of lines and of branches per unit, and `make coverage` fails below
-  it. A test listed in `dv/known_issues.txt` excuses its missing data only when its
+  it. In the `.ci/run` of this tree every unit met it, with 99.4% of lines and 98.6% of
+  branches in all and `hfh_gap` lowest at 90.9% of lines. A test listed in `dv/known_issues.txt` excuses its missing data only when its
   verdict matches its row. Verilator counts a line only where a statement block opens, so continuous
   assignments count only through their `?:` arms, and toggle, expression and FSM coverage
   are not collected.
@@ -267,7 +268,9 @@ stopped in detailed routing with 2,223 violations left in the router's second pa
 Tests that fail are kept in the suite and listed in `dv/known_issues.txt` with their
 reason. Open items:
 
-- CI does not fit a 2-core machine. The last run of `.ci/run` took 70 minutes on six
+- The `.ci/run` of this tree passed in 1,120 s on the eight cores of this machine with a
+  warm compiler cache (test 642 s, mutants 321 s, formal 873 s beside them). It has not
+  been timed on two cores or with a cold cache. An earlier run took 70 minutes on six
   cores of this machine and 300 CPU minutes, so two cores would need at least two and a
   half hours against an aim of 90 minutes and a limit of 120. Two runs with
   `taskset -c 0,1` were started and stopped unfinished, the first beside other builds
