@@ -75,22 +75,29 @@ def main():
     if sorted(fails) != sorted(expect.get("fails", [])):
         error("failure pulses for channels %s, expected %s" % (fails, expect.get("fails", [])))
 
-    # First rebuilt word of every fast-path block: the first word of the block's slot after
-    # its job record, which the syn_job nets of hfh_fec give.
-    figures = []
-    for job in sorted((j for j in expect["jobs"] if not j["slow"]), key=lambda j: j["freeze"]):
+    # First rebuilt word of a block: the first word of the block's slot after its job record,
+    # which the syn_job nets of hfh_fec give.
+    def first_word(job):
         name = "channel %d block %d" % (job["channel"], job["block"])
         record = next((item for item in job_slots
                        if item[2:] == (job["channel"], job["block"])), None)
         if record is None:
             error(name + ": no job record")
-            continue
+            return None
         sent, slot = record[0], record[1]
         first = next(((cycle, pos) for cycle, s, pos in outs if s == slot and cycle >= sent), None)
         if first is None:
             error(name + ": no rebuilt word after its job at cycle %d" % sent)
+            return None
+        return (name, sent, slot) + first
+
+    # Fast-path blocks: from the k-th position's last beat to the first rebuilt word.
+    figures = []
+    for job in sorted((j for j in expect["jobs"] if not j["slow"]), key=lambda j: j["freeze"]):
+        found = first_word(job)
+        if found is None:
             continue
-        cycle, pos = first
+        name, sent, slot, cycle, pos = found
         latency = cycle - job["kth_last_beat"] + RX_BEAT_LATENCY
         figures.append(latency)
         notes.append("%s: k-th position's last beat on rx_beat at %d, job at %d, first rebuilt "
@@ -108,18 +115,10 @@ def main():
     slow_figures = []
     misses = []
     for job in sorted((j for j in expect["jobs"] if j["slow"]), key=lambda j: j["freeze"]):
-        name = "channel %d block %d" % (job["channel"], job["block"])
-        record = next((item for item in job_slots
-                       if item[2:] == (job["channel"], job["block"])), None)
-        if record is None:
-            error(name + ": no job record")
+        found = first_word(job)
+        if found is None:
             continue
-        sent, slot = record[0], record[1]
-        first = next(((cycle, pos) for cycle, s, pos in outs if s == slot and cycle >= sent), None)
-        if first is None:
-            error(name + ": no rebuilt word after its job at cycle %d" % sent)
-            continue
-        cycle, pos = first
+        name, sent, slot, cycle, pos = found
         latency = cycle - job["freeze"]
         slow_figures.append((latency, name))
         notes.append("%s: closed at %d, job at %d, first rebuilt word (slot %d, position %d) at "
