@@ -217,6 +217,9 @@ Latency and timing seen at the ports
      - E written at the end of cycle t + 2 at the earliest (see `Diversions`_).
    * - ``hold_exp_channel``
      - ``arb_exp_value`` in t + 1, the E before the writes of cycle t.
+   * - ``hold_shadow_lost_valid``
+     - Applied in stage 1 of cycle t + 1, before that cycle's frame checks. ``arb_wake``
+       of the channel in t + 2 when it names a promoted shadow.
    * - E, a record or a lane count written at the end of cycle t
      - ``arb_wake`` of the channel in t + 1. A channel reset also raises it together
        with ``arb_chan_clear_valid``, whether or not anything changed.
@@ -343,7 +346,7 @@ in three cases:
 
 * A bad check of the first packet after a reset while it has a shadow: a shadow of its
   record whose check passed, or a kept shadow whose check is open and does not fail in
-  the same cycle. The shadows become held packets in hold (``arb_res`` bad of the
+  the same cycle, and in both cases not reported lost (see `Lost shadows`_). The shadows become held packets in hold (``arb_res`` bad of the
   winner's handle, as for any winner).
 * A leading diversion of the first packet after a reset at its first message
   (``msg_admit_index`` equal to its skip), applied while the phase is normal. E is
@@ -384,15 +387,70 @@ it may be lower than the packet offered. When the check is good hold places the 
 which offers the channel again. When it fails, ``arb_wake`` of the channel rises in the
 next cycle.
 
-At the bad check the open shadows of the winner are marked promoted, and tentative when
-no shadow of the winner had passed. A good check of a promoted shadow clears the
-tentative marks of its channel. When a tentative shadow fails and no other tentative
-shadow of its channel is open, no shadow is left: the channel returns to no state in the
-cycle that check is applied, the next data packet from any line is again a first packet,
+At the bad check the promoted shadows are tentative, unless the winner has a good shadow
+that is not tracked by handle (see `Lost shadows`_). Then none is tentative and the
+promotion ends only with a grant. When the last tentative promoted shadow of a channel
+fails its check or is reported lost, no shadow is left: the channel returns to no state
+in the cycle this is applied, the next data packet from any line is again a first packet,
 and the packets that hold still keeps for the channel are answered ``DISCARD`` when
-offered.
+offered. A promoted shadow whose check passes stays tentative in its line's entry, and
+when that entry is taken the tentative marks of its channel are cleared.
+
+A promoted shadow whose check passed is placed by hold a few cycles later, and hold
+withholds every offer and range release of the channel until then (``doc/hold.rst``), so
+the lowest packet is still offered first. The arbiter cannot enforce this order itself,
+because it has no sequence of an unplaced shadow, and a held packet of the channel may
+start below the shadow.
 
 A channel reset and ``clear`` end a promotion like any other state.
+
+Lost shadows
+~~~~~~~~~~~~
+
+Hold reports on ``hold_shadow_lost_valid`` a shadow that it could not keep, for example
+because the store had no free page. The report is registered on entry and applied in
+stage 1 of the next cycle. Within a stage 1 cycle it comes first, before the frame checks
+and then the headers and candidate in slot order. The arbiter looks the handle up among
+the kept packets whose check is open and that are shadows or promoted shadows, and among
+the good-shadow entries:
+
+* Every source (lines A, B, R and recovery, and slot 0 for a rebuilt packet or an offer)
+  has one entry. It takes the handle of a shadow of that source whose check passed while
+  its winner was pending: a kept shadow whose check is applied, a line shadow decided
+  with its own good check, a rebuilt shadow, or an offer answered ``SHADOW`` with
+  ``hold_cand_good`` 1. An entry that is taken at the start of the cycle is not
+  overwritten, and such a shadow is untracked.
+* The entry is freed when its winner's check is applied, except when that check starts a
+  promotion and the winner has no untracked good shadow. It then becomes a promoted entry
+  of the channel, as does a promoted shadow whose check passes during the promotion when
+  its line's entry is free.
+* A promoted entry is freed when it is reported lost, when the tentative marks of its
+  channel are cleared, and at the end of the first cycle in which its channel's phase,
+  with the header writes of the cycle before applied, is not promotion. ``clear`` frees
+  every entry.
+
+A matched report has this effect:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reported shadow
+     - Effect
+   * - Check open, winner pending
+     - It is no longer a shadow of its winner. Its check still goes out on ``arb_res``
+       but counts nothing, and its winner's bad check does not promote it.
+   * - Check passed, winner pending (an entry)
+     - The winner's count of good shadows drops by one, so the shadow is neither
+       promoted nor counted ``DUPLICATE``.
+   * - Promoted, check open or passed
+     - Applied as a bad check of a promoted shadow (see above). It no longer holds back a
+       grant, and ``arb_wake`` of its channel rises in the next cycle.
+
+A report of a handle that matches nothing changes nothing. Because the report comes first,
+a report that meets the shadow's own check leaves that check counting nothing, one that
+meets its winner's check keeps the shadow from being promoted or counted, and a
+candidate decided in the same cycle sees the channel after the report. A good shadow
+still counts for its winner when a report comes for it while it is untracked.
 
 Request unit ports
 ------------------
@@ -519,6 +577,11 @@ These ports join the arbiter to hfh_hold. Sources are numbered A 0, B 1, R 2, re
      - in
      - 64
      - Hold keeps a current-session packet of the channel. Not read by the arbiter.
+   * - ``hold_shadow_lost_valid`` ``hold_shadow_lost_handle``
+     - in
+     - 1, 10
+     - Hold gave up a shadow it could not keep, by handle, at most one per cycle (see
+       `Lost shadows`_).
    * - ``msg_admit_valid`` ``msg_admit_divert`` ``msg_admit_index`` ``msg_admit_channel``
        ``msg_admit_follow``
      - in
@@ -713,14 +776,6 @@ Status
 The hold ports, the diversion rules, the shadows of every pending winner, the held first
 packet and the promotion above are built. These limits are known:
 
-* A promoted shadow that passes its check is placed by hold a few cycles later. If
-  ``arb_wake`` of the channel rises in between (a lane count or E write), hold can offer
-  a higher packet first, which is then granted as the first packet, and the lower one is
-  decided behind it and lost without a gap flag (``top_promote_wake_higher`` fails on it).
-* A promotion whose shadows hold could not keep (a fifth segment, or no free page) ends
-  only when a later held packet of the channel is granted as the first packet, and the
-  shadow's messages are lost (``top_promote_fifth_segment`` and ``top_promote_store_full``
-  fail on it).
 * A promotion that ends because its held first packet or its last tentative shadow
   fails returns the channel to no state, and the data packets that were held during the
   promotion are then answered ``DISCARD`` when offered. A good packet held behind the
@@ -728,6 +783,10 @@ packet and the promotion above are built. These limits are known:
   flag.
 * A data packet of another session that arrives while a channel waits for a held first
   packet is dropped as ``OLD_SESSION`` instead of becoming a first packet itself.
+* A good shadow is tracked by handle only when its source's entry is free (see
+  `Lost shadows`_). A report of an untracked shadow changes nothing, so if hold loses
+  such a shadow and it was its winner's last one, a promotion waits for a later held
+  packet of the channel as before.
 * A ``SHADOW`` can lie past its winner's recorded end when a diversion of an earlier
   packet has moved E below a follow winner's d and the copy is more than half the
   sequence space behind E (one-byte sequences of the formal harness, step 10 of an
