@@ -65,6 +65,8 @@ module hfh_arb_decide (
     rec_shadowed,
     promote_open,
     promote_drop,
+    lost_drop,
+    lost_drop_channel,
     direct,
     first,
     in_order,
@@ -189,6 +191,8 @@ module hfh_arb_decide (
   input wire [L-1:0] rec_shadowed;  // the winner in record l keeps a shadow
   input wire [L-1:0] promote_open;  // line l keeps a promoted shadow whose check is open
   input wire [L-1:0] promote_drop;  // the channel's last tentative shadow failed
+  input wire lost_drop;  // the channel's last tentative shadow was reported lost
+  input wire [HFH_CH_W-1:0] lost_drop_channel;
   output wire [L-1:0] direct;
   output wire [L-1:0] first;
   output wire [L-1:0] in_order;
@@ -250,6 +254,7 @@ module hfh_arb_decide (
     reg [HFH_CH_W-1:0] channel;
     reg fc_commit;
     reg fc_drop;
+    reg promote_end;
 
     for (i = 0; i < L; i = i + 1) begin
       channel = hdr_channel[i*HFH_CH_W+:HFH_CH_W];
@@ -270,6 +275,7 @@ module hfh_arb_decide (
       record_free[i] = !rec_valid[i] || fc_hit[i];
       fc_commit = 1'b0;
       fc_drop = 1'b0;
+      promote_end = 1'b0;
 
       // FRAME CHECKS OF THIS CYCLE
       for (l = 0; l < L; l = l + 1) begin
@@ -298,12 +304,16 @@ module hfh_arb_decide (
           fc_drop = fc_drop || new_drop[l];
           base_new_open[i] = base_new_open[i] || new_open[l];
           base_promote_wait[i] = base_promote_wait[i] || promote_open[l];
-          if (promote_drop[l] && st_phase[i*PH_W+:PH_W] == PH_PROMOTE) begin
-            base_valid[i] = 1'b0;
-            base_phase[i*PH_W+:PH_W] = PH_NORMAL;
-            base_start[i] = 1'b0;
-          end
+          promote_end = promote_end || promote_drop[l];
         end
+      end
+
+      // The last tentative shadow failed or was lost.
+      promote_end = promote_end || (lost_drop && lost_drop_channel == channel);
+      if (promote_end && st_phase[i*PH_W+:PH_W] == PH_PROMOTE) begin
+        base_valid[i] = 1'b0;
+        base_phase[i*PH_W+:PH_W] = PH_NORMAL;
+        base_start[i] = 1'b0;
       end
 
       // A good check of a held new-session packet switches the session, and the failure of

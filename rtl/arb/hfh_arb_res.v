@@ -24,6 +24,7 @@ module hfh_arb_res (
     f1_tag,
     rec_valid,
     rec_handle,
+    rec_channel,
     rec_set,
     rec_first,
     fc_hit,
@@ -48,6 +49,13 @@ module hfh_arb_res (
     promote_open,
     promote_drop,
     promote_fail,
+    hold_shadow_lost_valid,
+    hold_shadow_lost_handle,
+    chan_promote,
+    lost_drop,
+    lost_drop_channel,
+    lost_wake,
+    lost_wake_channel,
     arb_dec_handle,
     fix_dec_handle,
     arb_res_valid,
@@ -90,6 +98,7 @@ module hfh_arb_res (
   input wire [L*HFH_TAG_W-1:0] f1_tag;
   input wire [L-1:0] rec_valid;
   input wire [L*H_W-1:0] rec_handle;
+  input wire [L*HFH_CH_W-1:0] rec_channel;
   input wire [L-1:0] rec_set;  // a new pending winner takes the record of line l
   input wire [L-1:0] rec_first;  // the record of line l is a first packet after a reset
   input wire [L-1:0] fc_hit;  // the check of line l resolves its record
@@ -118,6 +127,15 @@ module hfh_arb_res (
   output reg [L-1:0] promote_open;  // line l keeps a promoted shadow whose check is open
   output reg [L-1:0] promote_drop;  // the last tentative shadow of the channel failed
   output reg [L-1:0] promote_fail;  // a promoted shadow of line l failed
+
+  // LOST SHADOWS
+  input wire hold_shadow_lost_valid;
+  input wire [H_W-1:0] hold_shadow_lost_handle;
+  input wire [HFH_CHANNELS-1:0] chan_promote;  // phase promotion with the header writes applied
+  output reg lost_drop;  // a lost promoted shadow was the last tentative one of its channel
+  output reg [HFH_CH_W-1:0] lost_drop_channel;
+  output reg lost_wake;  // a promoted shadow was reported lost
+  output reg [HFH_CH_W-1:0] lost_wake_channel;
 
   // TO THE HOLD UNIT
   output reg [L*H_W-1:0] arb_dec_handle;
@@ -217,6 +235,79 @@ module hfh_arb_res (
   assign kept_open = open_q;
   assign cand_defer = h1_cand && !h1_cand_good && !cand_open;
 
+  // LOST REPORTS
+  // The report is registered on entry and applied before the frame checks of its cycle.
+  // A line's kept shadow with its check open is found by its record, and a shadow whose
+  // check passed by its source's entry.
+  localparam G = L + 1;  // good-shadow entries: lines 0 to 3, then slot 0
+
+  reg lost_valid_q;
+  reg [H_W-1:0] lost_handle_q;
+  reg [G-1:0] ent_valid_q;
+  reg [G*H_W-1:0] ent_handle_q;
+  reg [G*HFH_LINE_W-1:0] ent_line_q;  // winner's record while it is pending
+  reg [G-1:0] ent_promoted_q;
+  reg [G*HFH_CH_W-1:0] ent_channel_q;  // channel of a promoted entry
+
+  reg [L-1:0] lost_open;  // the report names line l's open shadow
+  reg [G-1:0] lost_ent;
+  reg [L-1:0] lost_count;  // a good shadow of the winner in record r was lost
+  reg [L*3-1:0] shadows_base;  // good shadows of record r after the report
+  reg [L*3-1:0] tracked;  // good shadows of record r held in entries after the report
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_valid_q <= 1'b0;
+    end else if (clear) begin
+      lost_valid_q <= 1'b0;
+    end else begin
+      lost_valid_q <= hold_shadow_lost_valid;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_handle_q <= {H_W{1'b0}};
+    end else begin
+      lost_handle_q <= hold_shadow_lost_handle;
+    end
+  end
+
+  always @* begin : b_lost
+    integer l;
+    integer r;
+    integer s;
+    reg [2:0] kept;
+
+    for (l = 0; l < L; l = l + 1) begin
+      lost_open[l] = lost_valid_q && open_q[l] && (shadow_q[l] || promoted_q[l]) &&
+          handle_q[l*H_W+:H_W] == lost_handle_q;
+    end
+    for (s = 0; s < G; s = s + 1) begin
+      lost_ent[s] = lost_valid_q && ent_valid_q[s] && ent_handle_q[s*H_W+:H_W] == lost_handle_q;
+    end
+    for (r = 0; r < L; r = r + 1) begin
+      lost_count[r] = 1'b0;
+      kept = 3'd0;
+      for (s = 0; s < G; s = s + 1) begin
+        if (ent_valid_q[s] && !ent_promoted_q[s] &&
+            ent_line_q[s*HFH_LINE_W+:HFH_LINE_W] == r[HFH_LINE_W-1:0]) begin
+          if (lost_ent[s]) begin
+            lost_count[r] = 1'b1;
+          end else begin
+            kept = kept + 3'd1;
+          end
+        end
+      end
+      tracked[r*3+:3] = kept;
+      if (lost_count[r] && shadows_q[r*3+:3] != 3'd0) begin
+        shadows_base[r*3+:3] = shadows_q[r*3+:3] - 3'd1;
+      end else begin
+        shadows_base[r*3+:3] = shadows_q[r*3+:3];
+      end
+    end
+  end
+
   // SHADOW COUNTS
   // A shadow is a duplicate once both its winner's check and its own check have passed, and
   // it is counted in the cycle the later of the two is applied. A record counts the shadows
@@ -238,7 +329,7 @@ module hfh_arb_res (
 
     for (r = 0; r < L; r = r + 1) begin
       for (m = 0; m < L; m = m + 1) begin
-        shadow_of[r*L+m] = open_q[m] && shadow_q[m] && !freed_q[m] && rec_valid[r] &&
+        shadow_of[r*L+m] = open_q[m] && shadow_q[m] && !freed_q[m] && !lost_open[m] && rec_valid[r] &&
             winner_line_q[m*HFH_LINE_W+:HFH_LINE_W] == r[HFH_LINE_W-1:0] &&
             winner_q[m*H_W+:H_W] == rec_handle[r*H_W+:H_W];
       end
@@ -265,7 +356,7 @@ module hfh_arb_res (
     freed_set = {L{1'b0}};
     shadow_clear = {L{1'b0}};
     for (m = 0; m < L; m = m + 1) begin
-      if (hit[m] && !f1_bad[m] && shadow_q[m] && freed_q[m]) begin
+      if (hit[m] && !f1_bad[m] && shadow_q[m] && freed_q[m] && !lost_open[m]) begin
         dup_sum = dup_sum + {{(HFH_EV_CNT_W + 1) {1'b0}}, 1'b1};
       end
     end
@@ -292,13 +383,13 @@ module hfh_arb_res (
         end
       end
       if (fc_hit[r] && !f1_bad[r]) begin
-        dup_sum = dup_sum + {{(HFH_EV_CNT_W - 2) {1'b0}}, 1'b0, shadows_q[r*3+:3]} +
+        dup_sum = dup_sum + {{(HFH_EV_CNT_W - 2) {1'b0}}, 1'b0, shadows_base[r*3+:3]} +
             {{(HFH_EV_CNT_W - 2) {1'b0}}, 1'b0, late};
       end
       if (fc_hit[r] || rec_set[r]) begin
         sum = {1'b0, gain};
       end else begin
-        sum = {1'b0, shadows_q[r*3+:3]} + {1'b0, gain};
+        sum = {1'b0, shadows_base[r*3+:3]} + {1'b0, gain};
       end
       shadows_d[r*3+:3] = (sum > 4'd7) ? 3'd7 : sum[2:0];
     end
@@ -306,38 +397,45 @@ module hfh_arb_res (
   end
 
   // PROMOTIONS
-  // A first packet that fails with a shadow hands the channel to a promotion. Its open
-  // shadows are marked promoted, and tentative while none of its shadows has passed, so
-  // the failure of the last tentative one ends the promotion. A first packet held because
-  // it could not go direct starts a promotion of its own and is marked in the same way.
+  // A first packet that fails with a shadow hands the channel to a promotion. Its promoted
+  // shadows, open ones and entries, are tentative unless a good shadow of it is not held in
+  // an entry, so the failure or loss of the last tentative one ends the promotion. A first
+  // packet held because it could not go direct starts a promotion of its own and is marked
+  // in the same way.
   reg [L-1:0] promote_set;
   reg [L-1:0] tentative_set;
   reg [L-1:0] tentative_clear;
+  reg [L-1:0] promote_start;  // the bad check of record r starts a promotion
+  reg [L-1:0] untracked;  // record r has a good shadow outside the entries
+  reg [L-1:0] pass;  // a promoted shadow of line l passed
+  reg [L-1:0] pass_entry;  // and takes its line's entry as a tentative one
+  reg [L-1:0] marks_clear;  // and clears the tentative marks of its channel
 
   always @* begin : b_promote
     integer r;
     integer m;
     integer k;
-    reg good_seen;
+    integer s;
     reg others;
 
     promote_set   = {L{1'b0}};
     tentative_set = {L{1'b0}};
     for (r = 0; r < L; r = r + 1) begin
-      rec_shadowed[r] = shadows_q[r*3+:3] != 3'd0;
-      good_seen = shadows_q[r*3+:3] != 3'd0;
+      rec_shadowed[r] = shadows_base[r*3+:3] != 3'd0;
+      untracked[r] = shadows_base[r*3+:3] > tracked[r*3+:3];
       for (m = 0; m < L; m = m + 1) begin
         if (shadow_of[r*L+m] && !(hit[m] && f1_bad[m])) begin
           rec_shadowed[r] = 1'b1;
         end
-        if (shadow_of[r*L+m] && hit[m] && !f1_bad[m]) begin
-          good_seen = 1'b1;
+        if (shadow_of[r*L+m] && hit[m] && !f1_bad[m] && ent_valid_q[m]) begin
+          untracked[r] = 1'b1;
         end
       end
+      promote_start[r] = fc_hit[r] && f1_bad[r] && rec_first[r] && rec_shadowed[r];
       for (m = 0; m < L; m = m + 1) begin
-        if (shadow_of[r*L+m] && !hit[m] && fc_hit[r] && f1_bad[r] && rec_first[r]) begin
+        if (shadow_of[r*L+m] && !hit[m] && promote_start[r]) begin
           promote_set[m]   = 1'b1;
-          tentative_set[m] = !good_seen;
+          tentative_set[m] = !untracked[r];
         end
       end
     end
@@ -349,24 +447,73 @@ module hfh_arb_res (
     end
 
     for (m = 0; m < L; m = m + 1) begin
-      promote_open[m] = open_q[m] && promoted_q[m] && !hit[m];
-      promote_fail[m] = hit[m] && f1_bad[m] && promoted_q[m];
+      promote_open[m] = open_q[m] && promoted_q[m] && !hit[m] && !lost_open[m];
+      promote_fail[m] = hit[m] && f1_bad[m] && promoted_q[m] && !lost_open[m];
+      pass[m] = hit[m] && !f1_bad[m] && promoted_q[m] && !lost_open[m];
+      pass_entry[m] = pass[m] && tentative_q[m] && !ent_valid_q[m];
+      marks_clear[m] = pass[m] && !pass_entry[m];
     end
+
+    // Failure or loss of a tentative promoted shadow of a line
     for (m = 0; m < L; m = m + 1) begin
       others = 1'b0;
       tentative_clear[m] = 1'b0;
       for (k = 0; k < L; k = k + 1) begin
         if (channel_q[k*HFH_CH_W+:HFH_CH_W] == channel_q[m*HFH_CH_W+:HFH_CH_W]) begin
-          if (k != m && open_q[k] && tentative_q[k] && !hit[k]) begin
+          if (k != m && open_q[k] && tentative_q[k] && !hit[k] && !lost_open[k]) begin
             others = 1'b1;
           end
-          if (hit[k] && !f1_bad[k] && promoted_q[k]) begin
+          if (pass[k]) begin
             others = 1'b1;
+          end
+          if (marks_clear[k]) begin
             tentative_clear[m] = 1'b1;
           end
         end
       end
-      promote_drop[m] = hit[m] && f1_bad[m] && tentative_q[m] && !others;
+      for (s = 0; s < G; s = s + 1) begin
+        if (ent_valid_q[s] && ent_promoted_q[s] && !lost_ent[s] &&
+            ent_channel_q[s*HFH_CH_W+:HFH_CH_W] == channel_q[m*HFH_CH_W+:HFH_CH_W]) begin
+          others = 1'b1;
+        end
+      end
+      promote_drop[m] = ((hit[m] && f1_bad[m]) || lost_open[m]) && tentative_q[m] && !others;
+    end
+
+    // Loss of a promoted entry
+    lost_drop = 1'b0;
+    lost_drop_channel = {HFH_CH_W{1'b0}};
+    for (s = 0; s < G; s = s + 1) begin
+      if (lost_ent[s] && ent_promoted_q[s]) begin
+        lost_drop = 1'b1;
+        lost_drop_channel = ent_channel_q[s*HFH_CH_W+:HFH_CH_W];
+      end
+    end
+    for (k = 0; k < L; k = k + 1) begin
+      if (channel_q[k*HFH_CH_W+:HFH_CH_W] == lost_drop_channel &&
+          ((open_q[k] && tentative_q[k] && !hit[k]) || pass[k])) begin
+        lost_drop = 1'b0;
+      end
+    end
+    for (s = 0; s < G; s = s + 1) begin
+      if (ent_valid_q[s] && ent_promoted_q[s] && !lost_ent[s] &&
+          ent_channel_q[s*HFH_CH_W+:HFH_CH_W] == lost_drop_channel) begin
+        lost_drop = 1'b0;
+      end
+    end
+
+    lost_wake = 1'b0;
+    lost_wake_channel = lost_drop_channel;
+    for (s = 0; s < G; s = s + 1) begin
+      if (lost_ent[s] && ent_promoted_q[s]) begin
+        lost_wake = 1'b1;
+      end
+    end
+    for (m = 0; m < L; m = m + 1) begin
+      if (lost_open[m] && promoted_q[m]) begin
+        lost_wake = 1'b1;
+        lost_wake_channel = channel_q[m*HFH_CH_W+:HFH_CH_W];
+      end
     end
   end
 
@@ -381,15 +528,145 @@ module hfh_arb_res (
       tentative_q <= {L{1'b0}};
     end else begin
       for (l = 0; l < L; l = l + 1) begin
-        if (hit[l] || line_keep[l] || tentative_clear[l]) begin
+        if (hit[l] || line_keep[l] || tentative_clear[l] || lost_open[l]) begin
           tentative_q[l] <= 1'b0;
         end
-        if (hit[l] || line_keep[l]) begin
+        if (hit[l] || line_keep[l] || lost_open[l]) begin
           promoted_q[l] <= 1'b0;
         end
         if (promote_set[l]) begin
           promoted_q[l]  <= 1'b1;
           tentative_q[l] <= tentative_set[l];
+        end
+      end
+    end
+  end
+
+  // GOOD-SHADOW ENTRIES
+  // An entry is written only when it was free at the start of the cycle. The write of a
+  // shadow decided in this cycle selects late, after the decision, and every other update
+  // is early.
+  reg [G-1:0] ent_valid_d;
+  reg [G*H_W-1:0] ent_handle_d;
+  reg [G*HFH_LINE_W-1:0] ent_line_d;
+  reg [G-1:0] ent_promoted_d;
+  reg [G*HFH_CH_W-1:0] ent_channel_d;
+  reg [G-1:0] dec_good;  // a shadow decided with its check passed
+  reg [G*H_W-1:0] dec_good_handle;
+  reg [G*HFH_LINE_W-1:0] dec_good_line;
+
+  always @* begin : b_entries
+    integer s;
+    integer r;
+    integer k;
+    reg [HFH_LINE_W-1:0] line;
+    reg [HFH_CH_W-1:0] channel;
+
+    ent_valid_d = ent_valid_q;
+    ent_handle_d = ent_handle_q;
+    ent_line_d = ent_line_q;
+    ent_promoted_d = ent_promoted_q;
+    ent_channel_d = ent_channel_q;
+
+    // ENTRIES IN USE
+    for (s = 0; s < G; s = s + 1) begin
+      line = ent_line_q[s*HFH_LINE_W+:HFH_LINE_W];
+      channel = ent_channel_q[s*HFH_CH_W+:HFH_CH_W];
+      if (!ent_promoted_q[s]) begin
+        for (r = 0; r < L; r = r + 1) begin
+          if (line == r[HFH_LINE_W-1:0] && fc_hit[r]) begin
+            ent_valid_d[s] = promote_start[r] && !untracked[r];
+            ent_promoted_d[s] = 1'b1;
+            ent_channel_d[s*HFH_CH_W+:HFH_CH_W] = rec_channel[r*HFH_CH_W+:HFH_CH_W];
+          end
+        end
+      end else begin
+        if (!chan_promote[channel]) begin
+          ent_valid_d[s] = 1'b0;
+        end
+        for (k = 0; k < L; k = k + 1) begin
+          if (marks_clear[k] && channel_q[k*HFH_CH_W+:HFH_CH_W] == channel) begin
+            ent_valid_d[s] = 1'b0;
+          end
+        end
+      end
+      if (lost_ent[s] || !ent_valid_q[s]) begin
+        ent_valid_d[s] = 1'b0;
+      end
+    end
+
+    // FREE ENTRIES OF THE LINES
+    for (s = 0; s < L; s = s + 1) begin
+      if (!ent_valid_q[s]) begin
+        ent_handle_d[s*H_W+:H_W] = handle_q[s*H_W+:H_W];
+        ent_channel_d[s*HFH_CH_W+:HFH_CH_W] = channel_q[s*HFH_CH_W+:HFH_CH_W];
+        for (r = 0; r < L; r = r + 1) begin
+          if (shadow_of[r*L+s] && hit[s] && !f1_bad[s]) begin
+            ent_valid_d[s] = !fc_hit[r] || (promote_start[r] && !untracked[r]);
+            ent_line_d[s*HFH_LINE_W+:HFH_LINE_W] = r[HFH_LINE_W-1:0];
+            ent_promoted_d[s] = fc_hit[r];
+          end
+        end
+        if (pass_entry[s]) begin
+          ent_valid_d[s] = 1'b1;
+          ent_promoted_d[s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Shadows decided with a good check, one per line and one for slot 0
+  always @* begin : b_dec_good
+    integer i;
+
+    for (i = 0; i < L; i = i + 1) begin
+      dec_good[i] = dec_shadow[i] && good_now[i] && !(i == 0 && (h1_fix || h1_cand));
+      dec_good_handle[i*H_W+:H_W] = hold_hdl_handle[i*H_W+:H_W];
+      dec_good_line[i*HFH_LINE_W+:HFH_LINE_W] = dec_winner_line[i*HFH_LINE_W+:HFH_LINE_W];
+    end
+    dec_good[L] = (h1_fix || h1_cand) && dec_shadow[0] && good_now[0] && !cand_defer;
+    dec_good_handle[L*H_W+:H_W] = h1_fix ? hold_hdl_handle[L*H_W+:H_W] : h1_cand_handle;
+    dec_good_line[L*HFH_LINE_W+:HFH_LINE_W] = dec_winner_line[0+:HFH_LINE_W];
+  end
+
+  always @(posedge clk or negedge rst_n) begin : b_entry_regs
+    integer s;
+
+    if (!rst_n) begin
+      ent_valid_q <= {G{1'b0}};
+      ent_promoted_q <= {G{1'b0}};
+    end else if (clear) begin
+      ent_valid_q <= {G{1'b0}};
+      ent_promoted_q <= {G{1'b0}};
+    end else begin
+      for (s = 0; s < G; s = s + 1) begin
+        if (!ent_valid_q[s] && dec_good[s]) begin
+          ent_valid_q[s] <= 1'b1;
+          ent_promoted_q[s] <= 1'b0;
+        end else begin
+          ent_valid_q[s] <= ent_valid_d[s];
+          ent_promoted_q[s] <= ent_promoted_d[s];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin : b_entry_fields
+    integer s;
+
+    if (!rst_n) begin
+      ent_handle_q <= {(G * H_W) {1'b0}};
+      ent_line_q <= {(G * HFH_LINE_W) {1'b0}};
+      ent_channel_q <= {(G * HFH_CH_W) {1'b0}};
+    end else begin
+      ent_channel_q <= ent_channel_d;
+      for (s = 0; s < G; s = s + 1) begin
+        if (!ent_valid_q[s] && dec_good[s]) begin
+          ent_handle_q[s*H_W+:H_W] <= dec_good_handle[s*H_W+:H_W];
+          ent_line_q[s*HFH_LINE_W+:HFH_LINE_W] <= dec_good_line[s*HFH_LINE_W+:HFH_LINE_W];
+        end else begin
+          ent_handle_q[s*H_W+:H_W] <= ent_handle_d[s*H_W+:H_W];
+          ent_line_q[s*HFH_LINE_W+:HFH_LINE_W] <= ent_line_d[s*HFH_LINE_W+:HFH_LINE_W];
         end
       end
     end
@@ -457,7 +734,7 @@ module hfh_arb_res (
           winner_line_q[l*HFH_LINE_W+:HFH_LINE_W] <= dec_winner_line[l*HFH_LINE_W+:HFH_LINE_W];
           winner_q[l*H_W+:H_W] <= dec_winner[l*H_W+:H_W];
         end
-        if (shadow_clear[l]) begin
+        if (shadow_clear[l] || lost_open[l]) begin
           shadow_q[l] <= 1'b0;
         end
         // An offered shadow with its check open becomes the winner's shadow in its line's

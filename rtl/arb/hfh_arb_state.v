@@ -77,6 +77,11 @@ module hfh_arb_state (
     rec_shadowed,
     promote_drop,
     promote_fail,
+    lost_drop,
+    lost_drop_channel,
+    lost_wake,
+    lost_wake_channel,
+    chan_promote,
     divert_record,
     new_commit,
     new_drop,
@@ -110,6 +115,7 @@ module hfh_arb_state (
   localparam SLOT_W = 2;
   localparam PH_W = 2;
   localparam [PH_W-1:0] PH_DRAIN = 2'd2;
+  localparam [PH_W-1:0] PH_PROMOTE = 2'd3;
   localparam PKT_W = 8;  // packets of one channel in the lanes
   localparam [PKT_W-1:0] PKT_SAT = 8'd7;
 
@@ -195,6 +201,11 @@ module hfh_arb_state (
   input wire [HFH_LINES-1:0] rec_shadowed;  // the winner in record l keeps a shadow
   input wire [HFH_LINES-1:0] promote_drop;  // the last tentative shadow of line l's channel failed
   input wire [HFH_LINES-1:0] promote_fail;  // a promoted shadow of line l failed
+  input wire lost_drop;  // the last tentative shadow of a channel was reported lost
+  input wire [HFH_CH_W-1:0] lost_drop_channel;
+  input wire lost_wake;  // a promoted shadow was reported lost
+  input wire [HFH_CH_W-1:0] lost_wake_channel;
+  output reg [CHANNELS-1:0] chan_promote;  // phase promotion, header writes applied
   input wire [HFH_LINES-1:0] divert_record;  // record whose end moves with E
   input wire [HFH_LINES-1:0] new_commit;  // good check of line l's new-session packet
   input wire [HFH_LINES-1:0] new_drop;  // the channel's last open new-session packet failed
@@ -362,57 +373,59 @@ module hfh_arb_state (
   hfh_arb_table #(
       .CHANNELS(CHANNELS)
   ) u_table (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .clear         (clear),
-      .valid_w       (valid_w),
-      .expect_w      (expect_w),
-      .slot0_w       (slot0_w),
-      .slot1_w       (slot1_w),
-      .slot2_w       (slot2_w),
-      .cur_w         (cur_w),
-      .prev_w        (prev_w),
-      .prev_ok_w     (prev_ok_w),
-      .phase_w       (phase_w),
-      .wait_w        (wait_w),
-      .gap_w         (gap_w),
-      .start_w       (start_w),
-      .count_w       (count_w),
-      .lane_w        (lane_w),
-      .valid_q       (valid_q),
-      .expect_q      (expect_q),
-      .slot0_q       (slot0_q),
-      .slot1_q       (slot1_q),
-      .slot2_q       (slot2_q),
-      .cur_q         (cur_q),
-      .prev_q        (prev_q),
-      .prev_ok_q     (prev_ok_q),
-      .phase_q       (phase_q),
-      .wait_q        (wait_q),
-      .gap_q         (gap_q),
-      .start_q       (start_q),
-      .count_q       (count_q),
-      .lane_q        (lane_q),
-      .fc_hit        (fc_hit),
-      .fc_bad        (fc_bad),
-      .rec_channel   (rec_channel),
-      .rec_first     (rec_first),
-      .rec_restore   (rec_restore),
-      .rec_gap       (rec_gap),
-      .rec_start     (rec_start),
-      .rec_shadowed  (rec_shadowed),
-      .divert_apply  (divert_apply),
-      .divert_channel(divert_channel),
-      .divert_value  (divert_value),
-      .divert_gap    (divert_gap),
-      .divert_first  (divert_first),
-      .promote_drop  (promote_drop),
-      .new_commit    (new_commit),
-      .new_drop      (new_drop),
-      .kept_channel  (kept_channel),
-      .down_count    (down_count),
-      .reset_done    (reset_done),
-      .reset_channel (reset_channel_q)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (clear),
+      .valid_w          (valid_w),
+      .expect_w         (expect_w),
+      .slot0_w          (slot0_w),
+      .slot1_w          (slot1_w),
+      .slot2_w          (slot2_w),
+      .cur_w            (cur_w),
+      .prev_w           (prev_w),
+      .prev_ok_w        (prev_ok_w),
+      .phase_w          (phase_w),
+      .wait_w           (wait_w),
+      .gap_w            (gap_w),
+      .start_w          (start_w),
+      .count_w          (count_w),
+      .lane_w           (lane_w),
+      .valid_q          (valid_q),
+      .expect_q         (expect_q),
+      .slot0_q          (slot0_q),
+      .slot1_q          (slot1_q),
+      .slot2_q          (slot2_q),
+      .cur_q            (cur_q),
+      .prev_q           (prev_q),
+      .prev_ok_q        (prev_ok_q),
+      .phase_q          (phase_q),
+      .wait_q           (wait_q),
+      .gap_q            (gap_q),
+      .start_q          (start_q),
+      .count_q          (count_q),
+      .lane_q           (lane_q),
+      .fc_hit           (fc_hit),
+      .fc_bad           (fc_bad),
+      .rec_channel      (rec_channel),
+      .rec_first        (rec_first),
+      .rec_restore      (rec_restore),
+      .rec_gap          (rec_gap),
+      .rec_start        (rec_start),
+      .rec_shadowed     (rec_shadowed),
+      .divert_apply     (divert_apply),
+      .divert_channel   (divert_channel),
+      .divert_value     (divert_value),
+      .divert_gap       (divert_gap),
+      .divert_first     (divert_first),
+      .promote_drop     (promote_drop),
+      .lost_drop        (lost_drop),
+      .lost_drop_channel(lost_drop_channel),
+      .new_commit       (new_commit),
+      .new_drop         (new_drop),
+      .kept_channel     (kept_channel),
+      .down_count       (down_count),
+      .reset_done       (reset_done),
+      .reset_channel    (reset_channel_q)
   );
 
   // STAGE 0 READS
@@ -596,7 +609,7 @@ module hfh_arb_state (
   // E READ AND WAKE-UPS
   // The writers of a cycle are registered with their channels and decoded in the next
   // cycle, so the wake-up is not behind the stage 1 next-state logic.
-  localparam WAKERS = 3 * HFH_LINES + HFH_LANES + 1;
+  localparam WAKERS = 3 * HFH_LINES + HFH_LANES + 2;
 
   reg [WAKERS-1:0] waker_q;
   reg [WAKERS*HFH_CH_W-1:0] waker_channel_q;
@@ -618,7 +631,8 @@ module hfh_arb_state (
       end
       waker_q[2*HFH_LINES+:HFH_LANES] <= msg_done_valid;
       waker_q[2*HFH_LINES+HFH_LANES+:HFH_LINES] <= promote_fail;
-      waker_q[WAKERS-1] <= divert_apply;
+      waker_q[WAKERS-2] <= divert_apply;
+      waker_q[WAKERS-1] <= lost_wake;
       exp_value <= expect_w[exp_channel*HFH_SEQ_W+:HFH_SEQ_W];
     end
   end
@@ -627,7 +641,9 @@ module hfh_arb_state (
     if (!rst_n) begin
       waker_channel_q <= {(WAKERS * HFH_CH_W) {1'b0}};
     end else begin
-      waker_channel_q <= {divert_channel, kept_channel, msg_done_channel, rec_channel, wr_channel};
+      waker_channel_q <= {
+        lost_wake_channel, divert_channel, kept_channel, msg_done_channel, rec_channel, wr_channel
+      };
     end
   end
 
@@ -641,6 +657,14 @@ module hfh_arb_state (
         wake[c] = wake[c] ||
             (waker_q[w] && waker_channel_q[w*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0]);
       end
+    end
+  end
+
+  always @* begin : b_promote_read
+    integer c;
+
+    for (c = 0; c < CHANNELS; c = c + 1) begin
+      chan_promote[c] = phase_w[c*PH_W+:PH_W] == PH_PROMOTE;
     end
   end
 

@@ -46,6 +46,8 @@ module hfh_arb_table (
     divert_gap,
     divert_first,
     promote_drop,
+    lost_drop,
+    lost_drop_channel,
     new_commit,
     new_drop,
     kept_channel,
@@ -120,6 +122,8 @@ module hfh_arb_table (
   input wire divert_gap;
   input wire divert_first;  // the diversion starts a promotion
   input wire [HFH_LINES-1:0] promote_drop;  // the last tentative shadow of line l's channel failed
+  input wire lost_drop;  // the last tentative shadow of a channel was reported lost
+  input wire [HFH_CH_W-1:0] lost_drop_channel;
   input wire [HFH_LINES-1:0] new_commit;  // good check of line l's new-session packet
   input wire [HFH_LINES-1:0] new_drop;  // the channel's last open new-session packet failed
   input wire [HFH_LINES*HFH_CH_W-1:0] kept_channel;
@@ -143,6 +147,7 @@ module hfh_arb_table (
   reg [CHANNELS-1:0] divert_we;
   reg [HFH_LINES*CHANNELS-1:0] new_we;  // line l's new-session check concerns channel c
   reg [CHANNELS-1:0] clear_we;
+  reg [CHANNELS-1:0] lost_we;
 
   always @* begin : b_enables
     integer l;
@@ -156,6 +161,7 @@ module hfh_arb_table (
       end
       divert_we[c] = divert_apply && divert_channel == c[HFH_CH_W-1:0];
       clear_we[c]  = reset_done && reset_channel == c[HFH_CH_W-1:0];
+      lost_we[c]   = lost_drop && lost_drop_channel == c[HFH_CH_W-1:0];
     end
   end
 
@@ -229,6 +235,11 @@ module hfh_arb_table (
           phase_d[c*PH_W+:PH_W] = PH_NORMAL;
           start_d[c] = 1'b0;
         end
+      end
+      if (lost_we[c] && phase_now == PH_PROMOTE) begin
+        valid_d[c] = 1'b0;
+        phase_d[c*PH_W+:PH_W] = PH_NORMAL;
+        start_d[c] = 1'b0;
       end
       for (l = 0; l < HFH_LINES; l = l + 1) begin
         if (new_we[l*CHANNELS+c] && new_commit[l] && phase_now == PH_WAIT) begin

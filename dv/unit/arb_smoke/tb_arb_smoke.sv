@@ -101,6 +101,8 @@ module tb_arb_smoke;
   logic [5:0] msg_admit_follow;  // this model never follows
   wire [3:0] arb_dec_epoch;
   logic [63:0] hold_chan_busy;
+  logic hold_shadow_lost_valid;
+  logic [H_W-1:0] hold_shadow_lost_handle;
   logic chan_rst_valid;
   wire arb_chan_clear_valid;
 
@@ -224,7 +226,9 @@ module tb_arb_smoke;
       .msg_admit_channel(msg_admit_channel),
       .msg_admit_follow(msg_admit_follow),
       .arb_dec_epoch(arb_dec_epoch),
-      .hold_chan_busy(hold_chan_busy)
+      .hold_chan_busy(hold_chan_busy),
+      .hold_shadow_lost_valid(hold_shadow_lost_valid),
+      .hold_shadow_lost_handle(hold_shadow_lost_handle)
   );
 
   int cycle;
@@ -472,6 +476,23 @@ module tb_arb_smoke;
     hold_cand_valid <= 1'b0;
   endtask
 
+  // Hold could not keep the shadow with this handle.
+  task automatic lost(input logic [H_W-1:0] handle);
+    hold_shadow_lost_valid <= 1'b1;
+    hold_shadow_lost_handle <= handle;
+    @(posedge clk);
+    hold_shadow_lost_valid <= 1'b0;
+  endtask
+
+  task automatic channel_reset();
+    clear_cycle = 0;
+    chan_rst_valid <= 1'b1;
+    @(posedge clk);
+    chan_rst_valid <= 1'b0;
+    settle();
+    if (clear_cycle == 0) fail("channel reset did not end");
+  endtask
+
   task automatic settle();
     repeat (16) @(posedge clk);
   endtask
@@ -586,6 +607,8 @@ module tb_arb_smoke;
     hold_cand_recovered = 1'b0;
     hold_exp_channel = '0;
     hold_chan_busy = '0;
+    hold_shadow_lost_valid = 1'b0;
+    hold_shadow_lost_handle = '0;
     chan_rst_valid = 1'b0;
     done_stop = 1'b0;
     clear_cycle = 0;
@@ -926,6 +949,110 @@ module tb_arb_smoke;
 
     for (int l = 0; l < L; l++) chks[l].delete();
     settle();
+    expect_empty();
+
+    // 17. A first packet fails after hold lost its open shadow: no promotion, and the next
+    // packet is a first packet again.
+    header(0, 400, 4);
+    header(1, 400, 4);
+    settle();
+    expect_dec(0, DIRECT, 400, 0, 3'b010);
+    h_a = dec_handle;
+    expect_dec(1, SHADOW, 400);
+    h_b = dec_handle;
+    if (dec_winner != h_a) fail($sformatf("shadow names winner %0d, not %0d", dec_winner, h_a));
+    lost(h_b);
+    check(0, 1'b1);
+    check(1, 1'b0);
+    settle();
+    expect_res(0, 1'b1, h_a);
+    expect_res(1, 1'b0, h_b);
+    header(2, 404, 2, 0);
+    settle();
+    expect_dec(2, DIRECT, 404, 0, 3'b010);
+    expect_res(2, 1'b0, dec_handle);
+    settle();
+    for (int l = 0; l < L; l++) chks[l].delete();
+    channel_reset();
+
+    // 18. A shadow that passed with its header is promoted, then reported lost: the
+    // promotion ends, its channel wakes, and the packet held behind it is discarded.
+    header(0, 500, 4);
+    header(1, 500, 4, 0);
+    header(2, 504, 2);
+    settle();
+    expect_dec(0, DIRECT, 500, 0, 3'b010);
+    h_a = dec_handle;
+    expect_dec(1, SHADOW, 500);
+    h_b = dec_handle;
+    expect_res(1, 1'b0, h_b);
+    expect_dec(2, HOLD, 504);
+    h_new[0] = dec_handle;
+    check(2, 1'b0);
+    check(0, 1'b1);
+    settle();
+    expect_res(2, 1'b0, h_new[0]);
+    expect_res(0, 1'b1, h_a);
+    wake_seen <= '0;
+    lost(h_b);
+    settle();
+    if (wake_seen[0] != 1'b1) fail("no wake-up after a promoted shadow was lost");
+    offer(h_new[0], 504, 2);
+    settle();
+    expect_grant(DISCARD, 0, 0, 3'b000, 1'b0);
+    header(3, 506, 2, 0);
+    settle();
+    expect_dec(3, DIRECT, 506, 0, 3'b110);
+    expect_res(3, 1'b0, dec_handle);
+    settle();
+    for (int l = 0; l < L; l++) chks[l].delete();
+    channel_reset();
+
+    // 19. A promoted shadow with its check open holds the grant back until it is reported
+    // lost, which returns the channel to no state. Its check still goes to hold.
+    header(0, 600, 4);
+    header(1, 600, 4);
+    settle();
+    expect_dec(0, DIRECT, 600, 0, 3'b010);
+    h_a = dec_handle;
+    expect_dec(1, SHADOW, 600);
+    h_b = dec_handle;
+    check(0, 1'b1);
+    settle();
+    expect_res(0, 1'b1, h_a);
+    lost(h_b);
+    settle();
+    header(2, 610, 2, 0);
+    settle();
+    expect_dec(2, DIRECT, 610, 0, 3'b010);
+    expect_res(2, 1'b0, dec_handle);
+    check(1, 1'b0);
+    settle();
+    expect_res(1, 1'b0, h_b);
+    settle();
+    for (int l = 0; l < L; l++) chks[l].delete();
+    channel_reset();
+
+    // 20. A shadow that passed while its winner is pending is reported lost, so the
+    // winner's bad check finds no shadow and starts no promotion.
+    header(0, 700, 4);
+    header(1, 700, 4, 0);
+    settle();
+    expect_dec(0, DIRECT, 700, 0, 3'b010);
+    h_a = dec_handle;
+    expect_dec(1, SHADOW, 700);
+    h_b = dec_handle;
+    expect_res(1, 1'b0, h_b);
+    lost(h_b);
+    check(0, 1'b1);
+    settle();
+    expect_res(0, 1'b1, h_a);
+    header(2, 702, 2, 0);
+    settle();
+    expect_dec(2, DIRECT, 702, 0, 3'b010);
+    expect_res(2, 1'b0, dec_handle);
+    settle();
+    for (int l = 0; l < L; l++) chks[l].delete();
     expect_empty();
     if (errors == 0) $display("PASS arb_smoke");
     else $display("FAIL arb_smoke: %0d errors", errors);
