@@ -393,8 +393,9 @@ promotion ends only with a grant. When the last tentative promoted shadow of a c
 fails its check or is reported lost, no shadow is left: the channel returns to no state
 in the cycle this is applied, the next data packet from any line is again a first packet,
 and the packets that hold still keeps for the channel are answered ``DISCARD`` when
-offered. A promoted shadow whose check passes stays tentative in its line's entry, and
-when that entry is taken the tentative marks of its channel are cleared.
+offered. A promoted shadow whose check passes stays tentative in its line's entry. When
+that entry is taken, and when the check of a held first packet passes, the tentative marks
+of the channel are cleared.
 
 A promoted shadow whose check passed is placed by hold a few cycles later, and hold
 withholds every offer and range release of the channel until then (``doc/hold.rst``), so
@@ -440,8 +441,10 @@ A matched report has this effect:
      - It is no longer a shadow of its winner. Its check still goes out on ``arb_res``
        but counts nothing, and its winner's bad check does not promote it.
    * - Check passed, winner pending (an entry)
-     - The winner's count of good shadows drops by one, so the shadow is neither
-       promoted nor counted ``DUPLICATE``.
+     - The winner's count of good shadows drops by one for every entry that holds the
+       handle, so the shadow is neither promoted nor counted ``DUPLICATE``. An offer
+       answered ``SHADOW`` counts again a shadow that is already counted, and then two
+       entries can hold its handle.
    * - Promoted, check open or passed
      - Applied as a bad check of a promoted shadow (see above). It no longer holds back a
        grant, and ``arb_wake`` of its channel rises in the next cycle.

@@ -162,6 +162,7 @@ module hfh_arb_res (
   reg [L-1:0] freed_q;  // the kept packet is a shadow whose winner passed
   reg [L-1:0] promoted_q;  // a shadow of a first packet that failed
   reg [L-1:0] tentative_q;  // promoted while no shadow of that winner had passed
+  reg [L-1:0] former_q;  // promoted from a shadow, not a held first packet
 
   // HANDLES
   // Hold takes a handle in the cycle it sees the decision, and clears its valid bit one
@@ -251,7 +252,6 @@ module hfh_arb_res (
 
   reg [L-1:0] lost_open;  // the report names line l's open shadow
   reg [G-1:0] lost_ent;
-  reg [L-1:0] lost_count;  // a good shadow of the winner in record r was lost
   reg [L*3-1:0] shadows_base;  // good shadows of record r after the report
   reg [L*3-1:0] tracked;  // good shadows of record r held in entries after the report
 
@@ -278,32 +278,33 @@ module hfh_arb_res (
     integer r;
     integer s;
     reg [2:0] kept;
+    reg [2:0] gone;
 
     for (l = 0; l < L; l = l + 1) begin
-      lost_open[l] = lost_valid_q && open_q[l] && (shadow_q[l] || promoted_q[l]) &&
+      lost_open[l] = lost_valid_q && open_q[l] && (shadow_q[l] || former_q[l]) &&
           handle_q[l*H_W+:H_W] == lost_handle_q;
     end
     for (s = 0; s < G; s = s + 1) begin
       lost_ent[s] = lost_valid_q && ent_valid_q[s] && ent_handle_q[s*H_W+:H_W] == lost_handle_q;
     end
     for (r = 0; r < L; r = r + 1) begin
-      lost_count[r] = 1'b0;
+      gone = 3'd0;
       kept = 3'd0;
       for (s = 0; s < G; s = s + 1) begin
         if (ent_valid_q[s] && !ent_promoted_q[s] &&
             ent_line_q[s*HFH_LINE_W+:HFH_LINE_W] == r[HFH_LINE_W-1:0]) begin
           if (lost_ent[s]) begin
-            lost_count[r] = 1'b1;
+            gone = gone + 3'd1;
           end else begin
             kept = kept + 3'd1;
           end
         end
       end
       tracked[r*3+:3] = kept;
-      if (lost_count[r] && shadows_q[r*3+:3] != 3'd0) begin
-        shadows_base[r*3+:3] = shadows_q[r*3+:3] - 3'd1;
+      if (shadows_q[r*3+:3] > gone) begin
+        shadows_base[r*3+:3] = shadows_q[r*3+:3] - gone;
       end else begin
-        shadows_base[r*3+:3] = shadows_q[r*3+:3];
+        shadows_base[r*3+:3] = 3'd0;
       end
     end
   end
@@ -450,7 +451,7 @@ module hfh_arb_res (
       promote_open[m] = open_q[m] && promoted_q[m] && !hit[m] && !lost_open[m];
       promote_fail[m] = hit[m] && f1_bad[m] && promoted_q[m] && !lost_open[m];
       pass[m] = hit[m] && !f1_bad[m] && promoted_q[m] && !lost_open[m];
-      pass_entry[m] = pass[m] && tentative_q[m] && !ent_valid_q[m];
+      pass_entry[m] = pass[m] && former_q[m] && tentative_q[m] && !ent_valid_q[m];
       marks_clear[m] = pass[m] && !pass_entry[m];
     end
 
@@ -523,9 +524,11 @@ module hfh_arb_res (
     if (!rst_n) begin
       promoted_q  <= {L{1'b0}};
       tentative_q <= {L{1'b0}};
+      former_q    <= {L{1'b0}};
     end else if (clear) begin
       promoted_q  <= {L{1'b0}};
       tentative_q <= {L{1'b0}};
+      former_q    <= {L{1'b0}};
     end else begin
       for (l = 0; l < L; l = l + 1) begin
         if (hit[l] || line_keep[l] || tentative_clear[l] || lost_open[l]) begin
@@ -533,10 +536,12 @@ module hfh_arb_res (
         end
         if (hit[l] || line_keep[l] || lost_open[l]) begin
           promoted_q[l] <= 1'b0;
+          former_q[l]   <= 1'b0;
         end
         if (promote_set[l]) begin
           promoted_q[l]  <= 1'b1;
           tentative_q[l] <= tentative_set[l];
+          former_q[l]    <= !line_keep[l];
         end
       end
     end
