@@ -229,7 +229,8 @@ Latency and timing seen at the ports
      - ``stat_expect`` and ``stat_state`` in cycle t + 1, showing the state written by
        headers up to cycle t - 2.
    * - ``clear``
-     - Headers, candidates and checks of cycles t - 1 and t are lost with every state.
+     - Headers, candidates, checks and lost-shadow reports of cycles t - 1 and t are
+       lost with every state.
 
 A channel reset completes in the first cycle in which its channel has no record, no kept
 packet with an open check and no packet in the lanes, judged on the state before that
@@ -995,8 +996,10 @@ line copy and an offer kept as shadows and the duplicate count at the winner's g
 check, held heartbeat and end of session with count 0, an offer without messages moving
 E, a held session switch with a third session and old-session copies dropped and the
 start offer, a waiting session dropped by its failed check, a diverted winner whose bad
-check cancels [d, s + index), the 256th packet in the lanes held, and a channel reset
-that waits for a held packet's check. It does not cover several channels, same-cycle
+check cancels [d, s + index), the 256th packet in the lanes held, a channel reset
+that waits for a held packet's check, and lost shadow reports of a first packet's shadow
+(open, passed, promoted with its check passed, promoted with its check open), after
+which the channel returns to no state. It does not cover several channels, same-cycle
 headers, quiesce, clear, or diversions of hold lane packets.
 
 The module parameter ``CHANNELS`` (64) sets how many channels keep state. It is meant
