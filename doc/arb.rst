@@ -781,10 +781,10 @@ The hold ports, the diversion rules, the shadows of every pending winner, the he
 packet and the promotion above are built. These limits are known:
 
 * A promotion that ends because its held first packet or its last tentative shadow
-  fails returns the channel to no state, and the data packets that were held during the
-  promotion are then answered ``DISCARD`` when offered. A good packet held behind the
-  failed one is therefore lost, and the next packet is a first packet with the session
-  flag.
+  fails, or because that shadow is reported lost, returns the channel to no state, and the
+  data packets that were held during the promotion are then answered ``DISCARD`` when
+  offered. A good packet held behind the failed one is therefore lost, and the next packet
+  is a first packet with the session flag.
 * A data packet of another session that arrives while a channel waits for a held first
   packet is dropped as ``OLD_SESSION`` instead of becoming a first packet itself.
 * A good shadow is tracked by handle only when its source's entry is free (see
