@@ -168,9 +168,27 @@ whose check passed as the channel's first packet, with the session flag, and ans
 every other candidate of the channel ``HOLD`` until then. A heartbeat or end-of-session
 winner has no handle, so a copy that overlaps its span comes as a ``HOLD`` decision, not
 as a shadow, and is placed behind E. Its offers are answered ``HOLD`` until the
-heartbeat's check wakes the channel, and then ``DISCARD`` or as any offer. Hold needs no
-rule of its own for either case.
+heartbeat's check wakes the channel, and then ``DISCARD`` or as any offer.
 
+A former shadow (a shadow made a held packet by its winner's bad check) whose own check
+has passed is lower than every other packet of its channel that the arbiter has not yet
+granted, but it needs a few cycles to reach its segment. A wake-up in that time (a lane
+count or E change) would otherwise let a higher head of the channel be offered and
+granted as the first packet of a promotion. Hold therefore withholds the channel:
+
+* The channel is withheld while such a packet is in a source register with its check
+  passed, in the shadow table with its winner failed, in the placement queue, or in the
+  placement pipeline. A shadow placed from a full shadow table counts as well.
+* A withheld channel starts no head offer, no range release and no source register offer.
+  A start offer is not withheld.
+* A head offer already started is dropped before its candidate reaches the port when the
+  channel is withheld in the cycle its descriptor is loaded, which includes a good check
+  of such a packet in that cycle. The head stays and is offered again after the placement.
+
+A check that comes after the candidate of a head has been put on the port can still meet
+that candidate at the arbiter. No offer of the channel is started from the cycle after
+the check (``arb_res``) until the packet is placed, and its placement offers it ahead of
+the higher head, to which it is then joined or below which it is ranked.
 A ``HOLD`` decision with the new-session flag (``arb_dec_flags[1]``) marks a packet of a
 new session. It is never offered from its register. The register also notes whether the
 decision came after the start grant of its channel's switch. Once its check passes, the
@@ -252,6 +270,19 @@ nothing (see the gap unit note). Parking works as follows:
 * The next placement of a run is picked a cycle ahead from the flops, after the
   placement queue and before wake-ups.
 
+A packet whose first undelivered sequence is at or behind E, such as a former shadow,
+needs no range before it and is never parked, dropped or joined to the parked run. When
+it finds no free segment and touches none, it takes the slot of the channel's highest
+segment:
+
+* The range before that segment is closed, and the packet becomes a segment with its
+  rank among the others, so it is offered as soon as it is the lowest.
+* With no parked run, the highest segment becomes the channel's parked run, with its
+  bounds and head and tail handles. It is placed again after the channel's next pop or
+  operation like any parked run, and its range opens again when it finds room.
+* With a parked run, the highest segment is dropped instead. A walk frees its packets,
+  and ``hold_drop_event`` rises once for the segment, whatever its number of packets.
+
 A parked run that lies below the head range is not seen by that range, so a release of
 the head range, forced or timed, can move E past it. Its packets are then discarded when
 it is placed again, and the released messages carry the gap flag as for any release.
@@ -264,6 +295,38 @@ placed, or when it reaches the head of its segment if it was placed before the r
 head dropped this way is followed by a read of the next packet's descriptor, and the
 segment then starts at that packet's first undelivered sequence, so no message of the
 next packet is skipped by the forced release.
+
+A shadow that the store could not keep is reported to the arbiter on
+``hold_shadow_lost_valid`` with its handle, so that the arbiter does not count it as a
+shadow of its winner (``doc/arb.rst``, "Promotion"). Here a shadow is a packet that hold
+took with a ``SHADOW`` decision or whose offer was answered ``SHADOW``, and a former
+shadow one that its winner's bad check made a held packet. Each is reported at most once,
+at the first of these points:
+
+* The store reports the packet failed (``st_done`` with ``st_done_ok`` 0, at least 3
+  cycles after its last beat, see ``doc/hold_store.rst``) while it is a shadow or former
+  shadow in its source register or in the shadow table and is not marked for freeing (by
+  its own bad check, its winner's good check or a channel reset). The report comes in
+  the next cycle, so it can meet the winner's check on ``arb_res`` in the same cycle or
+  follow it.
+* An offer of the packet is answered ``SHADOW`` after the store reported it failed. The
+  report comes in the cycle after the grant.
+* The packet is dropped for a store failure at its placement or at the head of its
+  segment, and it went to the placement queue as a shadow or former shadow or its last
+  offer was answered ``SHADOW``. The report comes in the cycle after the drop, which for
+  a head is the cycle after its descriptor is loaded.
+
+At most one report goes out per cycle. The first kind always goes out at once, a report
+of the offer engine waits for it, and one of a placement waits for both. The offer
+engine starts no candidate while its report waits, and stage 3 of the placement pipeline
+holds a dropping placement while its report waits. A shadow freed by its own bad check,
+by its winner's good check or by a channel reset before any of these points is never
+reported, and neither is one dropped as a copy of held data.
+
+The report changes nothing in hold. The packet keeps its handle, it stays in its source
+register until its own check has come on ``arb_res``, and it is freed as before: by its
+own bad check, by its winner's good check, or when it is dropped at its placement or at
+the head, which also counts ``HOLD_OVERFLOW`` and asks the head range released.
 
 With a short sequence field, a channel that holds behind a range for long could fall half
 the sequence space behind its held packets, and the arbiter's serial compare would then
@@ -498,6 +561,11 @@ g at bit g or at ``[g*W +: W]``. The ports that go straight to the store (``src_
      - 1
      - A packet dropped because it needs a fifth segment beside a parked run. hfh_top adds
        it to ``HOLD_DROP``.
+   * - ``hold_shadow_lost_valid`` ``hold_shadow_lost_handle``
+     - out
+     - 1, 10
+     - A shadow or former shadow that the store could not keep, once per packet (see
+       `Segments and ranges`_).
    * - ``hold_event``
      - out
      - ``HFH_FX_EV_N`` x 3
