@@ -31,7 +31,8 @@ as a range release, is asked of the arbiter on the candidate port.
      - Offer of a source register's held packet at or before E, its fields and withdrawal.
    * - ``hfh_hold_place``
      - Placement queue, the merge of hold lane diversions into it, the shadow table and
-       the session store, the start offer beside the source register offers, wake-ups.
+       the session store, the start offer beside the source register offers, wake-ups,
+       the channels withheld for a former shadow.
    * - ``hfh_hold_chan``
      - The placement and wake pipeline of the channels.
    * - ``hfh_hold_segs``
@@ -56,7 +57,7 @@ as a range release, is asked of the arbiter on the candidate port.
      - ``hold_chan_busy``, from every place a kept packet can be.
    * - ``hfh_hold_free``
      - One handle free per cycle from every source of frees, forced releases, counter
-       events.
+       events, reports of shadows the store could not keep.
 
 Handles
 -------
@@ -271,17 +272,18 @@ nothing (see the gap unit note). Parking works as follows:
   placement queue and before wake-ups.
 
 A packet whose first undelivered sequence is at or behind E, such as a former shadow,
-needs no range before it and is never parked, dropped or joined to the parked run. When
-it finds no free segment and touches none, it takes the slot of the channel's highest
-segment:
+needs no range before it. When it finds no free segment and touches none, it takes the
+slot of the channel's highest segment instead of being parked:
 
 * The range before that segment is closed, and the packet becomes a segment with its
   rank among the others, so it is offered as soon as it is the lowest.
 * With no parked run, the highest segment becomes the channel's parked run, with its
   bounds and head and tail handles. It is placed again after the channel's next pop or
   operation like any parked run, and its range opens again when it finds room.
-* With a parked run, the highest segment is dropped instead. A walk frees its packets,
-  and ``hold_drop_event`` rises once for the segment, whatever its number of packets.
+* With a parked run, only a shadow or former shadow takes the slot, because it must be
+  kept, and the highest segment is dropped. A walk frees its packets, and
+  ``hold_drop_event`` rises once for the segment, whatever its number of packets. Any
+  other packet is then joined to the run, freed as a copy or dropped, as above.
 
 A parked run that lies below the head range is not seen by that range, so a release of
 the head range, forced or timed, can move E past it. Its packets are then discarded when
@@ -604,8 +606,8 @@ take uses the source's ready handle and never one that is withheld, that no hand
 taken while live or freed twice, that live, ready and free handles add up to 1,024 (a
 withheld handle counts as ready), that a source register is free or holds a direct packet
 at the next kept decision, that an admission queue never takes a fifth packet, that
-releases name live handles, that
-the candidate holds its fields until taken and only one waits for its grant, that range
+releases name live handles, that a shadow report names a live handle (``a_lost_live``),
+that the candidate holds its fields until taken and only one waits for its grant, that range
 events fit the reported state of their slot, that no range starts beyond its end, that
 no packet is offered beyond an open range of its channel, that a start offer has a passed
 check and is no range release, that a ``HOLD`` decision without the new-session flag and
