@@ -82,7 +82,9 @@ module hfh_hold_chk #(
     input logic park_new,
     input logic park_had,
     input logic [CHANNELS-1:0] chan_offer_want,
-    input logic [CHANNELS-1:0] chan_rel_want
+    input logic [CHANNELS-1:0] chan_rel_want,
+    input logic hold_shadow_lost_valid,
+    input logic [9:0] hold_shadow_lost_handle
 );
 
   localparam int HANDLES = 1024;
@@ -198,6 +200,14 @@ module hfh_hold_chk #(
       cand_wait_q <= 1'b0;
     end
   end
+
+  // SHADOW REPORTS
+  // A reported shadow keeps its handle until its own check, so the arbiter never meets
+  // the handle bound to another packet.
+  a_lost_live :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      hold_shadow_lost_valid |-> live_q[hold_shadow_lost_handle])
+  else $error("%m: shadow report of handle %0d, which is not live", hold_shadow_lost_handle);
 
   a_cand_stable :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
@@ -452,5 +462,7 @@ bind hfh_hold hfh_hold_chk #(
     .park_new         (u_chan.c3_fire && u_chan.c3_park),
     .park_had         (u_chan.park_valid_q[u_chan.c3_channel_q]),
     .chan_offer_want  (offer_want),
-    .chan_rel_want    (rel_want)
+    .chan_rel_want    (rel_want),
+    .hold_shadow_lost_valid(hold_shadow_lost_valid),
+    .hold_shadow_lost_handle(hold_shadow_lost_handle)
 );

@@ -130,7 +130,9 @@ module hfh_hold (
     gap_rel_slot,
     gap_rel_reason,
     hold_event,
-    hold_drop_event
+    hold_drop_event,
+    hold_shadow_lost_valid,
+    hold_shadow_lost_handle
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -280,6 +282,8 @@ module hfh_hold (
   /* verilator lint_on UNUSEDSIGNAL */
   output wire [HFH_FX_EV_N*HFH_EV_CNT_W-1:0] hold_event;
   output wire hold_drop_event;  // a packet dropped for a fifth segment, counts HOLD_DROP
+  output wire hold_shadow_lost_valid;  // a shadow the store could not keep
+  output wire [H_W-1:0] hold_shadow_lost_handle;
 
   // SOURCES
   // The fix decision is source 4 on every five-source bus.
@@ -492,6 +496,10 @@ module hfh_hold (
   wire slot_free_valid;
   wire slot_free_ready;
   wire [H_W-1:0] slot_free_handle;
+  wire slot_lost_match;
+  wire [S-1:0] slot_withhold;
+  wire slot_grant_lost;
+  wire slot_place_report;
 
   hfh_hold_slots u_slots (
       .clk               (clk),
@@ -521,6 +529,11 @@ module hfh_hold (
       .admit_index       (msg_admit_index[S*HFH_CNT_W-1:0]),
       .chan_clear_valid  (arb_chan_clear_valid),
       .chan_clear_channel(arb_chan_clear_channel),
+      .st_done_valid     (st_done_valid),
+      .st_done_handle    (st_done_handle),
+      .st_done_ok        (st_done_ok),
+      .lost_match        (slot_lost_match),
+      .slot_withhold     (slot_withhold),
       .slot_valid        (slot_valid),
       .slot_kept         (slot_kept),
       .queue_kept        (queue_kept),
@@ -555,6 +568,7 @@ module hfh_hold (
       .grant_slot        (slot_grant_slot),
       .grant_action      (slot_grant_action),
       .grant_winner      (slot_grant_winner),
+      .grant_lost        (slot_grant_lost),
       .wake_valid        (slot_wake_valid),
       .wake_channel      (slot_wake_channel),
       .place_valid       (slot_place_valid),
@@ -577,6 +591,7 @@ module hfh_hold (
       .place_new         (slot_place_new),
       .place_after       (slot_place_after),
       .place_winner      (slot_place_winner),
+      .place_report      (slot_place_report),
       .shadow_ready      (shadow_push_ready),
       .free_valid        (slot_free_valid),
       .free_ready        (slot_free_ready),
@@ -735,6 +750,10 @@ module hfh_hold (
   wire stale_free_valid;
   wire stale_free_ready;
   wire [H_W-1:0] stale_free_handle;
+  wire place_report;
+  wire shadow_lost_match;
+  wire [CHANNELS-1:0] withhold;
+  wire [CHANNELS-1:0] withhold_now;
 
   hfh_hold_place #(
       .CHANNELS(CHANNELS)
@@ -762,6 +781,7 @@ module hfh_hold (
       .slot_place_new       (slot_place_new),
       .slot_place_after     (slot_place_after),
       .slot_place_winner    (slot_place_winner),
+      .slot_place_report    (slot_place_report),
       .shadow_push_ready    (shadow_push_ready),
       .dec_new              (dec_valid & dec_new),
       .dec_channel          (dec_channel_all),
@@ -772,6 +792,13 @@ module hfh_hold (
       .slot_channel         (slot_channel),
       .slot_first           (slot_first),
       .slot_started         (slot_started),
+      .slot_withhold        (slot_withhold),
+      .st_done_valid        (st_done_valid),
+      .st_done_handle       (st_done_handle),
+      .st_done_ok           (st_done_ok),
+      .shadow_lost_match    (shadow_lost_match),
+      .withhold             (withhold),
+      .withhold_now         (withhold_now),
       .slots_offer_valid    (slots_offer_valid),
       .slots_offer_slot     (slots_offer_slot),
       .slots_offer_handle   (slots_offer_handle),
@@ -857,6 +884,7 @@ module hfh_hold (
       .place_seqw           (place_seqw),
       .place_time           (place_time),
       .place_recovered      (place_recovered),
+      .place_report         (place_report),
       .pq_push              (pq_push),
       .pq_push_channel      (pq_push_channel),
       .pq_pop               (pq_pop),
@@ -915,6 +943,9 @@ module hfh_hold (
   wire chan_overflow;
   wire chan_lost;
   wire chan_released;
+  wire chan_lost_valid;
+  wire [H_W-1:0] chan_lost_handle;
+  wire chan_lost_wait;
 
   hfh_hold_chan #(
       .CHANNELS(CHANNELS)
@@ -931,6 +962,7 @@ module hfh_hold (
       .place_end         (place_end),
       .place_top         (place_top),
       .place_failed      (handle_failed[place_handle]),
+      .place_report      (place_report),
       .wake_in           (wake),
       .drain             (session_drain),
       .chan_clear_valid  (arb_chan_clear_valid),
@@ -989,7 +1021,10 @@ module hfh_hold (
       .rng_force_keep    (chan_force_keep),
       .overflow_event    (chan_overflow),
       .lost_event        (chan_lost),
-      .released_event    (chan_released)
+      .released_event    (chan_released),
+      .shadow_lost_valid (chan_lost_valid),
+      .shadow_lost_handle(chan_lost_handle),
+      .shadow_lost_wait  (chan_lost_wait)
   );
 
   // OFFERS
@@ -998,6 +1033,9 @@ module hfh_hold (
   wire [H_W-1:0] offer_free_handle;
   wire offer_force_valid;
   wire [HFH_CH_W-1:0] offer_force_channel;
+  wire offer_lost_valid;
+  wire [H_W-1:0] offer_lost_handle;
+  wire offer_lost_wait;
 
   hfh_hold_offer #(
       .CHANNELS(CHANNELS)
@@ -1018,6 +1056,7 @@ module hfh_hold (
       .desc_seqw           (place_seqw),
       .desc_time           (place_time),
       .desc_recovered      (place_recovered),
+      .desc_report         (place_report),
       .link_we             (link_we),
       .link_addr           (link_addr),
       .link_data           (link_data),
@@ -1030,6 +1069,8 @@ module hfh_hold (
       .entry_valid         (entry_valid),
       .entry_channel       (entry_channel),
       .lock                (lock),
+      .withhold            (withhold),
+      .withhold_now        (withhold_now),
       .slot_offer_valid    (slot_offer_valid),
       .slot_offer_slot     (slot_offer_slot),
       .slot_offer_handle   (slot_offer_handle),
@@ -1052,6 +1093,7 @@ module hfh_hold (
       .slot_grant_slot     (slot_grant_slot),
       .slot_grant_action   (slot_grant_action),
       .slot_grant_winner   (slot_grant_winner),
+      .slot_grant_lost     (slot_grant_lost),
       .handle_failed       (handle_failed),
       .hold_cand_valid     (hold_cand_valid),
       .hold_cand_ready     (hold_cand_ready),
@@ -1107,7 +1149,10 @@ module hfh_hold (
       .free_ready          (offer_free_ready),
       .free_handle         (offer_free_handle),
       .force_valid         (offer_force_valid),
-      .force_channel       (offer_force_channel)
+      .force_channel       (offer_force_channel),
+      .shadow_lost_valid   (offer_lost_valid),
+      .shadow_lost_handle  (offer_lost_handle),
+      .shadow_lost_wait    (offer_lost_wait)
   );
 
   // CHANNELS WITH KEPT PACKETS
@@ -1194,7 +1239,17 @@ module hfh_hold (
       .rng_force_channel  (rng_force_channel),
       .rng_force_keep     (rng_force_keep),
       .hold_event         (hold_event),
-      .hold_drop_event    (hold_drop_event)
+      .hold_drop_event    (hold_drop_event),
+      .early_lost_valid   (slot_lost_match || shadow_lost_match),
+      .early_lost_handle  (st_done_handle),
+      .offer_lost_valid   (offer_lost_valid),
+      .offer_lost_handle  (offer_lost_handle),
+      .offer_lost_wait    (offer_lost_wait),
+      .chan_lost_valid    (chan_lost_valid),
+      .chan_lost_handle   (chan_lost_handle),
+      .chan_lost_wait     (chan_lost_wait),
+      .hold_shadow_lost_valid (hold_shadow_lost_valid),
+      .hold_shadow_lost_handle(hold_shadow_lost_handle)
   );
 
 endmodule

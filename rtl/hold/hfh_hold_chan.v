@@ -13,6 +13,7 @@ module hfh_hold_chan (
     place_end,
     place_top,
     place_failed,
+    place_report,
     wake_in,
     drain,
     chan_clear_valid,
@@ -71,7 +72,10 @@ module hfh_hold_chan (
     rng_force_keep,
     overflow_event,
     lost_event,
-    released_event
+    released_event,
+    shadow_lost_valid,
+    shadow_lost_handle,
+    shadow_lost_wait
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -104,6 +108,7 @@ module hfh_hold_chan (
   input wire [HFH_SEQ_W-1:0] place_end;
   input wire [2:0] place_top;
   input wire place_failed;  // the store could not keep it
+  input wire place_report;  // a shadow not yet reported lost
 
   // EVENTS THAT MOVE A CHANNEL
   input wire [CHANNELS-1:0] wake_in;
@@ -177,6 +182,9 @@ module hfh_hold_chan (
   output wire overflow_event;
   output wire lost_event;  // a packet dropped for a fifth segment, HOLD_DROP
   output reg released_event;
+  output wire shadow_lost_valid;  // a shadow dropped for a store failure
+  output wire [H_W-1:0] shadow_lost_handle;
+  input wire shadow_lost_wait;  // the previous report has not gone out
 
   // CHANNEL PIPELINE STATE
   wire [CHANNELS-1:0] segs_any;
@@ -320,6 +328,7 @@ module hfh_hold_chan (
   reg [HFH_SEQ_W-1:0] c1_end_q;
   reg [2:0] c1_top_q;
   reg c1_failed_q;
+  reg c1_report_q;
   reg c1_park_q;
   reg [H_W-1:0] c1_tail_q;
 
@@ -336,6 +345,7 @@ module hfh_hold_chan (
   reg [HFH_SEQ_W-1:0] c2_expect_q;
   reg [2:0] c2_top_q;
   reg c2_failed_q;
+  reg c2_report_q;
   reg c2_park_q;
   reg [H_W-1:0] c2_tail_q;
   // A parked run takes its bounds from the RAM read in stage 1.
@@ -355,6 +365,7 @@ module hfh_hold_chan (
   reg [HFH_SEQ_W-1:0] c3_expect_q;
   reg [2:0] c3_top_q;
   reg c3_failed_q;
+  reg c3_report_q;
   reg c3_park_q;
   reg [H_W-1:0] c3_tail_q;
   reg c3_append_q;  // starts where the channel's parked run ends
@@ -419,6 +430,7 @@ module hfh_hold_chan (
       c1_end_q <= place_end;
       c1_top_q <= (c0_op_d == OP_PLACE) ? place_top : top_value;
       c1_failed_q <= place_failed && !c0_park_d;
+      c1_report_q <= place_report && !c0_park_d && c0_op_d == OP_PLACE;
       c1_park_q <= c0_park_d;
 
       c2_op_q <= c1_op_q;
@@ -428,6 +440,7 @@ module hfh_hold_chan (
       c2_end_q <= c1_end_q;
       c2_top_q <= c1_top_q;
       c2_failed_q <= c1_failed_q;
+      c2_report_q <= c1_report_q;
       c2_park_q <= c1_park_q;
       c2_tail_q <= c1_tail_q;
 
@@ -439,6 +452,7 @@ module hfh_hold_chan (
       c3_expect_q <= expect_masked;
       c3_top_q <= c2_top;
       c3_failed_q <= c2_failed_q;
+      c3_report_q <= c2_report_q;
       c3_park_q <= c2_park_q;
       c3_tail_q <= c2_tail_q;
       c3_append_q <= c2_op_q == OP_PLACE && !c2_park_q && park_valid_q[c2_channel_q] &&
@@ -498,6 +512,13 @@ module hfh_hold_chan (
   wire [(K-1)*H_W-1:0] c3_more_data;
   wire c3_walk;
   wire [K-1:0] walk_snapshot;
+  wire [K*H_W-1:0] walk_heads;
+  wire [K*H_W-1:0] walk_tails;
+  wire c3_evict;
+  wire [H_W-1:0] evict_head;
+  wire [H_W-1:0] evict_tail;
+  wire [HFH_SEQ_W-1:0] evict_first;
+  wire [HFH_SEQ_W-1:0] evict_last;
   wire [K-1:0] ev_close;
   wire [K-1:0] ev_open;
   wire [K-1:0] ev_update;
@@ -524,6 +545,7 @@ module hfh_hold_chan (
       .pkt_end        (c3_end_q),
       .expect_seq     (c3_expect_q),
       .failed         (c3_failed_q),
+      .shadow         (c3_report_q),
       .parked         (park_valid_q[c3_channel_q]),
       .replace        (c3_park_q),
       .append_ok      (c3_append_q),
@@ -573,6 +595,13 @@ module hfh_hold_chan (
       .more_data      (c3_more_data),
       .walk           (c3_walk),
       .walk_snapshot  (walk_snapshot),
+      .walk_head      (walk_heads),
+      .walk_tail      (walk_tails),
+      .evict          (c3_evict),
+      .evict_head     (evict_head),
+      .evict_tail     (evict_tail),
+      .evict_first    (evict_first),
+      .evict_last     (evict_last),
       .offer          (c3_offer),
       .rel            (c3_rel),
       .front_handle   (c3_head),
@@ -582,7 +611,13 @@ module hfh_hold_chan (
 
   // RANGE EVENTS
   wire events_pending;
-  wire c3_fire = c3_valid_q && !events_pending && !(c3_walk && !walk_ready);
+  // A dropped shadow waits here while the previous report of a placement is out.
+  wire c3_shadow_lost = c3_op_q == OP_PLACE && c3_failed_q && c3_report_q;
+  wire c3_fire = c3_valid_q && !events_pending && !(c3_walk && !walk_ready) &&
+      !(c3_shadow_lost && shadow_lost_wait);
+
+  assign shadow_lost_valid = c3_fire && c3_shadow_lost;
+  assign shadow_lost_handle = c3_handle_q;
 
   assign stall = c3_valid_q && !c3_fire;
 
@@ -633,8 +668,8 @@ module hfh_hold_chan (
   always @* begin
     walk_valid = c3_valid_q && c3_walk && !events_pending;
     walk_mask = walk_snapshot;
-    walk_head = head;
-    walk_tail = tail;
+    walk_head = walk_heads;
+    walk_tail = walk_tails;
     slot_offer_set = c3_slot_set_q & {S{c3_fire}};
   end
 
@@ -776,9 +811,13 @@ module hfh_hold_chan (
       .DEPTH(CHANNELS)
   ) u_park (
       .clk  (clk),
-      .we   (c3_fire && (c3_park || c3_append)),
+      .we   (c3_fire && (c3_park || c3_append || c3_evict)),
       .waddr(c3_channel_q),
-      .wdata({c3_append ? c3_park_first_q : c3_first_q, c3_end_q, c3_top_q}),
+      .wdata({
+        c3_evict ? evict_first : c3_append ? c3_park_first_q : c3_first_q,
+        c3_evict ? evict_last : c3_end_q,
+        c3_top_q
+      }),
       .re   (c1_valid_q && !stall),
       .raddr(c1_channel_q),
       .rdata(park_rdata)
@@ -805,12 +844,13 @@ module hfh_hold_chan (
       end
       for (c = 0; c < CHANNELS; c = c + 1) begin
         // A run placed, a run taken into the walk of a reset, or a new run
-        if (c3_we[c] && (c3_park || c3_clear_park || (c3_park_q && !c3_keep))) begin
-          park_valid_q[c] <= c3_park;
+        if (c3_we[c] && (c3_park || c3_evict || c3_clear_park || (c3_park_q && !c3_keep))) begin
+          park_valid_q[c] <= c3_park || c3_evict;
         end
         if (park_take && park_pick == c[HFH_CH_W-1:0]) begin
           park_retry_q[c] <= 1'b0;
-        end else if ((c3_we[c] && !c3_park_q && !c3_park && !c3_append) || pop_we[c]) begin
+        end else if ((c3_we[c] && !c3_park_q && !c3_park && !c3_append && !c3_evict) ||
+                     pop_we[c]) begin
           park_retry_q[c] <= 1'b1;
         end
       end
@@ -826,6 +866,10 @@ module hfh_hold_chan (
       end
       if (c3_we[c] && (c3_park || c3_append)) begin
         park_tail_q[c*H_W+:H_W] <= c3_handle_q;
+      end
+      if (c3_we[c] && c3_evict) begin
+        park_head_q[c*H_W+:H_W] <= evict_head;
+        park_tail_q[c*H_W+:H_W] <= evict_tail;
       end
     end
   end

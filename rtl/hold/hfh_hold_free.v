@@ -43,7 +43,17 @@ module hfh_hold_free (
     rng_force_channel,
     rng_force_keep,
     hold_event,
-    hold_drop_event
+    hold_drop_event,
+    early_lost_valid,
+    early_lost_handle,
+    offer_lost_valid,
+    offer_lost_handle,
+    offer_lost_wait,
+    chan_lost_valid,
+    chan_lost_handle,
+    chan_lost_wait,
+    hold_shadow_lost_valid,
+    hold_shadow_lost_handle
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -101,6 +111,18 @@ module hfh_hold_free (
   output wire rng_force_keep;
   output wire [HFH_FX_EV_N*HFH_EV_CNT_W-1:0] hold_event;
   output reg hold_drop_event;
+
+  // SHADOWS THE STORE COULD NOT KEEP
+  input wire early_lost_valid;  // at the store's failure report
+  input wire [H_W-1:0] early_lost_handle;
+  input wire offer_lost_valid;
+  input wire [H_W-1:0] offer_lost_handle;
+  output wire offer_lost_wait;
+  input wire chan_lost_valid;
+  input wire [H_W-1:0] chan_lost_handle;
+  output wire chan_lost_wait;
+  output wire hold_shadow_lost_valid;
+  output wire [H_W-1:0] hold_shadow_lost_handle;
 
   // FREES
   // One free per cycle: source registers first, because a register must settle before its
@@ -167,5 +189,50 @@ module hfh_hold_free (
   end
 
   assign hold_event = event_d;
+
+  // SHADOW REPORTS
+  // A report at the store's failure goes out in the next cycle, ahead of the offer
+  // engine's, and a placement's waits for both. The offer engine and stage 3 each hold
+  // their next report back while one of theirs waits, so one register each is enough.
+  reg early_q;
+  reg [H_W-1:0] early_handle_q;
+  reg offer_pend_q;
+  reg [H_W-1:0] offer_handle_q;
+  reg chan_pend_q;
+  reg [H_W-1:0] chan_handle_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_q <= 1'b0;
+      offer_pend_q <= 1'b0;
+      chan_pend_q <= 1'b0;
+    end else if (clear) begin
+      early_q <= 1'b0;
+      offer_pend_q <= 1'b0;
+      chan_pend_q <= 1'b0;
+    end else begin
+      early_q <= early_lost_valid;
+      offer_pend_q <= offer_lost_valid || (offer_pend_q && early_q);
+      chan_pend_q <= chan_lost_valid || (chan_pend_q && (early_q || offer_pend_q));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (early_lost_valid) begin
+      early_handle_q <= early_lost_handle;
+    end
+    if (offer_lost_valid) begin
+      offer_handle_q <= offer_lost_handle;
+    end
+    if (chan_lost_valid) begin
+      chan_handle_q <= chan_lost_handle;
+    end
+  end
+
+  assign hold_shadow_lost_valid = early_q || offer_pend_q || chan_pend_q;
+  assign hold_shadow_lost_handle = early_q ? early_handle_q :
+      offer_pend_q ? offer_handle_q : chan_handle_q;
+  assign offer_lost_wait = offer_pend_q;
+  assign chan_lost_wait = chan_pend_q;
 
 endmodule

@@ -17,6 +17,7 @@ module hfh_hold_offer (
     desc_seqw,
     desc_time,
     desc_recovered,
+    desc_report,
     link_we,
     link_addr,
     link_data,
@@ -29,6 +30,8 @@ module hfh_hold_offer (
     entry_valid,
     entry_channel,
     lock,
+    withhold,
+    withhold_now,
     slot_offer_valid,
     slot_offer_slot,
     slot_offer_handle,
@@ -51,6 +54,7 @@ module hfh_hold_offer (
     slot_grant_slot,
     slot_grant_action,
     slot_grant_winner,
+    slot_grant_lost,
     handle_failed,
     hold_cand_valid,
     hold_cand_ready,
@@ -106,7 +110,10 @@ module hfh_hold_offer (
     free_ready,
     free_handle,
     force_valid,
-    force_channel
+    force_channel,
+    shadow_lost_valid,
+    shadow_lost_handle,
+    shadow_lost_wait
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -167,6 +174,7 @@ module hfh_hold_offer (
   input wire [3:0] desc_seqw;
   input wire [HFH_TS_W-1:0] desc_time;
   input wire desc_recovered;
+  input wire desc_report;  // placed as a shadow or former shadow not reported lost
   input wire link_we;
   input wire [H_W-1:0] link_addr;
   input wire [H_W-1:0] link_data;
@@ -181,6 +189,8 @@ module hfh_hold_offer (
   input wire entry_valid;
   input wire [HFH_CH_W-1:0] entry_channel;
   output reg [CHANNELS-1:0] lock;
+  input wire [CHANNELS-1:0] withhold;  // a former shadow of the channel waits for placement
+  input wire [CHANNELS-1:0] withhold_now;
 
   // SOURCE REGISTER OFFERS
   input wire slot_offer_valid;
@@ -205,6 +215,7 @@ module hfh_hold_offer (
   output reg [SRC_W-1:0] slot_grant_slot;
   output reg [HFH_ACT_W-1:0] slot_grant_action;
   output reg [H_W-1:0] slot_grant_winner;
+  output reg slot_grant_lost;  // answered SHADOW after its store failure
   input wire [HFH_HANDLES-1:0] handle_failed;
 
   // CANDIDATE PORT
@@ -271,6 +282,9 @@ module hfh_hold_offer (
   output wire [H_W-1:0] free_handle;
   output reg force_valid;
   output reg [HFH_CH_W-1:0] force_channel;
+  output wire shadow_lost_valid;  // a shadow the store could not keep
+  output wire [H_W-1:0] shadow_lost_handle;
+  input wire shadow_lost_wait;  // the previous report has not gone out
 
   function automatic [HFH_SEQ_W-1:0] mask_of;
     input [3:0] seqw;
@@ -355,7 +369,7 @@ module hfh_hold_offer (
   always @* begin : b_pick
     integer k;
 
-    eligible = ((offer_want & head_valid) | rel_want) & ~busy & ~lock;
+    eligible = ((offer_want & head_valid) | rel_want) & ~busy & ~lock & ~withhold;
     if (entry_valid) begin
       eligible[entry_channel] = 1'b0;
     end
@@ -396,8 +410,10 @@ module hfh_hold_offer (
   wire walk_busy;
   wire walk_read;
 
-  wire can_start = state_q == ST_IDLE && push_ready && !walk_busy && !slot_grant_valid;
-  wire start_slot = can_start && slot_offer_valid && !slot_busy_q;
+  wire can_start = state_q == ST_IDLE && push_ready && !walk_busy && !slot_grant_valid &&
+      !shadow_lost_wait;
+  wire start_slot = can_start && slot_offer_valid && !slot_busy_q &&
+      !(withhold[slot_offer_channel] && !slot_offer_start);
   wire start_chan = can_start && !start_slot && pick_any;
   wire start_head = start_chan && !pick_rel;
 
@@ -451,10 +467,13 @@ module hfh_hold_offer (
           state_q <= ST_LOAD;
         end
         ST_LOAD: begin
-          // A packet the store could not keep is dropped at the head.
+          // A packet the store could not keep is dropped at the head. A head of a channel
+          // that became withheld since its pick is not offered, and stays.
           if (handle_failed[hold_cand_handle]) begin
             free_q  <= 1'b1;
             state_q <= ST_NEXT;
+          end else if (withhold_now[chan_q]) begin
+            state_q <= ST_POST;
           end else begin
             hold_cand_valid <= 1'b1;
             state_q <= ST_CAND;
@@ -575,6 +594,7 @@ module hfh_hold_offer (
       offer_hold_valid <= 1'b0;
       push_valid <= 1'b0;
       slot_grant_valid <= 1'b0;
+      slot_grant_lost <= 1'b0;
       force_valid <= 1'b0;
     end else if (clear) begin
       pop_valid <= 1'b0;
@@ -592,6 +612,7 @@ module hfh_hold_offer (
            (origin_q == FROM_RANGE && arb_grant_action != HFH_ACT_DIRECT));
       push_valid <= grant_now && origin_q != FROM_RANGE && arb_grant_action == HFH_ACT_DIRECT;
       slot_grant_valid <= grant_now && origin_q == FROM_SLOT;
+      slot_grant_lost <= handle_failed[hold_cand_handle];
       force_valid <= state_q == ST_LOAD && handle_failed[hold_cand_handle];
     end
   end
@@ -631,6 +652,31 @@ module hfh_hold_offer (
     push_time <= desc_q[D_TIME+:HFH_TS_W];
     push_flags <= arb_grant_flags;
   end
+
+  // SHADOWS THE STORE COULD NOT KEEP
+  // Heads placed as shadows or answered SHADOW are marked by handle, so a head dropped for
+  // its store failure is reported once.
+  reg [HFH_HANDLES-1:0] kept_shadow_q;
+  wire grant_shadow = grant_now && arb_grant_action == HFH_ACT_SHADOW;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_shadow_q <= {HFH_HANDLES{1'b0}};
+    end else if (clear) begin
+      kept_shadow_q <= {HFH_HANDLES{1'b0}};
+    end else begin
+      if (desc_we) begin
+        kept_shadow_q[desc_handle] <= desc_report;
+      end
+      if (grant_shadow && origin_q == FROM_HEAD) begin
+        kept_shadow_q[hold_cand_handle] <= !handle_failed[hold_cand_handle];
+      end
+    end
+  end
+
+  assign shadow_lost_valid = (grant_shadow && handle_failed[hold_cand_handle]) ||
+      (state_q == ST_LOAD && handle_failed[hold_cand_handle] && kept_shadow_q[hold_cand_handle]);
+  assign shadow_lost_handle = hold_cand_handle;
 
   // CHANNEL RESET WALK
   wire walk_free;

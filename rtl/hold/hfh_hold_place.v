@@ -24,6 +24,7 @@ module hfh_hold_place (
     slot_place_new,
     slot_place_after,
     slot_place_winner,
+    slot_place_report,
     shadow_push_ready,
     dec_new,
     dec_channel,
@@ -34,6 +35,13 @@ module hfh_hold_place (
     slot_channel,
     slot_first,
     slot_started,
+    slot_withhold,
+    st_done_valid,
+    st_done_handle,
+    st_done_ok,
+    shadow_lost_match,
+    withhold,
+    withhold_now,
     slots_offer_valid,
     slots_offer_slot,
     slots_offer_handle,
@@ -119,6 +127,7 @@ module hfh_hold_place (
     place_seqw,
     place_time,
     place_recovered,
+    place_report,
     pq_push,
     pq_push_channel,
     pq_pop,
@@ -173,6 +182,7 @@ module hfh_hold_place (
   input wire slot_place_new;
   input wire slot_place_after;
   input wire [H_W-1:0] slot_place_winner;
+  input wire slot_place_report;  // a shadow or former shadow not yet reported lost
   output wire shadow_push_ready;
 
   // NEW-SESSION PACKETS NOT YET SETTLED
@@ -185,6 +195,15 @@ module hfh_hold_place (
   input wire [S*HFH_CH_W-1:0] slot_channel;
   input wire [S*HFH_SEQ_W-1:0] slot_first;
   output wire [S-1:0] slot_started;
+
+  // FORMER SHADOWS ON THEIR WAY TO A SEGMENT
+  input wire [S-1:0] slot_withhold;
+  input wire st_done_valid;
+  input wire [H_W-1:0] st_done_handle;
+  input wire st_done_ok;
+  output wire shadow_lost_match;
+  output reg [CHANNELS-1:0] withhold;  // offers of the channel wait, from flops
+  output reg [CHANNELS-1:0] withhold_now;  // the same, with this cycle's checks
 
   // SOURCE REGISTER OFFERS AND THE START OFFER
   input wire slots_offer_valid;
@@ -278,6 +297,7 @@ module hfh_hold_place (
   output wire [3:0] place_seqw;
   output wire [HFH_TS_W-1:0] place_time;
   output wire place_recovered;
+  output wire place_report;
 
   // QUEUE AND SHADOW STATE FOR THE BUSY FLAGS
   output wire pq_push;
@@ -303,7 +323,7 @@ module hfh_hold_place (
   // cycle after its check even while the packet's channel is locked. A packet diverted on
   // the hold lane goes back to the head of its channel before the queue.
   localparam PQ_W = H_W + HFH_CH_W + 2 * HFH_SEQ_W + 2 * HFH_CNT_W + 3 + HFH_PLEN_W +
-      HFH_POFF_W + HFH_MOFF_W + 4 + 4 + HFH_TS_W + 1;
+      HFH_POFF_W + HFH_MOFF_W + 4 + 4 + HFH_TS_W + 2;
 
   wire [PQ_W-1:0] slot_request = {
     slot_place_handle,
@@ -319,7 +339,8 @@ module hfh_hold_place (
     slot_place_lenfmt,
     slot_place_seqw,
     slot_place_time,
-    slot_place_recovered
+    slot_place_recovered,
+    slot_place_report
   };
   wire [PQ_W-1:0] pq_push_data;
   wire shadow_promote_valid;
@@ -327,9 +348,7 @@ module hfh_hold_place (
   wire pq_full;
   wire pq_empty;
   wire [PQ_W-1:0] pq_head;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [2:0] pq_count;  // read by the bound checker
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [2:0] pq_count;
 
   hfh_fifo #(
       .WIDTH(PQ_W),
@@ -364,6 +383,8 @@ module hfh_hold_place (
       slot_place_shadow ? shadow_push_ready : ~pq_full && !shadow_promote_valid;
   assign session_promote_ready = ~pq_full && !shadow_promote_valid && !slot_to_queue;
 
+  wire [3:0] shadow_withhold;
+
   // SHADOWS
   // A shadow whose check passed waits here for its winner: freed when the winner passes,
   // placed as a held packet when it fails.
@@ -385,6 +406,10 @@ module hfh_hold_place (
       .res_handle        (res_handle),
       .chan_clear_valid  (chan_clear_valid),
       .chan_clear_channel(chan_clear_channel),
+      .st_done_valid     (st_done_valid),
+      .st_done_handle    (st_done_handle),
+      .st_done_ok        (st_done_ok),
+      .lost_match        (shadow_lost_match),
       .promote_valid     (shadow_promote_valid),
       .promote_ready     (~pq_full),
       .promote_data      (shadow_promote_data),
@@ -392,7 +417,8 @@ module hfh_hold_place (
       .free_ready        (shadow_free_ready),
       .free_handle       (shadow_free_handle),
       .entry_valid       (shadow_valid),
-      .entry_channel     (shadow_channel)
+      .entry_channel     (shadow_channel),
+      .entry_withhold    (shadow_withhold)
   );
 
   wire [H_W-1:0] pq_handle;
@@ -409,9 +435,10 @@ module hfh_hold_place (
   wire [3:0] pq_seqw;
   wire [HFH_TS_W-1:0] pq_time;
   wire pq_recovered;
+  wire pq_report;
 
   assign {pq_handle, pq_channel, pq_first, pq_end, pq_index, pq_count_msgs, pq_top, pq_plen,
-          pq_poff, pq_moff, pq_lenfmt, pq_seqw, pq_time, pq_recovered} = pq_head;
+          pq_poff, pq_moff, pq_lenfmt, pq_seqw, pq_time, pq_recovered, pq_report} = pq_head;
 
   assign replace_valid = done_valid && done_divert && !done_bad;
   wire pq_live = !pq_empty && !pq_stale;
@@ -430,6 +457,7 @@ module hfh_hold_place (
   assign place_seqw = replace_valid ? done_seqw : pq_seqw;
   assign place_time = replace_valid ? done_time : pq_time;
   assign place_recovered = replace_valid ? done_recovered : pq_recovered;
+  assign place_report = !replace_valid && pq_report;
   assign place_fire = place_valid && place_ready;
 
   function [2:0] top_of;
@@ -527,10 +555,13 @@ module hfh_hold_place (
   wire [3:0] start_seqw;
   wire [HFH_TS_W-1:0] start_time;
   wire start_recovered;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire start_report;  // never set for a new-session packet
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign {start_handle, start_channel, start_first, start_end, start_index, start_count,
           start_top, start_plen, start_poff, start_moff, start_lenfmt, start_seqw, start_time,
-          start_recovered} = session_offer_data;
+          start_recovered, start_report} = session_offer_data;
 
   assign use_session = session_offer_wait || (!slots_offer_valid && session_offer_valid);
   assign slot_offer_valid = use_session ? session_offer_valid : slots_offer_valid;
@@ -559,6 +590,79 @@ module hfh_hold_place (
     end
     if (drain_wake_valid) begin
       wake[drain_wake_channel] = 1'b1;
+    end
+  end
+
+  // WITHHELD CHANNELS
+  // The placement queue's channels and report bits are kept in flops beside it, oldest
+  // first, so every queued former shadow withholds its channel.
+  reg [3:0] side_valid_q;
+  reg [3:0] side_hold_q;
+  reg [4*HFH_CH_W-1:0] side_channel_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [2:0] side_slot;  // never 4, because a full queue takes no push
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin : b_side
+    integer i;
+
+    if (!rst_n) begin
+      side_valid_q <= 4'b0000;
+      side_hold_q  <= 4'b0000;
+    end else if (clear) begin
+      side_valid_q <= 4'b0000;
+      side_hold_q  <= 4'b0000;
+    end else begin
+      if (pq_pop) begin
+        for (i = 0; i < 3; i = i + 1) begin
+          side_valid_q[i] <= side_valid_q[i+1];
+          side_hold_q[i] <= side_hold_q[i+1];
+          side_channel_q[i*HFH_CH_W+:HFH_CH_W] <= side_channel_q[(i+1)*HFH_CH_W+:HFH_CH_W];
+        end
+        side_valid_q[3] <= 1'b0;
+        side_hold_q[3]  <= 1'b0;
+      end
+      if (pq_push) begin
+        side_valid_q[side_slot[1:0]] <= 1'b1;
+        side_hold_q[side_slot[1:0]] <= pq_push_data[0];
+        side_channel_q[side_slot[1:0]*HFH_CH_W+:HFH_CH_W] <= pq_push_channel;
+      end
+    end
+  end
+
+  always @* begin
+    side_slot = pq_count - {2'b00, pq_pop};
+  end
+
+  always @* begin : b_withhold
+    integer c;
+    integer g;
+    integer i;
+
+    for (c = 0; c < CHANNELS; c = c + 1) begin
+      withhold_now[c] = 1'b0;
+      for (g = 0; g < S; g = g + 1) begin
+        if (slot_withhold[g] && slot_channel[g*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0]) begin
+          withhold_now[c] = 1'b1;
+        end
+      end
+      for (i = 0; i < 4; i = i + 1) begin
+        if ((shadow_withhold[i] && shadow_channel[i*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0]) ||
+            (side_valid_q[i] && side_hold_q[i] &&
+             side_channel_q[i*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0])) begin
+          withhold_now[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      withhold <= {CHANNELS{1'b0}};
+    end else if (clear) begin
+      withhold <= {CHANNELS{1'b0}};
+    end else begin
+      withhold <= withhold_now;
     end
   end
 

@@ -26,6 +26,7 @@ module hfh_hold_requests (
     slot_time,
     slot_flags,
     slot_winner,
+    slot_report,
     queue_push,
     queue_push_bad,
     queue_push_reported,
@@ -59,6 +60,7 @@ module hfh_hold_requests (
     place_new,
     place_after,
     place_winner,
+    place_report,
     shadow_ready,
     free_valid,
     free_ready,
@@ -100,6 +102,7 @@ module hfh_hold_requests (
   input wire [S*HFH_TS_W-1:0] slot_time;
   input wire [S*3-1:0] slot_flags;
   input wire [S*H_W-1:0] slot_winner;
+  input wire [S-1:0] slot_report;  // a shadow or former shadow not yet reported lost
 
   // ADMISSION QUEUES
   input wire [S-1:0] queue_push;  // the register's packet moves to the queue
@@ -139,6 +142,7 @@ module hfh_hold_requests (
   output wire place_new;  // a packet of a new session
   output wire place_after;
   output wire [H_W-1:0] place_winner;
+  output wire place_report;
   input wire shadow_ready;
   output wire free_valid;
   input wire free_ready;
@@ -280,6 +284,7 @@ module hfh_hold_requests (
   assign place_flags = queue_place_valid ? {q_recovered, 2'b00} : slot_flags[p*3+:3];
   assign place_shadow = !queue_place_valid && slot_shadow[p] && shadow_ready;
   assign place_winner = slot_winner[p*H_W+:H_W];
+  assign place_report = !queue_place_valid && slot_report[p];
   assign place_new = !queue_place_valid && slot_new[p];
   assign place_after = slot_after[p];
   assign free_valid = queue_free_valid || (|free_pick);

@@ -15,6 +15,10 @@ module hfh_hold_shadow (
     res_handle,
     chan_clear_valid,
     chan_clear_channel,
+    st_done_valid,
+    st_done_handle,
+    st_done_ok,
+    lost_match,
     promote_valid,
     promote_ready,
     promote_data,
@@ -22,14 +26,15 @@ module hfh_hold_shadow (
     free_ready,
     free_handle,
     entry_valid,
-    entry_channel
+    entry_channel,
+    entry_withhold
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "hfh_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // Placement request fields, carried through unchanged
+  // Placement request fields, carried through unchanged but for bit 0, the report flag
   parameter integer DATA_W = 8;
 
   localparam S = HFH_SOURCES;
@@ -56,6 +61,12 @@ module hfh_hold_shadow (
   input wire chan_clear_valid;
   input wire [HFH_CH_W-1:0] chan_clear_channel;
 
+  // STORE FAILURES
+  input wire st_done_valid;
+  input wire [H_W-1:0] st_done_handle;
+  input wire st_done_ok;
+  output wire lost_match;  // a kept shadow failed in the store, report it
+
   // PROMOTIONS AND FREES
   output wire promote_valid;
   input wire promote_ready;
@@ -65,12 +76,14 @@ module hfh_hold_shadow (
   output wire [H_W-1:0] free_handle;
   output wire [ENTRIES-1:0] entry_valid;
   output reg [ENTRIES*HFH_CH_W-1:0] entry_channel;
+  output wire [ENTRIES-1:0] entry_withhold;  // winner failed, its channel waits for it
 
   // ENTRIES
   reg [ENTRIES-1:0] live_q;
   reg [ENTRIES-1:0] done_q;  // winner resolved
   reg [ENTRIES-1:0] promote_q;  // winner failed, so the shadow becomes a held packet
-  reg [DATA_W-1:0] data_q[0:ENTRIES-1];
+  reg [ENTRIES-1:0] report_q;  // not yet reported lost
+  reg [DATA_W-1:1] data_q[0:ENTRIES-1];
   reg [HFH_CH_W-1:0] channel_q[0:ENTRIES-1];
   reg [H_W-1:0] handle_q[0:ENTRIES-1];
   reg [H_W-1:0] winner_q[0:ENTRIES-1];
@@ -105,6 +118,23 @@ module hfh_hold_shadow (
     end
   end
 
+  // STORE FAILURES
+  // A shadow that its winner's good check or a channel reset frees is not reported.
+  reg [ENTRIES-1:0] match;
+
+  always @* begin : b_match
+    integer e;
+
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      match[e] = st_done_valid && !st_done_ok && live_q[e] && report_q[e] &&
+          handle_q[e] == st_done_handle && !(done_q[e] && !promote_q[e]) &&
+          !(hit[e] && !hit_bad[e]) && !(chan_clear_valid && channel_q[e] == chan_clear_channel);
+    end
+  end
+
+  assign lost_match = |match;
+  assign entry_withhold = live_q & report_q & ((done_q & promote_q) | (hit & hit_bad));
+
   // PICKS
   reg [E_W-1:0] free_slot;
   reg free_any;
@@ -132,7 +162,7 @@ module hfh_hold_shadow (
 
   assign push_ready = free_any;
   assign promote_valid = out_any && promote_q[out_slot];
-  assign promote_data = data_q[out_slot];
+  assign promote_data = {data_q[out_slot], report_q[out_slot] && !match[out_slot]};
   assign free_valid = out_any && !promote_q[out_slot];
   assign free_handle = handle_q[out_slot];
 
@@ -156,12 +186,16 @@ module hfh_hold_shadow (
       live_q <= {ENTRIES{1'b0}};
       done_q <= {ENTRIES{1'b0}};
       promote_q <= {ENTRIES{1'b0}};
+      report_q <= {ENTRIES{1'b0}};
     end else if (clear) begin
       live_q <= {ENTRIES{1'b0}};
       done_q <= {ENTRIES{1'b0}};
       promote_q <= {ENTRIES{1'b0}};
     end else begin
       for (e = 0; e < ENTRIES; e = e + 1) begin
+        if (match[e]) begin
+          report_q[e] <= 1'b0;
+        end
         if (hit[e]) begin
           done_q[e] <= 1'b1;
           promote_q[e] <= hit_bad[e];
@@ -179,13 +213,14 @@ module hfh_hold_shadow (
         live_q[free_slot] <= 1'b1;
         done_q[free_slot] <= push_hit;
         promote_q[free_slot] <= push_hit && push_hit_bad;
+        report_q[free_slot] <= push_data[0];
       end
     end
   end
 
   always @(posedge clk) begin
     if (push_fire) begin
-      data_q[free_slot] <= push_data;
+      data_q[free_slot] <= push_data[DATA_W-1:1];
       channel_q[free_slot] <= push_channel;
       handle_q[free_slot] <= push_handle;
       winner_q[free_slot] <= push_winner;

@@ -28,6 +28,11 @@ module hfh_hold_slots (
     admit_index,
     chan_clear_valid,
     chan_clear_channel,
+    st_done_valid,
+    st_done_handle,
+    st_done_ok,
+    lost_match,
+    slot_withhold,
     slot_valid,
     slot_kept,
     queue_kept,
@@ -62,6 +67,7 @@ module hfh_hold_slots (
     grant_slot,
     grant_action,
     grant_winner,
+    grant_lost,
     wake_valid,
     wake_channel,
     place_valid,
@@ -84,6 +90,7 @@ module hfh_hold_slots (
     place_new,
     place_after,
     place_winner,
+    place_report,
     shadow_ready,
     free_valid,
     free_ready,
@@ -135,6 +142,13 @@ module hfh_hold_slots (
   input wire chan_clear_valid;
   input wire [HFH_CH_W-1:0] chan_clear_channel;
 
+  // STORE FAILURES OF SHADOWS
+  input wire st_done_valid;
+  input wire [H_W-1:0] st_done_handle;
+  input wire st_done_ok;
+  output wire lost_match;  // a shadow in a register failed in the store, report it
+  output reg [S-1:0] slot_withhold;  // a former shadow whose check passed waits here
+
   // TO THE CHANNEL PIPELINE
   output reg [S-1:0] slot_valid;  // held packet with its check open, may be offered
   output reg [S-1:0] slot_kept;  // held, shadow or diverted packet not yet settled
@@ -172,6 +186,7 @@ module hfh_hold_slots (
   input wire [SRC_W-1:0] grant_slot;
   input wire [HFH_ACT_W-1:0] grant_action;
   input wire [H_W-1:0] grant_winner;
+  input wire grant_lost;  // answered SHADOW after its store failure, reported at the grant
 
   // WAKE-UPS, PLACEMENTS AND FREES
   output reg wake_valid;
@@ -196,6 +211,7 @@ module hfh_hold_slots (
   output wire place_new;  // a packet of a new session
   output wire place_after;
   output wire [H_W-1:0] place_winner;
+  output wire place_report;  // a shadow or former shadow not yet reported lost
   input wire shadow_ready;
   output wire free_valid;
   input wire free_ready;
@@ -214,6 +230,8 @@ module hfh_hold_slots (
   reg [S-1:0] stored_q;  // handle already returned through the free queue
   reg [S-1:0] new_q;  // held with the new-session flag
   reg [S-1:0] after_q;  // decided after the start of its channel's session
+  reg [S-1:0] former_q;  // a shadow whose winner failed
+  reg [S-1:0] reported_q;  // reported lost
   reg [S*H_W-1:0] handle_q;
   reg [S*HFH_CH_W-1:0] channel_q;
   reg [S*HFH_SEQ_W-1:0] seq_q;
@@ -304,6 +322,32 @@ module hfh_hold_slots (
     end
   end
 
+  // STORE FAILURES
+  // A shadow or former shadow is reported once, unless it is already marked for freeing.
+  reg [S-1:0] shadowish;
+  reg [S-1:0] lost_now;
+  reg [S-1:0] good_now;
+
+  always @* begin : b_lost
+    integer g;
+
+    for (g = 0; g < S; g = g + 1) begin
+      shadowish[g] = kind_q[g*KIND_W+:KIND_W] == KIND_SHADOW ||
+          (kind_q[g*KIND_W+:KIND_W] == KIND_HELD && former_q[g]);
+      good_now[g] = res_valid[g] && !res_bad[g] && res_handle[g*H_W+:H_W] == handle_q[g*H_W+:H_W];
+      lost_now[g] = st_done_valid && !st_done_ok && live_q[g] && shadowish[g] &&
+          !reported_q[g] && handle_q[g*H_W+:H_W] == st_done_handle && !(res_q[g] && bad_q[g]) &&
+          !(res_valid[g] && res_bad[g] && res_handle[g*H_W+:H_W] == handle_q[g*H_W+:H_W]) &&
+          !(kind_q[g*KIND_W+:KIND_W] == KIND_SHADOW && winner_good[g]) &&
+          !(chan_clear_valid && channel_q[g*HFH_CH_W+:HFH_CH_W] == chan_clear_channel);
+      slot_withhold[g] = live_q[g] && shadowish[g] && !reported_q[g] && !new_q[g] &&
+          !(res_q[g] && bad_q[g]) &&
+          ((res_q[g] && !bad_q[g]) || good_now[g]);
+    end
+  end
+
+  assign lost_match = |lost_now;
+
   // REQUESTS
   // A direct packet's free goes out at its admission, before its check. A direct packet
   // that is still in its register at the next kept decision moves to the admission queue,
@@ -370,6 +414,7 @@ module hfh_hold_slots (
       .slot_time          (time_q),
       .slot_flags         (flags_q),
       .slot_winner        (winner_q),
+      .slot_report        (shadowish & ~reported_q & ~lost_now),
       .queue_push         (queue_push),
       .queue_push_bad     (queue_push_bad),
       .queue_push_reported(admit_q),
@@ -403,6 +448,7 @@ module hfh_hold_slots (
       .place_new          (place_new),
       .place_after        (place_after),
       .place_winner       (place_winner),
+      .place_report       (place_report),
       .shadow_ready       (shadow_ready),
       .free_valid         (free_valid),
       .free_ready         (free_ready),
@@ -482,6 +528,8 @@ module hfh_hold_slots (
       stored_q <= {S{1'b0}};
       new_q <= {S{1'b0}};
       after_q <= {S{1'b0}};
+      former_q <= {S{1'b0}};
+      reported_q <= {S{1'b0}};
       wake_valid <= 1'b0;
     end else if (clear) begin
       live_q <= {S{1'b0}};
@@ -494,6 +542,8 @@ module hfh_hold_slots (
       stored_q <= {S{1'b0}};
       new_q <= {S{1'b0}};
       after_q <= {S{1'b0}};
+      former_q <= {S{1'b0}};
+      reported_q <= {S{1'b0}};
       wake_valid <= 1'b0;
     end else begin
       wake_valid <= 1'b0;
@@ -534,7 +584,14 @@ module hfh_hold_slots (
             bad_q[g] <= 1'b1;
           end else if (winner_bad[g]) begin
             kind_q[g*KIND_W+:KIND_W] <= KIND_HELD;
+            former_q[g] <= 1'b1;
           end
+        end
+
+        // STORE FAILURE REPORTED
+        if (lost_now[g] || (grant_valid && grant_slot == g[SRC_W-1:0] &&
+                            grant_action == HFH_ACT_SHADOW && grant_lost)) begin
+          reported_q[g] <= 1'b1;
         end
 
         // ADMISSION
@@ -599,6 +656,8 @@ module hfh_hold_slots (
           stored_q[g] <= 1'b0;
           new_q[g] <= dec_action[g*HFH_ACT_W+:HFH_ACT_W] == HFH_ACT_HOLD && dec_flags[g*3+1];
           after_q[g] <= dec_after[g];
+          former_q[g] <= dec_action[g*HFH_ACT_W+:HFH_ACT_W] == HFH_ACT_SHADOW && dec_winner_bad[g];
+          reported_q[g] <= 1'b0;
           case (dec_action[g*HFH_ACT_W+:HFH_ACT_W])
             HFH_ACT_HOLD: kind_q[g*KIND_W+:KIND_W] <= KIND_HELD;
             HFH_ACT_SHADOW: begin

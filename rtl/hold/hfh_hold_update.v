@@ -8,6 +8,7 @@ module hfh_hold_update (
     pkt_end,
     expect_seq,
     failed,
+    shadow,
     parked,
     replace,
     append_ok,
@@ -57,6 +58,13 @@ module hfh_hold_update (
     more_data,
     walk,
     walk_snapshot,
+    walk_head,
+    walk_tail,
+    evict,
+    evict_head,
+    evict_tail,
+    evict_first,
+    evict_last,
     offer,
     rel,
     front_handle,
@@ -83,6 +91,7 @@ module hfh_hold_update (
   input wire [HFH_SEQ_W-1:0] pkt_end;
   input wire [HFH_SEQ_W-1:0] expect_seq;
   input wire failed;  // the store could not keep it
+  input wire shadow;  // a shadow or former shadow
   input wire parked;  // the channel has a parked packet
   input wire replace;  // this placement is the parked run's
   input wire append_ok;  // the packet starts where the parked run ends
@@ -134,6 +143,13 @@ module hfh_hold_update (
   output reg [(K-1)*H_W-1:0] more_data;
   output reg walk;
   output reg [K-1:0] walk_snapshot;
+  output reg [K*H_W-1:0] walk_head;
+  output reg [K*H_W-1:0] walk_tail;
+  output reg evict;  // the highest segment becomes the parked run
+  output reg [H_W-1:0] evict_head;
+  output reg [H_W-1:0] evict_tail;
+  output reg [HFH_SEQ_W-1:0] evict_first;
+  output reg [HFH_SEQ_W-1:0] evict_last;
   output reg [K-1:0] ev_close;
   output reg [K-1:0] ev_open;
   output reg [K-1:0] ev_update;
@@ -154,6 +170,8 @@ module hfh_hold_update (
   reg [K_W-1:0] lo_slot;
   reg [K_W-1:0] new_slot;
   reg [K_W-1:0] used_slot;  // lowest valid segment
+  reg [K_W-1:0] top_slot;  // highest segment
+  reg evict_drop;  // the highest segment is dropped to make room
   reg new_free;
   reg [K*H_W-1:0] chain_addr;
   reg [K*H_W-1:0] chain_data;
@@ -190,6 +208,7 @@ module hfh_hold_update (
     lo_slot = {K_W{1'b0}};
     new_slot = {K_W{1'b0}};
     used_slot = {K_W{1'b0}};
+    top_slot = {K_W{1'b0}};
     new_free = 1'b0;
     hi_min = {K_W{1'b1}};
     for (k = K - 1; k >= 0; k = k - 1) begin
@@ -198,6 +217,9 @@ module hfh_hold_update (
       end
       if (hi[k] && rank[k*K_W+:K_W] < hi_min) begin
         hi_min = rank[k*K_W+:K_W];
+      end
+      if (v[k] && rank[k*K_W+:K_W] == {K_W{1'b1}}) begin
+        top_slot = k[K_W-1:0];
       end
       if (!v[k]) begin
         new_slot = k[K_W-1:0];
@@ -260,6 +282,12 @@ module hfh_hold_update (
     more_addr = {((K - 1) * H_W) {1'b0}};
     more_data = {((K - 1) * H_W) {1'b0}};
     walk = 1'b0;
+    evict = 1'b0;
+    evict_drop = 1'b0;
+    evict_head = in_head[top_slot*H_W+:H_W];
+    evict_tail = in_tail[top_slot*H_W+:H_W];
+    evict_first = in_first[top_slot*HFH_SEQ_W+:HFH_SEQ_W];
+    evict_last = in_last[top_slot*HFH_SEQ_W+:HFH_SEQ_W];
 
     // PLACEMENT
     if (op == OP_PLACE) begin
@@ -267,6 +295,27 @@ module hfh_hold_update (
         // A store failure drops the packet and asks the gap unit to release the head range.
         drop   = 1'b1;
         forced = 1'b1;
+      end else if (!(|lo) && !(|hi) && !new_free && exp_ge_s && !replace &&
+                   (!parked || shadow)) begin
+        // A packet at or behind E needs no range, so it takes the highest segment's slot.
+        // That segment becomes the parked run, or, for a shadow that must be kept, is dropped
+        // when the channel has one.
+        evict = !parked;
+        evict_drop = parked;
+        lost = parked;
+        for (k = 0; k < K; k = k + 1) begin
+          if (v[k] && k[K_W-1:0] != top_slot && rank[k*K_W+:K_W] >= below[K_W-1:0]) begin
+            rank[k*K_W+:K_W] = rank[k*K_W+:K_W] + 1'b1;
+          end
+        end
+        first[top_slot*HFH_SEQ_W+:HFH_SEQ_W] = pkt_first;
+        last[top_slot*HFH_SEQ_W+:HFH_SEQ_W] = pkt_end;
+        head[top_slot*H_W+:H_W] = pkt_handle;
+        tail[top_slot*H_W+:H_W] = pkt_tail;
+        rank[top_slot*K_W+:K_W] = below[K_W-1:0];
+        asked[top_slot] = 1'b0;
+        exp_ge_first[top_slot] = exp_ge_s;
+        exp_ge_end[top_slot] = exp_ge_e;
       end else if (!(|lo) && !(|hi) && !new_free) begin
         // A fifth segment parks the packet and asks for the head range, which the gap unit
         // spares while it waits for FEC. A packet that continues the parked run joins it, a
@@ -348,6 +397,14 @@ module hfh_hold_update (
     // A parked run is walked too, behind the tail of the lowest valid segment or alone in
     // slot 0.
     walk_snapshot = v;
+    walk_head = head;
+    walk_tail = tail;
+    if (evict_drop) begin
+      walk = 1'b1;
+      walk_snapshot = {{(K - 1) {1'b0}}, 1'b1};
+      walk_head[0+:H_W] = evict_head;
+      walk_tail[0+:H_W] = evict_tail;
+    end
     if (op == OP_CLEAR) begin
       walk = (|v) || parked;
       if (parked && !(|v)) begin
@@ -360,6 +417,8 @@ module hfh_hold_update (
         link_data = park_head;
         tail[used_slot*H_W+:H_W] = park_tail;
       end
+      walk_head = head;
+      walk_tail = tail;
       v = {K{1'b0}};
     end
 
