@@ -131,6 +131,8 @@ module tb_hold_smoke;
   logic [5:0] gap_rel_channel;
   logic [1:0] gap_rel_slot;
   wire [HFH_FX_EV_N*3-1:0] hold_event;
+  wire hold_shadow_lost_valid;
+  wire [9:0] hold_shadow_lost_handle;
 
   hfh_hold dut (
       .clk(clk),
@@ -259,7 +261,9 @@ module tb_hold_smoke;
       .gap_rel_channel(gap_rel_channel),
       .gap_rel_slot(gap_rel_slot),
       .gap_rel_reason(2'd0),
-      .hold_event(hold_event)
+      .hold_event(hold_event),
+      .hold_shadow_lost_valid(hold_shadow_lost_valid),
+      .hold_shadow_lost_handle(hold_shadow_lost_handle)
   );
 
   // ARBITER MODEL
@@ -358,6 +362,17 @@ module tb_hold_smoke;
     if (rst_n && rng_valid) begin
       $display("%0d: range kind %0d channel %0d slot %0d [%0d, %0d)", cycle, rng_kind,
                rng_channel, rng_slot, rng_first, rng_end);
+    end
+  end
+
+  // SHADOW REPORTS
+  // The smoke tests never fill the store, so no shadow may be reported lost.
+  int lost_seen = 0;
+
+  always_ff @(posedge clk) begin
+    if (rst_n && hold_shadow_lost_valid) begin
+      lost_seen <= lost_seen + 1;
+      $display("FAIL shadow handle %0d reported lost", hold_shadow_lost_handle);
     end
   end
 
@@ -661,6 +676,7 @@ module tb_hold_smoke;
         $display("FAIL %0d handles free at the end, expected 1019", dut.u_handles.handles_free);
         errors++;
       end
+      if (lost_seen != 0) errors++;
       $display("%s hold_smoke random, %0d hold lane decisions", errors == 0 ? "PASS" : "FAIL",
                dec_seqs.size());
       $finish;
@@ -851,6 +867,7 @@ module tb_hold_smoke;
       $display("FAIL %0d handles free at the end, expected 1019", dut.u_handles.handles_free);
       errors++;
     end
+    if (lost_seen != 0) errors++;
 
     if (chk_seen != dec_seqs.size()) begin
       $display("FAIL %0d hold lane check results for %0d decisions", chk_seen, dec_seqs.size());
