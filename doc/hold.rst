@@ -328,7 +328,8 @@ holds a dropping placement while its report waits. A shadow freed by its own bad
 by its winner's good check or by a channel reset before any of these points is never
 reported, and neither is one dropped as a copy of held data.
 
-The report changes nothing in hold. The packet keeps its handle, it stays in its source
+Apart from ending the withholding of its channel, the report changes nothing in hold.
+The packet keeps its handle, it stays in its source
 register until its own check has come on ``arb_res``, and it is freed as before: by its
 own bad check, by its winner's good check, or when it is dropped at its placement or at
 the head, which also counts ``HOLD_OVERFLOW`` and asks the head range released.
