@@ -127,7 +127,14 @@ ordering rules of the interface specification:
   and when it fails with shadows E stays at its end and the channel is promoted, as in the
   arbiter notes (Promotion): every candidate is answered ``HOLD`` until a passed offer
   comes with no promoted shadow still open, which is granted ``DIRECT`` from its own
-  sequence with the session flag, and E becomes its end,
+  sequence with the session flag, and E becomes its end. A promoted shadow that fails or
+  is reported lost leaves the promotion, and with none left the channel has no state. Its
+  next line packet is then a first packet from its own first message, and a held packet
+  still offered is answered ``DISCARD``,
+* shadows that the store cannot keep. A test can fill the store until no line finds a
+  page, and every shadow decided after that must be reported on
+  ``hold_shadow_lost_valid``. The model then no longer counts the reported handle as a
+  shadow of its winner, as in the arbiter notes (Promotion),
 * a heartbeat winner, where a test moves E to a heartbeat's sequence and later applies its
   check. A copy of its span [d, s) is decided ``HOLD`` behind E, candidates that overlap the
   span are answered ``HOLD`` while the heartbeat is pending, and a bad check returns E and
@@ -209,7 +216,15 @@ passed, and checks:
 * that a start offer names the lowest new-session packet whose check has passed, with no
   lower new-session packet still open, and comes only while no old packet is held,
 * that during a promotion no packet is offered beyond E, and the granted one is not above a
-  held packet whose check passed more than 8 cycles before,
+  held packet whose check passed more than 8 cycles before. No offer may lie above a
+  former shadow whose check passed, except one that transfers in the cycle of that check
+  or the next, because it was on the port when hold took the check. The model answers
+  such an offer ``HOLD``,
+* that every ``hold_shadow_lost_valid`` names a shadow decided while the store was full,
+  comes once per packet, not more than 2 cycles after the packet's own bad check or its
+  winner's good check, and before its winner's check when the shadow ended 40 cycles or
+  more before it. The reported handle must not be a ready handle of any source until
+  the packet's own check,
 * that ``hold_chan_busy`` is high three cycles after a ``HOLD`` decision without the
   new-session flag while the packet is still kept, and equals the reference at every
   quiet point: a held packet with its check open or messages beyond E, a shadow of a
@@ -361,6 +376,22 @@ passed, and checks:
        channel then finds no page and is dropped with ``HOLD_OVERFLOW`` and a forced
        release, and the next packet, which overlaps the dropped one, is delivered from its
        own first sequence after one gap flag.
+   * - ``hold_shadow_lost``
+     - Held packets of one channel fill the store until a probe packet on any line finds no
+       page. A first packet then fails with one lost shadow and with three lost shadows
+       whose store reports can meet, and the channel's next packet is a first packet. An
+       ordinary winner passes or fails after its shadow is reported, and a lost shadow fails
+       its own check. A shadow freed by its winner's good check while it still arrives is
+       never reported, and a shadow promoted while it still arrives is reported and ends
+       the promotion with no state.
+   * - ``hold_promote_wake``
+     - A first packet [1, 9) fails while its copy still arrives and seq 9 is held at E. The
+       copy passes, and the failed packet's admission report wakes the channel 1 to 8
+       cycles later. The copy must be granted as the first packet before seq 9.
+   * - ``hold_promote_fifth``
+     - A first packet fails while its channel holds four runs beyond E, on two channels
+       beside a parked run, with its shadow passed before or still arriving. The shadow is
+       granted first, and copies of the holes follow with no gap flag.
 
 ``hold_admit_random`` also passed with seeds 1, 2, 3, 5, 13, 77, 99 and 123, and
 ``hold_span_random`` with seed 7, when run by hand.
@@ -474,9 +505,15 @@ In the unit testbenches:
   ``hold_random_follow`` sets another delay, which make does not run.
 * Whether a packet that the store could not keep was placed before its store report.
   ``hold_store_drop`` checks only the outcome at the ports, which is the same either way.
-* A channel without state. The hold testbench's model starts a channel with E set, marks
-  its first packet only where a test asks, and does not return a channel to no state when
-  every promoted shadow fails.
+* A channel without state, except after a failed first packet. The hold testbench's
+  model starts a channel with E set and marks its first packet only where a test asks. A
+  channel without state whose next packet cannot go direct is modelled, but no test
+  drives it.
+* A shadow that the store cannot keep while it is offered and answered ``SHADOW``, or one
+  dropped at its placement after its winner failed. ``hold_shadow_lost`` fills the store
+  only before the shadows are decided.
+* Whether ``hfh_arb`` answers ``HOLD`` to an offer that meets a promoted shadow's good
+  check, as the model does. Hold cannot withdraw an offer already on the port.
 * Heartbeats on the lines. The model moves E for a heartbeat by a test's call, as the
   arbiter did before a heartbeat beyond E was always held, so ``hold_beat_copy`` drives a
   case the arbiter no longer makes, and a heartbeat held with count 0 is not driven at the

@@ -1082,10 +1082,252 @@
     if (gaps_seen != 1) fail($sformatf("%0d gap flags, expected 1 after the heartbeat", gaps_seen));
   endtask
 
+  // STORE FULL
+  // Fills the store with held packets of channel ch beyond E until no line can store a
+  // packet: six-page packets while there is room, one-page packets down to the six spare
+  // pages of the writers, and then one page on each line, which takes that line's spare.
+  // Every later line packet fails its store write at its first word.
+  task automatic fill_store(int ch, ref longint fill_seq);
+    bit [13:0] start_words;
+    int probe;
+    for (int k = 0; hold_free_words >= 14'(8 * (24 + 16)) && k < 60; k++) begin
+      for (int l = 0; l < L; l++) void'(copy(l, ch, fill_seq++, 1, 0, -1, 192));
+      quiet_lines();
+    end
+    while (hold_free_words >= 14'(8 * 12)) begin
+      void'(copy(0, ch, fill_seq++, 1, 0, -1, 192));
+      quiet_lines();
+    end
+    while (hold_free_words > 14'(8 * 6)) begin
+      void'(copy(0, ch, fill_seq++, 1, 0, -1, 32));
+      quiet_lines();
+    end
+    idle(20);
+    checks++;
+    if (hold_free_words !== 14'(8 * 6))
+      fail($sformatf("store filled to %0d free words, the test needs 48 (six spare pages)", hold_free_words));
+    for (int l = 1; l <= L; l++) begin
+      start_words = hold_free_words;
+      void'(copy(l % L, ch, fill_seq++, 1, 0, -1, 32));
+      quiet_lines();
+      idle(20);
+      checks++;
+      if (hold_free_words !== start_words - 14'd8)
+        fail($sformatf("one page on line %0d took %0d free words, expected 8", l % L, start_words - hold_free_words));
+    end
+    checks++;
+    if (overflow_events != 0)
+      fail($sformatf("filling the store dropped %0d packets", overflow_events));
+
+    // A probe above the filled run must find no page. It is dropped and bounds nothing.
+    probe = copy(0, ch, fill_seq, 1, 0, -1, 4);
+    pk[probe].expect_drop = 1;
+    quiet_lines();
+    idle(20);
+    checks++;
+    if (overflow_events != 1)
+      fail($sformatf("a probe packet counted %0d HOLD_OVERFLOW with the store full, expected 1", overflow_events));
+    $display("store filled to %0d free words with %0d packets", hold_free_words, pk.size());
+  endtask
+
+  // SHADOWS THE STORE CANNOT KEEP
+  // With no page left for any line, every shadow is lost and hold must report it once on
+  // hold_shadow_lost, before its winner resolves, and keep its handle until its own check.
+  task automatic test_shadow_lost();
+    longint fill_seq;
+    int w;
+    int s[$];
+    int n;
+    int ch;
+    auto_release = 0;
+    start_channel(40, 40000);
+    fill_seq = 40001;
+    fill_store(40, fill_seq);
+    store_exhausted = 1;
+
+    // A first packet fails and its only shadow was reported lost, so the channel has no
+    // state and its next packet is a first packet from its own first message.
+    ch = 41;
+    start_channel(ch, 41000);
+    first_next[ch] = 1;
+    w = copy(0, ch, 41000, 4, 1, -1, 40);
+    s.push_back(copy(1, ch, 41000, 4, 0, -1, 4));
+    quiet();
+    checks++;
+    if (pk[s[0]].lost_reports != 1 || !nostate[ch] || promo[ch])
+      fail($sformatf("ch %0d: lost shadow reported %0d times, no state %0d, promotion %0d (expected 1, 1, 0)",
+                     ch, pk[s[0]].lost_reports, nostate[ch], promo[ch]));
+    n = copy(2, ch, 41002, 3, 0, -1, 4);
+    quiet();
+    checks++;
+    if (pk[n].action != DIRECT || !pk[n].was_direct)
+      fail($sformatf("ch %0d: packet after the failed first packet not delivered direct", ch));
+    expect_delivered(ch, 41005);
+
+    // Three lost shadows of one failed first packet, whose store reports can meet.
+    ch = 42;
+    s.delete();
+    start_channel(ch, 42000);
+    first_next[ch] = 1;
+    w = copy(0, ch, 42000, 4, 1, -1, 40);
+    for (int l = 1; l < L; l++) s.push_back(copy(l, ch, 42000, 4, 0, -1, 5));
+    quiet();
+    checks++;
+    foreach (s[k])
+      if (pk[s[k]].lost_reports != 1)
+        fail($sformatf("ch %0d: shadow on line %0d reported lost %0d times, expected 1", ch, pk[s[k]].line,
+                       pk[s[k]].lost_reports));
+    if (!nostate[ch]) fail($sformatf("ch %0d: channel kept its state with every shadow lost", ch));
+    void'(copy(3, ch, 42001, 3, 0, -1, 4));
+    quiet();
+    expect_delivered(ch, 42004);
+
+    // An ordinary winner that passes after its shadow was reported, one that fails (E goes
+    // back and a later copy fills the span), and a shadow with its own bad check, which
+    // may be reported only before that check.
+    for (int k = 0; k < 3; k++) begin
+      ch = 43 + k;
+      s.delete();
+      start_channel(ch, 1000 * ch);
+      w = copy(0, ch, 1000 * ch, 4, k == 1, -1, 40);
+      s.push_back(copy(1, ch, 1000 * ch, 4, k == 2, -1, 4));
+      quiet();
+      checks++;
+      if (k < 2 && pk[s[0]].lost_reports != 1)
+        fail($sformatf("ch %0d: lost shadow reported %0d times, expected 1", ch, pk[s[0]].lost_reports));
+      if (k == 1) begin
+        void'(copy(2, ch, 1000 * ch, 4, 0, -1, 4));
+        quiet();
+      end
+      expect_delivered(ch, 1000 * ch + 4);
+    end
+
+    // The winner passes while the shadow still arrives, so no report may follow.
+    ch = 46;
+    start_channel(ch, 46000);
+    w = copy(0, ch, 46000, 4, 0, -1, 6);
+    n = copy(1, ch, 46000, 4, 0, -1, 30);
+    quiet();
+    checks++;
+    if (pk[n].lost_reports != 0) fail($sformatf("ch %0d: shadow freed by its winner's good check was reported", ch));
+    expect_delivered(ch, 46004);
+
+    // A first packet fails while its shadow still arrives. The shadow is promoted and then
+    // reported lost, which ends the promotion with no state.
+    ch = 47;
+    start_channel(ch, 47000);
+    first_next[ch] = 1;
+    w = copy(0, ch, 47000, 4, 1, -1, 6);
+    n = copy(1, ch, 47000, 4, 0, -1, 30);
+    quiet();
+    checks++;
+    if (pk[n].lost_reports != 1)
+      fail($sformatf("ch %0d: promoted shadow that found no page reported %0d times, expected 1", ch,
+                     pk[n].lost_reports));
+    void'(copy(2, ch, 47001, 3, 0, -1, 4));
+    quiet();
+    expect_delivered(ch, 47004);
+    checks++;
+    if (promo_grants != 0) fail($sformatf("%0d promotion grants with every shadow lost", promo_grants));
+    if (gaps_seen != 0) fail($sformatf("%0d gap flags, expected 0", gaps_seen));
+
+    // drain the store
+    store_exhausted = 0;
+    release_head(40);
+    quiet(200000);
+    expect_delivered(40, fill_seq);
+    $display("%0d shadow lost reports", lost_reports);
+  endtask
+
+  // PROMOTION ORDER
+  // A first packet [1,9) fails while its B copy still arrives and A's seq 9 is held at E.
+  // The failed packet's admission report wakes the channel k cycles after the B copy's
+  // good check (k from -8 to 7), so a wake-up can be in the placement pipeline when that
+  // check comes. Hold must offer the B copy before seq 9.
+  task automatic test_promote_wake();
+    auto_release = 0;
+    for (int k = -8; k < 8; k++) begin
+      int ch;
+      int w;
+      int s;
+      int beats;
+      ch = 38 + k;
+      beats = 40;
+      start_channel(ch, 1);
+      first_next[ch] = 1;
+      w = copy(0, ch, 1, 8, 1, -1, 20);
+      s = copy(1, ch, 1, 8, 0, -1, beats);
+
+      // Both start together, so the copy's check comes 2 * beats - 2 cycles after the
+      // failed packet's decision.
+      pk[w].admit_delay = 2 * beats - 2 + k;
+      void'(copy(2, ch, 9, 1, 0, -1, 3));
+      quiet();
+      checks++;
+      if (pk[w].decided_at != pk[s].decided_at || pk[s].checked_at - pk[w].decided_at != 2 * beats - 2)
+        fail($sformatf("ch %0d: the copy's check came %0d cycles after the failed packet's decision, the case needs %0d",
+                       ch, pk[s].checked_at - pk[w].decided_at, 2 * beats - 2));
+      expect_delivered(ch, 10);
+      checks++;
+      if (promo_granted_id[ch] != s)
+        fail($sformatf("ch %0d: promotion granted %s, not the B copy (lane report %0d cycles after its check)",
+                       ch, promo_granted_id[ch] < 0 ? "nothing" :
+                       $sformatf("[%0d,%0d)", pk[promo_granted_id[ch]].s,
+                                 pk[promo_granted_id[ch]].s + pk[promo_granted_id[ch]].c), k));
+    end
+    checks++;
+    if (gaps_seen != 0) fail($sformatf("%0d gap flags, expected 0", gaps_seen));
+  endtask
+
+  // A first packet fails while its channel holds four runs beyond E, and on two channels a
+  // fifth run that is parked. Its shadow passed before (kept in the shadow table) or still
+  // arrives. The promoted shadow lies behind E and must be kept and granted first. Copies
+  // then fill the holes, with no gap flag. Beside a parked run hold may drop the highest
+  // run to make room, so 9 is sent again there.
+  task automatic test_promote_fifth();
+    auto_release = 0;
+    force_release = 0;
+    for (int v = 0; v < 4; v++) begin
+      int ch;
+      int s;
+      bit open;
+      bit parked;
+      ch = 24 + v;
+      open = v % 2;
+      parked = v / 2;
+      start_channel(ch, 1);
+      first_next[ch] = 1;
+      void'(copy(0, ch, 1, 1, 1, -1, 100));
+      s = copy(1, ch, 1, 1, 0, -1, open ? 150 : 3);
+      void'(copy(2, ch, 3, 1, 0, -1, 3));
+      void'(copy(3, ch, 5, 1, 0, -1, 3));
+      void'(copy(2, ch, 7, 1, 0, -1, 3));
+      void'(copy(3, ch, 9, 1, 0, -1, 3));
+      if (parked) void'(copy(2, ch, 11, 1, 0, -1, 3));
+      quiet();
+      checks++;
+      if (promo_granted_id[ch] != s)
+        fail($sformatf("ch %0d: promoted shadow not granted first (shadow %s, %s parked run)", ch,
+                       open ? "open" : "passed", parked ? "with a" : "no"));
+      expect_delivered(ch, 2);
+      for (int k = 0; k < 4 + parked; k++) void'(copy(k % 2, ch, 2 + 2 * k, 1, 0, -1, 3));
+      if (parked) void'(copy(2, ch, 9, 1, 0, -1, 3));
+      quiet();
+      expect_delivered(ch, parked ? 12 : 10);
+    end
+    checks++;
+    if (gaps_seen != 0) fail($sformatf("%0d gap flags, expected 0", gaps_seen));
+    if (promo_grants != 4) fail($sformatf("%0d promotion grants, expected 4", promo_grants));
+    $display("%0d drop events", drop_events);
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "hold_gap_release": test_gap_release();
       "hold_first_promote": test_first_promote();
+      "hold_shadow_lost": test_shadow_lost();
+      "hold_promote_wake": test_promote_wake();
+      "hold_promote_fifth": test_promote_fifth();
       "hold_beat_copy": test_beat_copy();
       "hold_fill": test_fill();
       "hold_bad_held": test_bad_held();

@@ -122,6 +122,8 @@ module tb_hold;
   wire [HFH_FX_EV_N*HFH_EV_CNT_W-1:0] hold_event;
   wire hold_drop_event;
   wire [CH-1:0] hold_chan_busy;
+  wire hold_shadow_lost_valid;
+  wire [9:0] hold_shadow_lost_handle;
 
   hfh_hold dut (
       .clk(clk),
@@ -252,7 +254,9 @@ module tb_hold;
       .gap_rel_reason(2'd0),
       .hold_event(hold_event),
       .hold_drop_event(hold_drop_event),
-      .hold_chan_busy(hold_chan_busy)
+      .hold_chan_busy(hold_chan_busy),
+      .hold_shadow_lost_valid(hold_shadow_lost_valid),
+      .hold_shadow_lost_handle(hold_shadow_lost_handle)
   );
 
   // PACKETS
@@ -292,6 +296,13 @@ module tb_hold;
     bit dup_copy;  // a second copy of held data, which hold may free at placement
     bit may_drop;  // needed a fifth segment: parked, or dropped when another one is parked
     bit promoted;  // a shadow of a failed first packet, its check still open
+    bit former_shadow;  // a shadow turned into a held packet by its winner's bad check
+    bit shadowed;  // decided or answered SHADOW at some time
+    bit lose_expected;  // kept while the store has no page for it
+    bit lost;  // reported on hold_shadow_lost
+    int lost_reports;
+    longint ended_at;  // cycle of its last beat on the line
+    longint freed_at;  // cycle its winner's good check freed it as a shadow
   } pkt_t;
   pkt_t pk[$];
 
@@ -318,6 +329,18 @@ module tb_hold;
   longint beat_d[CH];
   bit beat_gap[CH];
   int promo_grants;
+  int promo_granted_id[CH];  // packet granted as the first packet by the last promotion
+
+  // A channel without state takes its next data packet as a first packet, from its first
+  // message. It comes back to that state when a failed first packet keeps no shadow.
+  bit nostate[CH];
+
+  // Shadows the store could not keep. While store_exhausted is set no line packet finds a
+  // page, so every kept packet is marked lose_expected. A reported shadow keeps its handle
+  // until its own check.
+  bit store_exhausted;
+  int lost_reports;
+  int lost_wait[$];
 
   // Diversions: the arbiter writes E back write_delay cycles after the lane's report, and a
   // lane diverts whole a later direct packet of a channel it marked, while the epoch matches.
@@ -652,6 +675,23 @@ module tb_hold;
     e = s + pk[id].c;
     winner = 0;
     pk[id].new_session = 0;
+    if (nostate[ch]) begin
+      // Any session is taken, and the packet is a first packet from its first message. One
+      // that cannot go direct is held and promoted with its check open.
+      nostate[ch] = 0;
+      sess_cur[ch] = pk[id].session;
+      sess_wait[ch] = -1;
+      draining[ch] = 0;
+      first_next[ch] = 1;
+      expect_seq[ch] = s;
+      if (!(in_lanes[ch] == 0 || (same_lane && lane_of[ch] == pk[id].line))) begin
+        expect_seq[ch] = e;
+        promo[ch] = 1;
+        pk[id].promoted = 1;
+        pk[id].former_shadow = 1;
+        return HOLD;
+      end
+    end
     if (pk[id].session != sess_cur[ch] || draining[ch]) begin
       if (pk[id].session == sess_prev[ch] && !(draining[ch] && pk[id].session == sess_cur[ch]))
         return DISCARD;
@@ -706,7 +746,13 @@ module tb_hold;
           $display("%0d: line %0d check ch %0d [%0d,%0d) bad %0d", cycle, l, pk[id].channel, pk[id].s,
                    pk[id].s + pk[id].c, pk[id].bad);
         pk[id].check_bad = pk[id].bad;
-        pk[id].promoted = 0;
+        if (pk[id].promoted) begin
+          pk[id].promoted = 0;
+          if (pk[id].bad && pk[id].live) begin
+            pk[id].live = 0;
+            promotion_left(pk[id].channel);
+          end
+        end
         if (pk[id].action != DISCARD) begin
           arb_res_valid[l] = 1;
           arb_res_bad[l] = pk[id].bad;
@@ -788,6 +834,7 @@ module tb_hold;
         line_beat[l]++;
         if (line_beat[l] == pk[id].beats) begin
           timed_t t;
+          pk[id].ended_at = cycle;
           t.at = cycle + 2;
           t.id = id;
           res_q[l].push_back(t);
@@ -864,6 +911,8 @@ module tb_hold;
       pk[id].live = 1;
       newest_kept[l] = id;
       pk[id].kept = 1;
+      pk[id].lose_expected = store_exhausted;
+      pk[id].shadowed = action == SHADOW;
     end
     if (action == DIRECT) begin
       timed_t t;
@@ -1006,8 +1055,14 @@ module tb_hold;
       end
       for (int i = 0; i < pk.size(); i++)
         if (pk[i].live && pk[i].channel == ch && pk[i].action == SHADOW) begin
+          // The store's loss of a shadow must be reported before its winner resolves.
+          if (pk[i].lose_expected && pk[i].lost_reports == 0 && pk[i].ended_at >= 0 &&
+              cycle - pk[i].ended_at > 40 && !(pk[i].checked && pk[i].check_bad))
+            fail($sformatf("ch %0d: shadow [%0d,%0d) with handle %0d found no page and was not reported by its winner's check",
+                           ch, pk[i].s, pk[i].s + pk[i].c, pk[i].handle));
           if (pk[id].bad && !(pk[i].checked && pk[i].check_bad)) begin
             pk[i].action = HOLD;
+            pk[i].former_shadow = 1;
             if (pw_first[ch]) begin
               promo[ch] = 1;
               pk[i].promoted = !pk[i].checked;
@@ -1015,17 +1070,88 @@ module tb_hold;
           end else begin
             pk[i].live = 0;
             pk[i].freed_shadow = !pk[id].bad;
+            pk[i].freed_at = cycle;
           end
         end
       wake(ch);
     end
     if (pk[id].bad) pk[id].live = 0;
     if (pk[id].bad && pw_first[ch] && !promo[ch]) begin
-      // no shadow to promote, so the channel has no state until its next first packet
+      // no shadow kept, so the channel has no state until its next first packet
       expect_seq[ch] = pw_d[ch];
       first_next[ch] = 1;
+      nostate[ch] = 1;
     end
     try_leave(id);
+  endfunction
+
+  // A promoted shadow failed or was given up by hold. With no promoted shadow left the
+  // promotion ends and the channel returns to no state.
+  function automatic void promotion_left(int ch);
+    if (!promo[ch]) return;
+    for (int i = 0; i < pk.size(); i++)
+      if (pk[i].live && pk[i].channel == ch && pk[i].former_shadow && pk[i].action == HOLD) return;
+    if (trace) $display("%0d: ch %0d has no promoted shadow left and returns to no state", cycle, ch);
+    promo[ch] = 0;
+    nostate[ch] = 1;
+    first_next[ch] = 1;
+  endfunction
+
+  // HOLD_SHADOW_LOST: the shadow must be one that found no page, reported once and not
+  // after its own bad check or its winner's good check, and its handle stays out of the
+  // ready handles until its own check. The arbiter drops it from its winner's shadows, and a
+  // promoted one counts as failed.
+  function automatic void observe_lost();
+    int id;
+    int ch;
+    for (int k = lost_wait.size() - 1; k >= 0; k--) begin
+      id = lost_wait[k];
+      if (pk[id].checked && pk[id].checked_at < cycle) begin
+        lost_wait.delete(k);
+        continue;
+      end
+      for (int g = 0; g < S; g++)
+        if (hold_hdl_valid[g] === 1'b1 && int'(hold_hdl_handle[g*10+:10]) == pk[id].handle)
+          fail($sformatf("ch %0d: handle %0d of a reported shadow is ready for source %0d before its check",
+                         pk[id].channel, pk[id].handle, g));
+    end
+    if (hold_shadow_lost_valid !== 1'b1) return;
+    lost_reports++;
+    checks++;
+    id = -1;
+    for (int i = pk.size() - 1; i >= 0; i--)
+      if (pk[i].kept && pk[i].handle == int'(hold_shadow_lost_handle)) begin
+        id = i;
+        break;
+      end
+    if (trace) $display("%0d: shadow lost, handle %0d", cycle, hold_shadow_lost_handle);
+    if (id < 0 || !pk[id].shadowed) begin
+      fail($sformatf("shadow lost report of handle %0d, which holds no shadow", hold_shadow_lost_handle));
+      return;
+    end
+    ch = pk[id].channel;
+    pk[id].lost_reports++;
+    if (!pk[id].lose_expected)
+      fail($sformatf("ch %0d: shadow [%0d,%0d) reported lost, but the store had room for it", ch, pk[id].s,
+                     pk[id].s + pk[id].c));
+    if (pk[id].lost_reports > 1)
+      fail($sformatf("ch %0d: shadow [%0d,%0d) reported lost %0d times", ch, pk[id].s, pk[id].s + pk[id].c,
+                     pk[id].lost_reports));
+    // A report registered as hold takes the check shows up to two cycles after it.
+    if (pk[id].checked && pk[id].check_bad && pk[id].checked_at < cycle - 2)
+      fail($sformatf("ch %0d: shadow [%0d,%0d) reported lost after its own bad check at %0d", ch, pk[id].s,
+                     pk[id].s + pk[id].c, pk[id].checked_at));
+    if (pk[id].freed_at >= 0 && pk[id].freed_at < cycle - 2)
+      fail($sformatf("ch %0d: shadow [%0d,%0d) reported lost after its winner passed at %0d", ch, pk[id].s,
+                     pk[id].s + pk[id].c, pk[id].freed_at));
+    if (!pk[id].checked || pk[id].checked_at == cycle) lost_wait.push_back(id);
+    if (!pk[id].live || pk[id].lost) return;
+    pk[id].lost = 1;
+    pk[id].live = 0;
+    if (pk[id].action == HOLD && pk[id].former_shadow && promo[ch]) begin
+      pk[id].promoted = 0;
+      promotion_left(ch);
+    end
   endfunction
 
   // A heartbeat beyond E moves E and is the pending winner until its check.
@@ -1224,7 +1350,7 @@ module tb_hold;
           end
       return;
     end
-    if (hold_cand_release && promo[ch]) begin
+    if (hold_cand_release && (promo[ch] || nostate[ch])) begin
       grant_action = HOLD;
       return;
     end
@@ -1304,6 +1430,11 @@ module tb_hold;
         start_offer(id, s);
         return;
       end
+      if (nostate[ch]) begin
+        grant_action = DISCARD;
+        pk[id].live = 0;
+        return;
+      end
       if (promo[ch]) begin
         promote_offer(id, s);
         return;
@@ -1351,6 +1482,7 @@ module tb_hold;
         if (pw[ch] && e > pw_d[ch]) begin
           grant_action = SHADOW;
           pk[id].action = SHADOW;
+          pk[id].shadowed = 1;
         end else if (beat[ch] && e > beat_d[ch]) begin
           grant_action = HOLD;
         end else begin
@@ -1424,9 +1556,19 @@ module tb_hold;
     ch = pk[id].channel;
     checks++;
     if (first > expect_seq[ch]) fail($sformatf("ch %0d: offer at %0d beyond E %0d during a promotion", ch, first, expect_seq[ch]));
+
+    // Hold withholds the channel from a former shadow's good check until that packet is
+    // placed. An offer that was on the port when hold took the check transfers in the cycle
+    // of the check or the next, so it is excused, and the model still counts that shadow
+    // as open for it.
     open = 0;
     for (int i = 0; i < pk.size(); i++)
-      if (pk[i].live && pk[i].channel == ch && pk[i].promoted) open = 1;
+      if (pk[i].live && pk[i].channel == ch && pk[i].former_shadow && pk[i].action == HOLD) begin
+        if (pk[i].promoted || (pk[i].checked && pk[i].checked_at >= cycle - 1)) open = 1;
+        else if (i != id && pk[i].checked && !pk[i].check_bad && pk[i].first < first)
+          fail($sformatf("ch %0d: promotion offer at %0d above the former shadow at %0d, whose check passed at %0d",
+                         ch, first, pk[i].first, pk[i].checked_at));
+      end
     if (!hold_cand_good || pw[ch] || in_lanes[ch] > 0 || open || hold_cand_count == 0) begin
       grant_action = HOLD;
       return;
@@ -1444,6 +1586,7 @@ module tb_hold;
     expect_seq[ch] = pk[id].s + pk[id].c;
     promo[ch] = 0;
     promo_grants++;
+    promo_granted_id[ch] = id;
     in_lanes[ch]++;
     lane_of[ch] = 5;
     wake(ch);
@@ -1761,6 +1904,7 @@ module tb_hold;
       if (hold_cand_valid === 1'b1 && hold_cand_ready) take_candidate();
       observe_lane();
       observe_ranges();
+      observe_lost();
       if (gap_rel_valid && gap_rel_ready === 1'b1) gap_rel_req = -1;
       for (int c = 0; c < CH; c++)
         if (busy_due[c] == cycle) begin
@@ -1827,6 +1971,13 @@ module tb_hold;
     p.dup_copy = 0;
     p.may_drop = 0;
     p.promoted = 0;
+    p.former_shadow = 0;
+    p.shadowed = 0;
+    p.lose_expected = 0;
+    p.lost = 0;
+    p.lost_reports = 0;
+    p.ended_at = -1;
+    p.freed_at = -1;
     pk.push_back(p);
     line_q[line].push_back(p.id);
     return p.id;
@@ -1945,12 +2096,14 @@ module tb_hold;
       first_next[c] = 0;
       pw_first[c] = 0;
       promo[c] = 0;
+      nostate[c] = 0;
       beat[c] = 0;
       for (int l = 0; l < L; l++) begin
         mark_valid[l][c] = 0;
         lead_id[l][c] = -1;
       end
     end
+    lost_wait.delete();
     for (int i = 0; i < CH * 4; i++) begin
       slot_used[i] = 0;
       slot_real[i] = 0;
@@ -2034,6 +2187,8 @@ module tb_hold;
       first_next[c] = 0;
       pw_first[c] = 0;
       promo[c] = 0;
+      promo_granted_id[c] = -1;
+      nostate[c] = 0;
       beat[c] = 0;
       for (int l = 0; l < L; l++) begin
         mark_valid[l][c] = 0;
@@ -2051,6 +2206,8 @@ module tb_hold;
       last_admit_at[g] = -100;
     end
     hold_drops = 0;
+    store_exhausted = 0;
+    lost_reports = 0;
     same_lane = 1;
     span_check = 0;
     segment_limit = 0;
