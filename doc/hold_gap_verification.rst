@@ -386,8 +386,9 @@ passed, and checks:
        the promotion with no state.
    * - ``hold_promote_wake``
      - A first packet [1, 9) fails while its copy still arrives and seq 9 is held at E. The
-       copy passes, and the failed packet's admission report wakes the channel 1 to 8
-       cycles later. The copy must be granted as the first packet before seq 9.
+       failed packet's admission report wakes the channel from 8 cycles before to 7 cycles
+       after the copy's good check, so a wake-up can be in the placement pipeline when the
+       check comes. The copy must be granted as the first packet before seq 9.
    * - ``hold_promote_fifth``
      - A first packet fails while its channel holds four runs beyond E, on two channels
        beside a parked run, with its shadow passed before or still arriving. The shadow is
