@@ -389,6 +389,9 @@ passed, and checks:
        failed packet's admission report wakes the channel from 8 cycles before to 7 cycles
        after the copy's good check, so a wake-up can be in the placement pipeline when the
        check comes. The copy must be granted as the first packet before seq 9.
+   * - ``hold_promote_wake_stall``
+     - As ``hold_promote_wake`` with the candidate port ready in half of the cycles, as the
+       arbiter takes no candidate in a cycle with a line event.
    * - ``hold_promote_fifth``
      - A first packet fails while its channel holds four runs beyond E, on two channels
        beside a parked run, with its shadow passed before or still arriving. The shadow is

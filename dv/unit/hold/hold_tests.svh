@@ -1327,6 +1327,12 @@
       "hold_first_promote": test_first_promote();
       "hold_shadow_lost": test_shadow_lost();
       "hold_promote_wake": test_promote_wake();
+      "hold_promote_wake_stall": begin
+        // The arbiter takes no candidate in cycles with line events, so an offer can wait on
+        // the port while a former shadow's check comes.
+        cand_ready_pct = 50;
+        test_promote_wake();
+      end
       "hold_promote_fifth": test_promote_fifth();
       "hold_beat_copy": test_beat_copy();
       "hold_fill": test_fill();
