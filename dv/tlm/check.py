@@ -576,7 +576,7 @@ def check_hold(directory, case, beats_in, items, resets, enables, table_writes, 
     time_inc = case.get("time_inc", spec.RESET_TIME_INC)
     time_epochs = epochs + [c for c, rw, a, d, e in apb_log if rw == "W" and a == spec.TIME_HI]
     checker = hold.run(case, packets, items, resets, settings, time_inc, time_epochs,
-                       model_events)
+                       model_events, probe.shadow_store_results(directory, packets))
     problems.extend(checker.problems)
     for ch in sorted({item.channel for item in items}):
         stream = [i for i in items if i.channel == ch]
@@ -628,6 +628,14 @@ def check_hold(directory, case, beats_in, items, resets, enables, table_writes, 
             reason = checker.needless_request(request, since)
             if reason:
                 problems.append(reason)
+            # Requests from the first sequence of a delivered packet whose check failed
+            if any(p.channel == request.channel and p.bad_check and p.kind == "data"
+                   and p.state == "parsed" and p.drop is None
+                   and p.seq == request.first % p.profile.modulus
+                   and p.beat_cycles[-1] < request.first_cycle
+                   and any(key == p.key and d.items for (key, _), d in checker.deliveries.items())
+                   for p in packets.values()):
+                checker.hit("winner_span_requested")
 
     limit = checks.get("request_latency_max")
     if limit is not None or "gap" in features:

@@ -88,6 +88,7 @@ class HoldCheck:
         self.fec_cache = {}
         self.commits = {}
         self.range_dropped = set()
+        self.shadow_stored = {}
 
     def hit(self, name, amount=1):
         self.cover[name] = self.cover.get(name, 0) + amount
@@ -876,15 +877,23 @@ class HoldCheck:
             first = self.absolute[pkt.key]
             if first + pkt.count > end or first + pkt.count <= start or first >= end:
                 continue
-            if self.overflow_possible(decided) or self.admit_full_possible(pkt):
+            # A shadow that hold could not keep does not count. Without its store result
+            # a copy that may have met a full store is left out.
+            stored = self.shadow_stored.get(pkt.key)
+            if stored is False:
+                self.hit("first_shadow_not_kept")
+                continue
+            if stored is None and self.overflow_possible(decided) \
+                    or self.admit_full_possible(pkt):
                 continue
             out.append((first, pkt))
         return sorted(out, key=lambda entry: entry[0])
 
     def restart_choices(self, ch, winner):
         """After a first packet after a reset fails, the channel starts again at one of
-        its shadows, whether or not hold could keep it, or, with none kept, at a packet
-        decided after the failure from any line, which is a first packet and goes direct.
+        its shadows, leaving out those whose store write failed, or, with none kept, at a
+        packet decided after the failure from any line, which is a first packet and goes
+        direct.
         A packet of another line may have been diverted by its lane and lost, so every
         packet up to the first of the failed packet's own line may start it."""
         header = winner.beat_cycles[winner.decision_beat]
@@ -900,7 +909,8 @@ class HoldCheck:
             decided = pkt.beat_cycles[pkt.decision_beat]
             if header < decided < check + DECIDE_MARGIN:
                 first = self.absolute[pkt.key]
-                if first < end and first + pkt.count > start:
+                if first < end and first + pkt.count > start \
+                        and self.shadow_stored.get(pkt.key) is not False:
                     shadows.append(pkt)
             elif decided >= check + DECIDE_MARGIN:
                 after.append(pkt)
@@ -1218,8 +1228,10 @@ def output_cover(checker, items):
     checker.hit("counter_SESSION", checker.session_switches)
 
 
-def run(case, packets, items, resets, settings, time_inc, time_epochs, events=()):
+def run(case, packets, items, resets, settings, time_inc, time_epochs, events=(),
+        shadow_stored=None):
     checker = HoldCheck(case, packets, items, resets, settings, time_inc, time_epochs)
+    checker.shadow_stored = dict(shadow_stored or {})
     hard_ends = [r["end"] for r in resets if r["kind"] in ("hw", "dp")]
     channels = sorted({p.channel for p in packets.values() if p.channel is not None}
                       | {item.channel for item in items})

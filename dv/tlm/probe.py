@@ -456,17 +456,20 @@ def promote_segments_cover(rows, packets, items, resets, hit, report, margin):
 
 
 def shadow_not_stored_cover(rows, store_rows, packets, resets, hit, report):
-    """Copies of a first packet after a reset decided SHADOW whose store write ended with
-    ok 0, while their winner later failed its check (promote_shadow_not_stored)."""
+    """Copies decided SHADOW whose store write ended with ok 0, while their winner later
+    failed its check: of a first packet after a reset (promote_shadow_not_stored) or of
+    any other winner (winner_shadow_not_stored). A failed first packet with one shadow
+    kept and another not kept counts promote_shadows_kept_and_lost."""
     if store_rows is None:
         return
     shadow = ACTIONS.index("SHADOW")
+    outcomes = {}
     for row in rows:
         if row[1] != "D" or row[4] != shadow or row[2] >= 4:
             continue
         results = [s for s in store_rows if s[2] == row[7] and row[0] <= s[0]
                    <= row[0] + STORE_WINDOW]
-        if not results or results[0][3]:
+        if not results:
             continue
         found = decision_packet(row, packets)
         if found is None:
@@ -476,11 +479,51 @@ def shadow_not_stored_cover(rows, store_rows, packets, resets, hit, report):
                    and p.line != copy.line and p.state == "parsed" and p.drop is None
                    and p.kind == "data" and p.bad_check and p.seq == copy.seq
                    and p.beat_cycles[p.decision_beat] < row[0] < p.beat_cycles[-1] + 16]
-        if any(first_after_reset(p, packets, resets) for p in winners):
+        if not winners:
+            continue
+        first = [p for p in winners if first_after_reset(p, packets, resets)]
+        if first:
+            outcomes.setdefault(first[0].key, set()).add(bool(results[0][3]))
+        if results[0][3]:
+            continue
+        if first:
             hit("promote_shadow_not_stored")
-            report.append("probe: ch %d shadow %s of a failed first packet decided at %d, "
-                          "store write failed at %d" % (copy.channel, copy.key, row[0],
-                                                        results[0][0]))
+        else:
+            hit("winner_shadow_not_stored")
+        report.append("probe: ch %d shadow %s of a failed %s decided at %d, store write "
+                      "failed at %d" % (copy.channel, copy.key,
+                                        "first packet" if first else "winner", row[0],
+                                        results[0][0]))
+    for key, seen in sorted(outcomes.items()):
+        if seen == {True, False}:
+            hit("promote_shadows_kept_and_lost")
+            report.append("probe: failed first packet %s had a shadow kept and another not "
+                          "kept" % (key,))
+
+
+def shadow_store_results(directory, packets):
+    """Per line copy decided SHADOW, whether its store write kept it. The store's page use
+    is not seen at the ports, so this is the only way to tell a kept shadow from one that
+    found no free page. Empty without both probe files or when one does not parse, which
+    probe.run reports."""
+    try:
+        rows = read_probe(os.path.join(directory, "arb_probe.txt"))
+        store_rows = read_probe(os.path.join(directory, "store_probe.txt"))
+    except ProbeError:
+        return {}
+    if rows is None or store_rows is None:
+        return {}
+    shadow = ACTIONS.index("SHADOW")
+    kept = {}
+    for row in rows:
+        if row[1] != "D" or row[4] != shadow or row[2] >= 4:
+            continue
+        results = [s for s in store_rows if s[2] == row[7] and row[0] <= s[0]
+                   <= row[0] + STORE_WINDOW]
+        found = decision_packet(row, packets)
+        if results and found is not None:
+            kept[found[0].key] = bool(results[0][3])
+    return kept
 
 
 def first_copy_cover(packets, items, resets, hit, report):
