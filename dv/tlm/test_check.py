@@ -354,3 +354,27 @@ def test_same_cycle_copies_bound_by_recovered_flag():
     failed = sorted([_Copy(3, bad_check=True), radio],
                     key=lambda pkt: hold.copy_order(pkt, _Item(1)))
     assert failed[0] is radio
+
+
+class _Profile:
+    modulus = 2**64
+
+
+class _Decided:
+    def __init__(self, line, index, decision):
+        self.line, self.key, self.channel, self.seq = line, (line, index), 3, 5
+        self.state, self.drop, self.profile = "parsed", None, _Profile()
+        self.beat_cycles, self.decision_beat = [decision - 4, decision], 1
+
+
+def test_shadow_store_results(tmp_path):
+    import probe
+    kept, lost = _Decided(1, 0, 100), _Decided(2, 0, 200)
+    with open(tmp_path / "arb_probe.txt", "w") as handle:
+        handle.write("102 D 1 3 3 5 0 17\n204 D 2 3 3 5 0 18\n")
+    with open(tmp_path / "store_probe.txt", "w") as handle:
+        handle.write("110 S 17 1\n212 S 18 0\n")
+    results = probe.shadow_store_results(str(tmp_path), {p.key: p for p in (kept, lost)})
+    assert results == {kept.key: True, lost.key: False}
+    (tmp_path / "store_probe.txt").unlink()
+    assert probe.shadow_store_results(str(tmp_path), {kept.key: kept}) == {}
