@@ -475,8 +475,8 @@ Sessions:
   packet after a reset: it is delivered from its first message with the session flag and
   without the gap flag, d = its s, and E becomes its s + c. A promoted shadow that fails
   before its grant gives way to the next. A shadow that hold could not keep (no free page
-  in the store) does not count as a shadow, and after the bad check of a winner that is not
-  a first packet its span is a range like that of a lost packet. With no shadow left, the
+  in the store) does not count as a shadow, so after the bad check of any other winner the
+  span it would have filled is a range, as for a lost packet. With no shadow left, the
   channel's held packets are freed and the next packet from any line is again a first
   packet.
 * A first packet after a reset that cannot go direct is held in the same way. The channel
