@@ -171,8 +171,13 @@ package arb_ref_pkg;
     bit [9:0] winner;
     bit promoted;  // a promoted shadow whose check is still open
     bit orphan;  // a new-session packet whose switch the channel forgot
+    bit lost;  // hold gave it up and keeps only its handle until its check
+    bit tracked;  // a good shadow held in its source's good-shadow entry
+    int source;  // source whose check or answer makes it good
     longint unsigned visible;  // first cycle hold_chan_busy shows it
     longint unsigned retry;  // earliest cycle of the next offer
+    longint unsigned resolved;  // step that applied its winner's check
+    longint unsigned lose_at;  // step of the hold side's lost report, 0 until it decides
   } kept_t;
 
   typedef struct {
@@ -202,8 +207,18 @@ package arb_ref_pkg;
     int new_open[CHANNELS];  // new-session packets whose check is open or good
     bit epoch[CHANNELS];  // diversion epoch
     bit promo[CHANNELS];  // promotion after a failed or diverted first packet
-    bit promo_tentative[CHANNELS];  // no promoted shadow has passed yet
+    bit promo_tentative[CHANNELS];  // a lost or failed last promoted shadow ends the promotion
     int promo_open[CHANNELS];  // promoted shadows whose check is open
+
+    // Good-shadow entries, one per source, holding a good shadow of a pending winner or a
+    // promoted shadow whose check passed
+    bit entry_used[SOURCES];
+    bit entry_start[SOURCES];  // taken at the start of the step
+    bit entry_promoted[SOURCES];
+    bit [9:0] entry_handle[SOURCES];
+    bit [9:0] entry_winner[SOURCES];
+    bit [5:0] entry_channel[SOURCES];
+    bit entry_expire[SOURCES];  // promoted entry freed at the end of the step
     bit wake_late[CHANNELS];  // arb_wake of a promoted shadow's bad check
 
     // Line records
@@ -249,6 +264,9 @@ package arb_ref_pkg;
     int promotions;  // promotions started, by a bad check or by a diversion
     int promo_grants;
     int promo_lost;  // promotions that ended with no shadow left
+    int lost_shadows;  // lost reports of shadows whose winner was open
+    int lost_promoted;  // lost reports applied as a promoted shadow's bad check
+    int lost_other;  // lost reports that changed nothing
     int span_holds;  // copies of a heartbeat span held behind E
     int first_holds;  // first packets held because they could not go direct
     bit touched[CHANNELS];  // a header, candidate or winner check of the channel in stage 1
@@ -309,6 +327,9 @@ package arb_ref_pkg;
       promotions = 0;
       promo_grants = 0;
       promo_lost = 0;
+      lost_shadows = 0;
+      lost_promoted = 0;
+      lost_other = 0;
       span_holds = 0;
       first_holds = 0;
       trace = 0;
@@ -350,6 +371,12 @@ package arb_ref_pkg;
       for (int l = 0; l < LINES; l++) begin
         rec_open[l] = 0;
         rec_closed_step[l] = '1;
+      end
+      for (int g = 0; g < SOURCES; g++) begin
+        entry_used[g] = 0;
+        entry_start[g] = 0;
+        entry_promoted[g] = 0;
+        entry_expire[g] = 0;
       end
       for (int l = 0; l < LANES; l++) lane_fifo[l].delete();
       for (int l = 0; l < LANES; l++) divert_q[l].delete();
@@ -529,7 +556,7 @@ package arb_ref_pkg;
       // packets of a session that waits are not of the current session yet
       foreach (kept[i])
         if (kept[i].channel == ch && kept[i].visible <= x && !(kept[i].new_session && new_waiting[ch]) &&
-            !kept[i].orphan)
+            !kept[i].orphan && !kept[i].lost)
           return 1;
       return 0;
     endfunction
@@ -540,7 +567,7 @@ package arb_ref_pkg;
       v = busy_force;
       foreach (kept[i])
         if (kept[i].visible <= x && !(kept[i].new_session && new_waiting[kept[i].channel]) &&
-            !kept[i].orphan)
+            !kept[i].orphan && !kept[i].lost)
           v[kept[i].channel] = 1'b1;
       return v;
     endfunction
@@ -629,18 +656,26 @@ package arb_ref_pkg;
       k.winner = winner;
       k.promoted = 0;
       k.orphan = 0;
+      k.lost = 0;
+      k.tracked = 0;
+      k.source = 0;
       k.visible = visible;
       k.retry = visible;
+      k.resolved = '1;
+      k.lose_at = 0;
       kept.push_back(k);
     endfunction
 
     // A winner's check frees its good shadows or turns them into held packets.
     function void shadows_resolve(bit [9:0] winner, bit bad);
+      for (int g = 0; g < SOURCES; g++)
+        if (entry_used[g] && !entry_promoted[g] && entry_winner[g] == winner) entry_used[g] = 0;
       for (int i = kept.size() - 1; i >= 0; i--) begin
         if (kept[i].shadow && kept[i].winner == winner) begin
           if (bad) begin
             kept[i].shadow = 0;
             kept[i].retry = now + 4;
+            kept[i].resolved = now;
           end else begin
             if (kept[i].check == 1) count_event(EV_DUPLICATE);
             else dup_wait.push_back(kept[i].handle);
@@ -648,6 +683,28 @@ package arb_ref_pkg;
           end
         end
       end
+    endfunction
+
+    // A shadow that turns good while its winner is pending takes its source's entry when the
+    // entry was free at the start of the step, and is untracked otherwise.
+    function void entry_take(int i);
+      int g;
+      g = kept[i].source;
+      kept[i].tracked = 0;
+      if (entry_start[g] || entry_used[g]) return;
+      entry_used[g] = 1;
+      entry_promoted[g] = 0;
+      entry_handle[g] = kept[i].handle;
+      entry_winner[g] = kept[i].winner;
+      entry_channel[g] = kept[i].channel;
+      kept[i].tracked = 1;
+    endfunction
+
+    function int entries_promoted(int ch);
+      int n;
+      n = 0;
+      for (int g = 0; g < SOURCES; g++) if (entry_used[g] && entry_promoted[g] && entry_channel[g] == ch) n++;
+      return n;
     endfunction
 
     function void kept_check(bit [9:0] handle, bit bad);
@@ -661,11 +718,12 @@ package arb_ref_pkg;
       end
       i = kept_find(handle);
       if (i < 0) return;
-      if (kept[i].promoted) promoted_check(kept[i].channel, bad);
-      if (bad) kept.delete(i);
+      if (kept[i].promoted) promoted_check(kept[i].channel, bad, kept[i].source, handle);
+      if (bad || kept[i].lost) kept.delete(i);
       else begin
         kept[i].check = 1;
         kept[i].promoted = 0;
+        if (kept[i].shadow) entry_take(i);
       end
     endfunction
 
@@ -699,12 +757,19 @@ package arb_ref_pkg;
       forget_switch(ch);
       foreach (kept[i]) begin
         if (!kept[i].shadow || kept[i].winner != winner) continue;
-        if (kept[i].check == 1) promo_tentative[ch] = 0;
-        else begin
+        if (kept[i].check == 1 && !kept[i].tracked) promo_tentative[ch] = 0;
+        else if (kept[i].check == 0) begin
           kept[i].promoted = 1;
           promo_open[ch]++;
         end
       end
+      // Tracked good shadows stay tentative in their entries unless an untracked one passed.
+      if (promo_tentative[ch])
+        for (int g = 0; g < SOURCES; g++)
+          if (entry_used[g] && !entry_promoted[g] && entry_winner[g] == winner) begin
+            entry_promoted[g] = 1;
+            entry_channel[g] = ch[5:0];
+          end
     endfunction
 
     // A waiting or draining switch ends, and hold's new-session packets of the channel are
@@ -716,21 +781,80 @@ package arb_ref_pkg;
       foreach (kept[j]) if (kept[j].channel == ch && kept[j].new_session) kept[j].orphan = 1;
     endfunction
 
-    function void promoted_check(int ch, bit bad);
+    // A promoted shadow that passes stays tentative in its source's entry, or clears the
+    // tentative marks of its channel when that entry is taken.
+    function void promoted_check(int ch, bit bad, int source, bit [9:0] handle);
       if (!promo[ch]) return;
       promo_open[ch]--;
       if (!bad) begin
-        promo_tentative[ch] = 0;
+        if (!entry_start[source] && !entry_used[source]) begin
+          entry_used[source] = 1;
+          entry_promoted[source] = 1;
+          entry_handle[source] = handle;
+          entry_channel[source] = ch[5:0];
+        end else tentative_clear(ch);
         return;
       end
+      promoted_failed(ch);
+    endfunction
+
+    function void tentative_clear(int ch);
+      promo_tentative[ch] = 0;
+      for (int g = 0; g < SOURCES; g++)
+        if (entry_used[g] && entry_promoted[g] && entry_channel[g] == ch) entry_used[g] = 0;
+    endfunction
+
+    function void promoted_failed(int ch);
       wake_late[ch] = 1;
-      if (promo_tentative[ch] && promo_open[ch] == 0) begin
+      if (promo_tentative[ch] && promo_open[ch] == 0 && entries_promoted(ch) == 0) begin
         // no shadow left, so the channel has no state
         promo_lost++;
         if (trace) $display("%0d: model promotion of ch%0d ends with no shadow", now, ch);
         valid[ch] = 0;
         promo[ch] = 0;
         promo_tentative[ch] = 0;
+      end
+    endfunction
+
+    // LOST SHADOWS
+    // Hold could not keep a shadow. It no longer counts for its winner, and a promoted one
+    // whose check is open fails as a promoted shadow. Hold keeps the handle until the packet's
+    // own check, or frees it at once when that check has passed.
+    function void shadow_lost(bit [9:0] handle);
+      int i, entry;
+      i = kept_find(handle);
+      entry = -1;
+      for (int g = 0; g < SOURCES; g++) if (entry_used[g] && entry_handle[g] == handle) entry = g;
+      if (i < 0 || kept[i].lost) begin
+        lost_other++;
+        if (trace) $display("%0d: model lost report of h%0d changes nothing", now, handle);
+        return;
+      end
+      if (trace) $display("%0d: model lost report of h%0d ch%0d", now, handle, kept[i].channel);
+      kept[i].lost = 1;
+      if (kept[i].check == 0 && kept[i].shadow) begin
+        lost_shadows++;
+        kept[i].shadow = 0;
+      end else if (kept[i].check == 0 && kept[i].promoted) begin
+        lost_promoted++;
+        kept[i].promoted = 0;
+        if (promo[kept[i].channel]) begin
+          promo_open[kept[i].channel]--;
+          promoted_failed(kept[i].channel);
+        end
+      end else if (entry >= 0 && !entry_promoted[entry]) begin
+        lost_shadows++;
+        entry_used[entry] = 0;
+        kept.delete(i);
+      end else if (entry >= 0) begin
+        lost_promoted++;
+        entry_used[entry] = 0;
+        if (promo[kept[i].channel]) promoted_failed(kept[i].channel);
+        kept.delete(i);
+      end else begin
+        // An untracked good shadow still counts for its winner.
+        lost_other++;
+        if (kept[i].check == 1 && !kept[i].shadow) kept.delete(i);
       end
     endfunction
 
@@ -976,6 +1100,8 @@ package arb_ref_pkg;
         if (hold) hold_decided[ch] = t;
         kept_add(d.handle, ch, s, c, (src == FIX) ? 1 : 0, d.flags[2], new_sess, shadow, d.winner,
                  t + 3);
+        kept[$].source = src;
+        if (shadow && src == FIX) entry_take(kept.size() - 1);
         if (first_hold) begin
           // The channel takes the packet's state with the promotion phase, so the packet lies
           // behind E and its grant is the first packet. A failed check while it is the only
@@ -1190,6 +1316,8 @@ package arb_ref_pkg;
           ACT_SHADOW: begin
             kept[i].shadow = 1;
             kept[i].winner = g.winner;
+            kept[i].source = k.good ? FIX : line;
+            if (k.good) entry_take(i);
           end
           default: kept[i].retry = t + 20;
         endcase
@@ -1327,12 +1455,17 @@ package arb_ref_pkg;
     // ONE CYCLE, in the order the arbiter applies it
     function void step(longint unsigned t, hdr_t hdr[SOURCES], fc_t fc[LINES], cand_t cand,
                        bit quiesce, bit [5:0] done_channel[$], admit_t admits[LANES],
-                       admit_t admits_next[LANES], bit reset_request, int reset_request_channel);
+                       admit_t admits_next[LANES], bit reset_request, int reset_request_channel,
+                       bit lost_valid, bit [9:0] lost_handle);
       event_t ev;
       bit was_active;
       bit own[LINES];
       bit [63:0] flight;
       now = t;
+      for (int g = 0; g < SOURCES; g++) begin
+        entry_start[g] = entry_used[g];
+        entry_expire[g] = entry_used[g] && entry_promoted[g] && !promo[entry_channel[g]];
+      end
       for (int c = 0; c < CHANNELS; c++) wake_before[c] = wake_view(c);
       for (int e = 0; e < EV_N; e++) cycle_events[e] = 0;
       cycle_unmatched = 0;
@@ -1409,6 +1542,8 @@ package arb_ref_pkg;
         if (fc[l].valid && rec_open[l] &&
             (rec_role[l] == ROLE_WINNER || rec_role[l] == ROLE_BEAT || rec_role[l] == ROLE_HOLD_WINNER))
           touched[rec_channel[l]] = 1;
+      // A lost report is applied before the frame checks of its cycle.
+      if (lost_valid) shadow_lost(lost_handle);
       failing_now.delete();
       for (int l = 0; l < LINES; l++)
         if (fc[l].valid && fc[l].bad && rec_open[l] && rec_tag[l] == fc[l].tag && rec_role[l] == ROLE_SHADOW)
@@ -1431,6 +1566,8 @@ package arb_ref_pkg;
         record_prev2[c] = record_prev1[c];
         record_prev1[c] = has_record(c);
       end
+      for (int g = 0; g < SOURCES; g++)
+        if (entry_expire[g] && entry_used[g] && entry_promoted[g]) entry_used[g] = 0;
       ev.due = t + 2;
       for (int e = 0; e < EV_N; e++) ev.counts[e] = cycle_events[e];
       ev.unmatched = cycle_unmatched;

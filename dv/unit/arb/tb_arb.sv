@@ -131,6 +131,8 @@ module tb_arb;
   logic [6*6-1:0] msg_admit_channel;
   logic [5:0] msg_admit_follow;
   logic [63:0] hold_chan_busy;
+  logic hold_shadow_lost_valid;
+  logic [9:0] hold_shadow_lost_handle;
   wire [L-1:0] arb_dec_epoch;
 
   hfh_arb dut (
@@ -253,7 +255,9 @@ module tb_arb;
       .msg_admit_channel(msg_admit_channel),
       .msg_admit_follow(msg_admit_follow),
       .arb_dec_epoch(arb_dec_epoch),
-      .hold_chan_busy(hold_chan_busy)
+      .hold_chan_busy(hold_chan_busy),
+      .hold_shadow_lost_valid(hold_shadow_lost_valid),
+      .hold_shadow_lost_handle(hold_shadow_lost_handle)
   );
 
   // TESTBENCH STATE
@@ -338,6 +342,15 @@ module tb_arb;
   int exp_reads;
 
   int wakes_seen;
+
+  // Lost shadow reports, one a cycle in order
+  typedef struct {
+    longint unsigned at;
+    bit [9:0] handle;
+  } lost_t;
+  lost_t lost_q[$];
+  int lost_pct;  // shadows the hold side gives up, in percent
+  int lost_sent;
 
   // Session read port, on the channel of the E read
   bit session_random;
@@ -858,7 +871,7 @@ module tb_arb;
   function automatic bit range_open(bit [5:0] ch);
     foreach (model.kept[i])
       if (model.kept[i].channel == ch && !model.kept[i].shadow && !model.kept[i].new_session &&
-          model.is_before(ch, model.expect_seq[ch], model.kept[i].first))
+          !model.kept[i].lost && model.is_before(ch, model.expect_seq[ch], model.kept[i].first))
         return 1;
     return 0;
   endfunction
@@ -986,6 +999,28 @@ module tb_arb;
     return 1;
   endfunction
 
+  // The hold side finds no free page for some line shadows while their data arrives, so it
+  // gives them up before their own check, and reports each once. It reports only what it
+  // still takes for a shadow, which includes the cycles before its winner's arb_res.
+  function automatic void hold_lose_auto();
+    if (lost_pct == 0) return;
+    foreach (model.kept[i]) begin
+      if (model.kept[i].lose_at != 0 || !model.kept[i].shadow || model.kept[i].visible > cycle) continue;
+      model.kept[i].lose_at = (urand(100) < lost_pct) ? cycle + urand(5) : '1;
+    end
+    if (lost_q.size() > 0) return;
+    foreach (model.kept[i]) begin
+      kept_t k;
+      k = model.kept[i];
+      if (k.lost || k.lose_at == 0 || k.lose_at > cycle) continue;
+      model.kept[i].lose_at = '1;
+      if (k.check == 0 && (k.shadow || k.resolved != '1 && cycle <= k.resolved + 2)) begin
+        shadow_lost(k.handle);
+        return;
+      end
+    end
+  endfunction
+
   function automatic void hold_offer_auto();
     int low_old[64];
     int low_new[64];
@@ -995,7 +1030,7 @@ module tb_arb;
     foreach (model.kept[i]) begin
       kept_t k;
       k = model.kept[i];
-      if (k.orphan && k.check == 1 && k.retry <= cycle) begin
+      if (k.orphan && !k.lost && k.check == 1 && k.retry <= cycle) begin
         offer(k.channel, k.handle, k.first, k.count, k.index, 1, k.recovered, 1);
         return;
       end
@@ -1007,7 +1042,7 @@ module tb_arb;
     foreach (model.kept[i]) begin
       int c;
       c = model.kept[i].channel;
-      if (model.kept[i].shadow || model.kept[i].orphan) continue;
+      if (model.kept[i].shadow || model.kept[i].orphan || model.kept[i].lost) continue;
       if (model.kept[i].new_session) begin
         if (low_new[c] < 0 || model.is_before(c, model.kept[i].first, model.kept[low_new[c]].first))
           low_new[c] = i;
@@ -1038,6 +1073,8 @@ module tb_arb;
     hdr_t hdr[S];
     cand_t cand;
     bit fix_offer, fix_handle, cand_offer, free, both, want_fix, want_cand;
+    bit lost_valid;
+    bit [9:0] lost_handle;
     score();
     lanes_observe();
     busy_seen = chan_rst_busy;
@@ -1097,6 +1134,18 @@ module tb_arb;
     if (session_random) sess_rd_channel = exp_channel_next;
     session_armed = session_random && rst_n && !clear && model.valid_early[sess_rd_channel];
     session_want = model.session_early[sess_rd_channel];
+    hold_lose_auto();
+    lost_valid = 0;
+    lost_handle = 10'(rnd());
+    if (lost_q.size() > 0 && lost_q[0].at <= cycle && rst_n && !clear) begin
+      lost_t r;
+      r = lost_q.pop_front();
+      lost_valid = 1;
+      lost_handle = r.handle;
+      lost_sent++;
+    end
+    hold_shadow_lost_valid = lost_valid;
+    hold_shadow_lost_handle = lost_handle;
     hold_offer_auto();
     cand_offer = cand_q.size() > 0 && cand_inflight.size() == 0;
     hold_cand_valid = cand_offer;
@@ -1194,7 +1243,7 @@ module tb_arb;
     stat_resetting = model.reset_active && model.reset_channel == stat_next;
     if (rst_n && !clear) begin
       model.step(cycle, hdr, cur_fc, cand, quiesce, done_channels, cur_admit, next_admit, cur_reset,
-                 cur_reset_channel);
+                 cur_reset_channel, lost_valid, lost_handle);
       if (cand.valid) cand_inflight.push_back(cand);
     end
     for (int l = 0; l < L; l++) cur_hdr[l].valid = 0;
@@ -1297,6 +1346,14 @@ module tb_arb;
     c.start = start;
     c.recovered = recovered;
     cand_q.push_back(c);
+  endfunction
+
+  // Lost report of a shadow's handle in the coming cycle, or delay cycles later.
+  function automatic void shadow_lost(bit [9:0] handle, int delay = 0);
+    lost_t r;
+    r.at = cycle + delay;
+    r.handle = handle;
+    lost_q.push_back(r);
   endfunction
 
   function automatic void release_range(int ch, longint unsigned range_end);
@@ -1437,6 +1494,7 @@ module tb_arb;
       while (hand_dec[g].size() > 0 && hand_dec[g][$].due > t) void'(hand_dec[g].pop_back());
     cand_q.delete();
     cand_inflight.delete();
+    lost_q.delete();
     fix_q.delete();
     hand_grant.delete();
     hand_res.delete();
@@ -1455,7 +1513,7 @@ module tb_arb;
     n = 0;
     while (n < 3000) begin
       bit busy;
-      busy = cand_q.size() > 0 || fix_q.size() > 0;
+      busy = cand_q.size() > 0 || fix_q.size() > 0 || lost_q.size() > 0;
       for (int l = 0; l < LANES; l++) if (lane_q[l].size() > 0) busy = 1;
       for (int l = 0; l < L; l++) if (fc_sched[l].size() > 0) busy = 1;
       if (!busy) break;
@@ -1505,6 +1563,8 @@ module tb_arb;
     $display("promotions %0d, granted %0d, ended with no shadow %0d; copies of a heartbeat span held %0d",
              model.promotions, model.promo_grants, model.promo_lost, model.span_holds);
     $display("first packets held for want of a clear way: %0d", model.first_holds);
+    $display("lost reports %0d: shadows %0d, promoted shadows %0d, changing nothing %0d",
+             lost_sent, model.lost_shadows, model.lost_promoted, model.lost_other);
     $display("%s: %s (%0d checks, %0d decisions, %0d direct, %0d check results, %0d grants, %0d cycles)",
              test_name, verdict, checks, dec_seen, direct_seen, chk_seen, grant_seen, cycle);
     if (res_path != "") begin
@@ -1582,6 +1642,8 @@ module tb_arb;
     diverted = 0;
     exp_reads = 0;
     wakes_seen = 0;
+    lost_pct = 0;
+    lost_sent = 0;
     session_reads = 0;
     session_random = 1;
     session_armed = 0;
@@ -1693,6 +1755,8 @@ module tb_arb;
     hold_cand_recovered = 0;
     hold_exp_channel = '0;
     hold_chan_busy = '0;
+    hold_shadow_lost_valid = 0;
+    hold_shadow_lost_handle = '0;
     sess_rd_channel = '0;
     setup_profiles();
     running = 1;
