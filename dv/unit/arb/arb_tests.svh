@@ -705,6 +705,7 @@ task automatic test_random(int n_packets, bit with_resets, bit skew = 0);
   divert_pct = 3;
   release_wait = 24;
   admit_wait = 40;
+  lost_pct = 10;
   for (int i = 0; i < 12; i++) begin
     int ch;
     ch = 30 + i;
@@ -816,10 +817,13 @@ task automatic test_random(int n_packets, bit with_resets, bit skew = 0);
           else if (corrupt == 2) v.session = {48'h0, rnd()};
         end
         fc_delay = urand(3);
+        // Some late checks keep shadows open long enough for hold to give some of them up.
+        if (lost_pct > 0 && urand(100) < 8) fc_delay = 3 + urand(6);
         if (fc_delay == 0 && last_fc[l] == cycle) fc_delay = 1;
         last_fc[l] = cycle + fc_delay;
         tag = send(l, v.kind, v.ch, v.session, v.seq, v.count, bad, fc_delay);
         line_free[l] = cycle + 3 + urand(3);
+        if (line_free[l] < last_fc[l]) line_free[l] = last_fc[l];
       end
     end
     if (cycle % 2000 == 0) $display("cycle %0d: %0d packets kept in hold", cycle, model.kept.size());
@@ -2276,6 +2280,344 @@ task automatic test_beat_beyond();
   beat_beyond(51, KIND_EOS);
 endtask
 
+// LOST SHADOWS
+// A first packet fails after hold gave up its only shadow: the line shadow before its check,
+// a line shadow after its good check, and a rebuilt shadow. The channel returns to no state
+// and the next packet is a first packet.
+task automatic lost_first(int ch, int kind);
+  bit [3:0] tag_winner, tag_shadow;
+  tag_winner = send(LA, KIND_DATA, ch, S1, 100, 5, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 100, 0, 3'b010);
+  idle(3);
+  if (kind == 2) begin
+    fix_send(ch, S1, 101, 4);
+    expect_fix(ACT_SHADOW, 101, 0, 3'b100);
+    wait_slot0();
+  end else begin
+    tag_shadow = send(LB, KIND_DATA, ch, S1, 101, 4, 0, -1);
+    expect_dec(LB, ACT_SHADOW, 101, 0, 3'b000);
+  end
+  data(LR, ch, S1, 107, 2);
+  expect_dec(LR, ACT_HOLD, 107, 0, 3'b000);
+  idle(4);
+  if (kind == 1) begin
+    check_line(LB, tag_shadow, 0);
+    idle(3);
+  end
+  shadow_lost(kept_handle(ch, 101));
+  idle(3);
+  expect_chk(LA, 1, 100, 105);
+  check_line(LA, tag_winner, 1);
+  idle(4);
+  check_stat(ch, 0);
+  if (kind == 0) begin
+    expect_res(LB, 0);
+    check_line(LB, tag_shadow, 0);
+    idle(4);
+    check_stat(ch, 0);
+  end
+  offer_kept(ch, 107, ACT_DISCARD);
+  data(LB, ch, S2, 7, 2);
+  expect_dec(LB, ACT_DIRECT, 7, 0, 3'b010);
+  idle(15);
+  check_stat(ch, 1, 9);
+endtask
+
+task automatic test_lost_first();
+  lost_first(8, 0);
+  lost_first(9, 1);
+  lost_first(10, 2);
+endtask
+
+// Promoted shadows reported lost: the only one (no state), one of two open ones (the other is
+// granted), and one whose check passed during the promotion (no state).
+task automatic test_lost_promoted();
+  bit [3:0] tag_winner, tag_b, tag_r;
+  tag_winner = send(LA, KIND_DATA, 12, S1, 100, 5, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 100, 0, 3'b010);
+  idle(3);
+  tag_b = send(LB, KIND_DATA, 12, S1, 100, 5, 0, -1);
+  expect_dec(LB, ACT_SHADOW, 100, 0, 3'b000);
+  idle(4);
+  expect_chk(LA, 1, 100, 105);
+  check_line(LA, tag_winner, 1);
+  idle(6);
+  check_stat(12, 1, 105);
+  shadow_lost(kept_handle(12, 100));
+  idle(4);
+  check_stat(12, 0);
+  expect_res(LB, 0);
+  check_line(LB, tag_b, 0);
+  idle(6);
+  check_stat(12, 0);
+  data(LA, 12, S1, 110, 2);
+  expect_dec(LA, ACT_DIRECT, 110, 0, 3'b010);
+  idle(15);
+  check_stat(12, 1, 112);
+
+  tag_winner = send(LA, KIND_DATA, 13, S1, 300, 4, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 300, 0, 3'b010);
+  idle(3);
+  tag_b = send(LB, KIND_DATA, 13, S1, 300, 4, 0, -1);
+  expect_dec(LB, ACT_SHADOW, 300, 0, 3'b000);
+  tag_r = send(LR, KIND_DATA, 13, S1, 301, 3, 0, -1);
+  expect_dec(LR, ACT_SHADOW, 301, 0, 3'b000);
+  idle(4);
+  expect_chk(LA, 1, 300, 304);
+  check_line(LA, tag_winner, 1);
+  idle(6);
+  shadow_lost(kept_handle(13, 300));
+  idle(4);
+  check_stat(13, 1, 304);
+  offer_kept(13, 301, ACT_HOLD);
+  check_line(LB, tag_b, 0);
+  check_line(LR, tag_r, 0, 1);
+  idle(6);
+  check_stat(13, 1, 304);
+  offer_kept(13, 301, ACT_DIRECT, 301, 0, 3'b010);
+  idle(15);
+  check_stat(13, 1, 304);
+
+  tag_winner = send(LA, KIND_DATA, 14, S1, 500, 3, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 500, 0, 3'b010);
+  idle(3);
+  tag_b = send(LB, KIND_DATA, 14, S1, 500, 3, 0, -1);
+  expect_dec(LB, ACT_SHADOW, 500, 0, 3'b000);
+  idle(4);
+  expect_chk(LA, 1, 500, 503);
+  check_line(LA, tag_winner, 1);
+  idle(6);
+  check_line(LB, tag_b, 0);
+  idle(4);
+  check_stat(14, 1, 503);
+  shadow_lost(kept_handle(14, 500));
+  idle(4);
+  check_stat(14, 0);
+  data(LR, 14, S1, 503, 2);
+  expect_dec(LR, ACT_DIRECT, 503, 0, 3'b010);
+  idle(15);
+  check_stat(14, 1, 505);
+endtask
+
+// A failed first packet with two shadows, one of them lost. Lost before its check, it holds
+// back no grant of the other. Lost after its good check, it does not make the promotion
+// certain, so the other one's failure leaves no state.
+task automatic lost_two(int ch, bit lose_good);
+  bit [3:0] tag_winner, tag_b, tag_r;
+  tag_winner = send(LA, KIND_DATA, ch, S1, 700, 6, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 700, 0, 3'b010);
+  idle(3);
+  tag_b = send(LB, KIND_DATA, ch, S1, 700, 6, 0, -1);
+  expect_dec(LB, ACT_SHADOW, 700, 0, 3'b000);
+  tag_r = send(LR, KIND_DATA, ch, S1, 702, 4, 0, -1);
+  expect_dec(LR, ACT_SHADOW, 702, 0, 3'b000);
+  idle(4);
+  if (lose_good) begin
+    check_line(LB, tag_b, 0);
+    idle(2);
+  end
+  shadow_lost(kept_handle(ch, 700));
+  idle(3);
+  expect_chk(LA, 1, 700, 706);
+  check_line(LA, tag_winner, 1);
+  idle(6);
+  check_stat(ch, 1, 706);
+  if (lose_good) begin
+    check_line(LR, tag_r, 1);
+    idle(6);
+    check_stat(ch, 0);
+    data(LA, ch, S1, 706, 1);
+    expect_dec(LA, ACT_DIRECT, 706, 0, 3'b010);
+    idle(15);
+    check_stat(ch, 1, 707);
+  end else begin
+    check_line(LR, tag_r, 0);
+    idle(6);
+    offer_kept(ch, 702, ACT_DIRECT, 702, 0, 3'b010);
+    check_line(LB, tag_b, 0);
+    idle(15);
+    check_stat(ch, 1, 706);
+  end
+endtask
+
+task automatic test_lost_two();
+  lost_two(16, 0);
+  lost_two(17, 1);
+endtask
+
+// Lost reports that meet a check in their cycle. The report comes first, so a shadow lost as
+// its winner fails is not promoted, one lost as its own check passes counts nothing, and a
+// promoted one lost as its own check passes ends the promotion.
+task automatic test_lost_meet();
+  bit [3:0] tag_winner, tag_b, tag_r;
+  int from;
+
+  // with the winner's bad check, only shadow
+  tag_winner = send(LA, KIND_DATA, 18, S1, 100, 4, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 100, 0, 3'b010);
+  idle(3);
+  tag_b = send(LB, KIND_DATA, 18, S1, 100, 4, 0, -1);
+  expect_dec(LB, ACT_SHADOW, 100, 0, 3'b000);
+  idle(4);
+  shadow_lost(kept_handle(18, 100));
+  expect_chk(LA, 1, 100, 104);
+  check_line(LA, tag_winner, 1);
+  idle(6);
+  check_stat(18, 0);
+  check_line(LB, tag_b, 0);
+  idle(6);
+  check_stat(18, 0);
+
+  // with the winner's bad check, two shadows, the passed one lost
+  tag_winner = send(LA, KIND_DATA, 19, S1, 200, 4, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 200, 0, 3'b010);
+  idle(3);
+  tag_b = send(LB, KIND_DATA, 19, S1, 200, 4, 0, -1);
+  expect_dec(LB, ACT_SHADOW, 200, 0, 3'b000);
+  tag_r = send(LR, KIND_DATA, 19, S1, 201, 3, 0, -1);
+  expect_dec(LR, ACT_SHADOW, 201, 0, 3'b000);
+  idle(4);
+  check_line(LB, tag_b, 0);
+  idle(3);
+  shadow_lost(kept_handle(19, 200));
+  expect_chk(LA, 1, 200, 204);
+  check_line(LA, tag_winner, 1);
+  idle(6);
+  check_stat(19, 1, 204);
+  offer_kept(19, 201, ACT_HOLD);
+  check_line(LR, tag_r, 0);
+  idle(6);
+  offer_kept(19, 201, ACT_DIRECT, 201, 0, 3'b010);
+  idle(15);
+
+  // with its own good check, then the winner fails
+  tag_winner = send(LA, KIND_DATA, 20, S1, 300, 4, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 300, 0, 3'b010);
+  idle(3);
+  tag_b = send(LB, KIND_DATA, 20, S1, 300, 4, 0, -1);
+  expect_dec(LB, ACT_SHADOW, 300, 0, 3'b000);
+  idle(4);
+  shadow_lost(kept_handle(20, 300));
+  expect_res(LB, 0);
+  check_line(LB, tag_b, 0);
+  idle(4);
+  expect_chk(LA, 1, 300, 304);
+  check_line(LA, tag_winner, 1);
+  idle(6);
+  check_stat(20, 0);
+
+  // with its own good check, then the winner passes: no DUPLICATE
+  data(LA, 21, S1, 390, 10);
+  expect_dec(LA, ACT_DIRECT, 390, 0, 3'b010);
+  idle(15);
+  tag_winner = send(LA, KIND_DATA, 21, S1, 400, 4, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 400, 0, 3'b000);
+  idle(3);
+  tag_b = send(LB, KIND_DATA, 21, S1, 400, 4, 0, -1);
+  expect_dec(LB, ACT_SHADOW, 400, 0, 3'b000);
+  idle(4);
+  from = duplicates_seen;
+  shadow_lost(kept_handle(21, 400));
+  check_line(LB, tag_b, 0);
+  idle(4);
+  check_line(LA, tag_winner, 0);
+  check_duplicates(from, 0);
+  idle(6);
+  check_stat(21, 1, 404);
+
+  // with the winner's good check: no DUPLICATE at the shadow's later good check
+  tag_winner = send(LA, KIND_DATA, 21, S1, 404, 4, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 404, 0, 3'b000);
+  idle(3);
+  tag_b = send(LB, KIND_DATA, 21, S1, 404, 4, 0, -1);
+  expect_dec(LB, ACT_SHADOW, 404, 0, 3'b000);
+  idle(4);
+  from = duplicates_seen;
+  shadow_lost(kept_handle(21, 404));
+  check_line(LA, tag_winner, 0);
+  idle(4);
+  check_line(LB, tag_b, 0);
+  check_duplicates(from, 0);
+  idle(6);
+  check_stat(21, 1, 408);
+
+  // a promoted shadow lost with its own good check
+  tag_winner = send(LA, KIND_DATA, 22, S1, 500, 4, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 500, 0, 3'b010);
+  idle(3);
+  tag_b = send(LB, KIND_DATA, 22, S1, 500, 4, 0, -1);
+  expect_dec(LB, ACT_SHADOW, 500, 0, 3'b000);
+  idle(4);
+  expect_chk(LA, 1, 500, 504);
+  check_line(LA, tag_winner, 1);
+  idle(6);
+  check_stat(22, 1, 504);
+  shadow_lost(kept_handle(22, 500));
+  check_line(LB, tag_b, 0);
+  idle(6);
+  check_stat(22, 0);
+  data(LA, 22, S1, 504, 1);
+  expect_dec(LA, ACT_DIRECT, 504, 0, 3'b010);
+  idle(15);
+  check_stat(22, 1, 505);
+endtask
+
+// A lost shadow of an ordinary winner changes nothing at the ports: a bad check restores E
+// to d and the span is a range as before, a good one counts no DUPLICATE, and a report of a
+// handle the arbiter no longer tracks changes nothing.
+task automatic test_lost_ordinary();
+  bit [3:0] tag_winner, tag_b;
+  bit [9:0] handle;
+  int from;
+  data(LA, 23, S1, 90, 10);
+  expect_dec(LA, ACT_DIRECT, 90, 0, 3'b010);
+  idle(15);
+  tag_winner = send(LA, KIND_DATA, 23, S1, 98, 6, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 100, 2, 3'b000);
+  idle(3);
+  tag_b = send(LB, KIND_DATA, 23, S1, 100, 4, 0, -1);
+  expect_dec(LB, ACT_SHADOW, 100, 0, 3'b000);
+  data(LR, 23, S1, 106, 2);
+  expect_dec(LR, ACT_HOLD, 106, 0, 3'b000);
+  idle(4);
+  handle = kept_handle(23, 100);
+  shadow_lost(handle);
+  idle(3);
+  expect_chk(LA, 1, 100, 104);
+  check_line(LA, tag_winner, 1);
+  idle(4);
+  check_stat(23, 1, 100);
+  expect_res(LB, 0);
+  check_line(LB, tag_b, 0);
+  idle(6);
+  check_stat(23, 1, 100);
+  checks++;
+  if (kept_index(23, 100) >= 0) fail("lost shadow of a failed winner kept as a held packet");
+  shadow_lost(handle);
+  idle(4);
+  release_expect(23, 106, ACT_DIRECT);
+  offer_kept(23, 106, ACT_DIRECT, 106, 0, 3'b001);
+  idle(15);
+  check_stat(23, 1, 108);
+
+  // a good winner
+  tag_winner = send(LA, KIND_DATA, 23, S1, 108, 3, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 108, 0, 3'b000);
+  idle(3);
+  tag_b = send(LB, KIND_DATA, 23, S1, 108, 3, 0, -1);
+  expect_dec(LB, ACT_SHADOW, 108, 0, 3'b000);
+  idle(4);
+  from = duplicates_seen;
+  shadow_lost(kept_handle(23, 108));
+  idle(3);
+  check_line(LB, tag_b, 0);
+  idle(3);
+  check_line(LA, tag_winner, 0);
+  check_duplicates(from, 0);
+  idle(6);
+  check_stat(23, 1, 111);
+endtask
+
 // Each test runs in its own process, so Verilator emits it as a coroutine of its own. One
 // coroutine holding every inlined test took minutes and several GB to compile.
 task automatic run_test(string name);
@@ -2317,6 +2659,11 @@ task automatic run_test(string name);
     "arb_beat_lane": fork test_beat_lane(); join
     "arb_first_held": fork test_first_held(); join
     "arb_beat_beyond": fork test_beat_beyond(); join
+    "arb_lost_first": fork test_lost_first(); join
+    "arb_lost_promoted": fork test_lost_promoted(); join
+    "arb_lost_two": fork test_lost_two(); join
+    "arb_lost_meet": fork test_lost_meet(); join
+    "arb_lost_ordinary": fork test_lost_ordinary(); join
     "arb_random_1": fork test_random(3000, 0); join
     "arb_random_2": fork test_random(3000, 0); join
     "arb_random_3": fork test_random(3000, 0); join
