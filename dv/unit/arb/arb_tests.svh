@@ -705,7 +705,7 @@ task automatic test_random(int n_packets, bit with_resets, bit skew = 0);
   divert_pct = 3;
   release_wait = 24;
   admit_wait = 40;
-  lost_pct = 10;
+  lost_pct = 30;
   for (int i = 0; i < 12; i++) begin
     int ch;
     ch = 30 + i;
@@ -818,7 +818,7 @@ task automatic test_random(int n_packets, bit with_resets, bit skew = 0);
         end
         fc_delay = urand(3);
         // Some late checks keep shadows open long enough for hold to give some of them up.
-        if (lost_pct > 0 && urand(100) < 8) fc_delay = 3 + urand(6);
+        if (lost_pct > 0 && urand(100) < 15) fc_delay = 3 + urand(6);
         if (fc_delay == 0 && last_fc[l] == cycle) fc_delay = 1;
         last_fc[l] = cycle + fc_delay;
         tag = send(l, v.kind, v.ch, v.session, v.seq, v.count, bad, fc_delay);

@@ -1005,8 +1005,10 @@ module tb_arb;
   function automatic void hold_lose_auto();
     if (lost_pct == 0) return;
     foreach (model.kept[i]) begin
-      if (model.kept[i].lose_at != 0 || !model.kept[i].shadow || model.kept[i].visible > cycle) continue;
-      model.kept[i].lose_at = (urand(100) < lost_pct) ? cycle + urand(5) : '1;
+      if (model.kept[i].lose_at != 0 || !model.kept[i].shadow) continue;
+      model.kept[i].lose_at = '1;
+      if (urand(100) < lost_pct)
+        model.kept[i].lose_at = ((model.kept[i].visible > cycle) ? model.kept[i].visible : cycle) + urand(4);
     end
     if (lost_q.size() > 0) return;
     foreach (model.kept[i]) begin
