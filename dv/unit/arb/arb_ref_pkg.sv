@@ -155,7 +155,6 @@ package arb_ref_pkg;
     bit first_packet;  // the first packet after a reset
     int unsigned index;  // first message not admitted, for a diversion
     longint unsigned from;  // first step that may write the diversion
-    bit behind;  // reported while an older report of its lane waited
   } lane_entry_t;
 
   // A packet kept in hold, as the testbench's hold side sees it
@@ -632,7 +631,6 @@ package arb_ref_pkg;
       e.first_packet = first_packet;
       e.index = 0;
       e.from = 0;
-      e.behind = 0;
       lane_fifo[lane].push_back(e);
     endfunction
 
@@ -1338,7 +1336,6 @@ package arb_ref_pkg;
       p.index = a.index;
       p.follow = a.follow;
       p.from = t + 2;
-      p.behind = divert_q[lane].size() > 0;
       divert_q[lane].push_back(p);
     endfunction
 
@@ -1425,8 +1422,6 @@ package arb_ref_pkg;
       lane_entry_t p;
       p = divert_q[l][i];
       if (!p.follow || !is_follow) return 0;
-      // a report that finds an older one of its lane waiting retires in a later cycle
-      if (p.behind && p.from == now + 2) return 0;
       for (int r = 0; r < LINES; r++) begin
         if (rec_open[r] && rec_role[r] != ROLE_BEAT && rec_handle[r] == p.handle) return 0;
         if (rec_closed_step[r] + 1 == now && rec_closed_handle[r] == p.handle) return 0;

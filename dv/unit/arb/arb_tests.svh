@@ -685,7 +685,7 @@ typedef struct {
   bit lost;  // on every line, so only a release closes its range
 } venue_t;
 
-task automatic test_random(int n_packets, bit with_resets, bit skew = 0);
+task automatic test_random(int n_packets, bit with_resets, bit skew = 0, int late_pct = 0);
   venue_t venue[$];
   longint unsigned next_seq[64];
   bit [79:0] session[64];
@@ -818,7 +818,7 @@ task automatic test_random(int n_packets, bit with_resets, bit skew = 0);
         end
         fc_delay = urand(3);
         // Some late checks keep shadows open long enough for hold to give some of them up.
-        if (lost_pct > 0 && urand(100) < 15) fc_delay = 3 + urand(6);
+        if (late_pct > 0 && urand(100) < late_pct) fc_delay = 3 + urand(6);
         if (fc_delay == 0 && last_fc[l] == cycle) fc_delay = 1;
         last_fc[l] = cycle + fc_delay;
         tag = send(l, v.kind, v.ch, v.session, v.seq, v.count, bad, fc_delay);
@@ -2669,6 +2669,7 @@ task automatic run_test(string name);
     "arb_random_3": fork test_random(3000, 0); join
     "arb_random_reset": fork test_random(4000, 1); join
     "arb_random_skew": fork test_random(4000, 0, 1); join
+    "arb_random_lost": fork test_random(3000, 0, 0, 15); join
     default: fail({"unknown test ", name});
   endcase
 endtask

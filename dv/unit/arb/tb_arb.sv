@@ -351,6 +351,7 @@ module tb_arb;
   lost_t lost_q[$];
   int lost_pct;  // shadows the hold side gives up, in percent
   int lost_sent;
+  int unsigned lost_rng;  // own generator, so the stimulus of a seed does not move
 
   // Session read port, on the channel of the E read
   bit session_random;
@@ -1007,8 +1008,12 @@ module tb_arb;
     foreach (model.kept[i]) begin
       if (model.kept[i].lose_at != 0 || !model.kept[i].shadow) continue;
       model.kept[i].lose_at = '1;
-      if (urand(100) < lost_pct)
-        model.kept[i].lose_at = ((model.kept[i].visible > cycle) ? model.kept[i].visible : cycle) + urand(4);
+      lost_rng ^= lost_rng << 13;
+      lost_rng ^= lost_rng >> 17;
+      lost_rng ^= lost_rng << 5;
+      if (lost_rng % 100 < lost_pct)
+        model.kept[i].lose_at = ((model.kept[i].visible > cycle) ? model.kept[i].visible : cycle) +
+                                (lost_rng >> 8) % 4;
     end
     if (lost_q.size() > 0) return;
     foreach (model.kept[i]) begin
@@ -1138,7 +1143,7 @@ module tb_arb;
     session_want = model.session_early[sess_rd_channel];
     hold_lose_auto();
     lost_valid = 0;
-    lost_handle = 10'(rnd());
+    lost_handle = 10'(lost_rng);
     if (lost_q.size() > 0 && lost_q[0].at <= cycle && rst_n && !clear) begin
       lost_t r;
       r = lost_q.pop_front();
@@ -1683,6 +1688,8 @@ module tb_arb;
     if ($value$plusargs("handles=%d", model.hdl_pool)) $display("hold side binds handles below %0d", model.hdl_pool);
     rng_state = 32'h9E37_79B9 ^ (seed * 32'h85EB_CA6B);
     if (rng_state == 0) rng_state = 1;
+    lost_rng = rng_state ^ 32'h5bd1_e995;
+    if (lost_rng == 0) lost_rng = 1;
     for (int l = 0; l < L; l++) begin
       cur_hdr[l].valid = 0;
       next_tag[l] = 0;
