@@ -133,7 +133,9 @@ module arb_start (
     msg_admit_index,
     msg_admit_channel,
     msg_admit_follow,
-    hold_chan_busy
+    hold_chan_busy,
+    hold_shadow_lost_valid,
+    hold_shadow_lost_handle
 );
   `include "hfh_defs.vh"
   localparam L = HFH_LINES;
@@ -258,6 +260,8 @@ module arb_start (
   input wire [HFH_LANES*HFH_CH_W-1:0] msg_admit_channel;
   input wire [HFH_LANES-1:0] msg_admit_follow;
   input wire [HFH_CHANNELS-1:0] hold_chan_busy;
+  input wire hold_shadow_lost_valid;
+  input wire [H_W-1:0] hold_shadow_lost_handle;
   reg started = 1'b0;
   always @(posedge clk) started <= 1'b1;
   hfh_arb #(
@@ -382,7 +386,9 @@ module arb_start (
       .msg_admit_index(msg_admit_index),
       .msg_admit_channel(msg_admit_channel),
       .msg_admit_follow(msg_admit_follow),
-      .hold_chan_busy(hold_chan_busy)
+      .hold_chan_busy(hold_chan_busy),
+      .hold_shadow_lost_valid(hold_shadow_lost_valid),
+      .hold_shadow_lost_handle(hold_shadow_lost_handle)
   );
 endmodule
 EOT
