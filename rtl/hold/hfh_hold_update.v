@@ -320,9 +320,12 @@ module hfh_hold_update (
         // A fifth segment parks the packet and asks for the head range, which the gap unit
         // spares while it waits for FEC. A packet that continues the parked run joins it, a
         // copy of parked data is freed, and any other one is dropped.
+        // No force goes out while a segment lies at or behind E, because that segment is
+        // offered and frees its slot without a release, and a force would release a range
+        // early.
         keep      = replace;
         park      = !replace && !parked;
-        forced    = !replace && !parked;
+        forced    = !replace && !parked && !(|(in_valid & exp_ge_first_in));
         append    = !replace && parked && append_ok;
         drop      = !replace && parked && !append_ok;
         lost      = !replace && parked && !append_ok && !park_copy;
