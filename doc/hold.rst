@@ -254,7 +254,10 @@ decision of a held end-of-session packet, whose count field carries ``EOS_VAL``.
 A packet that would need a fifth segment is parked, and the channel's head range is
 asked on ``rng_force_*`` with ``rng_force_keep`` set. The gap unit releases the oldest
 real range as for any force, unless that range waits for FEC, and then it releases
-nothing (see the gap unit note). Parking works as follows:
+nothing (see the gap unit note). No force is sent while one of the four segments lies at
+or behind E, such as a former shadow placed just before, because that segment is offered
+and leaves its slot without any release, and a force would release a range before its
+time. Parking works as follows:
 
 * Each channel has one parked run, a chain of packets in the link RAM with no hole
   between them. Its first sequence, end and width sit in a 64-entry RAM by channel, and
@@ -582,17 +585,16 @@ The parameter ``CHANNELS`` (64) sets how many channels keep segments, for formal
 Timing
 ------
 
-``make unit-timing UNIT=hfh_hold`` maps the unit with its store to 267,076 cells
-(39,403 um^2 of standard cells, macros not counted). The worst slack is -1,265.8 ps and
-the TNS -582,369 ps at the slow corner before placement, so the 2.78 ns clock is not met.
-Synthesis took 1,254 s and timing 1,755 s.
+``make unit-timing UNIT=hfh_hold`` maps the unit with its store to 396,382 cells
+(174,835 um^2, of which 165 macros take 124,064 um^2). The worst setup slack is -396.4 ps
+and the TNS -123,081 ps at the slow corner before placement, so the 2.78 ns clock is not
+met. Synthesis took 1,347 s and timing 193 s. These figures are of the tree before the
+fifth-segment force rule of `Segments and ranges`_, which adds one AND term to the force
+of stage 3 and was not timed.
 
-The worst path runs from ``arb_wake`` through the wake pick of the placement pipeline
-(``entry_channel``), the round-robin pick of the offer engine and the head handle
-multiplexer to the read address of the descriptor RAM, 82 cells deep. The report lists
-only endpoints of that path's RAM, so the other paths of the unit are not known yet. The
-offer engine needs its pick from flops, with a late cancel when the placement pipeline
-picks the same channel in the same cycle, before they can be seen.
+The worst path, 79 cells deep, runs from the release queue's read pointer
+(``u_release/rd_q``) through the placement queue and the channel pipeline into the offer
+engine's pick and the read address of the descriptor RAM (``u_offer/u_desc``).
 
 Status
 ------
@@ -604,9 +606,13 @@ test's and that of the unit testbench), which keep no sessions of their own.
 
 The withheld channels, the highest segment taken by a packet at or behind E and the
 shadow report are driven by the top-level cases ``promote_wake_higher``,
-``promote_fifth_segment`` and ``promote_store_full``. No test yet drives a head that was
-answered ``SHADOW`` and whose store failure is reported after that answer, nor a shadow
-that drops the highest segment beside a parked run, so those two paths have not run.
+``promote_fifth_segment`` and ``promote_store_full``. The first two pass. In
+``promote_store_full`` a channel whose shadow found no free page before its winner failed
+still holds its next packet and never starts again, and we have not yet traced whether
+the shadow report leaves hold. No test yet drives a head that was answered ``SHADOW`` and
+whose store failure is reported after that answer, nor a shadow that drops the highest
+segment beside a parked run, so those two paths have not run. Such a drop counts
+``HOLD_DROP`` once for the segment, not once per packet, so the counter can be low.
 
 Verification
 ------------
