@@ -305,6 +305,9 @@ the transfer:
   release, E is now the range end.
 * ``SHADOW``: the packet overlaps the pending winner. A source register packet becomes a
   shadow. A head stays at the head and is offered again after the next wake-up.
+  The register sees the grant one cycle after ``arb_grant_valid``, which is also the
+  earliest cycle of the winner's ``arb_res``. A result of the winner in that cycle settles
+  the shadow at once, so it is freed after a good check and held after a bad one.
 * ``DISCARD``: the packet lies behind E and is freed.
 * ``HOLD``: not now. The channel is offered again after its next wake-up. A head stays
   locked from its offer to the segment update after the answer, so a wake-up in that time

@@ -257,10 +257,21 @@ module hfh_hold_slots (
   reg [S-1:0] winner_bad;
   reg [S-1:0] dec_winner_good;  // a new shadow's winner resolves in its decision cycle
   reg [S-1:0] dec_winner_bad;
+  reg grant_winner_good;  // an offer's winner resolves in the cycle its grant arrives here
+  reg grant_winner_bad;
 
   always @* begin : b_outcome
     integer g;
     integer r;
+
+    grant_winner_good = 1'b0;
+    grant_winner_bad  = 1'b0;
+    for (r = 0; r < S; r = r + 1) begin
+      if (res_valid[r] && res_handle[r*H_W+:H_W] == grant_winner) begin
+        grant_winner_good = ~res_bad[r];
+        grant_winner_bad  = res_bad[r];
+      end
+    end
 
     for (g = 0; g < S; g = g + 1) begin
       winner_good[g] = 1'b0;
@@ -565,7 +576,13 @@ module hfh_hold_slots (
             HFH_ACT_DIRECT:
             kind_q[g*KIND_W+:KIND_W] <= KIND_RELEASED;  // dropped if its check is known
             HFH_ACT_SHADOW: begin
-              kind_q[g*KIND_W+:KIND_W] <= KIND_SHADOW;
+              // The grant comes here a cycle after the arbiter sends it, and the winner's
+              // check can be reported in this cycle. It then settles the shadow at once.
+              kind_q[g*KIND_W+:KIND_W] <= grant_winner_bad ? KIND_HELD : KIND_SHADOW;
+              if (grant_winner_good) begin
+                res_q[g] <= 1'b1;
+                bad_q[g] <= 1'b1;
+              end
             end
             HFH_ACT_DISCARD: begin
               res_q[g] <= 1'b1;
