@@ -593,6 +593,10 @@ applied in the decision's stage 1 cycle, and that kept record then remembers the
 Otherwise it is answered ``HOLD``, because the arbiter no longer knows its check result,
 and the ``DUPLICATE`` count needs it.
 
+An offer is decided after the frame checks of its stage 1 cycle, like a line header, so a
+``SHADOW`` grant never names a winner whose check was applied in that cycle or earlier.
+The winner's ``arb_res`` comes in the cycle after the grant at the earliest.
+
 Grants count nothing except ``DUPLICATE`` for an offer with messages answered
 ``DISCARD``. A direct grant of an offer puts a packet of the channel in lane 5, and
 ``msg_done`` of lane 5 takes it out.
@@ -760,9 +764,10 @@ For the hold ports the checker asserts that every kept decision carries its sour
 ready handle, that every ``arb_res`` names the source's last kept packet and comes after
 its decision and before the source's next kept decision, that a candidate holds its
 fields until it is taken, that every transfer gets one grant two cycles later with its
-handle, that a hold lane packet finds its channel in no other lane, that a lane's
-admission queue never overflows and is never read empty, and that a channel's lane count
-never wraps from 255 to 0.
+handle, that no ``arb_res`` of the winner comes with a ``SHADOW`` grant
+(``a_grant_shadow_before_res``), that a hold lane packet finds its channel in no other
+lane, that a lane's admission queue never overflows and is never read empty, and that a
+channel's lane count never wraps from 255 to 0.
 
 For diversions it asserts that a report names the channel of its queue entry, that a
 follow is a diversion and that lanes 4 and 5 never divert, that an E write or toggle never

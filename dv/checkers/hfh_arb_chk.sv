@@ -66,6 +66,7 @@ module hfh_arb_chk #(
     input logic [1:0] arb_grant_action,
     input logic [9:0] arb_grant_handle,
     input logic [2:0] arb_grant_flags,
+    input logic [9:0] arb_grant_winner,
     input logic [5:0] msg_admit_valid,
     input logic [5:0] msg_admit_divert,
     input logic [5:0] msg_admit_follow,
@@ -487,6 +488,19 @@ module hfh_arb_chk #(
       arb_grant_valid == cand_stage[1] &&
       (!arb_grant_valid || arb_grant_handle == cand_handle_q[19:10]));
 
+  // An offer answered SHADOW is decided after the frame checks of its stage 1 cycle, so its
+  // winner's result comes in the cycle after the grant at the earliest.
+  function automatic logic res_of(logic [9:0] handle);
+    for (int g = 0; g < SOURCES; g++) begin
+      if (arb_res_valid[g] && arb_res_handle[g*10+:10] == handle) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  a_grant_shadow_before_res :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      !(arb_grant_valid && arb_grant_action == ACT_SHADOW) || !res_of(arb_grant_winner));
+
   // A grant with the session flag starts a session or ends a promotion, and both take only
   // a packet whose check passed.
   a_session_grant_good :
@@ -670,6 +684,7 @@ bind hfh_arb hfh_arb_chk #(
     .arb_grant_action      (arb_grant_action),
     .arb_grant_handle      (arb_grant_handle),
     .arb_grant_flags       (arb_grant_flags),
+    .arb_grant_winner      (arb_grant_winner),
     .msg_admit_valid       (msg_admit_valid),
     .msg_admit_divert      (msg_admit_divert),
     .msg_admit_follow      (msg_admit_follow),
