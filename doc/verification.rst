@@ -580,6 +580,9 @@ Tests
    * - ``shadow_offer_leak_exact``
      - The line timings of ``shadow_offer_leak`` moved to B's 5 at t + 217 and A's 5 at t + 222 (up to 3 cycles apart between four templates), with R's 3-4 swept in single cycles from t + 200 to t + 259 over 60 channels. ``HOLD_FREE`` must read 0x2000 at the end, and an offer answered ``SHADOW`` must meet a line decision of its channel in the same cycle at least once.
      - 
+   * - ``shadow_offer_leak_check``
+     - The line timings of ``shadow_offer_leak_exact`` with the body of B's and A's 5 at 48, 56, 64 or 72 bytes, so B's last beat comes from 6 cycles before hold's offer of A's 5 to 1 cycle after it, with R's 3-4 swept in single cycles from t + 220 to t + 235. Where B's check is reported in the cycle hold's source register sees the ``SHADOW`` grant, A's 5 must still be freed, and ``HOLD_FREE`` must read 0x2000 at the end.
+     - 
    * - ``dp_reset_open_check``
      - ``SW_RESET`` written after the third message of a 12-message A packet with a bad check has left, in three copies 30 cycles apart. The frame must end and its cancel record leave before the clear. It fails: the clear starts while the frame is arriving and no cancel record is sent.
      - 
@@ -696,6 +699,8 @@ Not covered yet
   offer answered ``SHADOW`` (a line header cannot meet an offer 2 cycles later, because
   offers take cycles with no line event), with the winner's last beat about 6 or 20 cycles after
   the offer. No page leaked in these runs, so the case does not reach the leak.
+  ``shadow_offer_leak_check`` reaches it, with the winner's ``arb_res`` in the cycle after the
+  grant.
 * The decision model of builds without the hold store still moves E at a heartbeat
   beyond it. Every shipped build has the hold store.
 * Release timers are checked only from below: a copy that arrived before the earliest

@@ -367,12 +367,6 @@ reason. Open items:
   `hfh_rx` and `hfh_kes` (`make unit-timing`). It is expected to close with hold buffers at
   clock tree synthesis, as hold did in `make pnr UNIT=hfh_req`, but no such unit has been
   laid out.
-- A hold page leak when a held copy is answered `SHADOW` on its offer in the cycle of
-  another line's duplicate of the channel was reported from a probe and is not
-  reproduced. `top_shadow_offer_leak` and `top_shadow_offer_leak_exact` (60 iterations
-  at the reported field timings, R's duplicate swept one cycle at a time, the alignment
-  reached) and the hold unit test `hold_shadow_offer_leak` pass with `HOLD_FREE` back to
-  0x2000.
 - Found by reasoning, not simulated: a slow-path column with n - k - e = 0 has no syndrome
   left to check, so a suspect decoded there is released unchecked; a datapath reset waits
   without bound for a receiver whose MAC never ends its frame; where two lines' copies have
