@@ -636,6 +636,7 @@ module hfh_hold_slots (
               // The grant comes here a cycle after the arbiter sends it, and the winner's
               // check can be reported in this cycle. It then settles the shadow at once.
               kind_q[g*KIND_W+:KIND_W] <= grant_winner_bad ? KIND_HELD : KIND_SHADOW;
+              former_q[g] <= grant_winner_bad;
               if (grant_winner_good) begin
                 res_q[g] <= 1'b1;
                 bad_q[g] <= 1'b1;
