@@ -109,7 +109,14 @@ removal check of ``first_q[42]`` at its clear pin, by 32.8 ps. The input delays 
 same clock latency as the flops that capture it, and the repair only has to cover the
 clock skew between them, the 50 ps of uncertainty and the hold time.
 
-``syn/units/hfh_rx.mk`` holds the floorplan of the radio receiver, which has not been run.
+``syn/units/hfh_rx.mk`` holds the floorplan of the radio receiver. The die is given by its
+pins, so the unit file clears the utilization that ``syn/config.mk`` sets, because the flow
+accepts only one of the two. ``make pnr UNIT=hfh_rx`` placed 33,442 cells (3,633.5 um^2, 22%
+of the 130 um die) with +676.3 ps of setup slack after detailed placement. Clock tree
+synthesis inserted 937 hold buffers and left no hold violation, with +674.5 ps of setup
+slack, and global routing ended at +589.7 ps. Detailed routing was stopped in its first
+iteration, at 60% with 3,488 violations and 10.3 GB of memory, beside other runs on the
+machine, so no routed result exists.
 
 Limits
 ------

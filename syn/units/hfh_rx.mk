@@ -5,4 +5,6 @@ export VERILOG_TOP_PARAMS = LINE 2 RADIO 1
 # M5 tracks a pin they need about 420 um of edge, so the die is sized by its pins.
 export DIE_AREA          = 0 0 130 130
 export CORE_AREA         = 1 1 129 129
+# The die is given, so the utilization of syn/config.mk is cleared for the floorplan.
+export CORE_UTILIZATION  =
 export PLACE_DENSITY     = 0.55
