@@ -171,28 +171,25 @@ winner has no handle, so a copy that overlaps its span comes as a ``HOLD`` decis
 as a shadow, and is placed behind E. Its offers are answered ``HOLD`` until the
 heartbeat's check wakes the channel, and then ``DISCARD`` or as any offer.
 
-A former shadow (a shadow made a held packet by its winner's bad check) is lower than
-every other packet of its channel that the arbiter has not yet granted. While its check
-is open, the arbiter of a promotion answers every offer ``HOLD``, but an offer put on the
-port before the check can be decided after it. Once the check has passed, the packet needs
-a few cycles to reach its segment, and a wake-up in that time (a lane count or E change)
-would let a higher head be offered and granted as the first packet of a promotion. Hold
-therefore withholds the channel:
+A former shadow (a shadow made a held packet by its winner's bad check) whose own check
+has passed is lower than every other packet of its channel that the arbiter has not yet
+granted, but it needs a few cycles to reach its segment. A wake-up in that time (a lane
+count or E change) would otherwise let a higher head of the channel be offered and
+granted as the first packet of a promotion. Hold therefore withholds the channel:
 
-* The channel is withheld while a former shadow of it, not reported lost, is in a source
-  register with its check open or passed, in the shadow table with its winner failed, in
-  the placement queue, or in the placement pipeline. A shadow whose check passed and that
-  waits in a source register, or that goes to the placement queue from a full shadow
-  table, counts as well.
-* A withheld channel starts no head offer and no range release. Source register offers,
-  which carry an open check, and start offers are not withheld.
+* The channel is withheld while such a packet is in a source register with its check
+  passed, in the shadow table with its winner failed, in the placement queue, or in the
+  placement pipeline. A shadow placed from a full shadow table counts as well.
+* A withheld channel starts no head offer, no range release and no source register offer.
+  A start offer is not withheld.
 * A head offer already started is dropped before its candidate reaches the port when the
   channel is withheld in the cycle its descriptor is loaded, which includes a good check
   of such a packet in that cycle. The head stays and is offered again after the placement.
 
-The placement then offers the former shadow ahead of the higher head, to which it is
-joined or below which it is ranked.
-
+A check that comes after the candidate of a head has been put on the port can still meet
+that candidate at the arbiter. No offer of the channel is started from the cycle after
+the check (``arb_res``) until the packet is placed, and its placement offers it ahead of
+the higher head, to which it is then joined or below which it is ranked.
 A ``HOLD`` decision with the new-session flag (``arb_dec_flags[1]``) marks a packet of a
 new session. It is never offered from its register. The register also notes whether the
 decision came after the start grant of its channel's switch. Once its check passes, the

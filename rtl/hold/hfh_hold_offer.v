@@ -412,7 +412,8 @@ module hfh_hold_offer (
 
   wire can_start = state_q == ST_IDLE && push_ready && !walk_busy && !slot_grant_valid &&
       !shadow_lost_wait;
-  wire start_slot = can_start && slot_offer_valid && !slot_busy_q;
+  wire start_slot = can_start && slot_offer_valid && !slot_busy_q &&
+      !(withhold[slot_offer_channel] && !slot_offer_start);
   wire start_chan = can_start && !start_slot && pick_any;
   wire start_head = start_chan && !pick_rel;
 

@@ -147,7 +147,7 @@ module hfh_hold_slots (
   input wire [H_W-1:0] st_done_handle;
   input wire st_done_ok;
   output wire lost_match;  // a shadow in a register failed in the store, report it
-  output reg [S-1:0] slot_withhold;  // a former shadow not yet placed, check open or passed
+  output reg [S-1:0] slot_withhold;  // a former shadow whose check passed waits here
 
   // TO THE CHANNEL PIPELINE
   output reg [S-1:0] slot_valid;  // held packet with its check open, may be offered
@@ -353,7 +353,7 @@ module hfh_hold_slots (
           !(chan_clear_valid && channel_q[g*HFH_CH_W+:HFH_CH_W] == chan_clear_channel);
       slot_withhold[g] = live_q[g] && shadowish[g] && !reported_q[g] && !new_q[g] &&
           !(res_q[g] && bad_q[g]) &&
-          ((res_q[g] && !bad_q[g]) || good_now[g] || (former_q[g] && !res_q[g]));
+          ((res_q[g] && !bad_q[g]) || good_now[g]);
     end
   end
 
