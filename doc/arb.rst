@@ -791,6 +791,15 @@ packet and the promotion above are built. These limits are known:
   is a first packet with the session flag.
 * A data packet of another session that arrives while a channel waits for a held first
   packet is dropped as ``OLD_SESSION`` instead of becoming a first packet itself.
+* A promoted shadow that passes its check while an offer of a higher held packet of its
+  channel is already on the candidate port is granted after that packet, which goes out as
+  the first packet, and the shadow's messages are lost without a gap flag
+  (``top_promote_wake_higher`` and ``top_promote_wake_radio`` fail on it). Hold withholds
+  only the offers it has not started.
+* ``top_promote_store_full``, ``top_promote_store_full_two`` and
+  ``top_promote_lost_same_line`` still end with a channel whose shadow found no free page
+  holding its next packet, so the promotion does not end there. The cause has not been
+  traced.
 * A good shadow is tracked by handle only when its source's entry is free (see
   `Lost shadows`_). A report of an untracked shadow changes nothing, so if hold loses
   such a shadow and it was its winner's last one, a promotion waits for a later held

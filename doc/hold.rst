@@ -606,8 +606,13 @@ test's and that of the unit testbench), which keep no sessions of their own.
 
 The withheld channels, the highest segment taken by a packet at or behind E and the
 shadow report are driven by the top-level cases ``promote_wake_higher``,
-``promote_fifth_segment`` and ``promote_store_full``. The first two pass. In
-``promote_store_full`` a channel whose shadow found no free page before its winner failed
+``promote_fifth_segment`` and ``promote_store_full``. ``promote_fifth_segment`` passes.
+``promote_wake_higher`` still fails where the offer of a higher packet is already on the
+candidate port when the former shadow's check passes, because only offers that have not
+started are withheld. A change that withheld the channel from the former shadow's open
+check on, and no longer withheld source register offers, made it pass, but in
+``hold_first_promote`` a higher packet was then offered from its source register above the
+former shadow, so that change was not kept. In ``promote_store_full`` a channel whose shadow found no free page before its winner failed
 still holds its next packet and never starts again, and we have not yet traced whether
 the shadow report leaves hold. No test yet drives a head that was answered ``SHADOW`` and
 whose store failure is reported after that answer, nor a shadow that drops the highest

@@ -134,7 +134,7 @@ SymbiYosys, eqy, OpenROAD and rumur.
 | First request beat after the gap unit's decision, four channels declared together (`request_latency`) | 32 cycles | 16 cycles | `make request-latency` |
 | Same on the gap and request units, 56 requests in bursts with `REQ_RATE` 0 (`req_latency`) | 32 cycles | 25 cycles | `make req-latency` |
 | Ordering protocol model, two lines, 3-bit sequences | no error, under 5 minutes | no error, 6,818,297 states, 156 s | `make model` |
-| Arbiter pipeline model, with heartbeats, diversions and first-packet promotion | no error, under 5 minutes | no error, 4,428,670 states, 282 s | `make model` |
+| Arbiter pipeline model, with heartbeats, diversions, first-packet promotion and lost shadow reports | no error, under 5 minutes | not finished: no error in 6,330,000 states after 6,233 s beside other runs (miss) | `make model` |
 
 Latency is measured per byte, from the input handshake of the beat that brought it to the
 output handshake of the beat that carries it, with the output ready. The three-lane burst
@@ -159,7 +159,7 @@ high-fanout nets before placement, and times it at the slow corner at 2.78 ns wi
 uncertainty and the port delays of `syn/constraint.sdc` (a fifth of the period on every
 port, taken from a launching flop's clock pin). Setup, recovery and removal are timed, the
 reset release included. No wire load or placement is included, so every figure below is
-optimistic by the wiring. All rows were measured on the RTL of this tree.
+optimistic by the wiring. Every row but `hfh_hold` was measured on the RTL of this tree.
 
 | Unit | Cells | Area (um^2), macros | Worst setup slack | Removal slack | Measured by |
 | --- | --- | --- | --- | --- | --- |
@@ -173,8 +173,8 @@ optimistic by the wiring. All rows were measured on the RTL of this tree.
 | `hfh_kes` | 153,678 | 20,104 | +1,309.4 ps | -29.5 ps | `make unit-timing UNIT=hfh_kes` |
 | `hfh_fix` | 77,343 | 19,707, 36 macros 9,907 | +1,174.3 ps | +4.5 ps | `make unit-timing UNIT=hfh_fix` |
 | `hfh_syn` | 312,403 | 77,273, 137 macros 34,766 | +840.5 ps | +39.1 ps | `make unit-timing UNIT=hfh_syn` |
-| `hfh_hold` | 381,353 | 172,940, 165 macros 124,064 | -537.1 ps | +39.1 ps | `make unit-timing UNIT=hfh_hold` |
-| `hfh_arb` | 876,336 | 89,848 | -1,066.7 ps | +39.1 ps | `make unit-timing UNIT=hfh_arb` |
+| `hfh_hold` | 381,353 | 172,940, 165 macros 124,064 | -537.1 ps (earlier RTL) | +39.1 ps | `make unit-timing UNIT=hfh_hold` |
+| `hfh_arb` | 873,911 | 90,037 | -1,141.0 ps | +39.1 ps | `make unit-timing UNIT=hfh_arb` |
 
 Recovery slack is above +2,000 ps in every unit. The removal misses of up to 30.2 ps are
 at the ideal clock, before clock tree synthesis, where `make pnr UNIT=hfh_req` met hold
@@ -203,7 +203,11 @@ design. The table of every unit's worst path is in `build/syn/timing.rpt`.
 
 `make pnr UNIT=<module>` lays out one unit with the stock OpenROAD flow for ASAP7 from
 `syn/config.mk`, `syn/units/<module>.mk` and `syn/constraint.sdc`, and `make layout-table`
-prints every unit's figures (`doc/layout.rst`). No unit has passed yet.
+prints every unit's figures (`doc/layout.rst`). No unit has passed yet. `make pnr UNIT=hfh_rx`
+placed the radio receiver (33,442 cells, 22% of a 130 um die, +676.3 ps setup slack after
+placement) and met hold at clock tree synthesis with 937 hold buffers. Global routing ended
+at +589.7 ps, and detailed routing was stopped at 60% of its first iteration with 3,488
+violations and 10.3 GB of memory, beside other runs.
 
 | Unit | Size | Die (um) | Cells after placement | Area (um^2) | Utilization | Setup slack after placement | Hold slack at CTS | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -285,22 +289,33 @@ reason. Open items:
   beats wait, so at most two direct packets of a line wait for their report (reasoning in
   `dv/tests/cases/admit_queue_full.yaml`). The rebuilt source presents its next header only
   after the fix lane has reported the one before, so it owes at most one.
-- Promotion of a failed first packet's shadow (doc/arb.rst, Promotion) fails in three top
-  cases. `top_promote_wake_higher`: when the promoted copy passes its check close to the
-  failed packet's cancel record leaving its lane, a higher held packet is granted first and
-  the copy is never delivered, with no gap flag. `top_promote_fifth_segment`: a promotion
-  on a channel with four held runs loses the copy and restarts at the next held packet.
-  `top_promote_store_full`: with the store full, a shadow answered `SHADOW` is not stored,
-  the arbiter still promotes it and answers every range release `HOLD` during the
-  promotion, so the promotion never ends and the channel's held packets behind the range
-  are never offered or freed (32 pages, `HOLD_FREE` 0x1f00 of 0x2000). A change that lets a
-  range release through during a promotion once no shadow is open freed every page in that
-  case, but it was not merged: the arbiter's unit reference still answers such a release
-  `HOLD`, and formal, unit timing and the other cases were not run on it. The arbiter is
-  never told that a shadow could not be stored. The first two cases lose messages.
+- Promotion of a failed first packet's shadow (doc/arb.rst, Promotion). Hold now withholds
+  a channel's head offers and range releases while a former shadow whose check passed is on
+  its way to its segment, a packet at or behind E takes the slot of the channel's highest
+  segment when it finds none free, and a parked run sends no forced release while a segment
+  lies at or behind E, so `top_promote_fifth_segment` passes. Hold reports a shadow that the
+  store could not keep on `hold_shadow_lost_*`, and the arbiter no longer counts it for its
+  winner (doc/arb.rst, Lost shadows). These cases still fail:
+  `top_promote_wake_higher` and `top_promote_wake_radio`, where a higher held packet whose
+  offer is already on the candidate port when the promoted copy's check passes is granted
+  first, and the copy is never delivered, with no gap flag. A change that also withheld
+  source register offers for an open check made `top_promote_wake_higher` pass but broke the
+  hold unit test `hold_first_promote` (an offer above the former shadow), so it was not kept.
+  `top_promote_store_full`, `top_promote_store_full_two` and `top_promote_lost_same_line`
+  still end with `HOLD_FREE` short of 0x2000: a channel whose shadow found no free page
+  before its winner failed holds its next packet and never starts again. Whether the report
+  leaves hold in these cases has not been traced. The arbiter tracks one good shadow per
+  source, so a report of a second good shadow of the same source changes nothing.
+- Beside a parked run, a shadow that needs a segment drops the channel's highest segment,
+  and `HOLD_DROP` counts the drop once for the segment, not once per packet.
 - Three units miss 360 MHz before wiring (see Synthesis and timing): `hfh_arb` by
-  1,066.7 ps, `hfh_hold` by 537.1 ps and `hfh_msg` by 247.2 ps
-  (`make unit-timing UNIT=<unit>`), and the whole design by 1,120.7 ps (`make timing`).
+  1,141.0 ps, `hfh_hold` by 537.1 ps on the previous hold RTL and `hfh_msg` by 247.2 ps
+  (`make unit-timing UNIT=<unit>`), and the whole design by 1,120.7 ps (`make timing`, on
+  the previous RTL). `hfh_arb` was at -1,066.7 ps before the lost-shadow entries, on the
+  same path from `read1_hot_q` to the admission queues. `hfh_hold` has not been timed on
+  the RTL of this tree. Two intermediate hold trees of this change gave -396.4 ps and
+  -328.5 ps, on the path from the release engine's read register to the offer engine's
+  descriptor RAM.
   `hfh_hold` was at -284.1 ps and `hfh_msg` at -98.2 ps before the parked fifth-range
   packets and the lane's done-token guard. For `hfh_msg`, a trial that writes every
   cut-through beat to the head and pops a taken one a cycle later reached -193.0 ps and met
@@ -311,9 +326,13 @@ reason. Open items:
   synthesis report 31 minutes at 13.8 GB, so it needs a machine with about 14 GB free.
 - Unit figures put 20% of the period on every input port, including ports that another
   unit drives from a flop, so paths that start at a port are pessimistic.
-- The arbiter pipeline model (`model/arb_pipe.m`) now covers heartbeats, diversions and
-  first-packet shadows with promotion. `model/ordering.m` has no heartbeats,
-  diversions or resets, and the promotion started by a diversion is in neither model.
+- The arbiter pipeline model (`model/arb_pipe.m`) covers heartbeats, diversions,
+  first-packet shadows with promotion and lost shadow reports, with a liveness property that
+  a promotion ends. With the lost reports it no longer fits five minutes: a run beside other
+  builds found no error in 6,330,000 states and was stopped after 6,233 s, so the liveness
+  property has not been checked, and the model has not been cut down yet. Its one channel
+  gives each winner at most one shadow. `model/ordering.m` has no heartbeats, diversions or
+  resets, and the promotion started by a diversion is in neither model.
 - The bounded run of `make formal` stops at depth 16, because each step about doubles its
   time, and the covers and any assertion abc pdr does not prove are checked only to that
   depth. The harness drives lines A and B only, no rebuilt headers, no offers of a
