@@ -539,13 +539,25 @@ Tests
      - The first packet after a channel or datapath reset meets a full lane buffer and is diverted at its first message, while B's packet of a new session waits for a switch or drains one. Copies sweep the new-session packet in single cycles from 3 before the first packet's header to 8 after. The held rest must carry the session flag.
      - 
    * - ``promote_wake_higher``
-     - A failed first packet's B copy is promoted while A's next packet is held, and the copy's check passes within about 25 cycles of the failed packet's cancel record leaving lane A. The promoted copy must be delivered first and whole. It fails: the higher packet is granted first and the copy is lost without a gap flag.
+     - A failed first packet's B copy is promoted while A's next packet is held, and the copy's check passes within about 25 cycles of the failed packet's cancel record leaving lane A. The promoted copy must be delivered first and whole. It fails in one copy: a higher packet whose offer is already on the candidate port when the copy's check passes is granted first, and the copy is lost without a gap flag.
      - 
    * - ``promote_fifth_segment``
-     - A failed first packet's shadow needs a fifth run of the channel in hold. The copy must be delivered first, and the missing packets fill the ranges with no gap flag. It fails: the copy is lost and the channel restarts at the next held packet.
+     - A failed first packet's shadow needs a fifth run of the channel in hold. The copy must be delivered first, and the missing packets fill the ranges with no gap flag.
      - 
    * - ``promote_store_full``
-     - With the store filled by lines B and recovery under a 70,000-cycle stall, the shadow of a failed first packet finds no free page. The channel's next packet must then go direct as its first packet. It fails: at the end 64 hold pages are not freed.
+     - With the store filled by lines B and recovery under a 70,000-cycle stall, the shadow of a failed first packet finds no free page. The channel's next packet must then go direct as its first packet. It fails: the channel holds its next packet and never starts again, and at the end 64 hold pages are not freed.
+     - 
+   * - ``promote_wake_radio``
+     - ``promote_wake_higher`` with the failed first packet on R and its copy on B, the copy's check swept across lane R's cancel record leaving. It fails as ``promote_wake_higher`` does.
+     - 
+   * - ``promote_store_full_two``
+     - A failed first packet with two shadows under a full store, one stored and one not. The stored one must be delivered first with the session flag. It fails in the copy where both shadows were lost, as ``promote_store_full`` does.
+     - 
+   * - ``promote_lost_same_line``
+     - Two channels' shadows arrive on line B while both winners are pending and the store is full, so the arbiter tracks only one of them. It fails as ``promote_store_full`` does.
+     - 
+   * - ``shadow_store_full_winner``
+     - An ordinary winner whose shadow finds no free page fails. The span must be a range, requested and filled or released with the gap flag.
      - 
    * - ``hold_full_two_lines``
      - The same store fill without line A. The ranges of the dropped packets are released with the gap flag after the stall and no handle is freed twice.
@@ -557,22 +569,22 @@ Tests
      - Sixty one-message packets of 8 bytes on line A under a 20,000-cycle sink stall. The first 31 go direct. The 32nd arrives while 31 packets of lane A wait to finish, so the lane diverts it from its first message (``MSG_OVERFLOW``) and hold delivers the 32nd to 60th. The cover minimums (``counter_DIRECT`` 31, one divert report, ``MSG_OVERFLOW`` 1, 29 hold-lane messages) show that the lane reached its packet limit, and all 60 must be delivered once and in order. A lane that drops an input beat stops the run on the checker's ``a_input_drop`` assertion.
      - 
    * - ``first_failed_copy_held``
-     - A first packet after the power-on, a channel and a datapath reset fails on A, and B's good copy is decided 0 to 5 cycles after A's last beat while A's cancel record waits in lane A. Sixteen copies sweep B in single cycles from 5 before to 10 after. The copy must be held and delivered as the channel's first packet with the session flag. It fails: the copy is discarded and the channel restarts at the next packet.
+     - A first packet after the power-on, a channel and a datapath reset fails on A, and B's good copy is decided 0 to 5 cycles after A's last beat while A's cancel record waits in lane A. Sixteen copies sweep B in single cycles from 5 before to 10 after. The copy must be held and delivered as the channel's first packet with the session flag.
      - 
    * - ``heartbeat_beyond_e``
-     - A heartbeat and an end of session with s = 6 at E = 3 after A lost 3..5, with B's copy 700 cycles later and ``SKEW_WINDOW`` at its reset value. The copy must fill the range with no gap flag and no ``DUPLICATE``. It fails: the beat moves E at once and 6 carries the gap flag.
+     - A heartbeat and an end of session with s = 6 at E = 3 after A lost 3..5, with B's copy 700 cycles later and ``SKEW_WINDOW`` at its reset value. The copy must fill the range with no gap flag and no ``DUPLICATE``.
      - 
    * - ``fifth_hole_plain``
-     - Sequences 3 to 11 on A, every second one, inside a 30,000-cycle skew window with 2 never sent, and B's 4 to 12 after them. The fifth range releases 2, and 11 must be kept and delivered after 10 with ``HOLD_DROP`` 0. It fails: 11 is freed uncounted and released later with the gap flag.
+     - Sequences 3 to 11 on A, every second one, inside a 30,000-cycle skew window with 2 never sent, and B's 4 to 12 after them. The fifth range releases 2, and 11 must be kept and delivered after 10 with ``HOLD_DROP`` 0.
      - 
    * - ``fifth_hole_fec``
-     - A block of k 12 and n 18 with data 1, 3, 5, 7 and 9 lost on every line. The fifth range must wait for FEC, which rebuilds all five, so all 19 messages come with no gap flag. It fails: data 1 is released with the gap flag.
+     - A block of k 12 and n 18 with data 1, 3, 5, 7 and 9 lost on every line. The fifth range must wait for FEC, which rebuilds all five, so all 19 messages come with no gap flag.
      - 
    * - ``lane_small_stall_ab``
      - Eighty one-message packets of 8 bytes on both lines A and B at line rate, the leading line alternating, under a 20,000-cycle sink stall. A's copies go direct until 31 packets of lane A wait to finish, and the lane must divert the rest to hold. The cover minimums are ``counter_DIRECT`` 30, one divert report and ``MSG_OVERFLOW`` 1, and all 80 must be delivered once and in order.
      - 
    * - ``session_drain_wake``
-     - Sixteen channels each hold 6 behind a range and then switch session, with packet sizes and spacing varied. The new session must start with the session flag. It fails: on some channels the new session stays in hold, and the final ``HOLD_FREE`` poll does not read 0x2000.
+     - Sixteen channels each hold 6 behind a range and then switch session, with packet sizes and spacing varied. The new session must start with the session flag.
      - 
    * - ``shadow_offer_leak``
      - Bad copies of 2 on B and A, R's good 2, B's 5 released from hold with its check open, and A's 5 offered and answered ``SHADOW``. R's duplicate 3-4 is swept in single cycles across the offer in two frame sizes of 5, and ``HOLD_FREE`` must read 0x2000 at the end.
@@ -583,8 +595,14 @@ Tests
    * - ``shadow_offer_leak_check``
      - The line timings of ``shadow_offer_leak_exact`` with the body of B's and A's 5 at 48, 56, 64 or 72 bytes, so B's last beat comes from 6 cycles before hold's offer of A's 5 to 1 cycle after it, with R's 3-4 swept in single cycles from t + 220 to t + 235. Where B's check is reported in the cycle hold's source register sees the ``SHADOW`` grant, A's 5 must still be freed, and ``HOLD_FREE`` must read 0x2000 at the end.
      - 
+   * - ``shadow_offer_leak_sweep``
+     - The timings of ``shadow_offer_leak_exact``'s first template with the body of 5 at 80 to 100 bytes, so B's 5 passes its check 4 to 11 cycles after hold's offer of A's 5, and R's 3-4 swept in single cycles from 7 before the offer to 8 after. ``HOLD_FREE`` must read 0x2000 at the end.
+     - 
+   * - ``shadow_offer_leak_skew``
+     - The same with A's 5 at t + 220 to t + 224 against B's 5 at t + 217, and B's check about 8 cycles after the offer. ``HOLD_FREE`` must read 0x2000 at the end.
+     - 
    * - ``dp_reset_open_check``
-     - ``SW_RESET`` written after the third message of a 12-message A packet with a bad check has left, in three copies 30 cycles apart. The frame must end and its cancel record leave before the clear. It fails: the clear starts while the frame is arriving and no cancel record is sent.
+     - ``SW_RESET`` written after the third message of a 12-message A packet with a bad check has left, in three copies 30 cycles apart. The frame must end and its cancel record leave before the clear.
      - 
 
 Cover points
