@@ -107,13 +107,10 @@ ccache, starts `make formal` in the background and runs `make lint`, `make elab`
 time of each step. The simulation builds of `make test` carry coverage, so `make coverage`
 only merges and reports. `make mutants` takes the verdicts without a mutant from
 `make test`, and its copies build with the same flags, so ccache serves every C++ file a
-mutant leaves unchanged (`doc/ci.rst`). A run of `.ci/run` on a fresh clone with HOME
-unset, on six cores of this machine (`taskset -c 2-7`, with a 2-core run on the other two
-for its first hour), took 70 min 6 s and 300 CPU minutes (287 user, 13 system): lint
-193 s, elab 241 s, test 2,769 s, coverage 13 s and mutants 986 s (56 CPU minutes in the
-copies), with formal beside them for 69 minutes. The test step waited 32 minutes for the
-top-level testbench, whose C++ was compiled one file at a time, and its build now uses
-`TOP_BUILD_JOBS` (default `JOBS`) compile jobs. No 2-core run has finished (see Known
+mutant leaves unchanged (`doc/ci.rst`). A run of `.ci/run` of the previous tree on a fresh
+clone with HOME unset, on two cores of this machine with a cold compiler cache, passed in
+7,163 s (see Known issues). On eight cores with a warm compiler cache this tree's run took
+CI_8CORE_FIGURE (see Known
 issues). The tools used are Verilator 5.052, slang, Yosys with `read_slang`,
 SymbiYosys, eqy, OpenROAD and rumur.
 
@@ -228,7 +225,7 @@ stopped in detailed routing with 2,223 violations left in the router's second pa
   the hold and message units, `hfh_msg`'s diversion marks against its Python model, and
   `hfh_csr` against every register of the map. The other tests of `hfh_req`, `hfh_rx` and
   `hfh_msg`, and the smoke tests in `dv/unit/*_smoke`, are their designers' own.
-- Top-level scenarios (`dv/tests/cases/`, 106 cases) run through the line, APB, sink,
+- Top-level scenarios (`dv/tests/cases/`, 113 cases) run through the line, APB, sink,
   recovery server and request bus-functional models and are checked against the Python
   transaction-level model (`dv/tlm/`) under the ordering rules with the hold store:
   sequence order, duplicates, gap flags, session switches, shadows, ranges, releases,
@@ -272,16 +269,14 @@ stopped in detailed routing with 2,223 violations left in the router's second pa
 Tests that fail are kept in the suite and listed in `dv/known_issues.txt` with their
 reason. Open items:
 
-- The `.ci/run` of this tree passed in 1,120 s on the eight cores of this machine with a
-  warm compiler cache (test 642 s, mutants 321 s, formal 873 s beside them). It has not
-  been timed on two cores or with a cold cache. An earlier run took 70 minutes on six
-  cores of this machine and 300 CPU minutes, so two cores would need at least two and a
-  half hours against an aim of 90 minutes and a limit of 120. Two runs with
-  `taskset -c 0,1` were started and stopped unfinished, the first beside other builds
-  after 72 minutes in its test step (lint 602 s, elab 1,042 s), the second after 58
-  minutes (lint 218 s, elab 300 s), so no 2-core figure exists. The mutant copies took
-  56 CPU minutes, counted per process. `make test` is most of the rest, with 93
-  top-level cases on one coverage build, and `make formal` took 55 CPU minutes.
+- CI does not meet its 90-minute aim on two cores. `.ci/run` of the previous tree, on a
+  fresh clone with HOME unset, a cold compiler cache and `taskset -c 6,7` on this machine,
+  passed in 7,163 s (119 minutes): tools 14 s, lint 113 s, elab 139 s, test 5,880 s,
+  coverage 10 s and mutants 1,007 s, with formal beside them for 1,379 s. That is 37 s
+  inside the 120-minute limit, and this tree adds tests, so a 2-core run of it is expected
+  to pass the limit. In that run the 106 top-level cases took 5,476 s of simulation, the
+  longest `heartbeat_span_copy` at 227 s, and the top-level testbench took about 10
+  minutes of the two cores to build. This tree has not been run on two cores.
 - `top_admit_queue_full` and `top_fix_admit_queue` fail on their cover points. Hold
   withholds a source's ready handle while its lane owes five admission reports
   (doc/hold.rst, Source registers), and the hold unit tests reach this. From the ports it
@@ -386,6 +381,22 @@ reason. Open items:
   `hfh_rx` and `hfh_kes` (`make unit-timing`). It is expected to close with hold buffers at
   clock tree synthesis, as hold did in `make pnr UNIT=hfh_req`, but no such unit has been
   laid out.
+- Found by probes of the arbiter's unit testbench: with a changed random stream,
+  `arb_random_1`, `arb_random_2` and `arb_random_reset` disagree with their reference on the
+  cycle of a channel's `arb_wake` after a follow report (2 cycles) and once on the flags of a
+  direct grant (010 against 000), on this arbiter and on the one before it. The committed
+  seeds pass. The reference was not changed, because the rule on the follow wake was not
+  settled. `arb_random_lost` sends no lost report in its run, so lost reports are driven
+  only by the directed `arb_lost_*` tests.
+- The formal harness plays hold's lost reports only for live shadows and once each. Hold
+  may report a shadow up to two cycles after it was freed, which the arbiter ignores, so
+  those two harness rules (`a_env_lost_shadow`, `a_env_lost_once`) are not asserted in
+  simulation. The harness checks that a promotion ends (`a_promote_ends`) only on channels
+  without a diversion since their last reset.
+- Not checked: a store failure reported in the cycle a source register's `SHADOW` grant
+  meets its winner's good result, and a shadow whose winner's result meets its move into the
+  shadow table late in the placement path (the leak fixed at the source register has no
+  test there).
 - Found by reasoning, not simulated: a slow-path column with n - k - e = 0 has no syndrome
   left to check, so a suspect decoded there is released unchecked; a datapath reset waits
   without bound for a receiver whose MAC never ends its frame; where two lines' copies have
