@@ -384,8 +384,8 @@ reason. Open items:
 - Found by probes of the arbiter's unit testbench: with a changed random stream,
   `arb_random_1`, `arb_random_2` and `arb_random_reset` disagree with their reference on the
   cycle of a channel's `arb_wake` after a follow report (2 cycles) and once on the flags of a
-  direct grant (010 against 000), on this arbiter and on the one before it. The committed
-  seeds pass. The reference was not changed, because the rule on the follow wake was not
+  direct grant (010 against 000). `arb_random_reset` also disagrees with a changed stream
+  on the arbiter before this one. The committed seeds pass. The reference was not changed, because the rule on the follow wake was not
   settled. `arb_random_lost` sends no lost report in its run, so lost reports are driven
   only by the directed `arb_lost_*` tests.
 - The formal harness plays hold's lost reports only for live shadows and once each. Hold
