@@ -250,7 +250,7 @@ stopped in detailed routing with 2,223 violations left in the router's second pa
   line and branch coverage per unit with the hit counts of the cover points
   (`doc/coverage.rst`; exclusions with their reasons in `dv/coverage_exclusions.tsv`).
   The target is 90% of lines and of branches per unit, and `make coverage` fails below
-  it. In the `.ci/run` of this tree every unit met it, with 99.4% of lines and 98.6% of
+  it. In the `.ci/run` of this tree every unit met it, with 99.5% of lines and 98.7% of
   branches in all and `hfh_gap` lowest at 90.9% of lines. A test listed in `dv/known_issues.txt` excuses its missing data only when its
   verdict matches its row. Verilator counts a line only where a statement block opens, so continuous
   assignments count only through their `?:` arms, and toggle, expression and FSM coverage
