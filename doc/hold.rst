@@ -585,14 +585,12 @@ The parameter ``CHANNELS`` (64) sets how many channels keep segments, for formal
 Timing
 ------
 
-``make unit-timing UNIT=hfh_hold`` maps the unit with its store to 396,382 cells
-(174,835 um^2, of which 165 macros take 124,064 um^2). The worst setup slack is -396.4 ps
-and the TNS -123,081 ps at the slow corner before placement, so the 2.78 ns clock is not
-met. Synthesis took 1,347 s and timing 193 s. These figures are of the tree before the
-fifth-segment force rule of `Segments and ranges`_, which adds one AND term to the force
-of stage 3 and was not timed.
+``make unit-timing UNIT=hfh_hold`` maps the unit with its store to 396,947 cells
+(174,851 um^2, of which 165 macros take 124,064 um^2). The worst setup slack is -376.1 ps
+and the TNS -128,815.6 ps at the slow corner before placement, so the 2.78 ns clock is not
+met. Synthesis took 1,699 s and timing 223 s on a loaded machine.
 
-The worst path, 79 cells deep, runs from the release queue's read pointer
+The worst path, 80 cells deep, runs from the release queue's read pointer
 (``u_release/rd_q``) through the placement queue and the channel pipeline into the offer
 engine's pick and the read address of the descriptor RAM (``u_offer/u_desc``).
 

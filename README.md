@@ -156,7 +156,7 @@ high-fanout nets before placement, and times it at the slow corner at 2.78 ns wi
 uncertainty and the port delays of `syn/constraint.sdc` (a fifth of the period on every
 port, taken from a launching flop's clock pin). Setup, recovery and removal are timed, the
 reset release included. No wire load or placement is included, so every figure below is
-optimistic by the wiring. Every row but `hfh_hold` was measured on the RTL of this tree.
+optimistic by the wiring. All rows were measured on the RTL of this tree.
 
 | Unit | Cells | Area (um^2), macros | Worst setup slack | Removal slack | Measured by |
 | --- | --- | --- | --- | --- | --- |
@@ -170,7 +170,7 @@ optimistic by the wiring. Every row but `hfh_hold` was measured on the RTL of th
 | `hfh_kes` | 153,678 | 20,104 | +1,309.4 ps | -29.5 ps | `make unit-timing UNIT=hfh_kes` |
 | `hfh_fix` | 77,343 | 19,707, 36 macros 9,907 | +1,174.3 ps | +4.5 ps | `make unit-timing UNIT=hfh_fix` |
 | `hfh_syn` | 312,403 | 77,273, 137 macros 34,766 | +840.5 ps | +39.1 ps | `make unit-timing UNIT=hfh_syn` |
-| `hfh_hold` | 381,353 | 172,940, 165 macros 124,064 | -537.1 ps (earlier RTL) | +39.1 ps | `make unit-timing UNIT=hfh_hold` |
+| `hfh_hold` | 396,947 | 174,851, 165 macros 124,064 | -376.1 ps | +39.1 ps | `make unit-timing UNIT=hfh_hold` |
 | `hfh_arb` | 873,911 | 90,037 | -1,141.0 ps | +39.1 ps | `make unit-timing UNIT=hfh_arb` |
 
 Recovery slack is above +2,000 ps in every unit. The removal misses of up to 30.2 ps are
@@ -183,7 +183,7 @@ after inserting hold buffers. The hold slacks that the reports print at the idea
   resolution unit's shadows and the output events.
 - `hfh_hold` misses on a path from the release engine's read register through placement
   and the channel state to the descriptor RAM address of the offer engine (logic depth
-  about 60). The parked fifth-range packets added logic to the channel state on that path.
+  80). The parked fifth-range packets added logic to the channel state on that path.
 - `hfh_msg` misses on a path from a lane's input beat through the splitter's window and
   the lane buffer's cut-through offer to the scheduler's pick, which decides whether
   another lane's cut-through beat is written to its head.
@@ -304,13 +304,12 @@ reason. Open items:
 - Beside a parked run, a shadow that needs a segment drops the channel's highest segment,
   and `HOLD_DROP` counts the drop once for the segment, not once per packet.
 - Three units miss 360 MHz before wiring (see Synthesis and timing): `hfh_arb` by
-  1,141.0 ps, `hfh_hold` by 537.1 ps on the previous hold RTL and `hfh_msg` by 247.2 ps
+  1,141.0 ps, `hfh_hold` by 376.1 ps and `hfh_msg` by 247.2 ps
   (`make unit-timing UNIT=<unit>`), and the whole design by 1,120.7 ps (`make timing`, on
   the previous RTL). `hfh_arb` was at -1,066.7 ps before the lost-shadow entries, on the
-  same path from `read1_hot_q` to the admission queues. `hfh_hold` has not been timed on
-  the RTL of this tree. Two intermediate hold trees of this change gave -396.4 ps and
-  -328.5 ps, on the path from the release engine's read register to the offer engine's
-  descriptor RAM.
+  same path from `read1_hot_q` to the admission queues. `hfh_hold` was at -537.1 ps before
+  this change, on the same path from the release engine's read register to the offer
+  engine's descriptor RAM.
   `hfh_hold` was at -284.1 ps and `hfh_msg` at -98.2 ps before the parked fifth-range
   packets and the lane's done-token guard. For `hfh_msg`, a trial that writes every
   cut-through beat to the head and pops a taken one a cycle later reached -193.0 ps and met
