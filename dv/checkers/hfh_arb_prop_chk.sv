@@ -525,9 +525,6 @@ module hfh_arb_prop_chk #(
     end
   end
 
-  // Hold may report a shadow up to two cycles after it was freed, and the arbiter ignores a
-  // report that matches nothing, so these two bind the formal harness only.
-`ifdef FORMAL
   a_env_lost_shadow :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       !hold_shadow_lost_valid || handle_shadow[lost_index] || lost_decided);
@@ -535,7 +532,6 @@ module hfh_arb_prop_chk #(
   a_env_lost_once :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       !hold_shadow_lost_valid || !handle_reported[lost_index]);
-`endif
 
   generate
     for (genvar m = 0; m < LINES; m++) begin : g_lost_handle
