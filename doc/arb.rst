@@ -1193,21 +1193,19 @@ was hit.
      - 4
    * - ``c_first_lost``
      - A bad check of a first packet after a reset whose last shadow was reported lost.
-     - 6
+     - not run
    * - ``c_promote_lost``
      - A lost report of the promoted shadow of a failed first packet, before any other of
        its shadows failed.
-     - 7
+     - not run
    * - ``c_lost_meets_bad``
      - A lost report of a shadow applied in the stage 1 cycle of its winner's bad check.
-     - 7
+     - not run
 
-The first steps of the three lost-report covers are from the ``bmc`` task run to depth 12
-(not 16) on the arbiter with ``hold_shadow_lost_valid``, which had finished steps 0 to 8
-when these notes were written. In those steps every other cover reached by step 8 came at
-the step listed, and no assertion failed, ``a_promote_ends`` and the ``a_env_lost``
-assertions included. Steps 9 to 11 of that run, the depth-16 ``bmc`` and the ``prove``
-task have not run on this arbiter.
+The three lost-report covers, ``a_promote_ends`` and the ``a_env_lost`` assertions were
+added with ``hold_shadow_lost_valid`` and have no completed formal run yet, so their first
+steps are not given. In the unit build of the arbiter with the report port, Verilator
+lint of the checker finds no error.
 
 The first steps of ``c_first_held`` and ``c_beat_held`` are from the ``bmc`` run on the
 arbiter that holds a first packet it cannot deliver direct and every heartbeat beyond E,

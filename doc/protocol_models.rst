@@ -200,7 +200,7 @@ to 28 took 879 s, so the limit is met only with most threads free.
 
 The table is from the pipeline model before it had lost shadow reports. With the reports
 the model has not yet finished a run. A run of the pipeline model alone on four cores at
-a load average of about 30 had explored 5,860,000 states in 5,833 s without an invariant
+a load average of about 30 had explored 4,890,000 states in 4,610 s without an invariant
 or assertion failing, and had not finished. It therefore has more states than the model
 above and does not fit the five-minute limit, and no cut has been made and run yet. The liveness
 property is only checked at the end of a run, so it has not been checked yet.
