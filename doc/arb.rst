@@ -1066,13 +1066,8 @@ message unit and hfh_hold guarantee:
   check and ``hold_cand_start`` only for a new-session packet whose check passed, or a
   range release of either channel with any end. A candidate holds its fields until it is
   taken. A line's handle changes after each take, and one that a kept packet still has is
-  withheld, as is every handle of a line with two kept packets. ``hold_chan_busy`` is set
-  for a channel with a kept current-session packet and may also be set at any time. Lane 5
-  reports and finishes its packets in order.
-* Hold may report a kept shadow lost on ``hold_shadow_lost_valid``, once, while its
-  winner's check result has not come or after that result was bad and before the shadow
-  is offered again. A lost shadow is never offered, and its handle stays in use until its
-  own check result.
+  withheld. ``hold_chan_busy`` is set for a channel with a kept current-session packet and
+  may also be set at any time. Lane 5 reports and finishes its packets in order.
 * ``clear``, ``quiesce`` and channel resets (one at a time) are free.
 
 Lines R and recovery, rebuilt headers, offers of the rest of a diverted packet
@@ -1110,19 +1105,6 @@ harness (kinds, counts, queue depths) have no twin.
      - Hold offers a packet again only after the answer to its last offer.
    * - ``a_env_reset_idle``
      - A channel reset is requested only while none runs.
-   * - ``a_env_lost_shadow``
-     - A lost report names a shadow, or a former shadow of a failed winner, that its
-       winner's good check, its own bad check or a grant has not freed.
-   * - ``a_env_lost_once``
-     - A handle is reported lost at most once until it is given to another packet.
-   * - ``a_env_lost_handle_kept``
-     - A handle reported lost is given to no other packet before its own check result.
-
-The harness itself asserts ``a_promote_ends`` for each channel: once hold has kept no
-packet of the channel and no header of it has arrived for four cycles, the channel is not
-in promotion (``chan_promote`` of ``hfh_arb_state``). A channel is left out of it after a
-diversion until its next reset, because the harness does not keep diverted rests, so a
-promotion started by a diversion waits for ever there.
 
 ``a_env_header_after_check`` and ``a_env_check_open`` are compiled only with ``FORMAL``.
 The unit test ``arb_check_meet`` sends a header while its line's record is open, which the
@@ -1191,21 +1173,6 @@ was hit.
    * - ``c_beat_held``
      - A heartbeat or end-of-session packet beyond E held with count 0.
      - 4
-   * - ``c_first_lost``
-     - A bad check of a first packet after a reset whose last shadow was reported lost.
-     - not run
-   * - ``c_promote_lost``
-     - A lost report of the promoted shadow of a failed first packet, before any other of
-       its shadows failed.
-     - not run
-   * - ``c_lost_meets_bad``
-     - A lost report of a shadow applied in the stage 1 cycle of its winner's bad check.
-     - not run
-
-The three lost-report covers, ``a_promote_ends`` and the ``a_env_lost`` assertions were
-added with ``hold_shadow_lost_valid`` and have no completed formal run yet, so their first
-steps are not given. In the unit build of the arbiter with the report port, Verilator
-lint of the checker finds no error.
 
 The first steps of ``c_first_held`` and ``c_beat_held`` are from the ``bmc`` run on the
 arbiter that holds a first packet it cannot deliver direct and every heartbeat beyond E,

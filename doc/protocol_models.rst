@@ -126,38 +126,16 @@ two entries:
   end. It is granted from hold as the first packet, and its failure returns the
   channel to no state.
 
-In every feed hold may give up a shadow before its winner resolves, either at once
-because it has no free entry or later for any other reason, and it queues a report of
-the shadow. The report is sent in any later cycle, at most one a cycle and the lowest
-queued copy first (line A before B, then in feed order). It reaches the decide stage one
-cycle later and is applied there before the line events and the candidate. The arbiter
-keeps its own count of the kept copies apart from hold's entries: the shadows of the
-pending winner with their check open or passed, and the promoted packets (the former
-shadows of a failed first packet and a held first packet). A reported shadow no longer
-counts, so a failed first packet whose shadows were all reported returns the channel to
-no state. A reported promoted packet is taken as a promoted packet whose check failed.
-When no promoted packet is left, the channel returns to no state. A report of a copy the
-arbiter no longer counts changes nothing.
-
 The model checks order, duplicates and cancels at the sink as the message model
 does, that at most one packet of the channel is inside hfh_msg, and that the
-channel drains consistently. For lost shadows it checks that every promoted packet the
-arbiter counts is kept by hold or has its report queued or in flight, that a channel in
-promotion counts a promoted packet, and that a drained channel counts no copy. A rumur
-``liveness`` property ("promotion ends") requires that from every reachable state a
-state without a promotion can be reached, so a promotion that waits for a packet hold
-no longer keeps is an error. The sink also checks that a session starts at the
+channel drains consistently. The sink also checks that a session starts at the
 first message of a packet, without the gap flag, and that no message comes
 before a session start.
 
 Left out of the pipeline model: sessions, corrupted fields, other channels,
-payload beats and the fixed delay that matches them. Apart from the promotion it
-does not check progress, because a hold offer that changes nothing leaves a two-state
-cycle that deadlock detection cannot see. Progress is covered by the message model.
-With one channel a winner has at most one shadow, so the arbiter's good-shadow entry of
-each source is always free and the untracked good shadow of ``doc/arb.rst`` (Status) is
-not modeled. Queued reports are sent lowest copy first, so two reports queued together
-never arrive in the other order.
+payload beats and the fixed delay that matches them. It does not check
+progress, because a hold offer that changes nothing leaves a two-state cycle
+that deadlock detection cannot see. Progress is covered by the message model.
 To stay within five minutes, feed 1 diverts only before a packet's first
 message and never a hold lane packet, feed 2 has no diversion (so the
 promotion that a diversion of the first packet starts is not modeled), and
@@ -197,13 +175,6 @@ to 28 took 879 s, so the limit is met only with most threads free.
      - 4,428,670
      - 27,846,303
      - 282
-
-The table is from the pipeline model before it had lost shadow reports. With the reports
-the model has not yet finished a run. A run of the pipeline model alone on four cores at
-a load average of about 30 had explored 4,890,000 states in 4,610 s without an invariant
-or assertion failing, and had not finished. It therefore has more states than the model
-above and does not fit the five-minute limit, and no cut has been made and run yet. The liveness
-property is only checked at the end of a run, so it has not been checked yet.
 
 We also ran three probes that are not part of ``make model``:
 
