@@ -13,11 +13,8 @@ type
   Packet: 0..NUM_PACKETS-1;
   Position: 0..NUM_PACKETS;
   Slot: 0..NUM_SLOTS-1;
-  Port: 0..3;         -- decision ports: A, B, the free-cycle candidate, and hold's lost report
-  Event: enum { EV_NONE, EV_HEADER, EV_CHECK, EV_OFFER, EV_RELEASE, EV_LOST };
-  -- what the arbiter counts of a kept copy: a shadow of the pending winner, or a promoted
-  -- packet, with its check open or passed
-  Track: enum { TR_NONE, TR_SHADOW_OPEN, TR_SHADOW_PASSED, TR_PROMOTED_OPEN, TR_PROMOTED_PASSED };
+  Port: 0..2;         -- decision ports: A, B, then the free-cycle candidate
+  Event: enum { EV_NONE, EV_HEADER, EV_CHECK, EV_OFFER, EV_RELEASE };
   Place: enum { AT, AHEAD, STRADDLE, BEHIND };
   Tally: 0..7;        -- free-running packet counters, compared mod 8
 
@@ -52,6 +49,7 @@ type
     from: Seq;          -- first undelivered sequence
     good: boolean;      -- frame check passed
     shadow: boolean;
+    promoted: boolean;  -- a shadow of a first packet that failed
   end;
 
   Output: record
@@ -89,8 +87,6 @@ var
   divert: Diversion;
 
   hold: array [Slot] of HoldEntry;
-  lost: array [Line] of array [Packet] of boolean;  -- hold gave the shadow up, report queued
-  track: array [Line] of array [Packet] of Track;   -- kept copies as the arbiter counts them
   output: Output;
 
   -- SINK
@@ -175,35 +171,8 @@ end;
 function Idle(): boolean;
 begin
   return Empty() & !output.valid & !table.winner_valid & !divert.valid
-    & forall l: Line do position[l] = LineEnd(l) & !busy[l]
-                        & forall p: Packet do !lost[l][p] end end
+    & forall l: Line do position[l] = LineEnd(l) & !busy[l] end
     & forall h: Slot do !hold[h].valid end;
-end;
-
-function Tracked(t: Track): boolean;
-begin
-  return exists l: Line do exists p: Packet do track[l][p] = t end end;
-end;
-
-function Promoted(t: Track): boolean;
-begin
-  return t = TR_PROMOTED_OPEN | t = TR_PROMOTED_PASSED;
-end;
-
-function AnyPromoted(): boolean;
-begin
-  return Tracked(TR_PROMOTED_OPEN) | Tracked(TR_PROMOTED_PASSED);
-end;
-
-function AnyShadow(): boolean;
-begin
-  return Tracked(TR_SHADOW_OPEN) | Tracked(TR_SHADOW_PASSED);
-end;
-
--- a lost report is queued
-function Reportable(): boolean;
-begin
-  return exists l: Line do exists p: Packet do lost[l][p] end end;
 end;
 
 function LineFree(l: Line): boolean;
@@ -286,33 +255,9 @@ begin
       hold[h].from := from;
       hold[h].good := good;
       hold[h].shadow := shadow;
+      hold[h].promoted := false;
       placed := true;
     end;
-  end;
-  -- a shadow without room is given up at once and reported
-  if !placed & shadow then lost[ref.line][ref.packet] := true; end;
-end;
-
-procedure Untrack(ref: Ref);
-begin
-  track[ref.line][ref.packet] := TR_NONE;
-end;
-
-procedure ClearTracks();
-begin
-  for l: Line do
-    for p: Packet do
-      track[l][p] := TR_NONE;
-    end;
-  end;
-end;
-
--- A promoted packet failed or was lost. With none left the channel returns to no state.
-procedure PromotedGone(var view: ChannelState);
-begin
-  if view.promote & !AnyPromoted() then
-    view.promote := false;
-    view.valid := false;
   end;
 end;
 
@@ -375,10 +320,17 @@ end;
 -- E at the packet's end, so hold offers it with no range before it. Nothing changes when
 -- hold has no room.
 procedure HoldFirst(var view: ChannelState; ref: Ref);
+var placed: boolean;
 begin
-  if exists h: Slot do !hold[h].valid end then
-    Park(ref, First(ref.packet), false, false);
-    track[ref.line][ref.packet] := TR_PROMOTED_OPEN;
+  placed := false;
+  for h: Slot do
+    if !placed & !hold[h].valid then
+      Park(ref, First(ref.packet), false, false);
+      hold[h].promoted := true;
+      placed := true;
+    end;
+  end;
+  if placed then
     view.valid := true;
     view.promote := true;
     view.expected := Finish(ref.packet);
@@ -404,7 +356,6 @@ begin
     if place = BEHIND then
       if view.winner_valid & Overlaps(First(ref.packet), ref.packet, view.restart, view.finish) then
         Park(ref, First(ref.packet), false, true);
-        track[ref.line][ref.packet] := TR_SHADOW_OPEN;
       end;
     elsif (place = AT | place = STRADDLE) & !view.winner_valid & view.admitted = known_left
           & !divert.valid then
@@ -426,7 +377,6 @@ begin
           if hold[h].shadow then Free(h); end;
         end;
       end;
-      ClearTracks();
     else
       -- a winner diverted before its first message left nothing to cancel
       if output.valid & SameRef(output.ref, ref) then
@@ -451,26 +401,16 @@ begin
       if !view.winner_first then
         view.expected := view.restart;
         view.gap_next := view.winner_gap;
-        ClearTracks();
-      elsif AnyShadow() then
-        -- E stays, so every former shadow is offered at or behind it. A shadow that hold
-        -- reported lost no longer counts.
+      elsif exists h: Slot do hold[h].valid & hold[h].shadow end then
+        -- E stays, so every former shadow is offered at or behind it
         view.promote := true;
         view.gap_next := false;
-        for l: Line do
-          for p: Packet do
-            if track[l][p] = TR_SHADOW_OPEN then
-              track[l][p] := TR_PROMOTED_OPEN;
-            elsif track[l][p] = TR_SHADOW_PASSED then
-              track[l][p] := TR_PROMOTED_PASSED;
-            end;
-          end;
-        end;
       else
         view.valid := false;
       end;
       for h: Slot do
         if hold[h].valid then
+          if hold[h].shadow & view.winner_first then hold[h].promoted := true; end;
           hold[h].shadow := false;
         end;
       end;
@@ -490,28 +430,10 @@ begin
       end;
     end;
   end;
-  -- the copy's own check in the arbiter's count
-  if track[ref.line][ref.packet] = TR_SHADOW_OPEN then
-    if good then track[ref.line][ref.packet] := TR_SHADOW_PASSED; else Untrack(ref); end;
-  elsif track[ref.line][ref.packet] = TR_PROMOTED_OPEN then
-    if good then
-      track[ref.line][ref.packet] := TR_PROMOTED_PASSED;
-    else
-      Untrack(ref);
-      PromotedGone(view);
-    end;
-  end;
-end;
-
--- Hold gave up a kept shadow. It no longer counts as a shadow, and a promoted one is taken
--- as a promoted packet that failed.
-procedure DecideLost(var view: ChannelState; ref: Ref);
-begin
-  if Promoted(track[ref.line][ref.packet]) then
-    Untrack(ref);
-    PromotedGone(view);
-  else
-    Untrack(ref);
+  -- a promotion whose last shadow failed leaves the channel without state
+  if view.promote & !(exists h: Slot do hold[h].valid & hold[h].promoted end) then
+    view.promote := false;
+    view.valid := false;
   end;
 end;
 
@@ -525,10 +447,10 @@ begin
       -- the first offer with messages whose check passed is granted as the first packet,
       -- once no promoted shadow has its check open
       if hold[h].good & !Beat(hold[h].ref.packet) & !view.winner_valid
-         & view.admitted = known_left & !Tracked(TR_PROMOTED_OPEN) then
+         & view.admitted = known_left
+         & !(exists g: Slot do hold[g].valid & hold[g].promoted & !hold[g].good end) then
         AdmitFirst(view, hold[h].ref, hold[h].from, false, true);
         Free(h);
-        ClearTracks();
       end;
     elsif !hold[h].shadow then
       place := Locate(hold[h].from, hold[h].ref.packet, view.expected);
@@ -537,11 +459,6 @@ begin
       elsif place = BEHIND then
         if view.winner_valid & Overlaps(hold[h].from, hold[h].ref.packet, view.restart, view.finish) then
           hold[h].shadow := true;
-          if hold[h].good then
-            track[hold[h].ref.line][hold[h].ref.packet] := TR_SHADOW_PASSED;
-          else
-            track[hold[h].ref.line][hold[h].ref.packet] := TR_SHADOW_OPEN;
-          end;
         else
           Free(h);
         end;
@@ -629,12 +546,6 @@ ruleset middle: 1..2; feed: 0..2 do
       undefine hold[h];
       hold[h].valid := false;
     end;
-    for l: Line do
-      for p: Packet do
-        lost[l][p] := false;
-        track[l][p] := TR_NONE;
-      end;
-    end;
     undefine output;
     output.valid := false;
     sink_started := feed != 2;
@@ -652,10 +563,8 @@ end;
 -- release (NUM_SLOTS) only in a cycle with no line event.
 -- The message unit sends its packet whole (drain 1), or diverts it after
 -- no messages (line lanes only), and the whole packet goes to hold.
--- Hold sends its lowest queued lost report when report is set.
 
-ruleset input_a: 0..4; input_b: 0..4; drain: 0..2; candidate: 0..NUM_SLOTS+1; write: boolean;
-        report: boolean do
+ruleset input_a: 0..4; input_b: 0..4; drain: 0..2; candidate: 0..NUM_SLOTS+1; write: boolean do
   rule "clock"
     (input_a = 0 | (input_a <= 3 & LineFree(0)) | (input_a = 4 & busy[0]))
     & (input_b = 0 | (input_b <= 3 & LineFree(1)) | (input_b = 4 & busy[1]))
@@ -666,12 +575,10 @@ ruleset input_a: 0..4; input_b: 0..4; drain: 0..2; candidate: 0..NUM_SLOTS+1; wr
     & (candidate >= NUM_SLOTS | Offerable(candidate))
     & (candidate != NUM_SLOTS | Releasable())
     & (!write | (divert.valid & Empty()))
-    & (!report | Reportable())
-    & !(input_a = 0 & input_b = 0 & drain = 0 & candidate = NUM_SLOTS + 1 & !write & !report
-        & Empty())
+    & !(input_a = 0 & input_b = 0 & drain = 0 & candidate = NUM_SLOTS + 1 & !write & Empty())
   ==>
   var view: ChannelState; wrote: boolean; old: ChannelState; known_left: Tally; old_left: Tally;
-      stopped: Seq; open: boolean; sent: boolean;
+      stopped: Seq; open: boolean;
   begin
     -- decide stage, ports in fixed order
     if Empty() then
@@ -685,10 +592,6 @@ ruleset input_a: 0..4; input_b: 0..4; drain: 0..2; candidate: 0..NUM_SLOTS+1; wr
     old := table;
     if write then
       DivertWrite(view);
-    end;
-    -- hold's lost report comes first, then the ports in fixed order
-    if stage[3].event = EV_LOST then
-      DecideLost(view, stage[3].ref);
     end;
     for p: Port do
       if stage[p].event = EV_HEADER then
@@ -762,20 +665,6 @@ ruleset input_a: 0..4; input_b: 0..4; drain: 0..2; candidate: 0..NUM_SLOTS+1; wr
     elsif candidate = NUM_SLOTS then
       stage[2].event := EV_RELEASE;
     end;
-    if report then
-      sent := false;
-      for l: Line do
-        for q: Packet do
-          if !sent & lost[l][q] then
-            stage[3].event := EV_LOST;
-            stage[3].ref.line := l;
-            stage[3].ref.packet := q;
-            lost[l][q] := false;
-            sent := true;
-          end;
-        end;
-      end;
-    end;
 
     -- read registers are idle with nothing in the decide stage next cycle
     if Empty() then
@@ -783,18 +672,6 @@ ruleset input_a: 0..4; input_b: 0..4; drain: 0..2; candidate: 0..NUM_SLOTS+1; wr
       undefine snapshot_left;
       bypass_valid := false;
     end;
-  end;
-end;
-
--- Hold gives up a shadow before its winner resolves (no free page, or any other reason)
--- and queues a report of it.
-ruleset h: Slot do
-  rule "shadow lost"
-    hold[h].valid & hold[h].shadow
-  ==>
-  begin
-    lost[hold[h].ref.line][hold[h].ref.packet] := true;
-    Free(h);
   end;
 end;
 
@@ -821,20 +698,3 @@ invariant "drained channel is consistent"
   Idle() -> ((!table.valid | sink_expected = table.expected | table.gap_next)
              & sink_started = table.valid & !table.promote
              & (!sink_tail_valid | !bad[sink_tail.line][sink_tail.packet]));
-
-invariant "promoted packet kept by hold or reported lost"
-  forall l: Line do forall p: Packet do
-    Promoted(track[l][p])
-      -> (exists h: Slot do hold[h].valid & hold[h].ref.line = l & hold[h].ref.packet = p end
-          | lost[l][p]
-          | (stage[3].event = EV_LOST & stage[3].ref.line = l & stage[3].ref.packet = p))
-  end end;
-
-invariant "promotion waits for a promoted packet"
-  table.promote -> AnyPromoted();
-
-invariant "no copy counted on a drained channel"
-  Idle() -> forall l: Line do forall p: Packet do track[l][p] = TR_NONE end end;
-
-liveness "promotion ends"
-  !table.promote;
