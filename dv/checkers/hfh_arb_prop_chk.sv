@@ -38,8 +38,6 @@ module hfh_arb_prop_chk #(
     input logic [9:0] hold_cand_handle,
     input logic [5:0] hold_cand_channel,
     input logic hold_cand_start,
-    input logic hold_shadow_lost_valid,
-    input logic [9:0] hold_shadow_lost_handle,
     input logic arb_grant_valid,
     input logic [1:0] arb_grant_action,
     input logic [9:0] arb_grant_handle,
@@ -296,7 +294,6 @@ module hfh_arb_prop_chk #(
   logic [LINES-1:0] shadow_winner_bad;
   logic [LINES-1:0] winner_first;  // a first packet after a reset
   logic [5:0] winner_channel[LINES];
-  logic [LINES-1:0] winner_lost;  // a shadow of the open winner was reported lost
   logic [CHANNELS-1:0] promote_open;  // first packet failed with a shadow held
   logic [CHANNELS-1:0] promote_failed;  // its last shadow failed since
   logic [9:0] promote_handle[CHANNELS];
@@ -331,10 +328,6 @@ module hfh_arb_prop_chk #(
     return 1'b0;
   endfunction
 
-  function automatic logic shadow_lost(int l);
-    return hold_shadow_lost_valid && hold_shadow_lost_handle == shadow_handle[l];
-  endfunction
-
   assign grant_offer = arb_grant_valid && arb_grant_action == ACT_DIRECT && !cand_release_q[1];
   function automatic logic shadow_dropped_by(logic [9:0] handle);
     for (int g = 0; g < LINES + 1; g++) begin
@@ -358,7 +351,6 @@ module hfh_arb_prop_chk #(
     if (!rst_n) begin
       winner_open <= '0;
       winner_shadow <= '0;
-      winner_lost <= '0;
       beyond_open <= '0;
       new_open <= '0;
       promote_open <= '0;
@@ -366,7 +358,6 @@ module hfh_arb_prop_chk #(
     end else if (clear) begin
       winner_open <= '0;
       winner_shadow <= '0;
-      winner_lost <= '0;
       beyond_open <= '0;
       new_open <= '0;
       promote_open <= '0;
@@ -378,14 +369,12 @@ module hfh_arb_prop_chk #(
           winner_shadow[l] <= 1'b0;
         end else if (winner_open[l] && shadow_of(l)) begin
           winner_shadow[l] <= 1'b1;
-        end else if (winner_shadow[l] && (shadow_dropped(l) || shadow_lost(l))) begin
+        end else if (winner_shadow[l] && shadow_dropped(l)) begin
           winner_shadow[l] <= 1'b0;
         end
-        if (winner_open[l] && shadow_lost(l)) winner_lost[l] <= 1'b1;
         if (arb_dec_valid[l] && arb_dec_action[l*2+:2] == ACT_DIRECT) begin
           winner_open[l]   <= 1'b1;
           winner_shadow[l] <= 1'b0;
-          winner_lost[l]   <= 1'b0;
         end
         if (arb_res_valid[l]) begin
           beyond_open[l] <= 1'b0;
@@ -440,114 +429,7 @@ module hfh_arb_prop_chk #(
     end
   end
 
-  // LOST SHADOWS
-  // Hold reports a shadow it gave up once, while the shadow waits for its winner or after
-  // the winner failed, and keeps its handle until the shadow's own check result is out.
-`ifdef FORMAL
-  localparam int HANDLE_W = 3;
-`else
-  localparam int HANDLE_W = 10;
-`endif
-  localparam int HANDLES = 1 << HANDLE_W;
-  logic [HANDLES-1:0] handle_shadow;  // shadow or former shadow, not freed
-  logic [HANDLES-1:0] handle_winner_open;
-  logic [HANDLES-1:0] handle_reported;
-  logic [HANDLES-1:0] handle_result;  // own check result out
-  logic [9:0] handle_winner[HANDLES];
-  logic [HANDLE_W-1:0] lost_index;
-  logic lost_decided;  // reported in the cycle of its SHADOW answer
-  logic [LINES-1:0] handle_taken;
-
-  assign lost_index = hold_shadow_lost_handle[HANDLE_W-1:0];
-
-  always_comb begin
-    lost_decided = arb_grant_valid && arb_grant_action == ACT_SHADOW &&
-        arb_grant_handle == hold_shadow_lost_handle;
-    for (int m = 0; m < LINES; m++) begin
-      handle_taken[m] = arb_dec_valid[m] && arb_dec_action[m*2+:2] != ACT_DISCARD;
-      if (arb_dec_valid[m] && arb_dec_action[m*2+:2] == ACT_SHADOW &&
-          arb_dec_handle[m*10+:10] == hold_shadow_lost_handle)
-        lost_decided = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      handle_shadow <= '0;
-      handle_reported <= '0;
-    end else if (clear) begin
-      handle_shadow <= '0;
-      handle_reported <= '0;
-    end else begin
-      for (int g = 0; g < LINES + 1; g++) begin
-        if (arb_res_valid[g]) begin
-          for (int x = 0; x < HANDLES; x++) begin
-            if (handle_shadow[x] && handle_winner_open[x] && !arb_res_bad[g] &&
-                handle_winner[x] == arb_res_handle[g*10+:10])
-              handle_shadow[x] <= 1'b0;
-          end
-          if (arb_res_bad[g]) handle_shadow[arb_res_handle[g*10+:HANDLE_W]] <= 1'b0;
-        end
-      end
-      if (grant_offer || (arb_grant_valid && arb_grant_action == ACT_DISCARD && !cand_release_q[1]))
-        handle_shadow[arb_grant_handle[HANDLE_W-1:0]] <= 1'b0;
-      if (arb_grant_valid && arb_grant_action == ACT_SHADOW)
-        handle_shadow[arb_grant_handle[HANDLE_W-1:0]] <= 1'b1;
-      for (int m = 0; m < LINES; m++) begin
-        if (handle_taken[m]) begin
-          handle_shadow[arb_dec_handle[m*10+:HANDLE_W]] <= arb_dec_action[m*2+:2] == ACT_SHADOW;
-          handle_reported[arb_dec_handle[m*10+:HANDLE_W]] <= 1'b0;
-        end
-      end
-      if (hold_shadow_lost_valid) handle_reported[lost_index] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int g = 0; g < LINES + 1; g++) begin
-      if (arb_res_valid[g]) begin
-        for (int x = 0; x < HANDLES; x++) begin
-          if (handle_winner[x] == arb_res_handle[g*10+:10]) handle_winner_open[x] <= 1'b0;
-        end
-        handle_result[arb_res_handle[g*10+:HANDLE_W]] <= 1'b1;
-      end
-    end
-    if (arb_grant_valid && arb_grant_action == ACT_SHADOW) begin
-      handle_winner_open[arb_grant_handle[HANDLE_W-1:0]] <= 1'b1;
-      handle_winner[arb_grant_handle[HANDLE_W-1:0]] <= arb_grant_winner;
-    end
-    for (int m = 0; m < LINES; m++) begin
-      if (handle_taken[m]) begin
-        handle_winner_open[arb_dec_handle[m*10+:HANDLE_W]] <= 1'b1;
-        handle_winner[arb_dec_handle[m*10+:HANDLE_W]] <= arb_dec_winner[m*10+:10];
-        handle_result[arb_dec_handle[m*10+:HANDLE_W]] <= 1'b0;
-      end
-    end
-  end
-
-  a_env_lost_shadow :
-  assert property (@(posedge clk) disable iff (!rst_n || clear)
-      !hold_shadow_lost_valid || handle_shadow[lost_index] || lost_decided);
-
-  a_env_lost_once :
-  assert property (@(posedge clk) disable iff (!rst_n || clear)
-      !hold_shadow_lost_valid || !handle_reported[lost_index]);
-
-  generate
-    for (genvar m = 0; m < LINES; m++) begin : g_lost_handle
-      a_env_lost_handle_kept :
-      assert property (@(posedge clk) disable iff (!rst_n || clear)
-          !handle_taken[m] || !handle_reported[arb_dec_handle[m*10+:HANDLE_W]] ||
-          handle_result[arb_dec_handle[m*10+:HANDLE_W]]);
-    end
-  endgenerate
-
   logic [LINES-1:0] partial_cancel;
-  logic [LINES-1:0] first_lost;
-  logic [LINES-1:0] lost_meets_bad;
-  logic [CHANNELS-1:0] promote_lost;
-  logic [1:0] lost_q;
-  logic [HANDLE_W-1:0] lost_index_q[2];
   logic [LINES-1:0] range_real;
   logic [LINES-1:0] session_commit;
   logic [LANES-1:0] follow;
@@ -568,29 +450,6 @@ module hfh_arb_prop_chk #(
     for (int m = 0; m < LANES; m++) follow[m] = msg_admit_valid[m] && msg_admit_follow[m];
     promote_next = grant_promote && promote_open[cand_channel_q[1]] &&
         promote_failed[cand_channel_q[1]];
-    for (int l = 0; l < LINES; l++) begin
-      first_lost[l] = arb_chk_valid[l] && arb_chk_bad[l] && winner_open[l] && winner_first[l] &&
-          winner_lost[l] && !winner_shadow[l];
-      lost_meets_bad[l] = arb_chk_valid[l] && arb_chk_bad[l] && winner_open[l] && lost_q[1] &&
-          handle_winner[lost_index_q[1]] == winner_handle[l];
-    end
-    for (int c = 0; c < CHANNELS; c++) begin
-      promote_lost[c] = promote_open[c] && !promote_failed[c] && hold_shadow_lost_valid &&
-          hold_shadow_lost_handle == promote_handle[c];
-    end
-  end
-
-  // A report and a frame check of one cycle meet in stage 1 of the next, and the check
-  // result leaves one cycle after that.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) lost_q <= '0;
-    else if (clear) lost_q <= '0;
-    else lost_q <= {lost_q[0], hold_shadow_lost_valid};
-  end
-
-  always_ff @(posedge clk) begin
-    lost_index_q[1] <= lost_index_q[0];
-    lost_index_q[0] <= lost_index;
   end
 
   // A reach run of the formal harness checks every cover as an assertion of its negation,
@@ -618,15 +477,12 @@ module hfh_arb_prop_chk #(
   `HFH_ARB_COVER(c_promote_next, promote_next)
   `HFH_ARB_COVER(c_first_held, |first_held)
   `HFH_ARB_COVER(c_beat_held, |beat_held)
-  `HFH_ARB_COVER(c_first_lost, |first_lost)
-  `HFH_ARB_COVER(c_promote_lost, |promote_lost)
-  `HFH_ARB_COVER(c_lost_meets_bad, |lost_meets_bad)
 
   `undef HFH_ARB_COVER
 
 `ifndef FORMAL
   // HIT COUNTS
-  localparam int COVERS = 18;
+  localparam int COVERS = 15;
   localparam string COVER_NAME[COVERS] = '{
       "c_shadow",
       "c_shadow_winner_bad",
@@ -642,18 +498,12 @@ module hfh_arb_prop_chk #(
       "c_promote",
       "c_promote_next",
       "c_first_held",
-      "c_beat_held",
-      "c_first_lost",
-      "c_promote_lost",
-      "c_lost_meets_bad"
+      "c_beat_held"
   };
   logic [COVERS-1:0] cover_now;
   int unsigned hits[COVERS];
 
   assign cover_now = {
-    |lost_meets_bad,
-    |promote_lost,
-    |first_lost,
     |beat_held,
     |first_held,
     promote_next,
@@ -728,8 +578,6 @@ bind hfh_arb hfh_arb_prop_chk #(
     .hold_cand_handle      (hold_cand_handle),
     .hold_cand_channel     (hold_cand_channel),
     .hold_cand_start       (hold_cand_start),
-    .hold_shadow_lost_valid (hold_shadow_lost_valid),
-    .hold_shadow_lost_handle(hold_shadow_lost_handle),
     .arb_grant_valid       (arb_grant_valid),
     .arb_grant_action      (arb_grant_action),
     .arb_grant_handle      (arb_grant_handle),

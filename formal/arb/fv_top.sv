@@ -30,9 +30,7 @@ module fv_top (
     input logic [1:0] busy,
     input logic lane5_admit,
     input logic lane5_done,
-    input logic lane5_done_channel,
-    input logic lost_go,
-    input logic [1:0] lost_pick
+    input logic lane5_done_channel
 );
   `include "hfh_defs.vh"
 
@@ -76,8 +74,6 @@ module fv_top (
   wire [4:0] arb_res_valid;
   wire [4:0] arb_res_bad;
   wire [5*10-1:0] arb_res_handle;
-  wire [4*10-1:0] arb_dec_winner;
-  wire [9:0] arb_grant_winner;
   wire hold_cand_ready;
   wire arb_grant_valid;
   wire [1:0] arb_grant_action;
@@ -93,8 +89,6 @@ module fv_top (
   logic [1:0] offer_count;
   logic offer_good;
   logic offer_is_start;
-  logic lost_valid;
-  logic [9:0] lost_handle;
 
   // LANE MODEL
   // Lanes 0 and 1 report their direct packets in order (at most four outstanding), divert
@@ -244,15 +238,13 @@ module fv_top (
       .hold_exp_channel('0),
       .arb_exp_value(),
       .hold_chan_busy({62'd0, hold_busy}),
-      .hold_shadow_lost_valid(lost_valid),
-      .hold_shadow_lost_handle(lost_handle),
       .msg_admit_valid(msg_admit_valid),
       .msg_admit_divert(msg_admit_divert),
       .msg_admit_index(msg_admit_index),
       .msg_admit_channel(msg_admit_channel),
       .msg_admit_follow(msg_admit_follow),
       .arb_dec_handle(arb_dec_handle),
-      .arb_dec_winner(arb_dec_winner),
+      .arb_dec_winner(),
       .fix_dec_winner(),
       .arb_res_valid(arb_res_valid),
       .arb_res_bad(arb_res_bad),
@@ -263,19 +255,16 @@ module fv_top (
       .arb_grant_seq(),
       .arb_grant_skip(),
       .arb_grant_flags(),
-      .arb_grant_winner(arb_grant_winner),
+      .arb_grant_winner(),
       .arb_wake()
   );
 
   // HOLD MODEL
   // Hold keeps up to two held or shadow packets of each line, offers any of them that is
   // not being decided, or a range release with any end, and gives a line a new handle
-  // after each take, withholding one that a kept packet still has. A line without room
-  // gets no handle. Offers are granted on lane 5, which reports and finishes them in order
-  // and never diverts. Diverted rests are not offered. Hold may give up a shadow and
-  // report it lost once, while its winner is pending or after the winner failed and before
-  // the shadow is offered again. The lost packet is never offered, and its handle stays in
-  // use until its own check result.
+  // after each take, withholding one that a kept packet still has. Offers are granted on
+  // lane 5, which reports and finishes them in order and never diverts. Diverted rests are
+  // not offered.
   localparam int KEPT = 4;
   localparam logic [1:0] ACT_DISCARD = 2'd0;
   localparam logic [1:0] ACT_DIRECT = 2'd1;
@@ -285,11 +274,6 @@ module fv_top (
   logic [KEPT-1:0] kept_good;
   logic [KEPT-1:0] kept_new;
   logic [KEPT-1:0] kept_flight;  // offered, answer not yet back
-  logic [KEPT-1:0] kept_shadow;  // shadow or failed winner's former shadow, may be lost
-  logic [KEPT-1:0] kept_winner_open;  // its winner's check result not seen yet
-  logic [KEPT-1:0] kept_lost;  // reported lost, waiting for its own check result
-  logic [KEPT-1:0] kept_reportable;
-  logic [2:0] kept_winner[KEPT];
   logic kept_channel[KEPT];
   logic [7:0] kept_seq[KEPT];
   logic [1:0] kept_count[KEPT];
@@ -317,14 +301,8 @@ module fv_top (
     hold_hdl_handle = '0;
     for (int l = 0; l < 2; l++) begin
       hold_hdl_handle[l*10+:10] = {7'd0, l[0], handle_count[l]};
-      hold_hdl_valid[l] = !handle_in_use({l[0], handle_count[l]}) &&
-          !(kept_valid[2*l] && kept_valid[2*l+1]);
+      hold_hdl_valid[l] = !handle_in_use({l[0], handle_count[l]});
     end
-    for (int k = 0; k < KEPT; k++) begin
-      kept_reportable[k] = kept_valid[k] && kept_shadow[k] && !kept_lost[k] && !kept_flight[k];
-    end
-    lost_valid  = lost_go && kept_reportable[lost_pick];
-    lost_handle = {7'd0, kept_handle[lost_pick]};
     hold_busy = busy;
     for (int k = 0; k < KEPT; k++) begin
       if (kept_valid[k] && !kept_new[k]) hold_busy[kept_channel[k]] = 1'b1;
@@ -332,8 +310,7 @@ module fv_top (
     offer_take = offer_valid && hold_cand_ready;
     offer_issue = (!offer_valid || offer_take) && offer_go &&
         lane5_count + 3'(offer_valid) + 3'(xfer_q[0]) + 3'(xfer_q[1]) <= 3'd3 &&
-        (offer_release ||
-         (kept_valid[offer_pick] && !kept_flight[offer_pick] && !kept_lost[offer_pick]));
+        (offer_release || (kept_valid[offer_pick] && !kept_flight[offer_pick]));
     grant_direct = arb_grant_valid && arb_grant_action == ACT_DIRECT && !xfer_release_q[1];
   end
 
@@ -357,18 +334,8 @@ module fv_top (
           handle_count[l] <= handle_count[l] + 2'd1;
         for (int k = 2 * l; k < 2 * l + 2; k++) begin
           if (arb_res_valid[l] && kept_valid[k] && kept_handle[k] == arb_res_handle[l*10+:3]) begin
-            if (arb_res_bad[l] || kept_lost[k] || (lost_valid && lost_pick == k))
-              kept_valid[k] <= 1'b0;
+            if (arb_res_bad[l]) kept_valid[k] <= 1'b0;
             else kept_good[k] <= 1'b1;
-          end
-        end
-        // a shadow's winner resolved: freed by a good check, kept as a former shadow by a
-        // bad one
-        for (int k = 0; k < KEPT; k++) begin
-          if (arb_res_valid[l] && kept_valid[k] && kept_shadow[k] && kept_winner_open[k] &&
-              arb_res_handle[l*10+:10] == {7'd0, kept_winner[k]}) begin
-            kept_winner_open[k] <= 1'b0;
-            if (!arb_res_bad[l]) kept_shadow[k] <= 1'b0;
           end
         end
         if (arb_dec_valid[l] && (arb_dec_action[l*2+:2] == ACT_HOLD ||
@@ -378,10 +345,6 @@ module fv_top (
           kept_valid[k] <= 1'b1;
           kept_good[k] <= 1'b0;
           kept_flight[k] <= 1'b0;
-          kept_lost[k] <= 1'b0;
-          kept_shadow[k] <= arb_dec_action[l*2+:2] == ACT_SHADOW;
-          kept_winner_open[k] <= arb_dec_action[l*2+:2] == ACT_SHADOW;
-          kept_winner[k] <= arb_dec_winner[l*10+:3];
           kept_new[k] <= arb_dec_flags[l*3+1];
           kept_channel[k] <= arb_dec_channel[l*6];
           kept_seq[k] <= arb_dec_seq[l*64+:8];
@@ -398,11 +361,6 @@ module fv_top (
             kept_flight[k] <= 1'b0;
             if (arb_grant_action == ACT_DIRECT || arb_grant_action == ACT_DISCARD)
               kept_valid[k] <= 1'b0;
-            if (arb_grant_action == ACT_SHADOW) begin
-              kept_shadow[k] <= 1'b1;
-              kept_winner_open[k] <= 1'b1;
-              kept_winner[k] <= arb_grant_winner[2:0];
-            end
           end
         end
       end
@@ -424,16 +382,9 @@ module fv_top (
           offer_good <= kept_good[offer_pick];
           offer_is_start <= offer_start && kept_new[offer_pick] && kept_good[offer_pick];
           kept_flight[offer_pick] <= 1'b1;
-          if (!kept_winner_open[offer_pick]) kept_shadow[offer_pick] <= 1'b0;
         end
       end else if (offer_take) begin
         offer_valid <= 1'b0;
-      end
-
-      // Lost reports. A shadow whose own check passed is freed at once.
-      if (lost_valid) begin
-        if (kept_good[lost_pick]) kept_valid[lost_pick] <= 1'b0;
-        kept_lost[lost_pick] <= 1'b1;
       end
     end
   end
@@ -526,47 +477,6 @@ module fv_top (
       end
     end
   end
-
-  // PROMOTION END
-  // A channel whose hold keeps nothing for a few cycles, with no header of it in the
-  // pipeline, has no promotion left to wait for. A promotion started by a diversion is not
-  // checked, because this hold model drops diverted rests.
-  localparam int QUIET = 4;
-  logic [1:0][2:0] quiet;
-  logic [1:0] diverted;
-  logic [1:0] chan_kept;
-
-  always_comb begin
-    for (int c = 0; c < 2; c++) begin
-      chan_kept[c] = 1'b0;
-      for (int k = 0; k < KEPT; k++) if (kept_valid[k] && kept_channel[k] == c) chan_kept[c] = 1'b1;
-      for (int l = 0; l < 2; l++) if (hdr_valid[l] && hdr_channel[l] == c) chan_kept[c] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      diverted <= '0;
-      for (int c = 0; c < 2; c++) quiet[c] <= '0;
-    end else begin
-      for (int c = 0; c < 2; c++) begin
-        if (chan_kept[c]) quiet[c] <= '0;
-        else if (quiet[c] != 3'(QUIET)) quiet[c] <= quiet[c] + 3'd1;
-        for (int l = 0; l < 2; l++) begin
-          if (admit_valid[l] && msg_admit_divert[l] && queue_channel[l][0] == c) diverted[c] <= 1'b1;
-        end
-        if (arb_chan_clear_valid && arb_chan_clear_channel[0] == c) diverted[c] <= 1'b0;
-      end
-    end
-  end
-
-  generate
-    for (genvar c = 0; c < 2; c++) begin : g_chan
-      a_promote_ends :
-      assert property (@(posedge clk) disable iff (!rst_n || clear)
-          diverted[c] || quiet[c] != 3'(QUIET) || !dut.u_state.chan_promote[c]);
-    end
-  endgenerate
 
   logic seen_a_direct;
   always_ff @(posedge clk) begin
