@@ -1071,8 +1071,9 @@ message unit and hfh_hold guarantee:
 * ``clear``, ``quiesce`` and channel resets (one at a time) are free.
 
 Lines R and recovery, rebuilt headers, offers of the rest of a diverted packet
-(``hold_cand_index`` is always 0), recovered offers and sequence widths above one byte are
-not driven.
+(``hold_cand_index`` is always 0), recovered offers, lost shadow reports
+(``hold_shadow_lost_valid`` is tied low, because the harness keeps every shadow it takes)
+and sequence widths above one byte are not driven.
 
 Properties
 ~~~~~~~~~~
