@@ -365,9 +365,11 @@ reason. Open items:
   ranges of the channel's other blocks that are real at the report or declared within 257
   to 512 cycles after it, and a range that became real after the report and is declared
   later still waits for FEC. Only request timing is affected.
-- `hfh_arb.v`, `hfh_hold.v` and `hfh_top.v` are past 600 lines without blanks and comments,
-  but are instances and connections with a few lines of glue. Every other RTL file is
-  below 600 such lines.
+- `hfh_arb.v`, `hfh_hold.v` and `hfh_top.v` are past 600 lines without blanks and comment
+  lines, but are instances and connections with a few lines of glue. Six more files are past
+  600 such lines and should be split: `hfh_hold_chan.v` (777), `hfh_arb_res.v` (685, with
+  the good-shadow entries), `hfh_hold_slots.v` (652), `hfh_hold_offer.v` (633),
+  `hfh_arb_state.v` (629) and `hfh_rx.v` (611).
 - No unit passes `make pnr`: `hfh_req` met hold at clock tree synthesis and was stopped in
   detailed routing with 2,223 violations in the router's second pass (see Layout). No
   gate-level run exists.
