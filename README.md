@@ -109,9 +109,9 @@ only merges and reports. `make mutants` takes the verdicts without a mutant from
 `make test`, and its copies build with the same flags, so ccache serves every C++ file a
 mutant leaves unchanged (`doc/ci.rst`). A run of `.ci/run` of the previous tree on a fresh
 clone with HOME unset, on two cores of this machine with a cold compiler cache, passed in
-7,163 s (see Known issues). On eight cores with a warm compiler cache this tree's run took
-CI_8CORE_FIGURE (see Known
-issues). The tools used are Verilator 5.052, slang, Yosys with `read_slang`,
+7,163 s (see Known issues). On the eight cores of this machine with a warm compiler cache
+this tree's run passed in 1,863 s: lint 99 s, elab 119 s, test 1,131 s, coverage 12 s and
+mutants 500 s, with formal beside them for 1,391 s. The tools used are Verilator 5.052, slang, Yosys with `read_slang`,
 SymbiYosys, eqy, OpenROAD and rumur.
 
 ## Measured results
@@ -243,9 +243,9 @@ stopped in detailed routing with 2,223 violations left in the router's second pa
   top-level tests (`dv/checkers/hfh_arb_prop_chk.sv`). The rule of the harness that hold
   offers a packet again only after the answer to its last offer (`a_env_offer_once`) is an
   assumption of the bounded run, because the harness may reuse a freed handle sooner than
-  hold can. In the last CI run on this arbiter (with the held first packet and the held
-  heartbeats) 44 of 44 assertions were proven unbounded and 44 of 44 held in steps 0 to
-  15, with every cover reached (listed in doc/arb.rst).
+  hold can. The harness drives no lost shadow report (Known issues). In the `.ci/run` of
+  this tree 44 of 44 assertions were proven unbounded and 45 of 45 held in steps 0 to 15,
+  with every cover reached (listed in doc/arb.rst).
 - Coverage: `make coverage` merges the per-test coverage of `make test` and reports Verilator
   line and branch coverage per unit with the hit counts of the cover points
   (`doc/coverage.rst`; exclusions with their reasons in `dv/coverage_exclusions.tsv`).
