@@ -1196,17 +1196,15 @@ Results
      - CPU time
    * - ``prove`` (``abc pdr``)
      - 44 of 44 assertions proven unbounded.
-     - 8.3 min
+     - 3.8 min
    * - ``bmc`` (``abc bmc3 -a``, depth 16), ``a_env_offer_once`` assumed
-     - 41 of 41 assertions hold in steps 0 to 15, all 15 covers reached (steps below).
-     - 43.6 min
+     - 45 of 45 assertions hold in steps 0 to 15, all 15 covers reached.
+     - 20.5 min
 
-These are the two tasks of ``make formal`` run side by side on the current arbiter RTL at
-a load average of 20 to 30, with the report script run on each afterwards. The checker
-then did not yet hold ``a_session_no_gap`` and ``a_grant_session_no_gap``, and no
-simulation has run them yet either. The CPU time of ``prove`` is the process time sby
-reports, and that of ``bmc`` is the time abc reports for its 16 frames (60 minutes of wall
-time). Steps 14 and 15 alone take about half of the ``bmc`` time. An earlier run with
+These are the two tasks of ``make formal`` in the ``.ci/run`` of this RTL, on eight cores
+beside the other CI steps. The CPU time is the process time sby reports. Steps 14 and 15
+alone take about half of the ``bmc`` time. Earlier runs on this harness gave the cover
+steps listed below. An earlier run with
 ``a_env_offer_once`` asserted failed it at step 14, because the harness offered a packet
 again with a handle it had reused, so it is an assumption of the bounded run.
 
