@@ -663,7 +663,7 @@ Resets
      - Every register and every unit returns to reset. All ``s_*_tready`` are low until three cycles after ``rst_n`` rises, and ``pready`` is low until two cycles after. Outputs are idle.
    * - Datapath
      - ``CTRL.SW_RESET`` written 1
-     - The block stops admitting packets. Every receiver finishes the frame it is in, and that frame's check is applied as usual, so a packet delivered before the write whose check fails is retracted by its cancel record. Every lane finishes the message it is sending and then sends only cancel records. When every receiver has finished the frame it was in at the write, every lane has sent its cancel records, and the output and the request output are between frames, every unit but the register file is cleared, and ``s_*_tready`` is low for the 16 clear cycles. Then ``CTRL.SW_RESET`` reads 0 again and ``IRQ_STATUS.DP_RESET_DONE`` is set. Registers, tables and counters keep their values. A frame that starts after the write is never delivered, and the clear may cut it.
+     - The block stops admitting packets. Every receiver finishes the frame it is in, and that frame's check is applied as usual, so a packet delivered before the write whose check fails is retracted by its cancel record. Every lane sends the messages its buffer holds, the one it is writing at the write included, and then only cancel records. When every receiver has finished the frame it was in at the write, every lane has sent its cancel records, and the output and the request output are between frames, every unit but the register file is cleared, and ``s_*_tready`` is low for the 16 clear cycles. Then ``CTRL.SW_RESET`` reads 0 again and ``IRQ_STATUS.DP_RESET_DONE`` is set. Registers, tables and counters keep their values. A frame that starts after the write is never delivered, and the clear may cut it.
    * - Channel
      - ``CHAN_RESET`` written with ``GO``
      - ``tready`` is not touched. The channel's packets already in the output lanes finish, with their cancel records if their checks fail. New packets of the channel are dropped (``CHAN_RESET_DROP``). When none of the channel's packets is in flight, its state is cleared (E, sessions, pending winner), ``CHAN_RESET.BUSY`` falls and ``IRQ_STATUS.CHAN_RESET_DONE`` is set.

@@ -356,7 +356,7 @@ Special cases
   every queued beat, decision and check result, except for a direct packet that has
   written a beat and waits for its check result. That packet keeps its context and its
   check queue until the result arrives, and a bad result writes its cancel record as
-  usual. The scheduler sends only the rest of messages already started and cancel
+  usual. The scheduler sends the messages that the lane buffers hold and the cancel
   records. ``msg_idle`` rises when no packet waits for its check, every lane buffer is
   empty and the output register is empty (``lane_quiet`` of every lane).
 
