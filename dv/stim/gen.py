@@ -366,6 +366,8 @@ class Generator:
             parity = radio.encode_block([p["payload"] for p in block], n, b)
             first = block[0]
             for j, row in enumerate(parity):
+                if [number, k + j] in options.get("parity_drop", []):
+                    continue
                 parity_head = radio.fec_header(True, k + j, k, n, number, first["seq"],
                                                first["count_field"])
                 frame = self.encapsulate(spec.LINE_R, ch, parity_head + row, {}, k + j)
@@ -375,7 +377,8 @@ class Generator:
         return []
 
     def parity_fcs_bad(self, options, number, position):
-        # parity_fcs_bad lists [block, position] pairs of parity copies sent with a bad check.
+        # parity_fcs_bad lists [block, position] pairs of parity copies sent with a bad check,
+        # and parity_drop those never sent.
         return [number, position] in options.get("parity_fcs_bad", [])
 
     # Noise

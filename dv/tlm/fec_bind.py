@@ -54,7 +54,8 @@ def reference_blocks(case, packets):
     """Every radio block of the case decoded by reedsolo from the rows that arrived with a good
     check. When those leave more than n - k positions but the positions with no copy at all
     fit, the radio copies with a bad check are kept as unknowns and their errors corrected,
-    as the slow path does. Returns {(channel, block): [(position, payload) of each data
+    as the slow path does. A suspect is left out when the erasures take all the parity.
+    Returns {(channel, block): [(position, payload) of each data
     position of a decodable block whose CRC-32 passes]}.
     """
     key = id(packets)
@@ -103,10 +104,15 @@ def reference_blocks(case, packets):
         rebuilt, failed = radio.decode_block(received, block.n, block.k, erase, b)
         if failed and not slow:
             continue
+        # With no check symbol left after the erasures nothing has checked a suspect's bytes,
+        # and its trailer was computed from those bytes, so it is never released.
+        unchecked = set(block.suspects) if slow and len(erase) == block.n - block.k else set()
         # Every data position is given, not only the missing ones: a line copy placed here may
         # have come after the block froze, and the unit then rebuilt its position as well.
         out[name] = []
         for p in range(block.k):
+            if p in unchecked:
+                continue
             payload = radio.payload_from_row(rebuilt[p])
             # A packet with a failed column below its length or in its trailer goes to
             # retransmission, even where the zero left in that column happens to be right.

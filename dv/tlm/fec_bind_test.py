@@ -99,3 +99,44 @@ def test_slow_path_keeps_suspects_and_corrects_them():
         item = SimpleNamespace(channel=CHANNEL, seq=s, timestamp=0)
         pkt = fec_bind.bind_rebuilt(case, item, packets)
         assert pkt is not None and pkt.frame == payloads[p]
+
+
+def test_suspect_unchecked_when_erasures_take_all_parity():
+    rnd = random.Random(40)
+    profile = PROFILES["mold64"]
+    k, n, b, number = 10, 12, 0x5D, 0
+    payloads, seq = [], 1
+    for _ in range(k):
+        messages = [bytes(rnd.randrange(256) for _ in range(rnd.randint(20, 60)))
+                    for _ in range(rnd.randint(1, 3))]
+        payloads.append(encode_payload(profile, b"SESSION001", seq, messages))
+        seq += len(messages)
+    parity = radio.encode_block(payloads, n, b)
+    case = case_for(profile, b)
+    config = Config.from_case(case)
+
+    def seq_count(p):
+        return int.from_bytes(payloads[p][10:18], "big"), int.from_bytes(payloads[p][18:20], "big")
+
+    # 4 and 11 are lost (e = n - k) and 6 comes with a bad check and two changed body bytes,
+    # so the slow path has no check symbol left.
+    packets = {}
+    index = 0
+    for p in (0, 1, 2, 3, 5, 6, 7, 8, 9, 10):
+        s, c = seq_count(p if p < k else 0)
+        head = radio.fec_header(p >= k, p, k, n, number, s, c)
+        body = bytearray(payloads[p] if p < k else parity[p - k])
+        if p == 6:
+            body[27] ^= 0xA5
+            body[39] ^= 0xA5
+        frame = frames.udp_frame(ADDR, PORT, head + bytes(body))
+        packets[(2, index)] = parse_frame(config, 2, index, frame, p == 6)
+        index += 1
+    for p in (4, 6):
+        s, c = seq_count(p)
+        item = SimpleNamespace(channel=CHANNEL, seq=s, timestamp=0)
+        assert fec_bind.bind_rebuilt(case, item, packets) is None
+    s, c = seq_count(5)
+    item = SimpleNamespace(channel=CHANNEL, seq=s, timestamp=0)
+    pkt = fec_bind.bind_rebuilt(case, item, packets)
+    assert pkt is not None and pkt.frame == payloads[5]
