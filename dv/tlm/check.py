@@ -1112,7 +1112,8 @@ def check_registers_hold(apb_log, rx, checker, packets, events, items, clear, fe
         blocked = checker.admit_full_headers()
         exact["HOLD_DROP"] = (len(checker.admit_lost),
                               data_high if overflow
-                              else len(blocked) + len(checker.range_dropped))
+                              else len(blocked) + len(checker.range_dropped
+                                                         | checker.fifth_range_drops()))
         for name in ("OLD_SESSION", "MSG_OVERFLOW", "CHAN_RESET_DROP"):
             exact[name] = (0, data_high)
         exact["OLD_SESSION"] = (len(checker.verdicts), data_high)

@@ -616,6 +616,33 @@ class HoldCheck:
                 holes += 1
         return holes
 
+    def fifth_range_drops(self):
+        """Frames that may have met a channel already needing a fifth range, so hold may
+        have dropped them even though their messages came later from another copy. A frame
+        whose messages FEC of its block rebuilds is kept, so it is left out."""
+        keys = set()
+        for ch in sorted({p.channel for p in self.decided_all()}):
+            rebuilt = self.rebuildable(ch)
+            for pkt in self.decided(ch):
+                if pkt.kind != "data" or pkt.bad_check or pkt.cut or pkt.key not in self.absolute:
+                    continue
+                if any(m.seq in rebuilt for m in pkt.messages):
+                    continue
+                session = self.session_of(pkt)
+                header = pkt.beat_cycles[pkt.decision_beat]
+                shown = [self.position(d.pkt, item.seq)
+                         for d in self.deliveries.values() if d.items and d.cancel is None
+                         and d.pkt.channel == ch and self.session_of(d.pkt) == session
+                         for item in d.items if item.last_cycle < header]
+                last = max(shown) if shown else None
+                if self.holes_at(ch, session, last, pkt.beat_cycles[-1]) > RANGES_PER_CHANNEL:
+                    keys.add(pkt.key)
+        return keys
+
+    def decided_all(self):
+        return [p for p in self.packets.values()
+                if p.channel is not None and p.state == "parsed" and p.drop is None]
+
     # SESSIONS
     def session_rules(self, ch, channel_events):
         """Follows the session switch in header and check order and marks the packets
