@@ -76,10 +76,22 @@ elab:
 	bash scripts/elab.sh $(TOP_F) $(BUILD)/elab
 
 # TEST
+# make starts its goals in the order given. The testbench builds go first, the top level's
+# ahead of the rest, then the top-level cases with the longest first, and the unit tests
+# last, so that their short runs fill the end of the step on every core. A TESTS list given
+# on the command line is run in its own order.
+TEST_ORDER = $(if $(filter command line,$(origin TESTS)),$(TESTS), \
+               $(filter $(TESTS),$(TOP_LONG_CASES)) \
+               $(filter top_%,$(filter-out $(TOP_LONG_CASES),$(TESTS))) \
+               $(filter-out top_%,$(TESTS)))
+TEST_GOALS = $(if $(filter command line,$(origin TESTS)),, \
+               $(TOP_STATUS) $(filter-out $(TOP_STATUS),$(SIM_BUILDS))) \
+             $(addprefix $(RES)/,$(addsuffix .res,$(TEST_ORDER)))
+
 test:
 	@rm -rf $(RES) $(COV_DIR); mkdir -p $(RES) $(COV_DIR)
 	@printf '%s\n' $(TESTS) > $(BUILD)/results.list
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(RES)/,$(addsuffix .res,$(TESTS)))
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_GOALS)
 	@$(PYTHON) scripts/summary.py $(RES) $(BUILD)/results.list
 
 # COVERAGE

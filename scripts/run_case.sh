@@ -36,9 +36,22 @@ if [ ! -x "$sim" ]; then
     finish "FAIL testbench binary $sim is missing"
 fi
 
+# Wall, user and system seconds of each step go to times.txt, to plan the order of the cases.
+TIMEFORMAT='%R %U %S'
+timed() {
+    local step=$1 rc spent
+    shift
+    { time "$@" 2>&3; } 3>&2 2> "$run_dir/time.tmp"
+    rc=$?
+    spent=$(tail -n 1 "$run_dir/time.tmp")
+    rm -f "$run_dir/time.tmp"
+    echo "$step $spent" >> "$run_dir/times.txt"
+    return $rc
+}
+
 # STIMULUS
-if ! timeout "$check_timeout" "$python" "$generator" --case "$case_file" --out "$run_dir" \
-        > "$run_dir/gen.log" 2>&1; then
+if ! timed generate timeout "$check_timeout" "$python" "$generator" --case "$case_file" \
+        --out "$run_dir" > "$run_dir/gen.log" 2>&1; then
     finish "FAIL stimulus generation failed, see $run_dir/gen.log"
 fi
 for file in line_a.txt line_b.txt line_r.txt line_rec.txt apb.txt plusargs.txt; do
@@ -52,13 +65,14 @@ seed_args=()
 if [ -n "$seed" ] && [ "$seed" -gt 0 ]; then
     seed_args=("+verilator+seed+$seed")
 fi
-timeout "$sim_timeout" "$sim" "+dir=$run_dir" "${plusargs[@]}" "$@" "${seed_args[@]}" \
-    > "$run_dir/sim.log" 2>&1
+timed simulate timeout "$sim_timeout" "$sim" "+dir=$run_dir" "${plusargs[@]}" "$@" \
+    "${seed_args[@]}" > "$run_dir/sim.log" 2>&1
 sim_exit=$?
 
 # CHECK
 # The checker runs even after a testbench failure, so that its report is there to read.
-timeout "$check_timeout" "$python" "$checker" --dir "$run_dir" > "$run_dir/check.log" 2>&1
+timed check timeout "$check_timeout" "$python" "$checker" --dir "$run_dir" \
+    > "$run_dir/check.log" 2>&1
 check_exit=$?
 
 # VERDICT

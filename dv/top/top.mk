@@ -15,6 +15,16 @@ TOP_DEPENDS       := $(TOP_TB_SOURCES) $(TOP_CHECKERS) dv/top/top.mk $(TOP_F_LIS
 
 TESTS += $(addprefix top_,$(TOP_CASES))
 
+# The cases that simulate the most cycles, longest first. make test starts them ahead of the
+# others so that no long case is left running alone at the end. make case-times lists the
+# cases of the last run by simulation time.
+TOP_LONG_CASES := $(addprefix top_,heartbeat_span_copy promote_wake_radio promote_wake_higher \
+    promote_fifth_segment first_divert_session_dp first_divert_session_chan \
+    promote_lost_same_line shadow_offer_leak_skew shadow_offer_leak_sweep \
+    shadow_offer_leak_check hold_overflow shadow_offer_leak_exact promote_store_full_two \
+    chan_reset_inflight shadow_store_full_winner promote_store_full hold_store_full_head \
+    release_divert_race session_drain_wake fec_random_2 hold_full_two_lines fec_random_1)
+
 # UNITS IN THE BUILD
 # The stimulus and the checker follow the rules of the units that the file list builds:
 # the ordering part of the hold unit and the gap unit change the ordering rules, the
@@ -135,3 +145,18 @@ $(RES)/top_server_model.res: $(SERVER_SOURCES) dv/top/server/server_check.py dv/
 	else \
 		echo "FAIL $$(tail -n 1 $(SERVER_BUILD)/check.log)" > $@; \
 	fi
+
+# CASE TIMES
+# Top-level cases of the last run by the CPU seconds of their simulation, longest first,
+# with the wall seconds of stimulus, simulation and check.
+.PHONY: case-times
+
+case-times:
+	@ls $(TOP_BUILD)/*/times.txt > /dev/null 2>&1 || { echo "case-times: no times.txt under $(TOP_BUILD)"; exit 1; }
+	@printf '%9s %8s %8s %8s  %s\n' "sim CPU" generate simulate check case
+	@for name in $(TOP_CASES); do \
+		[ -f $(TOP_BUILD)/$$name/times.txt ] || continue; \
+		awk -v name=$$name '{ wall[$$1] = $$2; cpu[$$1] = $$3 + $$4 } \
+			END { printf "%9.1f %8.1f %8.1f %8.1f  %s\n", cpu["simulate"], wall["generate"], \
+			      wall["simulate"], wall["check"], name }' $(TOP_BUILD)/$$name/times.txt; \
+	done | sort -n -r
