@@ -191,7 +191,8 @@ model:
 # Units whose own tests pass; their rows of dv/mutants/mutants.tsv run in CI. The copies
 # build with the simulation flags of make test, so after make test they reuse its compiler
 # cache and its verdicts of the catching tests. Run alone, it runs the catching tests first.
-MUTANT_UNITS ?= common,rx,msg,arb,csr,era,kes,req,gap,syn,hold,fix
+# The copies start in the order of this list, the largest testbenches first.
+MUTANT_UNITS ?= arb,hold,fix,kes,syn,era,gap,csr,req,msg,rx,common
 mutants:
 	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --build $(abspath $(BUILD))/mutants \
 	  --tree-build $(BUILD) --make-vars "COVERAGE=$(COVERAGE) SIM_OPT=$(SIM_OPT)" \

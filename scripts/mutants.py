@@ -337,6 +337,11 @@ def cmd_run(args):
     commands = read_column(TABLE.parent / "equivalent.tsv", 1)
     digests = read_column(TABLE.parent / "equivalent.tsv", 3)
     active = [r for r in rows if r["unit"] in set(args.units.split(","))] if args.units else rows
+
+    # Copies start in the order of the units list, which names the costliest testbenches
+    # first, so that a long copy does not run alone at the end of the step.
+    order = args.units.split(",") if args.units else []
+    active = sorted(active, key=lambda r: order.index(r["unit"]) if r["unit"] in order else len(order))
     if not active:
         print("no mutants to run")
         return 1
