@@ -2,8 +2,9 @@ Continuous integration
 ======================
 
 CI runs ``.ci/run`` on a fresh clone. It must finish within 90 minutes on a 2-core
-machine, so the flow is planned by CPU time, not by the wall-clock time of one large
-machine.
+machine, with a hard limit of 120 minutes, and it aims at half an hour. On two cores the
+run is bound by CPU time, so the flow is planned by CPU seconds rather than by the
+wall-clock time of a large machine.
 
 Flow
 ----
@@ -36,9 +37,32 @@ other steps one after another at ``nice 5``:
      - ``make mutants``
      - the rows of ``dv/mutants/mutants.tsv`` of the units listed in the Makefile
 
-The proofs hold one core for most of the run, and the lower priority of the other steps
-leaves that core to them. Every step runs to the end, and the run fails if any step fails.
-A failing, undecided or unparsed formal result fails ``make formal``, and so does a time-out.
+Formal is single-threaded and holds one core for most of the run. The lower priority of the
+other steps leaves that core to it, because the sby time-outs are wall-clock. Every step
+runs to the end, and the run fails if any step fails. A failing, undecided or unparsed
+formal result fails ``make formal``, and so does a time-out.
+
+Order of make test
+------------------
+
+``make test`` runs its goals with ``make -k -j$(JOBS)``, and make starts them in the order
+given:
+
+#. the top-level testbench build, then every unit testbench build;
+#. the top-level cases of ``TOP_LONG_CASES`` (``dv/top/top.mk``), longest first;
+#. the other top-level cases;
+#. the unit tests.
+
+A top-level case waits for the one top-level build, which is the longest build, so it
+starts first. The long cases follow so that none of them is left running alone at the end
+of the step, and the short unit tests fill the end on every core. A ``TESTS`` list given
+on the command line runs in its own order and builds only what it needs.
+
+``TOP_LONG_CASES`` holds the cases whose stimulus reaches past cycle 60,000, ordered by
+the due cycle of their last frame, because a case costs about its cycle count (see below).
+Every top-level case writes ``times.txt`` in its run folder with the wall, user and system
+seconds of stimulus, simulation and check, and ``make case-times`` lists the cases of the
+last run by the CPU seconds of their simulation, to keep the list by.
 
 Known issues
 ------------
@@ -56,18 +80,25 @@ twice fail ``make test`` and ``make coverage``, and so does a missing file.
 Simulation builds
 -----------------
 
-Every testbench of ``make test`` is built once, with coverage, and serves both the
-verdicts and ``make coverage``. The C++ is compiled through ccache
-(``build/ccache``). Verilator is called with ``--output-groups 0``: with ``-j`` it would
-otherwise join its C++ files into one file per job, and a tree with one changed module
-would then recompile everything.
+Every testbench of ``make test`` is built once, with coverage and assertions, and serves
+both the verdicts and ``make coverage``. The C++ is compiled through ccache, in
+``build/ccache`` unless ``CCACHE_DIR`` is set. Verilator is called with
+``--output-groups 0``: with ``-j`` it would otherwise join its C++ files into one file per
+job, and a copy of the tree with one changed module would then recompile everything.
 
-The arbiter testbench (``dv/unit/arb/tb_arb.sv``) inlines every task of a test into the
-process that calls it. When all 40 tests were called from one process, Verilator emitted
-them as one C++ coroutine of about 540,000 lines, which took the C++ compiler several
-minutes and 6 to 9 GB. ``run_test`` now starts each test in a ``fork ... join`` of its own,
-so each test is a coroutine of its own, in its own file. The stimulus, checks and expected
-values are unchanged.
+The evaluation code is compiled at ``SIM_OPT`` (``-O1``), and constructors and coverage
+registration at ``-O0``, because they run once. ``-O2`` costs 1.7 times the compile time
+and gains nothing at run time (see below), so it is not used.
+
+The arbiter testbench (``dv/unit/arb/tb_arb.sv``) starts each test in a ``fork ... join``
+of its own, so each test is a C++ coroutine of its own, in its own file. Called from one
+process, the tests become one coroutine of about 540,000 lines, which takes the C++
+compiler several minutes and 6 to 9 GB.
+
+``.ci/run`` keeps the compiler cache outside the clone (``$HOME/.cache/hfh-ccache``, at
+most 10 GB), so that a later run on the same machine compiles only the C++ that changed.
+It prints the cache's hits and misses after ``make test``. The limits above hold for a
+fresh machine, where the cache starts empty.
 
 Mutants
 -------
@@ -76,8 +107,10 @@ Mutants
 After ``make test`` these results are up to date, so nothing is built or run again; run
 alone, it builds and runs the catching tests. A row then gets a hard-linked copy of the
 sources with its one line changed, and the copy builds its unit's testbench with the same
-flags as ``make test`` and runs the row's catching test. Only the C++ files that the
-mutant changes miss the cache. A change that alters a class header (a new or removed
+flags as ``make test`` and runs the row's catching test. Two copies run at a time, and
+they start in the order of ``MUTANT_UNITS``, which names the largest testbenches first so
+that no long copy is left running alone at the end. Only the C++ files that the mutant
+changes miss the cache. A change that alters a class header (a new or removed
 temporary) still recompiles the whole testbench, because every file includes it through
 the precompiled header.
 
@@ -104,124 +137,151 @@ Formal
 The ``prove`` task has a wall-clock time-out of 2,700 s. abc pdr gives each assertion a
 time slice and retries the ones it did not finish in the next pass. Alone it proves all 44
 assertions in about 1.5 CPU minutes after about 4 minutes of Yosys, but on a shared core
-one assertion (``g_lane[0].a_done_known_packet``) can miss its slice pass after pass: a run
-beside seven other builds on this machine stopped at the former 900 s limit with 43 of 44
-proven.
+one assertion (``g_lane[0].a_done_known_packet``) can miss its slice pass after pass.
 
-Costs
------
+Where the time goes
+-------------------
 
-These figures were measured on the shared 8-core machine under heavy load, so only CPU
-times are given. A full ``make test`` and ``make mutants`` of the current flow did not
-finish in the time available, so the totals of the table are still open.
+These figures were measured on the shared 8-core machine at a load average of 20 to 50, so
+CPU seconds are given rather than wall-clock time, and they are higher than on an idle
+machine.
 
 .. list-table::
    :header-rows: 1
 
    * - Item
-     - Before
-     - After
+     - Figure
      - Measured by
-   * - Arbiter testbench build (Verilator and C++)
-     - over 792 CPU s and 8.9 GB, then stopped by the kernel for lack of memory
-     - 610 CPU s (105 in Verilator), 0.7 GB
-     - ``make test``, GNU time of the build recipe
-   * - Arbiter mutant copy (M19)
-     - 400 to 1,200 CPU s
-     - 118 CPU s, 82 of 83 C++ files from ccache
-     - one copy made by ``scripts/mutants.py``, ``wait4`` of its make, ccache statistics log
-   * - Catching tests without a mutant
-     - 37 CPU min, a separate build without coverage
-     - none after ``make test``, which already ran them
-     - ``make mutants``
-   * - ``common`` mutant copies (M01 to M04)
-     - 5 to 100 CPU s each
-     - 6 to 51 CPU s each
-     - ``make mutants MUTANT_UNITS=common``
-   * - ``prove`` engine (abc pdr) on the harness model
-     - stopped by the 900 s time-out with 43 of 44 proven
-     - 44 of 44 proven in 93 CPU s (149 s wall) in a second run on the same loaded machine
-     - the engine command of ``make formal`` on the model of the stopped run
+   * - Top-level testbench build, empty compiler cache
+     - 1,319 CPU s, of which Verilator 126 s, 1.7 GB
+     - GNU time of ``make top-build JOBS=2``
+   * - Its 78 files of evaluation code at ``-O1``
+     - 1,066 CPU s
+     - GNU time of the generated makefile, cache off
+   * - Evaluation code at ``-O2`` against ``-O1``
+     - 29.7 against 16.9 s and 31.0 against 18.7 s (two files)
+     - GNU time of the compiler on one file
+   * - Five files compiled as one against one by one
+     - 36.4 against 39.8 CPU s
+     - GNU time of the compiler
+   * - Where a top-level case spends its simulation
+     - 90% in the evaluation code (43% combinational logic after the NBA region, 25%
+       sequential logic in the active region, 22% sequential logic in the NBA region),
+       3% in libc
+     - ``perf record`` of ``random_soak``
+   * - Share of the bound checkers in the evaluation code
+     - about 5 to 10%
+     - signal references of the 30 hottest functions of that profile
+   * - ``-O2`` against ``-O1`` at run time
+     - no gain: the functions of 30 of the 78 evaluation files took 4% more samples at
+       ``-O2``, against the rest of the model in the same runs
+     - ``perf record`` of ``random_soak`` on two binaries run side by side
+   * - Stimulus of all 113 cases
+     - 79 CPU s, at most 2.1 s for one case
+     - GNU time of ``dv/stim/gen.py``
+   * - Check against simulation
+     - 2.7 against 37 CPU s (``random_soak``), 0.4 against 18.9 CPU s (``basic_ab``)
+     - GNU time, and ``times.txt`` of ``make test``
+   * - Start-up of a top-level run
+     - 0.7 CPU s up to cycle 200
+     - ``basic_ab`` with ``+max_cycles=200`` first
 
-The C++ compiler takes most of a testbench build. These builds of ``make test`` (GNU time
-of each build recipe, Verilator's own share from its report) were the largest when the
-run was stopped, before the top-level and syndrome builds:
+A top-level case thus costs its cycle count times the evaluation of the model, about 1,500
+cycles per CPU second here. The stimulus, the check and the start-up are a few percent of
+it, and a higher compiler level does not make the model faster. Joining the C++ files into
+groups would save about 8% of a cold compile, but a mutant copy would then recompile its
+whole group, so ``--output-groups 0`` stays.
+
+The samples of the same profile, split by unit (a function shared by several units is
+split by its signal references, and 7% could not be placed):
 
 .. list-table::
    :header-rows: 1
 
-   * - Testbench
-     - CPU s
-     - Of which Verilator
-   * - ``arb``
-     - 610
-     - 105
-   * - ``hold``
-     - 560
-     - 24
-   * - ``fec`` (``dv/unit/fix``)
-     - 415
-     - 36
-   * - ``arb_fix``
-     - 289
-     - 78
-   * - ``kes_smoke``, ``fec_smoke``, ``kes_era``
-     - 228 to 270 each
-     - 18 to 36
-   * - ``arb_smoke``, ``csr``, ``gap``, ``hold_smoke``, ``kes``
-     - 150 to 187 each
-     - 4 to 70
+   * - Unit
+     - Share of the simulation
+   * - ``hfh_arb_cmp`` (58 instances)
+     - 23%
+   * - ``hfh_fec``
+     - 21%
+   * - rest of ``hfh_arb``
+     - 16%
+   * - ``hfh_hold``
+     - 10%
+   * - ``hfh_gap``
+     - 6%
+   * - ``hfh_rx`` (four instances)
+     - 5%
+   * - ``hfh_msg``
+     - 4%
+   * - ``hfh_csr`` and ``hfh_req``
+     - 4%
 
-All 40 tests of the arbiter testbench give the same verdict and the same result line with
-tests in processes of their own as before (``arb_first_shadow`` and ``arb_random_reset``
-failed in both).
-The 11 ``arb_fix`` tests, whose sources did not change, pass except ``arb_fix_random_2``,
-which is listed there too. No earlier result lines of them were at hand to compare.
+``hfh_arb_cmp`` builds its Kogge-Stone carries from one ``assign`` per bit and level.
+Verilator evaluates each as a separate bit operation, 4,615 lines of C++ per instance, so
+this 97-line comparator costs more than the whole FEC datapath.
 
 Two cores
 ---------
 
-CI must finish within 90 minutes on a 2-core machine, that is 180 CPU minutes with both
-cores busy all the time. The last full run of ``.ci/run`` (README, Use) took 300 CPU
-minutes on six cores. No 2-core run has finished. The split below is taken from that run
-and from the figures above. Only formal and the mutant copies were counted apart, so the
-rest of the test step is the remainder.
+No run of this tree on two cores has finished. The previous tree, on a fresh clone with
+HOME unset, an empty compiler cache and ``taskset -c 6,7``, passed in 7,163 s: tools 14 s,
+lint 113 s, elab 139 s, test 5,880 s, coverage 10 s and mutants 1,007 s, with formal beside
+them for 1,379 s. Its 106 top-level cases took 5,476 s of simulation, the longest
+(``heartbeat_span_copy``) 227 s.
+
+On two cores the run is bound by CPU time, so we plan it in CPU seconds. The split below
+extrapolates that run to the 113 cases of this tree. The unit builds are the sum of the
+GNU time figures of their build recipes, measured before on the loaded machine, and the
+unit tests are what remains of the test step.
 
 .. list-table::
    :header-rows: 1
 
-   * - Step
-     - CPU minutes
+   * - Work
+     - CPU s
      - Source
-   * - ``make formal``
-     - 55 (``prove`` 8, ``bmc`` 46)
-     - the last CI run, on one core beside the other steps
+   * - ``make formal``, on one core beside the rest
+     - 1,380
+     - previous 2-core run
    * - ``make lint`` and ``make elab``
-     - about 7 (193 s and 241 s of wall clock, one process each)
-     - the last CI run
-   * - ``make test`` and ``make coverage``
-     - about 180, the remainder, of which the testbench builds listed above take about 58
-     - the last CI run, and GNU time of the build recipes
+     - 250
+     - previous 2-core run
+   * - Top-level build
+     - 1,300
+     - ``make top-build`` above
+   * - Unit builds
+     - about 3,000
+     - GNU time of the build recipes
+   * - Top-level cases
+     - about 5,800
+     - 5,476 s for 106 cases, scaled to 113
+   * - Unit tests and idle time
+     - about 850
+     - remainder of the previous test step
    * - ``make mutants``
-     - 56 in the copies, none for the catching tests
-     - ``wait4`` of each copy's make
+     - about 2,000
+     - 1,007 s on two cores
+   * - Total
+     - about 14,600, that is about 7,300 s on two cores
+     -
 
-On two cores formal holds one core for about an hour, so the other core would have to do
-about 245 CPU minutes. These would cut it without dropping a check:
+The order of ``make test`` and of the mutant copies removes idle time at the ends of both
+steps, which is at most a few hundred seconds, and it has not been measured. This
+extrapolation is above the 90-minute limit and near the 120-minute one. About 4,300 CPU s
+of it are C++ compiles that a warm cache serves, so a second run on the same machine is
+expected at about 5,000 s, which has not been measured either. On a fresh machine the
+simulation of the top-level cases and the cold compiles remain, and neither depends on the
+compiler level. These would cut it without dropping a check:
 
-* A compiler cache kept between CI runs. Every testbench build and mutant copy compiles
-  through ccache, and a fresh clone starts with an empty cache, so the builds (about 58
-  CPU minutes listed, plus the top-level and syndrome testbenches) and most of the 56 CPU
-  minutes of the copies are compiled again on every run. A warm cache leaves only the C++
-  files that changed.
-* Mutant copies that keep the class header of their testbench. A mutant that adds or
-  removes a temporary recompiles every file through the precompiled header, which is the
-  largest part of a copy's time.
-* The bounded proof's depth. ``bmc`` is 46 of the 55 formal minutes, and each step about
-  doubles its time, so its depth sets whether formal fits beside the rest on one core.
-  A strengthening invariant that lets ``prove`` take the 40 assertions checked only to
-  depth 16 would leave ``bmc`` only the covers, which are reached at steps 4 to 9.
-
-Even with all three, the simulations of ``make test`` stay, and whether they fit on two
-cores is not known until a 2-core run finishes.
-
+* A faster model. The top-level cases are 40% of the CPU time, and nearly all of it is
+  the evaluation of the RTL itself. Each level of the prefix network in ``hfh_arb_cmp``
+  can be written as one 64-bit expression (generate ``g | (p & (g << 2**level))``, with
+  the low bits of the propagate term passed through a mask). That is the same gates, but
+  Verilator then evaluates a level in a few word operations, which would save most of the
+  23%. It changes an arbiter timing path and the inputs of the M22 equivalence proof.
+* Fewer testbench builds. The 21 unit builds compile several units more than once
+  (``arb``, ``arb_fix`` and ``arb_smoke``, the four ``fix`` and ``fec`` benches, ``kes``,
+  ``kes_era`` and ``kes_smoke``, and three hold benches).
+* One Yosys front end for both formal tasks. ``prove`` and ``bmc`` each read and flatten
+  the harness, about 4 CPU minutes each.
