@@ -277,9 +277,12 @@ compiler level. These would cut it without dropping a check:
 * A faster model. The top-level cases are 40% of the CPU time, and nearly all of it is
   the evaluation of the RTL itself. Each level of the prefix network in ``hfh_arb_cmp``
   can be written as one 64-bit expression (generate ``g | (p & (g << 2**level))``, with
-  the low bits of the propagate term passed through a mask). That is the same gates, but
-  Verilator then evaluates a level in a few word operations, which would save most of the
-  23%. It changes an arbiter timing path and the inputs of the M22 equivalence proof.
+  the low bits of the propagate term passed through a mask). A Yosys SAT miter proved
+  such a version equivalent to the current module over all inputs, and eight instances of
+  it simulated 2,000,000 cycles in 2.5 CPU s against 25.5 s for the current module, with
+  the same outputs. That would save about a fifth of the top-level simulation. The
+  change touches an arbiter timing path and an input of the M22 equivalence proof, so it
+  needs ``make latency``, ``make unit-timing UNIT=hfh_arb`` and the M22 proof again.
 * Fewer testbench builds. The 21 unit builds compile several units more than once
   (``arb``, ``arb_fix`` and ``arb_smoke``, the four ``fix`` and ``fec`` benches, ``kes``,
   ``kes_era`` and ``kes_smoke``, and three hold benches).
