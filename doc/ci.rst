@@ -227,11 +227,12 @@ Two cores
 No run of this tree on two cores has finished. The previous tree, on a fresh clone with
 HOME unset, an empty compiler cache and ``taskset -c 6,7``, passed in 7,163 s: tools 14 s,
 lint 113 s, elab 139 s, test 5,880 s, coverage 10 s and mutants 1,007 s, with formal beside
-them for 1,379 s. Its 106 top-level cases took 5,476 s of simulation, the longest
+them for 1,379 s. Its top-level cases took 5,476 s of simulation, the longest
 (``heartbeat_span_copy``) 227 s.
 
 On two cores the run is bound by CPU time, so we plan it in CPU seconds. The split below
-extrapolates that run to the 113 cases of this tree. The unit builds are the sum of the
+extrapolates that run to the 113 cases of this tree, from the 106 that the README counts
+for it. The unit builds are the sum of the
 GNU time figures of their build recipes, measured before on the loaded machine, and the
 unit tests are what remains of the test step.
 
@@ -254,8 +255,8 @@ unit tests are what remains of the test step.
      - about 3,000
      - GNU time of the build recipes
    * - Top-level cases
-     - about 5,800
-     - 5,476 s for 106 cases, scaled to 113
+     - 5,476 to 5,800
+     - previous 2-core run, scaled by cases
    * - Unit tests and idle time
      - about 850
      - remainder of the previous test step
@@ -263,7 +264,7 @@ unit tests are what remains of the test step.
      - about 2,000
      - 1,007 s on two cores
    * - Total
-     - about 14,600, that is about 7,300 s on two cores
+     - 14,300 to 14,600, that is 7,150 to 7,300 s on two cores
      -
 
 The order of ``make test`` and of the mutant copies removes idle time at the ends of both
