@@ -76,10 +76,22 @@ elab:
 	bash scripts/elab.sh $(TOP_F) $(BUILD)/elab
 
 # TEST
+# make starts its goals in the order given. The testbench builds go first, the top level's
+# ahead of the rest, then the top-level cases with the longest first, and the unit tests
+# last, so that their short runs fill the end of the step on every core. A TESTS list given
+# on the command line is run in its own order.
+TEST_ORDER = $(if $(filter command line,$(origin TESTS)),$(TESTS), \
+               $(filter $(TESTS),$(TOP_LONG_CASES)) \
+               $(filter top_%,$(filter-out $(TOP_LONG_CASES),$(TESTS))) \
+               $(filter-out top_%,$(TESTS)))
+TEST_GOALS = $(if $(filter command line,$(origin TESTS)),, \
+               $(TOP_STATUS) $(filter-out $(TOP_STATUS),$(SIM_BUILDS))) \
+             $(addprefix $(RES)/,$(addsuffix .res,$(TEST_ORDER)))
+
 test:
 	@rm -rf $(RES) $(COV_DIR); mkdir -p $(RES) $(COV_DIR)
 	@printf '%s\n' $(TESTS) > $(BUILD)/results.list
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(RES)/,$(addsuffix .res,$(TESTS)))
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_GOALS)
 	@$(PYTHON) scripts/summary.py $(RES) $(BUILD)/results.list
 
 # COVERAGE
@@ -179,7 +191,8 @@ model:
 # Units whose own tests pass; their rows of dv/mutants/mutants.tsv run in CI. The copies
 # build with the simulation flags of make test, so after make test they reuse its compiler
 # cache and its verdicts of the catching tests. Run alone, it runs the catching tests first.
-MUTANT_UNITS ?= common,rx,msg,arb,csr,era,kes,req,gap,syn,hold,fix
+# The copies start in the order of this list, the largest testbenches first.
+MUTANT_UNITS ?= arb,hold,fix,kes,syn,era,gap,csr,req,msg,rx,common
 mutants:
 	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --build $(abspath $(BUILD))/mutants \
 	  --tree-build $(BUILD) --make-vars "COVERAGE=$(COVERAGE) SIM_OPT=$(SIM_OPT)" \
