@@ -294,6 +294,8 @@ module hfh_msg (
   wire [HFH_LANES*HEAD_W-1:0] head_data;
   wire [HFH_LANES*(STAMP_W+1)-1:0] head_stamp;
   wire [HFH_LANES-1:0] fast_valid;
+  wire [HFH_LANES*HEAD_W-1:0] fast_data;
+  wire [HFH_LANES-1:0] fast_pop;
   reg [STAMP_W-1:0] now_q;
 
   // ARRIVAL CLOCK
@@ -386,6 +388,8 @@ module hfh_msg (
           .head_pop          (head_pop[g]),
           .head_cancel       (head_cancel[g]),
           .fast_valid        (fast_valid[g]),
+          .fast_data         (fast_data[g*HEAD_W+:HEAD_W]),
+          .fast_pop          (fast_pop[g]),
           .lane_quiet        (lane_quiet[g]),
           .beat_sent         (beat_sent[g]),
           .done_valid        (msg_done_valid[g]),
@@ -441,6 +445,8 @@ module hfh_msg (
       .lane_data (head_data),
       .lane_stamp(head_stamp),
       .lane_fast (fast_valid),
+      .lane_fast_data(fast_data),
+      .lane_fast_pop(fast_pop),
       .lane_cancel(head_cancel),
       .lane_pop  (head_pop),
       .lane_sent (beat_sent),

@@ -46,6 +46,8 @@ module hfh_msg_lane (
     head_pop,
     head_cancel,
     fast_valid,
+    fast_data,
+    fast_pop,
     lane_quiet,
     beat_sent,
     done_valid,
@@ -130,7 +132,9 @@ module hfh_msg_lane (
   output wire [STAMP_W:0] head_stamp;  // {fresh, arrival of the first byte}
   input wire head_pop;
   output wire head_cancel;
-  output wire fast_valid;  // the beat on head_data may be sent in this cycle
+  output wire fast_valid;  // the beat on fast_data may be sent in this cycle
+  output wire [HEAD_W-1:0] fast_data;
+  input wire fast_pop;
   output wire lane_quiet;  // no packet waits for its check, lane buffer empty
   input wire beat_sent;
 
@@ -435,6 +439,8 @@ module hfh_msg_lane (
       .head_pop    (head_pop),
       .head_cancel (head_cancel),
       .fast_valid  (fast_valid),
+      .fast_data   (fast_data),
+      .fast_pop    (fast_pop),
       .ram_count   (lbuf_ram_count),
       .path_idle   (lbuf_path_idle)
   );

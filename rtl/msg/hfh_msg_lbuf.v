@@ -22,6 +22,8 @@ module hfh_msg_lbuf (
     head_pop,
     head_cancel,
     fast_valid,
+    fast_data,
+    fast_pop,
     ram_count,
     path_idle
 );
@@ -62,9 +64,11 @@ module hfh_msg_lbuf (
   output wire head_valid;
   output wire [HEAD_W-1:0] head_data;
   output wire [STAMP_W:0] head_stamp;
-  input wire head_pop;  // with the head empty, the cut-through beat was taken
+  input wire head_pop;
   output wire head_cancel;  // the head entry is a cancel record
   output wire fast_valid;
+  output wire [HEAD_W-1:0] fast_data;
+  input wire fast_pop;  // the cut-through beat was taken
 
   output wire [CREDIT_W-1:0] ram_count;
   output wire path_idle;
@@ -75,6 +79,7 @@ module hfh_msg_lbuf (
   reg  [  CREDIT_W-1:0] ram_count_q;
   reg                   inflight_q;
   reg                   msg_in_ram_q;  // the message being written has beats in the RAM
+  reg                   taken_q;  // the head entry was sent by cut-through
 
   wire                  bypass;
   wire                  to_ram;
@@ -86,7 +91,7 @@ module hfh_msg_lbuf (
   wire                  head_full;
   wire                  head_empty;
   wire [ HEAD_ADDR_W:0] head_count;
-  wire                  fast_take;
+  wire                  head_shown;
   wire                  head_read;
 
   // WRITE ROUTING
@@ -152,7 +157,11 @@ module hfh_msg_lbuf (
   // HEAD
   // RAM data goes straight into the head flops, so nothing follows the macro in its cycle.
   // A beat that went through the RAM has waited long, and is marked stale for the scheduler.
-  assign head_push = (bypass & ~fast_take) | inflight_q;
+  // Every beat that bypasses the RAM is pushed, taken by cut-through or not, so the head's
+  // pointers and count do not wait for the scheduler's pick. A taken beat is popped in the
+  // next cycle and is never shown. It is the only entry then, because cut-through needs a
+  // head with nothing to show.
+  assign head_push = bypass | inflight_q;
   assign head_push_data = bypass ? {1'b1, wr_stamp, wr_user, wr_last, wr_keep, wr_data} :
       {1'b0, {STAMP_W{1'b0}}, ram_rdata};
 
@@ -166,23 +175,34 @@ module hfh_msg_lbuf (
       .push     (head_push),
       .push_data(head_push_data),
       .full     (head_full),
-      .pop      (head_read),
+      .pop      (head_read | taken_q),
       .pop_data (head_entry),
       .empty    (head_empty),
       .count    (head_count)
   );
 
-  assign head_valid = ~head_empty;
-  assign head_read  = head_pop & ~head_empty;
-  assign head_stamp = head_entry[ENTRY_W-1:HEAD_W];
-  assign head_data  = head_empty ? {wr_user, wr_last, wr_keep, wr_data} : head_entry[HEAD_W-1:0];
-  assign head_cancel = ~head_empty & head_entry[BEAT_W+HFH_OU_CANCEL];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q <= 1'b0;
+    end else if (clear) begin
+      taken_q <= 1'b0;
+    end else begin
+      taken_q <= fast_pop;
+    end
+  end
+
+  assign head_shown  = ~head_empty & ~taken_q;
+  assign head_valid  = head_shown;
+  assign head_read   = head_pop & head_shown;
+  assign head_stamp  = head_entry[ENTRY_W-1:HEAD_W];
+  assign head_data   = head_entry[HEAD_W-1:0];
+  assign head_cancel = head_shown & head_entry[BEAT_W+HFH_OU_CANCEL];
 
   // CUT-THROUGH
-  // A beat written while the lane holds nothing else may go straight to the output
-  // register. It is shown on head_data while the head is empty and leaves no head entry.
-  assign fast_valid = wr_valid & path_idle & ~msg_in_ram_q & head_empty;
-  assign fast_take  = head_pop & head_empty;
+  // A beat written while the lane shows nothing else may go straight to the output
+  // register, from fast_data.
+  assign fast_valid = wr_valid & path_idle & ~msg_in_ram_q & ~head_shown;
+  assign fast_data  = {wr_user, wr_last, wr_keep, wr_data};
 
   // CREDITS
   // Credits count free beats not yet promised to an admitted message or to a packet's

@@ -10,8 +10,10 @@ module hfh_msg_sched (
     lane_data,
     lane_stamp,
     lane_fast,
+    lane_fast_data,
     lane_cancel,
     lane_pop,
+    lane_fast_pop,
     lane_sent,
     m_tdata,
     m_tkeep,
@@ -44,9 +46,11 @@ module hfh_msg_sched (
   input wire [HFH_LANES-1:0] lane_valid;
   input wire [HFH_LANES*HEAD_W-1:0] lane_data;
   input wire [HFH_LANES*(STAMP_W+1)-1:0] lane_stamp;  // {fresh, arrival} per lane
-  input wire [HFH_LANES-1:0] lane_fast;  // splitter beat shown on lane_data, head empty
+  input wire [HFH_LANES-1:0] lane_fast;  // splitter beat on lane_fast_data, head shows none
+  input wire [HFH_LANES*HEAD_W-1:0] lane_fast_data;
   input wire [HFH_LANES-1:0] lane_cancel;  // head entry is a cancel record
   output wire [HFH_LANES-1:0] lane_pop;
+  output wire [HFH_LANES-1:0] lane_fast_pop;
   output wire [HFH_LANES-1:0] lane_sent;
 
   output wire [HFH_DATA_W-1:0] m_tdata;
@@ -63,6 +67,7 @@ module hfh_msg_sched (
   output wire ev_message;
 
   reg     [ HFH_LANES-1:0] mid_q;  // lane has sent part of a message
+  reg     [ HFH_LANES-1:0] mid_next;
   reg     [           1:0] rr_direct_q;
   reg                      rr_side_q;
   reg                      ev_cancel_q;
@@ -82,6 +87,7 @@ module hfh_msg_sched (
   reg     [ HFH_LANES-1:0] fast_grant;
   reg     [HFH_LANE_W-1:0] fast_lane;
   reg                      fast_found;
+  reg     [    HEAD_W-1:0] fast_data;
   wire                     send;
   wire    [HFH_LANE_W-1:0] send_lane;
   wire    [    HEAD_W-1:0] send_data;
@@ -91,6 +97,8 @@ module hfh_msg_sched (
   integer                  step;
   integer                  turn;
   integer                  lane;
+  integer                  pick;
+  integer                  slot;
 
   // ELIGIBILITY
   // While a datapath reset is pending, a lane may send only the rest of a message it has
@@ -147,12 +155,33 @@ module hfh_msg_sched (
   assign any_grant = |grant;
 
   // SENT BEAT
-  assign lane_pop  = grant | fast_grant | discard;
-  assign send      = any_grant | fast_found;
+  // The head beat is selected before the late cut-through pick, which only chooses between
+  // it and an AND-OR of the offered beats.
+  assign lane_pop = grant | discard;
+  assign lane_fast_pop = fast_grant;
+  assign send = any_grant | fast_found;
   assign send_lane = any_grant ? grant_lane : fast_lane;
-  assign send_data = lane_data[send_lane*HEAD_W+:HEAD_W];
+  assign send_data = any_grant ? lane_data[grant_lane*HEAD_W+:HEAD_W] : fast_data;
+
+  always @* begin
+    fast_data = {HEAD_W{1'b0}};
+    for (pick = 0; pick < DIRECT_LANES; pick = pick + 1) begin
+      fast_data = fast_data | (lane_fast_data[pick*HEAD_W+:HEAD_W] & {HEAD_W{fast_grant[pick]}});
+    end
+  end
 
   // MESSAGE STATE AND TURN
+  always @* begin
+    mid_next = mid_q;
+    for (slot = 0; slot < HFH_LANES; slot = slot + 1) begin
+      if (grant[slot]) begin
+        mid_next[slot] = ~lane_data[slot*HEAD_W+HFH_DATA_W+HFH_KEEP_W];
+      end else if (fast_grant[slot]) begin
+        mid_next[slot] = ~lane_fast_data[slot*HEAD_W+HFH_DATA_W+HFH_KEEP_W];
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mid_q       <= {HFH_LANES{1'b0}};
@@ -162,12 +191,14 @@ module hfh_msg_sched (
       mid_q       <= {HFH_LANES{1'b0}};
       rr_direct_q <= 2'd3;
       rr_side_q   <= 1'b1;
-    end else if (send) begin
-      mid_q[send_lane] <= ~send_data[HFH_DATA_W+HFH_KEEP_W];
-      if (send_lane < DIRECT_LANES) begin
-        rr_direct_q <= send_lane[1:0];
-      end else begin
-        rr_side_q <= (send_lane == HFH_LANE_HOLD);
+    end else begin
+      mid_q <= mid_next;
+      if (send) begin
+        if (send_lane < DIRECT_LANES) begin
+          rr_direct_q <= send_lane[1:0];
+        end else begin
+          rr_side_q <= (send_lane == HFH_LANE_HOLD);
+        end
       end
     end
   end
@@ -177,7 +208,7 @@ module hfh_msg_sched (
   assign handshake = m_tvalid & m_tready;
 
   // CUT-THROUGH
-  // When no head beat is sent, a direct lane with an empty head may send the beat its
+  // When no head beat is sent, a direct lane whose head shows no beat may send the beat its
   // splitter writes in this cycle, which saves the head register cycle. The lane is picked
   // after the splitters decide, by round robin order alone, so the late path is one small
   // priority select and the data select behind it.
@@ -199,19 +230,61 @@ module hfh_msg_sched (
   end
 
   // OUTPUT REGISTER
-  hfh_skid #(
-      .WIDTH(OUT_W)
-  ) u_out (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (clear),
-      .s_valid(send),
-      .s_ready(skid_ready),
-      .s_data ({send_lane, send_data}),
-      .m_valid(m_tvalid),
-      .m_ready(m_tready),
-      .m_data (out_word)
-  );
+  // Output word and skid word, as in hfh_skid. The word registers load on the register
+  // state alone and not on the send, because the cut-through pick comes late in the cycle.
+  // A word loaded without a send is never shown.
+  reg              out_valid_q;
+  reg              skid_valid_q;
+  reg              ready_q;
+  reg  [OUT_W-1:0] out_word_q;
+  reg  [OUT_W-1:0] skid_word_q;
+  reg              skid_valid_next;
+  wire             accept;
+  wire             out_free;
+  wire [OUT_W-1:0] send_word;
+
+  assign accept    = send & ready_q;
+  assign out_free  = m_tready | ~out_valid_q;
+  assign send_word = {send_lane, send_data};
+
+  always @* begin
+    skid_valid_next = skid_valid_q;
+    if (out_free) begin
+      skid_valid_next = 1'b0;
+    end else if (accept) begin
+      skid_valid_next = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q  <= 1'b0;
+      skid_valid_q <= 1'b0;
+      ready_q      <= 1'b0;
+    end else if (clear) begin
+      out_valid_q  <= 1'b0;
+      skid_valid_q <= 1'b0;
+      ready_q      <= 1'b0;
+    end else begin
+      if (out_free) begin
+        out_valid_q <= skid_valid_q | accept;
+      end
+      skid_valid_q <= skid_valid_next;
+      ready_q      <= ~skid_valid_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (out_free) begin
+      out_word_q <= skid_valid_q ? skid_word_q : send_word;
+    end else if (!skid_valid_q) begin
+      skid_word_q <= send_word;
+    end
+  end
+
+  assign skid_ready = ready_q;
+  assign m_tvalid   = out_valid_q;
+  assign out_word   = out_word_q;
 
   genvar g;
   generate
@@ -242,6 +315,7 @@ module hfh_msg_sched (
   assign ev_message = ev_message_q;
   assign msg_idle = ~m_tvalid & ~(|mid_q);
 
-  wire unused_sched = ^lane_fast[HFH_LANES-1:DIRECT_LANES];
+  wire unused_sched = (^lane_fast[HFH_LANES-1:DIRECT_LANES]) ^
+      (^lane_fast_data[HFH_LANES*HEAD_W-1:DIRECT_LANES*HEAD_W]);
 
 endmodule
