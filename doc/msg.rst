@@ -133,22 +133,29 @@ least 8 beats.
 Scheduler
 ---------
 
-The scheduler sends one beat per cycle through an ``hfh_skid`` output register, so
-TVALID and TDATA come from flops and ``m_tready`` reaches only the register. Lanes 0 to 3
-go first. Among them the head beat whose first byte arrived first wins, by its 5-bit
+The scheduler sends one beat per cycle through a two-entry output register that behaves
+as ``hfh_skid``, so TVALID and TDATA come from flops and ``m_tready`` reaches only the
+register. Its word registers load whenever their entry is free, whether a beat is sent or
+not, so the late send decision reaches only the valid flags. Lanes 0 to 3 go first.
+Among them the head beat whose first byte arrived first wins, by its 5-bit
 arrival stamp, and round robin order breaks ties. A beat that passed through the RAM
 counts as oldest. Lanes 4 and 5 share the remaining cycles in round robin order. TID is
 the lane number. Beats of different lanes interleave beat by beat, and a lane's messages
 never interleave.
 
 When no head beat is sent in a cycle, one of lanes 0 to 3 may cut through: the beat its
-splitter writes in that cycle goes straight into the output register instead of the
-head. A lane offers its beat (``fast_valid``) only when its head, RAM and RAM read are
-empty, so the beat cannot pass an older beat of its own lane. The lane is picked in
-round robin order from the offers, which come late in the cycle, and the pick also
-selects the data. The lane buffer shows the splitter's beat on ``head_data`` while its
-head is empty, and a pop of an empty head means the beat was taken and is not written to
-the head. Cut-through is off while ``quiesce`` is high.
+splitter writes in that cycle goes straight into the output register. A lane offers its
+beat (``fast_valid``, with the beat on ``fast_data``) only when its head shows no beat and
+its RAM and RAM read are empty, so the beat cannot pass an older beat of its own lane. The
+lane is picked in round robin order from the offers, which come late in the cycle. The
+head beat to send is selected before the pick, and the offered beats are combined by an
+AND-OR with the one-hot pick. Cut-through is off while ``quiesce`` is high.
+
+Every beat that bypasses the RAM is written to the head, taken or not, so the head's
+write enable, pointers and count do not depend on the pick. A taken beat (``fast_pop``)
+is marked in a register and popped from the head in the next cycle, and the head shows
+nothing meanwhile. It is then the only entry, because a lane offers a beat only while
+its head shows none.
 
 While ``quiesce`` is high, a lane may send only the rest of a message it has started and
 cancel records. Every other head beat is popped and discarded, so a cancel record behind
@@ -225,15 +232,14 @@ output beats than one per cycle, and then the latency grows without bound.
 
 The critical path of the unit is the splitter path (queue read, byte select, field
 compares, buffer write), which cut-through extends by the scheduler's round robin pick
-over four late offers, the lane data select and the output register's input select.
-``make unit-timing UNIT=hfh_msg`` reports a worst setup slack of -247.2 ps at the slow
-corner before placement (288,085 cells, 64 cells deep), so the unit misses 360 MHz. The
-worst path starts at a lane's input beat, goes through the splitter's window and the lane
-buffer's cut-through offer to the scheduler's pick, and ends in another lane's head
-memory, because the pick decides whether that lane's cut-through beat is written to its
-head. Cut-through cannot be dropped, because it is the cycle that keeps
-``same_cycle_headers`` within 12. Making the head's pointer and count updates independent
-of the pick is the way to take the pick off this path.
+over four late offers and the data select into the output register. Cut-through cannot
+be dropped, because it is the cycle that keeps ``same_cycle_headers`` within 12. The
+pick reaches no head register and no enable of the output word registers.
+``make unit-timing UNIT=hfh_msg`` reports a worst setup slack of +30.9 ps at the slow
+corner before placement (287,483 cells, 67 cells deep, no failing endpoint). The worst
+path starts at a lane's packet-end queue pointer (``u_inq/pkt_rd_q``), goes through the
+splitter's window and the lane's cut-through offer to the scheduler's pick, and ends in
+the output register's skid word.
 
 Two changes took the arriving beat off this path:
 
