@@ -1059,8 +1059,10 @@ message unit and hfh_hold guarantee:
 * Lanes 0 and 1 report their direct packets in order (four outstanding), divert any of
   them at a message they were to deliver, mark a channel at a leading diversion and
   divert whole, as a follow, every later packet of the channel with the marked epoch. A
-  lane sends ``msg_done`` only for a packet it holds and not before its admission report,
-  and holds at most two packets of a channel.
+  lane drops the mark when it loads a decision of the channel with the other epoch,
+  whatever the action (``DISCARD``, ``HOLD`` and ``SHADOW`` included), and at a channel
+  clear. A lane sends ``msg_done`` only for a packet it holds and not before its
+  admission report, and holds at most two packets of a channel.
 * Hold keeps up to two held or shadow packets per line with their check results. It
   offers any of them whose last offer has been answered, with ``hold_cand_good`` from its
   check and ``hold_cand_start`` only for a new-session packet whose check passed, or a
@@ -1101,7 +1103,8 @@ harness (kinds, counts, queue depths) have no twin.
    * - ``a_env_divert_index``
      - A diversion's index lies in [skip, count) of its packet, a follow's index is its skip.
    * - ``a_env_follow_mark``
-     - A lane follows exactly the packets of a channel it marked, with the marked epoch.
+     - A lane follows exactly the packets of a channel it still marks, with the marked
+       epoch.
    * - ``a_env_offer_once``
      - Hold offers a packet again only after the answer to its last offer.
    * - ``a_env_reset_idle``

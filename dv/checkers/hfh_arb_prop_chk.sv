@@ -121,25 +121,34 @@ module hfh_arb_prop_chk #(
   // ADMISSION REPORTS
   // Every direct packet of a line lane is queued here with its skip, count and epoch, and
   // the lane's report takes the oldest. A lane marks a channel at a leading diversion and
-  // follows every later packet of the channel with the marked epoch.
+  // follows every later packet of the channel with the marked epoch. It drops the mark
+  // when it loads any decision of the channel with the other epoch, whatever its action,
+  // so the epochs of the decisions that are not direct are kept with the packet queued
+  // before them and applied after its report.
   logic [QUEUE_W-1:0] queue_count[LINES];
   logic [QUEUE_W-1:0] queue_next[LINES];
   logic [15:0] queue_skip[LINES][QUEUE];
   logic [15:0] queue_size[LINES][QUEUE];
   logic queue_epoch[LINES][QUEUE];
+  logic [CHANNELS-1:0] queue_later[LINES][QUEUE][2];  // channels decided after it, by epoch
   logic [CHANNELS-1:0] mark[LINES];
   logic [CHANNELS-1:0] mark_epoch[LINES];
+  logic [CHANNELS-1:0] mark_next[LINES];
+  logic [CHANNELS-1:0] mark_epoch_next[LINES];
   logic [LINES-1:0] head_follow;
   logic [LINES-1:0][15:0] head_skip;
   logic [LINES-1:0][15:0] head_size;
   logic [LINES-1:0] queue_empty;
   logic [LINES-1:0] queue_pop;
   logic [LINES-1:0] queue_push;
+  logic [LINES-1:0] queue_other;
   logic [5:0] head_channel[LINES];
+  logic [5:0] dec_channel[LINES];
 
   always_comb begin
     for (int l = 0; l < LINES; l++) begin
       head_channel[l] = msg_admit_channel[l*6+:6];
+      dec_channel[l] = arb_dec_channel[l*6+:6];
       head_skip[l] = queue_skip[l][0];
       head_size[l] = queue_size[l][0];
       queue_empty[l] = queue_count[l] == '0;
@@ -149,6 +158,30 @@ module hfh_arb_prop_chk #(
       queue_next[l] = queue_count[l] - QUEUE_W'(queue_pop[l]);
       queue_push[l] = arb_dec_valid[l] && arb_dec_action[l*2+:2] == ACT_DIRECT &&
           queue_next[l] < QUEUE;
+      queue_other[l] = arb_dec_valid[l] && arb_dec_action[l*2+:2] != ACT_DIRECT;
+
+      // Reported packet
+      mark_next[l] = mark[l];
+      mark_epoch_next[l] = mark_epoch[l];
+      if (queue_pop[l]) begin
+        if (msg_admit_divert[l] && !msg_admit_follow[l]) begin
+          mark_next[l][head_channel[l]] = 1'b1;
+          mark_epoch_next[l][head_channel[l]] = queue_epoch[l][0];
+        end else if (!msg_admit_divert[l] &&
+                     mark_epoch[l][head_channel[l]] != queue_epoch[l][0]) begin
+          mark_next[l][head_channel[l]] = 1'b0;
+        end
+        mark_next[l] = mark_next[l] & ~(queue_later[l][0][0] & mark_epoch_next[l] |
+                                        queue_later[l][0][1] & ~mark_epoch_next[l]);
+      end
+
+      // Decision behind no queued packet
+      if (queue_other[l] && queue_next[l] == '0 &&
+          mark_epoch_next[l][dec_channel[l]] != arb_dec_epoch[l]) begin
+        mark_next[l][dec_channel[l]] = 1'b0;
+      end
+
+      if (arb_chan_clear_valid) mark_next[l][arb_chan_clear_channel] = 1'b0;
     end
   end
 
@@ -167,17 +200,9 @@ module hfh_arb_prop_chk #(
       end
     end else begin
       for (int l = 0; l < LINES; l++) begin
-        if (queue_pop[l]) begin
-          if (msg_admit_divert[l] && !msg_admit_follow[l]) begin
-            mark[l][head_channel[l]] <= 1'b1;
-            mark_epoch[l][head_channel[l]] <= queue_epoch[l][0];
-          end else if (!msg_admit_divert[l] &&
-                       mark_epoch[l][head_channel[l]] != queue_epoch[l][0]) begin
-            mark[l][head_channel[l]] <= 1'b0;
-          end
-        end
         queue_count[l] <= queue_next[l] + QUEUE_W'(queue_push[l]);
-        if (arb_chan_clear_valid) mark[l][arb_chan_clear_channel] <= 1'b0;
+        mark[l] <= mark_next[l];
+        mark_epoch[l] <= mark_epoch_next[l];
       end
     end
   end
@@ -189,12 +214,17 @@ module hfh_arb_prop_chk #(
           queue_skip[l][k]  <= queue_skip[l][k+1];
           queue_size[l][k]  <= queue_size[l][k+1];
           queue_epoch[l][k] <= queue_epoch[l][k+1];
+          queue_later[l][k] <= queue_later[l][k+1];
         end
       end
       if (queue_push[l]) begin
         queue_skip[l][queue_next[l]]  <= arb_dec_skip[l*16+:16];
         queue_size[l][queue_next[l]]  <= arb_dec_count[l*16+:16];
         queue_epoch[l][queue_next[l]] <= arb_dec_epoch[l];
+        queue_later[l][queue_next[l]] <= '{default: '0};
+      end
+      if (queue_other[l] && queue_next[l] != '0) begin
+        queue_later[l][queue_next[l]-1][arb_dec_epoch[l]][dec_channel[l]] <= 1'b1;
       end
     end
   end

@@ -93,16 +93,20 @@ module fv_top (
   // LANE MODEL
   // Lanes 0 and 1 report their direct packets in order (at most four outstanding), divert
   // any of them at a free message index, and divert whole a packet whose channel they
-  // marked with the same epoch, as the message unit does.
+  // marked with the same epoch, as the message unit does. A lane drops its mark of a
+  // channel when it loads any decision of the channel with the other epoch, so each queued
+  // packet keeps the channels and epochs of the other decisions that came after it.
   localparam int QUEUE = 4;
   logic [2:0] queue_count[2];
   logic [QUEUE-1:0] queue_channel[2];
   logic [QUEUE-1:0] queue_epoch[2];
+  logic [1:0] queue_later[2][QUEUE][2];  // channels decided after it, by epoch
   logic [1:0] queue_skip[2][QUEUE];
   logic [1:0] queue_count_field[2][QUEUE];
   logic [1:0] mark[2];
   logic [1:0] mark_epoch[2];
   logic [1:0] lane_push;
+  logic [1:0] lane_other;
   logic [1:0] head_follow;
 
   always_comb begin
@@ -428,6 +432,7 @@ module fv_top (
     msg_admit_follow = '0;
     for (int l = 0; l < 2; l++) begin
       lane_push[l] = arb_dec_valid[l] && arb_dec_action[l*2+:2] == 2'd1;
+      lane_other[l] = arb_dec_valid[l] && arb_dec_action[l*2+:2] != 2'd1;
       head_follow[l] = mark[l][queue_channel[l][0]] &&
           mark_epoch[l][queue_channel[l][0]] == queue_epoch[l][0];
       msg_admit_valid[l] = admit_valid[l];
@@ -450,18 +455,25 @@ module fv_top (
     end else begin
       for (int l = 0; l < 2; l++) begin
         logic [2:0] count;
+        logic [1:0] marked;
+        logic [1:0] marked_epoch;
         count = queue_count[l];
+        marked = mark[l];
+        marked_epoch = mark_epoch[l];
         if (admit_valid[l]) begin
           if (msg_admit_divert[l] && !head_follow[l]) begin
-            mark[l][queue_channel[l][0]] <= 1'b1;
-            mark_epoch[l][queue_channel[l][0]] <= queue_epoch[l][0];
+            marked[queue_channel[l][0]] = 1'b1;
+            marked_epoch[queue_channel[l][0]] = queue_epoch[l][0];
           end else if (!msg_admit_divert[l] &&
                        mark_epoch[l][queue_channel[l][0]] != queue_epoch[l][0]) begin
-            mark[l][queue_channel[l][0]] <= 1'b0;
+            marked[queue_channel[l][0]] = 1'b0;
           end
+          marked = marked & ~(queue_later[l][0][0] & marked_epoch |
+                              queue_later[l][0][1] & ~marked_epoch);
           for (int k = 0; k < QUEUE - 1; k++) begin
             queue_channel[l][k] <= queue_channel[l][k+1];
             queue_epoch[l][k] <= queue_epoch[l][k+1];
+            queue_later[l][k] <= queue_later[l][k+1];
             queue_skip[l][k] <= queue_skip[l][k+1];
             queue_count_field[l][k] <= queue_count_field[l][k+1];
           end
@@ -470,12 +482,20 @@ module fv_top (
         if (lane_push[l]) begin
           queue_channel[l][count[1:0]] <= arb_dec_channel[l*6];
           queue_epoch[l][count[1:0]] <= arb_dec_epoch[l];
+          queue_later[l][count[1:0]] <= '{default: '0};
           queue_skip[l][count[1:0]] <= arb_dec_skip[l*16+:2];
           queue_count_field[l][count[1:0]] <= arb_dec_count[l*16+:2];
           count = count + 3'd1;
+        end else if (lane_other[l] && count == 3'd0) begin
+          if (marked_epoch[arb_dec_channel[l*6]] != arb_dec_epoch[l])
+            marked[arb_dec_channel[l*6]] = 1'b0;
+        end else if (lane_other[l]) begin
+          queue_later[l][count[1:0]-2'd1][arb_dec_epoch[l]][arb_dec_channel[l*6]] <= 1'b1;
         end
+        if (arb_chan_clear_valid) marked[arb_chan_clear_channel[0]] = 1'b0;
         queue_count[l] <= count;
-        if (arb_chan_clear_valid) mark[l][arb_chan_clear_channel[0]] <= 1'b0;
+        mark[l] <= marked;
+        mark_epoch[l] <= marked_epoch;
       end
     end
   end
