@@ -373,6 +373,7 @@ module tb_arb;
     bit bad;
     longint unsigned checked_at;
     bit epoch;
+    bit [63:0] later[2];  // channels of the other decisions loaded after it, by epoch
   } lane_pkt_t;
   lane_pkt_t lane_q[LANES][$];
   longint unsigned lane_finish[LANES];
@@ -781,7 +782,15 @@ module tb_arb;
     p.bad = 0;
     p.checked_at = cycle;
     p.epoch = epoch;
+    p.later = '{default: '0};
     lane_q[l].push_back(p);
+  endfunction
+
+  // A line lane drops its mark of a channel when it loads any decision of the channel with
+  // the other epoch. A decision behind a packet not yet admitted waits for that packet.
+  function automatic void lane_other(int l, bit [5:0] channel, bit epoch);
+    if (lane_q[l].size() > 0 && !lane_q[l][$].admitted) lane_q[l][$].later[epoch][channel] = 1;
+    else if (mark_epoch[l][channel] != epoch) mark_valid[l][channel] = 0;
   endfunction
 
   function automatic void lane_checked(int l, bit bad);
@@ -805,6 +814,7 @@ module tb_arb;
         if (arb_dec_action[l*2+:2] == ACT_DIRECT)
           lane_push(l, arb_dec_channel[l*6+:6], arb_dec_handle[l*10+:10], arb_dec_count[l*16+:16],
                     arb_dec_skip[l*16+:16], 0, arb_dec_epoch[l]);
+        else lane_other(l, arb_dec_channel[l*6+:6], arb_dec_epoch[l]);
       end
     end
     if (arb_chan_clear_valid === 1'b1)
@@ -922,6 +932,9 @@ module tb_arb;
                 mark_epoch[l][p.channel] = p.epoch;
               end
             end
+            if (l < L)
+              for (int c = 0; c < 64; c++)
+                if (p.later[!mark_epoch[l][c]][c]) mark_valid[l][c] = 0;
           end
           break;
         end
