@@ -821,12 +821,12 @@ it, round robin, and starts a drained switch. A model of the message unit report
 admission of every direct packet (a diversion where a test asks for one) and sends
 ``msg_done`` after a random delay once the packet's check result has arrived. Lanes 0 to
 3 mark a channel when they divert one of its packets and divert whole, with
-``msg_admit_follow``, every later direct packet of the channel with the same epoch.
-Lanes 4 and 5 never divert. Reports are planned a cycle ahead, because stage 1 sees a
-report in its own cycle. Every decision with its handle, winner and epoch, check result,
-``arb_res``, grant, counter event, channel clear and ``arb_wake`` is compared in its
-cycle, and ``arb_exp_value`` and ``sess_rd_session`` one cycle after a random channel is
-given. The directed tests also compare hand-written values.
+``msg_admit_follow``, every later direct packet of the channel with the same epoch, until
+they load a decision of the channel with the other epoch. Lanes 4 and 5 never divert.
+Reports are planned a cycle ahead, because stage 1 sees a report in its own cycle. Every
+decision with its handle, winner and epoch, check result, ``arb_res``, grant, counter
+event, channel clear and ``arb_wake`` is compared in its cycle, and ``arb_exp_value`` and
+``sess_rd_session`` one cycle after a random channel is given. The directed tests also compare hand-written values.
 The tests of ``dv/unit/arb_fix`` run on the same testbench and model
 (``doc/arb_fix_verification.rst``). The assertions in ``dv/checkers/hfh_arb_chk.sv`` are
 bound in every run. Among them, ``arb_event`` must be zero in the cycle after a cycle with
@@ -1178,15 +1178,8 @@ was hit.
      - A heartbeat or end-of-session packet beyond E held with count 0.
      - 4
 
-The first steps of ``c_first_held`` and ``c_beat_held`` are from the ``bmc`` run on the
-arbiter that holds a first packet it cannot deliver direct and every heartbeat beyond E,
-in which all 15 covers were reached by step 9 with the same steps for the other 13. The
-other first steps are from a ``bmc`` run to depth 12 on the arbiter that keeps shadows of
-a first packet and promotes them, in which every cover was reached and the 39 assertions
-outside the ``unbounded`` set held in steps 0 to 11 (4.4 CPU minutes). No cover is listed
-as a miss. On the arbiter before that change ``c_promote`` and ``c_promote_next`` were not
-reached in steps 0 to 15, ``c_shadow`` came at step 6 and ``c_shadow_winner_bad`` at step
-8, and the other steps were the same.
+The first steps are those of the ``bmc`` task of ``make formal`` (see `Results`_), in
+which every cover was reached by step 9. No cover is listed as a miss.
 
 Results
 ~~~~~~~
@@ -1199,35 +1192,17 @@ Results
      - CPU time
    * - ``prove`` (``abc pdr``)
      - 44 of 44 assertions proven unbounded.
-     - 3.8 min
+     - 4.5 min
    * - ``bmc`` (``abc bmc3 -a``, depth 16), ``a_env_offer_once`` assumed
      - 45 of 45 assertions hold in steps 0 to 15, all 15 covers reached.
-     - 20.5 min
+     - 31.1 min
 
-These are the two tasks of ``make formal`` in the ``.ci/run`` of this RTL, on eight cores
-beside the other CI steps. The CPU time is the process time sby reports. Steps 14 and 15
-alone take about half of the ``bmc`` time. Earlier runs on this harness gave the cover
-steps listed below. An earlier run with
-``a_env_offer_once`` asserted failed it at step 14, because the harness offered a packet
-again with a handle it had reused, so it is an assumption of the bounded run.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cover
-     - First reached at step
-   * - ``c_shadow``
-     - 4
-   * - ``c_range_real``, ``c_release_divert``, ``c_session_commit``
-     - 5
-   * - ``c_shadow_winner_bad``
-     - 6
-   * - ``c_partial_cancel``, ``c_divert``, ``c_follow``, ``c_release_direct``
-     - 7
-   * - ``c_offer_direct``
-     - 8
-   * - ``c_session_start``, ``c_promote``, ``c_promote_next``
-     - 9
+These are the two tasks of ``make formal`` on this RTL and harness, run on eight cores
+shared with several simulation builds. The CPU time is the process time sby reports, and
+it grows with the load on the machine. Steps 14 and 15 alone take about half of the
+``bmc`` time. An earlier run with ``a_env_offer_once`` asserted failed it at step 14,
+because the harness offered a packet again with a handle it had reused, so it is an
+assumption of the bounded run.
 
 The ``unbounded`` set was found by a run of every assertion (task ``all``, ``make
 formal-prove``), stopped after 28 minutes with 45 of 79 proven. In a second run on a
