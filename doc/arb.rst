@@ -1224,9 +1224,15 @@ No strengthening invariant was written. Most of these need one that ties a count
 checker to a counter of the harness or of the design, and the checker's counters are 8
 and 16 bits wide, which pdr does not find by itself in this time.
 
-In ``make test`` on the current arbiter the checker runs in every arbiter unit test and
-every top-level case, and none of its assertions fires. Over those runs ``make coverage``
-counts ``c_promote`` 18 times and ``c_promote_next`` once. Earlier, on the arbiter before
+The checker with the lanes' current mark rule ran in every arbiter unit test and in the
+top-level cases ``divert_mark_other_epoch``, ``divert_follow``, ``first_packet_divert``,
+``first_divert_session_chan``, ``lane_small_stall``, ``lane_small_stall_ab``,
+``release_divert_race``, ``heartbeat_lane_divert``, ``random_soak`` and
+``hold_soak_stall``, and none of its assertions fired. ``arb_random_reset`` fails there on
+a compare of ``arb_wake`` with the reference model (cycle 13,756), which is not a check of
+this checker. The rest of the top-level cases were not run with it. In an earlier ``make
+test`` with the rule before, ``make coverage`` counted ``c_promote`` 18 times and
+``c_promote_next`` once. Earlier, on the arbiter before
 the promotion change, the checker ran in every unit
 test of ``dv/unit/arb`` and in the top-level
 cases ``shadow_bad_winner``, ``partial_skip_cancel``, ``release_divert_race``,
