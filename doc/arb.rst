@@ -821,12 +821,12 @@ it, round robin, and starts a drained switch. A model of the message unit report
 admission of every direct packet (a diversion where a test asks for one) and sends
 ``msg_done`` after a random delay once the packet's check result has arrived. Lanes 0 to
 3 mark a channel when they divert one of its packets and divert whole, with
-``msg_admit_follow``, every later direct packet of the channel with the same epoch.
-Lanes 4 and 5 never divert. Reports are planned a cycle ahead, because stage 1 sees a
-report in its own cycle. Every decision with its handle, winner and epoch, check result,
-``arb_res``, grant, counter event, channel clear and ``arb_wake`` is compared in its
-cycle, and ``arb_exp_value`` and ``sess_rd_session`` one cycle after a random channel is
-given. The directed tests also compare hand-written values.
+``msg_admit_follow``, every later direct packet of the channel with the same epoch, until
+they load a decision of the channel with the other epoch. Lanes 4 and 5 never divert.
+Reports are planned a cycle ahead, because stage 1 sees a report in its own cycle. Every
+decision with its handle, winner and epoch, check result, ``arb_res``, grant, counter
+event, channel clear and ``arb_wake`` is compared in its cycle, and ``arb_exp_value`` and
+``sess_rd_session`` one cycle after a random channel is given. The directed tests also compare hand-written values.
 The tests of ``dv/unit/arb_fix`` run on the same testbench and model
 (``doc/arb_fix_verification.rst``). The assertions in ``dv/checkers/hfh_arb_chk.sv`` are
 bound in every run. Among them, ``arb_event`` must be zero in the cycle after a cycle with
@@ -1059,8 +1059,10 @@ message unit and hfh_hold guarantee:
 * Lanes 0 and 1 report their direct packets in order (four outstanding), divert any of
   them at a message they were to deliver, mark a channel at a leading diversion and
   divert whole, as a follow, every later packet of the channel with the marked epoch. A
-  lane sends ``msg_done`` only for a packet it holds and not before its admission report,
-  and holds at most two packets of a channel.
+  lane drops the mark when it loads a decision of the channel with the other epoch,
+  whatever the action (``DISCARD``, ``HOLD`` and ``SHADOW`` included), and at a channel
+  clear. A lane sends ``msg_done`` only for a packet it holds and not before its
+  admission report, and holds at most two packets of a channel.
 * Hold keeps up to two held or shadow packets per line with their check results. It
   offers any of them whose last offer has been answered, with ``hold_cand_good`` from its
   check and ``hold_cand_start`` only for a new-session packet whose check passed, or a
@@ -1101,7 +1103,8 @@ harness (kinds, counts, queue depths) have no twin.
    * - ``a_env_divert_index``
      - A diversion's index lies in [skip, count) of its packet, a follow's index is its skip.
    * - ``a_env_follow_mark``
-     - A lane follows exactly the packets of a channel it marked, with the marked epoch.
+     - A lane follows exactly the packets of a channel it still marks, with the marked
+       epoch.
    * - ``a_env_offer_once``
      - Hold offers a packet again only after the answer to its last offer.
    * - ``a_env_reset_idle``
@@ -1175,15 +1178,8 @@ was hit.
      - A heartbeat or end-of-session packet beyond E held with count 0.
      - 4
 
-The first steps of ``c_first_held`` and ``c_beat_held`` are from the ``bmc`` run on the
-arbiter that holds a first packet it cannot deliver direct and every heartbeat beyond E,
-in which all 15 covers were reached by step 9 with the same steps for the other 13. The
-other first steps are from a ``bmc`` run to depth 12 on the arbiter that keeps shadows of
-a first packet and promotes them, in which every cover was reached and the 39 assertions
-outside the ``unbounded`` set held in steps 0 to 11 (4.4 CPU minutes). No cover is listed
-as a miss. On the arbiter before that change ``c_promote`` and ``c_promote_next`` were not
-reached in steps 0 to 15, ``c_shadow`` came at step 6 and ``c_shadow_winner_bad`` at step
-8, and the other steps were the same.
+The first steps are those of the ``bmc`` task of ``make formal`` (see `Results`_), in
+which every cover was reached by step 9. No cover is listed as a miss.
 
 Results
 ~~~~~~~
@@ -1196,35 +1192,17 @@ Results
      - CPU time
    * - ``prove`` (``abc pdr``)
      - 44 of 44 assertions proven unbounded.
-     - 3.8 min
+     - 4.5 min
    * - ``bmc`` (``abc bmc3 -a``, depth 16), ``a_env_offer_once`` assumed
      - 45 of 45 assertions hold in steps 0 to 15, all 15 covers reached.
-     - 20.5 min
+     - 31.1 min
 
-These are the two tasks of ``make formal`` in the ``.ci/run`` of this RTL, on eight cores
-beside the other CI steps. The CPU time is the process time sby reports. Steps 14 and 15
-alone take about half of the ``bmc`` time. Earlier runs on this harness gave the cover
-steps listed below. An earlier run with
-``a_env_offer_once`` asserted failed it at step 14, because the harness offered a packet
-again with a handle it had reused, so it is an assumption of the bounded run.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cover
-     - First reached at step
-   * - ``c_shadow``
-     - 4
-   * - ``c_range_real``, ``c_release_divert``, ``c_session_commit``
-     - 5
-   * - ``c_shadow_winner_bad``
-     - 6
-   * - ``c_partial_cancel``, ``c_divert``, ``c_follow``, ``c_release_direct``
-     - 7
-   * - ``c_offer_direct``
-     - 8
-   * - ``c_session_start``, ``c_promote``, ``c_promote_next``
-     - 9
+These are the two tasks of ``make formal`` on this RTL and harness, run on eight cores
+shared with several simulation builds. The CPU time is the process time sby reports, and
+it grows with the load on the machine. Steps 14 and 15 alone take about half of the
+``bmc`` time. An earlier run with ``a_env_offer_once`` asserted failed it at step 14,
+because the harness offered a packet again with a handle it had reused, so it is an
+assumption of the bounded run.
 
 The ``unbounded`` set was found by a run of every assertion (task ``all``, ``make
 formal-prove``), stopped after 28 minutes with 45 of 79 proven. In a second run on a
@@ -1246,9 +1224,15 @@ No strengthening invariant was written. Most of these need one that ties a count
 checker to a counter of the harness or of the design, and the checker's counters are 8
 and 16 bits wide, which pdr does not find by itself in this time.
 
-In ``make test`` on the current arbiter the checker runs in every arbiter unit test and
-every top-level case, and none of its assertions fires. Over those runs ``make coverage``
-counts ``c_promote`` 18 times and ``c_promote_next`` once. Earlier, on the arbiter before
+The checker with the lanes' current mark rule ran in every arbiter unit test and in the
+top-level cases ``divert_mark_other_epoch``, ``divert_follow``, ``first_packet_divert``,
+``first_divert_session_chan``, ``lane_small_stall``, ``lane_small_stall_ab``,
+``release_divert_race``, ``heartbeat_lane_divert``, ``random_soak`` and
+``hold_soak_stall``, and none of its assertions fired. ``arb_random_reset`` fails there on
+a compare of ``arb_wake`` with the reference model (cycle 13,756), which is not a check of
+this checker. The rest of the top-level cases were not run with it. In an earlier ``make
+test`` with the rule before, ``make coverage`` counted ``c_promote`` 18 times and
+``c_promote_next`` once. Earlier, on the arbiter before
 the promotion change, the checker ran in every unit
 test of ``dv/unit/arb`` and in the top-level
 cases ``shadow_bad_winner``, ``partial_skip_cancel``, ``release_divert_race``,
