@@ -76,6 +76,7 @@ class Rebuild:
         self.column_bytes = None  # slow path: slot columns after the decode
         self.released = {}       # data position -> payload that passes its check
         self.reported = []       # data positions sent to retransmission
+        self.unchecked = []      # slow path: suspects that no syndrome checked
 
 
 def fast_path(entered, states, n, k, b):
@@ -129,6 +130,10 @@ def slow_path(entered, states, n, k, b):
                 continue
             row[index] = result.corrected[p]
         out.rows[p] = bytes(row)
+    # With n - k - e = 0 every column passes as received, and a suspect's trailer was computed
+    # from its own bytes, so nothing has checked a suspect and it is reported.
+    if nsym == len(lost):
+        out.unchecked = [p for p in range(k) if states[p] == SUSPECT]
     _release(out, k, set(out.failed_columns))
     return out, per_column
 
@@ -140,7 +145,7 @@ def _release(out, k, failed=frozenset()):
         if payload is not None:
             touched = any(c in failed for c in range(len(payload))) or \
                 any(c in failed for c in range(PAYLOAD_COLUMNS, COLUMNS))
-        if payload is None or touched:
+        if payload is None or touched or p in out.unchecked:
             out.reported.append(p)
         else:
             out.released[p] = payload

@@ -274,3 +274,36 @@ def test_block_slow_path_with_bad_suspect_and_failed_columns():
     assert out.failed_columns
     for p, payload in out.released.items():
         assert payload == payloads[p]
+
+
+def test_block_slow_path_reports_suspects_with_no_syndrome_left():
+    rnd = random.Random(13)
+    k, n, b = 10, 12, 77
+    payloads = [bytes(rnd.randrange(256) for _ in range(300)) for _ in range(k)]
+    rows = block.encode(payloads, n, b)
+    states = [block.IN] * n
+    entered = list(rows)
+    for p in (4, 11):
+        states[p] = block.EMPTY
+        entered[p] = None
+    # The suspect's receiver computed its trailer from the changed bytes.
+    changed = bytearray(payloads[6])
+    changed[40] ^= 0x11
+    changed[52] ^= 0x80
+    states[6] = block.SUSPECT
+    entered[6] = radio.column_bytes(bytes(changed))
+    out, _ = block.slow_path(entered, states, n, k, b)
+    assert not out.failed_columns
+    assert out.unchecked == [6]
+    assert radio.payload_from_row(out.rows[6]) == bytes(changed)
+    assert sorted(out.reported) == [4, 6] and not out.released
+
+    # The same suspect unchanged is still reported. With parity 11 a suspect instead of lost,
+    # one syndrome is left and checks it.
+    entered[6] = rows[6]
+    out, _ = block.slow_path(entered, states, n, k, b)
+    assert out.unchecked == [6] and out.released == {4: payloads[4]}
+    states[11] = block.SUSPECT
+    entered[11] = rows[11]
+    out, _ = block.slow_path(entered, states, n, k, b)
+    assert not out.unchecked and out.released == {4: payloads[4], 6: payloads[6]}

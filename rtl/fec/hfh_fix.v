@@ -335,6 +335,7 @@ module hfh_fix (
       .csr_time           (csr_time),
       .syn_job_valid      (syn_job_valid),
       .syn_job_slot       (syn_job_slot),
+      .syn_job_data       (syn_job_data),
       .kes_fix_fail_valid (kes_fix_fail_valid),
       .kes_fix_fail_slot  (kes_fix_fail_slot),
       .kes_fix_fail_column(kes_fix_fail_column),

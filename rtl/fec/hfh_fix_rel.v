@@ -10,6 +10,7 @@ module hfh_fix_rel (
     csr_time,
     syn_job_valid,
     syn_job_slot,
+    syn_job_data,
     kes_fix_fail_valid,
     kes_fix_fail_slot,
     kes_fix_fail_column,
@@ -56,6 +57,8 @@ module hfh_fix_rel (
   `include "hfh_fec_defs.vh"
 
   localparam SLOTS = HFH_SLOTS;
+  localparam POSITIONS = HFH_FEC_POSITIONS;
+  localparam POS_W = HFH_FEC_POS_W;
   localparam WORD_W = HFH_SYN_WORD_IDX_W;
   localparam CRC_W = 32;
   localparam BUF_W = CRC_W + HFH_DATA_W;
@@ -88,6 +91,7 @@ module hfh_fix_rel (
 
   input wire syn_job_valid;
   input wire [HFH_SLOT_W-1:0] syn_job_slot;
+  input wire [HFH_FEC_JOB_W-1:0] syn_job_data;
   input wire kes_fix_fail_valid;
   input wire [HFH_SLOT_W-1:0] kes_fix_fail_slot;
   input wire [COL_W-1:0] kes_fix_fail_column;
@@ -167,6 +171,38 @@ module hfh_fix_rel (
     end
   end
 
+  // SUSPECTS LEFT UNCHECKED
+  // With n - k - e = 0 the slow path passes every column as received, and a suspect's
+  // trailer was computed by its receiver from the same bytes, so nothing has checked a
+  // suspect of such a block. Its packet fails like one with a failed column.
+  reg [POSITIONS-1:0] sus_unchecked[0:SLOTS-1];
+  wire [6:0] job_erased;
+  wire [6:0] job_parity;
+  wire job_unchecked;
+
+  hfh_fix_count u_erased (
+      .count_mask(syn_job_data[HFH_JOB_ERASE+:POSITIONS]),
+      .count_ones(job_erased)
+  );
+
+  assign job_parity = syn_job_data[HFH_JOB_N+:7] - syn_job_data[HFH_JOB_K+:7];
+  assign job_unchecked = syn_job_data[HFH_JOB_SLOW] && (job_parity == job_erased);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (s = 0; s < SLOTS; s = s + 1) sus_unchecked[s] <= {POSITIONS{1'b0}};
+    end else if (clear) begin
+      for (s = 0; s < SLOTS; s = s + 1) sus_unchecked[s] <= {POSITIONS{1'b0}};
+    end else begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        if (syn_job_valid && (syn_job_slot == s[HFH_SLOT_W-1:0])) begin
+          sus_unchecked[s] <= job_unchecked ? syn_job_data[HFH_JOB_SUSPECT+:POSITIONS]
+                                            : {POSITIONS{1'b0}};
+        end
+      end
+    end
+  end
+
   // PACKET RECORD
   reg [HFH_SLOT_W-1:0] r_slot;
   reg r_buf;
@@ -177,6 +213,7 @@ module hfh_fix_rel (
   reg r_len_ok;
   reg r_decode_ok;
   wire [HFH_SLOT_W-1:0] rec_slot;
+  wire [POS_W-1:0] rec_pos;
   wire [LEN_W-1:0] rec_len;
   wire [HFH_CH_W-1:0] rec_channel;
   wire rec_len_ok;
@@ -184,6 +221,7 @@ module hfh_fix_rel (
   wire drop;
 
   assign rec_slot = rec_data[HFH_REC_SLOT+:HFH_SLOT_W];
+  assign rec_pos = rec_data[HFH_REC_POS+:POS_W];
   assign rec_len = rec_data[HFH_REC_LEN+:LEN_W];
   assign rec_channel = slot_channel[rec_slot*HFH_CH_W+:HFH_CH_W];
   assign rec_len_ok = (rec_len != {LEN_W{1'b0}}) &&
@@ -202,8 +240,8 @@ module hfh_fix_rel (
       r_crc <= rec_data[HFH_REC_CRC+:CRC_W];
       r_channel <= rec_channel;
       r_len_ok <= rec_len_ok;
-      r_decode_ok <= !slot_slow[rec_slot] ||
-          (!fail_trailer[rec_slot] && ({5'd0, fail_low[rec_slot]} >= rec_len));
+      r_decode_ok <= !sus_unchecked[rec_slot][rec_pos] && (!slot_slow[rec_slot] ||
+          (!fail_trailer[rec_slot] && ({5'd0, fail_low[rec_slot]} >= rec_len)));
     end
   end
 

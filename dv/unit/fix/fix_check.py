@@ -159,7 +159,7 @@ class Checker:
                     expected[key] = (job, int(p), outcome)
                 elif outcome["outcome"] == "release_or_fail":
                     optional[key] = (job, int(p), outcome)
-                elif outcome["outcome"] in ("crc_fail", "decode_fail"):
+                elif outcome["outcome"] in ("crc_fail", "decode_fail", "unchecked"):
                     fails[job["channel"]] += 1
 
         packets = []

@@ -12,6 +12,7 @@ sys.path.insert(0, str(HERE.parent.parent / "stim"))
 import block  # noqa: E402
 import jobs  # noqa: E402
 import profiles  # noqa: E402
+import radio  # noqa: E402
 import rs  # noqa: E402
 
 SLOTS = 4
@@ -111,7 +112,7 @@ class Stimulus:
             for index in failed:
                 row[index] = 0 if case.states[p] == block.EMPTY else case.entered[p][index]
             rows[p] = bytes(row)
-        self._record(slot, case, True, rebuild, rows, failed, None, cycle)
+        self._record(slot, case, True, rebuild, rows, failed, None, cycle, out.unchecked)
 
     def _suspect_rows(self, slot, case, suspects, stored):
         for index, p in enumerate(suspects):
@@ -132,14 +133,17 @@ class Stimulus:
                 out[p] = rows[p]
         return out
 
-    def _record(self, slot, case, slow, rebuild, rows, failed, first_weight, cycle):
+    def _record(self, slot, case, slow, rebuild, rows, failed, first_weight, cycle,
+                unchecked=()):
         profile = profiles.RESET_PROFILE
         outcomes = {}
         for p in rebuild:
             row = rows[p]
             length = int.from_bytes(row[1472:1474], "big")
             payload = block.payload_check(row)
-            if any(c < length or c >= block.PAYLOAD_COLUMNS for c in failed):
+            if p in unchecked:
+                outcomes[p] = {"outcome": "unchecked"}
+            elif any(c < length or c >= block.PAYLOAD_COLUMNS for c in failed):
                 outcomes[p] = {"outcome": "decode_fail"}
             elif length < 1 or payload is None:
                 outcomes[p] = {"outcome": "crc_fail"}
@@ -229,6 +233,29 @@ def t_fix_slow_fail(stim):
     # Columns that hfh_kes reports failed: inside 0's payload, in 3's padding only (3 is
     # released), and none in the trailer.
     stim.slow_job(3, case, 20, fail_columns=[700, 1300])
+
+
+def t_fix_slow_zero(stim):
+    # Slot 1: k = 10, n = 12, data 4 and parity 11 lost, so no syndrome is left after the
+    # erasures. Suspect 6 has two changed bytes in its first message body and the trailer its
+    # receiver computed from them. Slot 2: the same shape with only data 4 lost and clean
+    # suspects 6 and 11, so one syndrome is left and checks them.
+    sizes = [300] * 10
+    first = jobs.BlockCase(stim.rnd, 12, 10, 77, channel=44, number=3, first_seq=4000,
+                           sizes=sizes)
+    first.lose([4, 11])
+    changed = bytearray(first.payloads[6])
+    body = profiles.RESET_PROFILE.first_message + 2
+    changed[body + 5] ^= 0x24
+    changed[body + 17] ^= 0x01
+    first.states[6] = block.SUSPECT
+    first.entered[6] = radio.column_bytes(bytes(changed))
+    stim.slow_job(1, first, 20)
+    second = jobs.BlockCase(stim.rnd, 12, 10, 77, channel=45, number=4, first_seq=8000,
+                            sizes=sizes)
+    second.lose([4])
+    second.suspect([6, 11], stim.rnd)
+    stim.slow_job(2, second, 40)
 
 
 def t_fix_preempt(stim):

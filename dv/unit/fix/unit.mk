@@ -1,8 +1,8 @@
 # CORRECTION DATAPATH TESTS
 
-FIX_TESTS   := fix_fast fix_fast_four fix_crc_fail fix_slow fix_slow_fail fix_preempt fix_skip \
-               fix_extra_weights fix_chan_clear fix_clear fix_random fix_slot_reuse \
-               fix_slot_reuse_abandon fix_slot_reuse_queued fix_slot_reuse_slow \
+FIX_TESTS   := fix_fast fix_fast_four fix_crc_fail fix_slow fix_slow_fail fix_slow_zero \
+               fix_preempt fix_skip fix_extra_weights fix_chan_clear fix_clear fix_random \
+               fix_slot_reuse fix_slot_reuse_abandon fix_slot_reuse_queued fix_slot_reuse_slow \
                fix_sus_preempt
 FIX_BUILD   := $(BUILD)/fix
 FIX_DIR     := dv/unit/fix
