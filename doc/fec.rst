@@ -33,7 +33,9 @@ Life of a block
 * Slow path: when the block closes with fewer than k positions in but no more than n - k
   lost, the job erases only the lost positions and keeps the suspects as unknowns.
   hfh_era hands the locator to hfh_kes, which rewrites every column and reports failed
-  columns, then ``kes_fix_done``. hfh_fix starts after that.
+  columns, then ``kes_fix_done``. hfh_fix starts after that. When the lost positions take
+  all n - k parity symbols, no syndrome is left to check the suspects, and hfh_fix fails
+  them instead of releasing them.
 * hfh_fix pulses ``fix_slot_done`` once per job, after its last packet is released or
   failed and after ``era_fix_done`` or ``kes_fix_done``. hfh_syn then frees the slot and
   its suspect rows, and the block becomes the channel's last finished block.

@@ -260,6 +260,10 @@ done pulses and first-word latency by those windows.
        and one its length.
    * - ``fix_slow``, ``fix_slow_fail``
      - Slow path with suspects in error, and failed columns in a payload and in padding.
+   * - ``fix_slow_zero``
+     - Slow path with k = 10, n = 12 and data 4 and parity 11 lost (n - k - e = 0), and a
+       suspect with two changed body bytes and its receiver's trailer. The suspect and the
+       lost packet fail. The same shape with one syndrome left releases both.
    * - ``fix_preempt``
      - A newer block freezes while a packet is being rebuilt and takes the datapath.
    * - ``fix_skip``

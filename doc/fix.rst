@@ -83,7 +83,14 @@ stored CRC-32. A packet passes when all of these hold:
 * L is from 1 to 1,472;
 * every rebuilt byte from L to 1,471 is zero;
 * the CRC-32 (IEEE 802.3) of bytes 0 to L - 1 equals the stored value;
-* on the slow path, no failed column lies below L or in the trailer.
+* on the slow path, no failed column lies below L or in the trailer;
+* on the slow path with n - k - e = 0, the position is not a suspect.
+
+The last rule is needed because hfh_kes passes every column as received when the erasures
+take all the parity, and a suspect's trailer was computed from its own bytes, so its
+CRC-32 passes whatever they are. hfh_fix_rel keeps the suspect mask of such a job per
+slot, taken from the job record (n - k against the number of erased positions), and a
+suspect still takes its turn in the datapath before it fails.
 
 Checked packets are released one at a time, in the order their rebuilds completed.
 hfh_fix reads the first 64 bytes from the buffer and extracts session, sequence and
@@ -384,7 +391,8 @@ Modules
    * - ``hfh_fix_fill``
      - Buffer writes, running CRC-32 per slot, trailer of each packet.
    * - ``hfh_fix_rel``
-     - Check reads, field extraction, header and beat release, failure reports and events.
+     - Check reads, suspects left unchecked per slot, field extraction, header and beat
+       release, failure reports and events.
 
 Assertions
 ----------

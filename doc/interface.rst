@@ -309,13 +309,21 @@ erasures. A column passes when some codeword differs from it in at most
 floor((n - k - e) / 2) positions that are not erased, and is then corrected to that
 codeword. Otherwise it fails and its block counts ``DECODE_FAIL``, so a column whose
 corrected value is not a codeword always fails, for every n - k - e. With n - k - e = 0
-every column passes, because the erasures take all the parity.
+every column passes as received, because the erasures take all the parity.
 
 A rebuilt packet is released when its length and CRC-32 pass and no failed slow-path
-column lies below its length or in its trailer. A suspect data packet that the slow path decodes is
-released like a rebuilt packet, on lane 4 with the recovered flag, and counts ``REBUILT``. A failed column that lies only in the
+column lies below its length or in its trailer. A failed column that lies only in the
 zero padding does not stop it. A packet that is not released is reported to the gap unit
 for retransmission.
+
+A suspect data packet that the slow path decodes is released on the same terms, on lane 4
+with the recovered flag, and counts ``REBUILT``, but only when n - k - e is at least 1. Its
+trailer was computed by its receiver from the bytes that arrived, so only the syndromes
+left after the erasures can find its errors. With n - k - e = 0 none is left, and every
+suspect data packet of the block is reported for retransmission like a packet with a
+failed column and counts ``CRC_FAIL``. The lost data packets of that block are rebuilt and released
+when their own CRC-32 passes. The fast path erases its suspects and rebuilds them from the
+other positions, trailer included, so their CRC-32 checks them as it checks a lost packet.
 
 Ordering and delivery
 ---------------------
@@ -958,8 +966,8 @@ wait state. Channel status reads take one wait state.
    * - 5
      - ``CRC_FAIL``
      - Rebuilt packets that are not released, because their length or CRC-32 check
-       failed or because a failed slow-path column lies below their length or in their
-       trailer.
+       failed, because a failed slow-path column lies below their length or in their
+       trailer, or because they are suspects that the slow path decoded with n - k - e = 0.
    * - 6
      - ``REBUILT``
      - Rebuilt packets offered to arbitration.

@@ -80,6 +80,9 @@ exactly when no such codeword exists, for every N:
 
 A suspect's own trailer was computed by its receiver from the corrupted payload, so the
 CRC check in hfh_fix cannot find errors in a suspect, and only this check fails them.
+With N = 0 nothing checks a suspect, so hfh_fix never releases the suspects of such a
+block. The erasure values are still written, because the lost packets rebuilt from them
+have a CRC-32 that checks them.
 
 Forney factors
 --------------
