@@ -369,7 +369,8 @@ and hold offers it with no range before it. During a promotion:
    * - Header or candidate
      - Answer
    * - Offer with messages and ``hold_cand_good`` 1, no winner pending, no packet of the
-       channel in any lane, no promoted shadow with its check open
+       channel in any lane, no promoted shadow with its check open, and not a stale offer
+       (below)
      - ``DIRECT`` on the hold lane: grant sequence ``hold_cand_seq``, skip
        ``hold_cand_index``, flags {recovered, 1, 0}. E becomes ``hold_cand_seq +
        hold_cand_count`` and the phase returns to normal. No record is taken.
@@ -398,11 +399,22 @@ offered. A promoted shadow whose check passes stays tentative in its line's entr
 that entry is taken, and when the check of a held first packet passes, the tentative marks
 of the channel are cleared.
 
-A promoted shadow whose check passed is placed by hold a few cycles later, and hold
-withholds every offer and range release of the channel until then (``doc/hold.rst``), so
-the lowest packet is still offered first. The arbiter cannot enforce this order itself,
-because it has no sequence of an unplaced shadow, and a held packet of the channel may
-start below the shadow.
+A promoted shadow whose check passed is placed by hold a few cycles later. Hold withholds
+every offer and range release of the channel from the cycle in which ``arb_res`` brings
+that check, or the winner's bad check that starts the promotion, until the packet is
+placed (``doc/hold.rst``), so the lowest packet is still offered first. The arbiter has
+no sequence of an unplaced shadow, and a held packet of the channel may start below the
+shadow, so it cannot rank the offers itself. An offer that hold made before it saw the
+check can still reach the arbiter, though, and such a stale offer may lie above the
+shadow. These offers of the channel are therefore answered ``HOLD`` during a promotion:
+
+* an offer decided in the stage 1 cycle of a promoted shadow's good check, or of a bad
+  check that starts a promotion;
+* an offer decided in the next cycle;
+* the candidate that waits on the port (``hold_cand_valid`` high) in that next cycle,
+  whenever it is transferred.
+
+Hold places the shadow after that and offers the channel again, with the shadow first.
 
 A channel reset and ``clear`` end a promotion like any other state.
 
@@ -410,7 +422,7 @@ Lost shadows
 ~~~~~~~~~~~~
 
 Hold reports on ``hold_shadow_lost_valid`` a shadow that it could not keep, for example
-because the store had no free page. The report is registered on entry and applied in
+because the store had no free page, with its handle and channel. The report is registered on entry and applied in
 stage 1 of the next cycle. Within a stage 1 cycle it comes first, before the frame checks
 and then the headers and candidate in slot order. The arbiter looks the handle up among
 the kept packets whose check is open and that are shadows or promoted shadows, and among
@@ -450,11 +462,28 @@ A matched report has this effect:
      - Applied as a bad check of a promoted shadow (see above). It no longer holds back a
        grant, and ``arb_wake`` of its channel rises in the next cycle.
 
-A report of a handle that matches nothing changes nothing. Because the report comes first,
-a report that meets the shadow's own check leaves that check counting nothing, one that
-meets its winner's check keeps the shadow from being promoted or counted, and a
-candidate decided in the same cycle sees the channel after the report. A good shadow
-still counts for its winner when a report comes for it while it is untracked.
+A report that matches neither a kept shadow nor an entry is taken as the loss of an
+untracked good shadow of its channel (``hold_shadow_lost_channel``):
+
+* When a winner of the channel is pending and has more good shadows than its entries
+  hold, its count drops by one, so the lost shadow is neither promoted nor counted
+  ``DUPLICATE``. A first packet whose good shadows were all lost this way returns the
+  channel to no state at its bad check.
+* When the channel is in promotion and no winner of it is pending, the report is applied
+  as the loss of a promoted shadow. With no promoted shadow of the channel open and no
+  promoted entry of it, the channel returns to no state. Otherwise its open promoted
+  shadows become tentative, so the failure or loss of the last one ends the promotion.
+  ``arb_wake`` of the channel rises in the next cycle in both cases.
+* Otherwise it changes nothing.
+
+The channel cannot tell which untracked shadow was lost, so a promotion that had two of
+them ends with the loss of one. The next packet of the channel is then a first packet,
+and the other one is answered ``DISCARD`` when hold offers it.
+
+Because the report comes first, a report that meets the shadow's own check leaves that
+check counting nothing, one that meets its winner's check keeps the shadow from being
+promoted or counted, and a candidate decided in the same cycle sees the channel after the
+report.
 
 Request unit ports
 ------------------
@@ -581,11 +610,11 @@ These ports join the arbiter to hfh_hold. Sources are numbered A 0, B 1, R 2, re
      - in
      - 64
      - Hold keeps a current-session packet of the channel. Not read by the arbiter.
-   * - ``hold_shadow_lost_valid`` ``hold_shadow_lost_handle``
+   * - ``hold_shadow_lost_valid`` ``hold_shadow_lost_handle`` ``hold_shadow_lost_channel``
      - in
-     - 1, 10
-     - Hold gave up a shadow it could not keep, by handle, at most one per cycle (see
-       `Lost shadows`_).
+     - 1, 10, 6
+     - Hold gave up a shadow it could not keep, by handle and channel, at most one per
+       cycle (see `Lost shadows`_).
    * - ``msg_admit_valid`` ``msg_admit_divert`` ``msg_admit_index`` ``msg_admit_channel``
        ``msg_admit_follow``
      - in
@@ -952,6 +981,13 @@ the random wait, so the random tests meet that case.
    * - ``arb_promote_next``
      - Promoted shadows that fail before their grant give way to the next, and the channel
        returns to no state when the last tentative one fails.
+   * - ``arb_promote_stale``
+     - An offer above a promoted shadow, decided in the cycle of the shadow's good check or
+       of the bad check that starts the promotion, in the next cycle, or held on the port
+       through a quiesce, is answered ``HOLD``, and the shadow is granted first.
+   * - ``arb_lost_untracked``
+     - Good shadows outside the entries reported lost by channel, before their first
+       packet's bad check (no promotion) and after it (the promotion ends).
    * - ``arb_beat_span``
      - Copies of the span skipped by a held heartbeat, line and rebuilt, that fill the
        range, and a copy whose own check fails replaced by a later one.

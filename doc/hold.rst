@@ -302,7 +302,7 @@ segment then starts at that packet's first undelivered sequence, so no message o
 next packet is skipped by the forced release.
 
 A shadow that the store could not keep is reported to the arbiter on
-``hold_shadow_lost_valid`` with its handle, so that the arbiter does not count it as a
+``hold_shadow_lost_valid`` with its handle and channel, so that the arbiter does not count it as a
 shadow of its winner (``doc/arb.rst``, "Promotion"). Here a shadow is a packet that hold
 took with a ``SHADOW`` decision or whose offer was answered ``SHADOW``, and a former
 shadow one that its winner's bad check made a held packet. Each is reported at most once,
@@ -570,9 +570,9 @@ g at bit g or at ``[g*W +: W]``. The ports that go straight to the store (``src_
      - 1
      - A packet dropped because it needs a fifth segment beside a parked run. hfh_top adds
        it to ``HOLD_DROP``.
-   * - ``hold_shadow_lost_valid`` ``hold_shadow_lost_handle``
+   * - ``hold_shadow_lost_valid`` ``hold_shadow_lost_handle`` ``hold_shadow_lost_channel``
      - out
-     - 1, 10
+     - 1, 10, 6
      - A shadow or former shadow that the store could not keep, once per packet (see
        `Segments and ranges`_).
    * - ``hold_event``

@@ -240,6 +240,7 @@ module fv_top (
       .hold_chan_busy({62'd0, hold_busy}),
       .hold_shadow_lost_valid(1'b0),  // the harness keeps every shadow it takes
       .hold_shadow_lost_handle('0),
+      .hold_shadow_lost_channel('0),
       .msg_admit_valid(msg_admit_valid),
       .msg_admit_divert(msg_admit_divert),
       .msg_admit_index(msg_admit_index),

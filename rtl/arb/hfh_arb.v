@@ -122,7 +122,8 @@ module hfh_arb (
     msg_admit_follow,
     hold_chan_busy,
     hold_shadow_lost_valid,
-    hold_shadow_lost_handle
+    hold_shadow_lost_handle,
+    hold_shadow_lost_channel
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -290,6 +291,7 @@ module hfh_arb (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire hold_shadow_lost_valid;
   input wire [H_W-1:0] hold_shadow_lost_handle;
+  input wire [HFH_CH_W-1:0] hold_shadow_lost_channel;
 
   // SLOT 0 AND STAGE 0 INPUTS
   wire [L-1:0] in_valid;
@@ -517,6 +519,7 @@ module hfh_arb (
   wire [L-1:0] promote_open;
   wire [L-1:0] promote_drop;
   wire [L-1:0] promote_fail;
+  wire cand_stale;
   wire [L*PAIRS-1:0] pair_ge_seq;
   wire [L*PAIRS-1:0] pair_ge_end;
   wire [L*PAIRS*HFH_SKIP_W-1:0] pair_offset;
@@ -742,6 +745,7 @@ module hfh_arb (
       .rec_shadowed     (rec_shadowed),
       .promote_open     (promote_open),
       .promote_drop     (promote_drop),
+      .cand_stale       (cand_stale),
       .lost_drop        (lost_drop),
       .lost_drop_channel(lost_drop_channel),
       .direct           (dec_direct),
@@ -954,8 +958,13 @@ module hfh_arb (
       .promote_open           (promote_open),
       .promote_drop           (promote_drop),
       .promote_fail           (promote_fail),
+      .hold_cand_valid        (hold_cand_valid),
+      .hold_cand_ready        (hold_cand_ready),
+      .hold_cand_channel      (hold_cand_channel),
+      .cand_stale             (cand_stale),
       .hold_shadow_lost_valid (hold_shadow_lost_valid),
       .hold_shadow_lost_handle(hold_shadow_lost_handle),
+      .hold_shadow_lost_channel(hold_shadow_lost_channel),
       .chan_promote           (chan_promote_all),
       .lost_drop              (lost_drop),
       .lost_drop_channel      (lost_drop_channel),

@@ -65,6 +65,7 @@ module hfh_arb_decide (
     rec_shadowed,
     promote_open,
     promote_drop,
+    cand_stale,
     lost_drop,
     lost_drop_channel,
     direct,
@@ -191,6 +192,7 @@ module hfh_arb_decide (
   input wire [L-1:0] rec_shadowed;  // the winner in record l keeps a shadow
   input wire [L-1:0] promote_open;  // line l keeps a promoted shadow whose check is open
   input wire [L-1:0] promote_drop;  // the channel's last tentative shadow failed
+  input wire cand_stale;  // the candidate was offered before hold saw its channel's promotion
   input wire lost_drop;  // the channel's last tentative shadow was reported lost
   input wire [HFH_CH_W-1:0] lost_drop_channel;
   output wire [L-1:0] direct;
@@ -291,6 +293,7 @@ module hfh_arb_decide (
             if (rec_first[l] && rec_shadowed[l]) begin
               base_gap[i] = 1'b0;
               base_phase[i*PH_W+:PH_W] = PH_PROMOTE;
+              base_promote_wait[i] = 1'b1;
             end else if (rec_first[l]) begin
               base_valid[i] = 1'b0;
               base_phase[i*PH_W+:PH_W] = PH_NORMAL;
@@ -451,7 +454,7 @@ module hfh_arb_decide (
           .cand_index      (cand_index),
           .cand_recovered  (cand_recovered),
           .cand_divert     (cand_divert),
-          .cand_wait       (base_promote_wait[0]),
+          .cand_wait       (base_promote_wait[0] || cand_stale),
           .fwd_ge_seq      (fwd_ge_seq[gi]),
           .fwd_ge_end      (fwd_ge_end[gi]),
           .fwd_offset      (fwd_offset[gi*HFH_SKIP_W+:HFH_SKIP_W]),

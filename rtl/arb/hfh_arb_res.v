@@ -49,8 +49,13 @@ module hfh_arb_res (
     promote_open,
     promote_drop,
     promote_fail,
+    hold_cand_valid,
+    hold_cand_ready,
+    hold_cand_channel,
+    cand_stale,
     hold_shadow_lost_valid,
     hold_shadow_lost_handle,
+    hold_shadow_lost_channel,
     chan_promote,
     lost_drop,
     lost_drop_channel,
@@ -124,13 +129,18 @@ module hfh_arb_res (
 
   // PROMOTIONS
   output reg [L-1:0] rec_shadowed;  // the winner in record l keeps a shadow past this cycle
-  output reg [L-1:0] promote_open;  // line l keeps a promoted shadow whose check is open
+  output reg [L-1:0] promote_open;  // line l keeps a promoted shadow whose check is open or passes now
   output reg [L-1:0] promote_drop;  // the last tentative shadow of the channel failed
   output reg [L-1:0] promote_fail;  // a promoted shadow of line l failed
+  input wire hold_cand_valid;  // candidate port, stage 0
+  input wire hold_cand_ready;
+  input wire [HFH_CH_W-1:0] hold_cand_channel;
+  output wire cand_stale;  // the stage 1 candidate was offered before hold saw a promotion event
 
   // LOST SHADOWS
   input wire hold_shadow_lost_valid;
   input wire [H_W-1:0] hold_shadow_lost_handle;
+  input wire [HFH_CH_W-1:0] hold_shadow_lost_channel;
   input wire [HFH_CHANNELS-1:0] chan_promote;  // phase promotion with the header writes applied
   output reg lost_drop;  // a lost promoted shadow was the last tentative one of its channel
   output reg [HFH_CH_W-1:0] lost_drop_channel;
@@ -244,6 +254,7 @@ module hfh_arb_res (
 
   reg lost_valid_q;
   reg [H_W-1:0] lost_handle_q;
+  reg [HFH_CH_W-1:0] lost_channel_q;
   reg [G-1:0] ent_valid_q;
   reg [G*H_W-1:0] ent_handle_q;
   reg [G*HFH_LINE_W-1:0] ent_line_q;  // winner's record while it is pending
@@ -254,6 +265,8 @@ module hfh_arb_res (
   reg [G-1:0] lost_ent;
   reg [L*3-1:0] shadows_base;  // good shadows of record r after the report
   reg [L*3-1:0] tracked;  // good shadows of record r held in entries after the report
+  reg lost_none;  // the report matches no kept shadow and no entry
+  reg lost_pending;  // and its channel has a pending winner
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -267,9 +280,11 @@ module hfh_arb_res (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lost_handle_q <= {H_W{1'b0}};
+      lost_handle_q  <= {H_W{1'b0}};
+      lost_channel_q <= {HFH_CH_W{1'b0}};
     end else begin
-      lost_handle_q <= hold_shadow_lost_handle;
+      lost_handle_q  <= hold_shadow_lost_handle;
+      lost_channel_q <= hold_shadow_lost_channel;
     end
   end
 
@@ -287,6 +302,8 @@ module hfh_arb_res (
     for (s = 0; s < G; s = s + 1) begin
       lost_ent[s] = lost_valid_q && ent_valid_q[s] && ent_handle_q[s*H_W+:H_W] == lost_handle_q;
     end
+    lost_none = lost_valid_q && lost_open == {L{1'b0}} && lost_ent == {G{1'b0}};
+    lost_pending = 1'b0;
     for (r = 0; r < L; r = r + 1) begin
       gone = 3'd0;
       kept = 3'd0;
@@ -305,6 +322,15 @@ module hfh_arb_res (
         shadows_base[r*3+:3] = shadows_q[r*3+:3] - gone;
       end else begin
         shadows_base[r*3+:3] = 3'd0;
+      end
+
+      // A shadow outside the entries is reported with its channel, and it is one of the
+      // pending winner's good shadows that no entry holds.
+      if (lost_none && rec_valid[r] && rec_channel[r*HFH_CH_W+:HFH_CH_W] == lost_channel_q) begin
+        lost_pending = 1'b1;
+        if (shadows_base[r*3+:3] > kept) begin
+          shadows_base[r*3+:3] = shadows_base[r*3+:3] - 3'd1;
+        end
       end
     end
   end
@@ -411,6 +437,8 @@ module hfh_arb_res (
   reg [L-1:0] pass;  // a promoted shadow of line l passed
   reg [L-1:0] pass_entry;  // and takes its line's entry as a tentative one
   reg [L-1:0] marks_clear;  // and clears the tentative marks of its channel
+  reg lost_free;  // a promoted shadow outside the entries was reported lost
+  reg [L-1:0] lost_retent;  // and the open promoted shadow of line l becomes tentative
 
   always @* begin : b_promote
     integer r;
@@ -448,8 +476,8 @@ module hfh_arb_res (
     end
 
     for (m = 0; m < L; m = m + 1) begin
-      promote_open[m] = open_q[m] && promoted_q[m] && !hit[m] && !lost_open[m];
       promote_fail[m] = hit[m] && f1_bad[m] && promoted_q[m] && !lost_open[m];
+      promote_open[m] = open_q[m] && promoted_q[m] && !promote_fail[m] && !lost_open[m];
       pass[m] = hit[m] && !f1_bad[m] && promoted_q[m] && !lost_open[m];
       pass_entry[m] = pass[m] && former_q[m] && tentative_q[m] && !ent_valid_q[m];
       marks_clear[m] = pass[m] && !pass_entry[m];
@@ -516,6 +544,32 @@ module hfh_arb_res (
         lost_wake_channel = channel_q[m*HFH_CH_W+:HFH_CH_W];
       end
     end
+
+    // Loss of a promoted shadow outside the entries
+    // Its promotion counted it as a good shadow that ends the promotion only with a grant.
+    // With no other promoted shadow left the channel returns to no state, and otherwise the
+    // open ones become tentative.
+    lost_free = lost_none && !lost_pending && chan_promote[lost_channel_q];
+    others = 1'b0;
+    for (k = 0; k < L; k = k + 1) begin
+      lost_retent[k] = lost_free && open_q[k] && promoted_q[k] && !hit[k] &&
+          channel_q[k*HFH_CH_W+:HFH_CH_W] == lost_channel_q;
+      if (lost_retent[k] || (pass[k] && channel_q[k*HFH_CH_W+:HFH_CH_W] == lost_channel_q)) begin
+        others = 1'b1;
+      end
+    end
+    for (s = 0; s < G; s = s + 1) begin
+      if (ent_valid_q[s] && ent_promoted_q[s] &&
+          ent_channel_q[s*HFH_CH_W+:HFH_CH_W] == lost_channel_q) begin
+        others = 1'b1;
+      end
+    end
+    if (lost_free) begin
+      lost_drop = !others;
+      lost_drop_channel = lost_channel_q;
+      lost_wake = 1'b1;
+      lost_wake_channel = lost_channel_q;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin : b_promote_regs
@@ -531,6 +585,9 @@ module hfh_arb_res (
       former_q    <= {L{1'b0}};
     end else begin
       for (l = 0; l < L; l = l + 1) begin
+        if (lost_retent[l]) begin
+          tentative_q[l] <= 1'b1;
+        end
         if (hit[l] || line_keep[l] || tentative_clear[l] || lost_open[l]) begin
           tentative_q[l] <= 1'b0;
         end
@@ -543,6 +600,64 @@ module hfh_arb_res (
           tentative_q[l] <= tentative_set[l];
           former_q[l]    <= !line_keep[l];
         end
+      end
+    end
+  end
+
+  // STALE CANDIDATES
+  // Hold withholds a channel from the cycle after a promotion starts or a promoted shadow
+  // passes until that shadow is placed, but a candidate it offered before may lie above the
+  // shadow. Such a candidate is answered HOLD, whether it is decided in the cycle of the
+  // event (promote_open and the decision), in the next one, or later from the port.
+  reg [L-1:0] event_q;
+  reg [L*HFH_CH_W-1:0] event_channel_q;
+  reg port_stale_q;
+  reg cand_stale_q;
+  reg event_cand;
+  reg event_port;
+
+  always @* begin : b_stale
+    integer l;
+
+    event_cand = 1'b0;
+    event_port = 1'b0;
+    for (l = 0; l < L; l = l + 1) begin
+      if (event_q[l] && event_channel_q[l*HFH_CH_W+:HFH_CH_W] == h1_channel[0+:HFH_CH_W]) begin
+        event_cand = 1'b1;
+      end
+      if (event_q[l] && event_channel_q[l*HFH_CH_W+:HFH_CH_W] == hold_cand_channel) begin
+        event_port = hold_cand_valid;
+      end
+    end
+  end
+
+  assign cand_stale = cand_stale_q || event_cand;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_q <= {L{1'b0}};
+      port_stale_q <= 1'b0;
+      cand_stale_q <= 1'b0;
+    end else if (clear) begin
+      event_q <= {L{1'b0}};
+      port_stale_q <= 1'b0;
+      cand_stale_q <= 1'b0;
+    end else begin
+      event_q <= pass | promote_start;
+      port_stale_q <= (port_stale_q || event_port) && !(hold_cand_valid && hold_cand_ready);
+      cand_stale_q <= (port_stale_q || event_port) && hold_cand_valid && hold_cand_ready;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin : b_event_channel
+    integer l;
+
+    if (!rst_n) begin
+      event_channel_q <= {(L * HFH_CH_W) {1'b0}};
+    end else begin
+      for (l = 0; l < L; l = l + 1) begin
+        event_channel_q[l*HFH_CH_W+:HFH_CH_W] <= pass[l] ? channel_q[l*HFH_CH_W+:HFH_CH_W] :
+            rec_channel[l*HFH_CH_W+:HFH_CH_W];
       end
     end
   end

@@ -132,7 +132,8 @@ module hfh_hold (
     hold_event,
     hold_drop_event,
     hold_shadow_lost_valid,
-    hold_shadow_lost_handle
+    hold_shadow_lost_handle,
+    hold_shadow_lost_channel
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -284,6 +285,7 @@ module hfh_hold (
   output wire hold_drop_event;  // a packet dropped for a fifth segment, counts HOLD_DROP
   output wire hold_shadow_lost_valid;  // a shadow the store could not keep
   output wire [H_W-1:0] hold_shadow_lost_handle;
+  output wire [HFH_CH_W-1:0] hold_shadow_lost_channel;
 
   // SOURCES
   // The fix decision is source 4 on every five-source bus.
@@ -497,6 +499,7 @@ module hfh_hold (
   wire slot_free_ready;
   wire [H_W-1:0] slot_free_handle;
   wire slot_lost_match;
+  wire [HFH_CH_W-1:0] slot_lost_channel;
   wire [S-1:0] slot_withhold;
   wire slot_grant_lost;
   wire slot_place_report;
@@ -533,6 +536,7 @@ module hfh_hold (
       .st_done_handle    (st_done_handle),
       .st_done_ok        (st_done_ok),
       .lost_match        (slot_lost_match),
+      .lost_channel      (slot_lost_channel),
       .slot_withhold     (slot_withhold),
       .slot_valid        (slot_valid),
       .slot_kept         (slot_kept),
@@ -752,6 +756,7 @@ module hfh_hold (
   wire [H_W-1:0] stale_free_handle;
   wire place_report;
   wire shadow_lost_match;
+  wire [HFH_CH_W-1:0] shadow_lost_channel;
   wire [CHANNELS-1:0] withhold;
   wire [CHANNELS-1:0] withhold_now;
 
@@ -797,6 +802,7 @@ module hfh_hold (
       .st_done_handle       (st_done_handle),
       .st_done_ok           (st_done_ok),
       .shadow_lost_match    (shadow_lost_match),
+      .shadow_lost_channel  (shadow_lost_channel),
       .withhold             (withhold),
       .withhold_now         (withhold_now),
       .slots_offer_valid    (slots_offer_valid),
@@ -946,6 +952,7 @@ module hfh_hold (
   wire chan_lost_valid;
   wire [H_W-1:0] chan_lost_handle;
   wire chan_lost_wait;
+  wire [HFH_CH_W-1:0] chan_lost_channel;
 
   hfh_hold_chan #(
       .CHANNELS(CHANNELS)
@@ -1024,6 +1031,7 @@ module hfh_hold (
       .released_event    (chan_released),
       .shadow_lost_valid (chan_lost_valid),
       .shadow_lost_handle(chan_lost_handle),
+      .shadow_lost_channel(chan_lost_channel),
       .shadow_lost_wait  (chan_lost_wait)
   );
 
@@ -1036,6 +1044,7 @@ module hfh_hold (
   wire offer_lost_valid;
   wire [H_W-1:0] offer_lost_handle;
   wire offer_lost_wait;
+  wire [HFH_CH_W-1:0] offer_lost_channel;
 
   hfh_hold_offer #(
       .CHANNELS(CHANNELS)
@@ -1152,6 +1161,7 @@ module hfh_hold (
       .force_channel       (offer_force_channel),
       .shadow_lost_valid   (offer_lost_valid),
       .shadow_lost_handle  (offer_lost_handle),
+      .shadow_lost_channel (offer_lost_channel),
       .shadow_lost_wait    (offer_lost_wait)
   );
 
@@ -1242,14 +1252,18 @@ module hfh_hold (
       .hold_drop_event    (hold_drop_event),
       .early_lost_valid   (slot_lost_match || shadow_lost_match),
       .early_lost_handle  (st_done_handle),
+      .early_lost_channel (slot_lost_match ? slot_lost_channel : shadow_lost_channel),
       .offer_lost_valid   (offer_lost_valid),
       .offer_lost_handle  (offer_lost_handle),
+      .offer_lost_channel (offer_lost_channel),
       .offer_lost_wait    (offer_lost_wait),
       .chan_lost_valid    (chan_lost_valid),
       .chan_lost_handle   (chan_lost_handle),
+      .chan_lost_channel  (chan_lost_channel),
       .chan_lost_wait     (chan_lost_wait),
       .hold_shadow_lost_valid (hold_shadow_lost_valid),
-      .hold_shadow_lost_handle(hold_shadow_lost_handle)
+      .hold_shadow_lost_handle(hold_shadow_lost_handle),
+      .hold_shadow_lost_channel(hold_shadow_lost_channel)
   );
 
 endmodule

@@ -75,6 +75,7 @@ module hfh_hold_chan (
     released_event,
     shadow_lost_valid,
     shadow_lost_handle,
+    shadow_lost_channel,
     shadow_lost_wait
 );
 
@@ -184,6 +185,7 @@ module hfh_hold_chan (
   output reg released_event;
   output wire shadow_lost_valid;  // a shadow dropped for a store failure
   output wire [H_W-1:0] shadow_lost_handle;
+  output wire [HFH_CH_W-1:0] shadow_lost_channel;
   input wire shadow_lost_wait;  // the previous report has not gone out
 
   // CHANNEL PIPELINE STATE
@@ -618,6 +620,7 @@ module hfh_hold_chan (
 
   assign shadow_lost_valid = c3_fire && c3_shadow_lost;
   assign shadow_lost_handle = c3_handle_q;
+  assign shadow_lost_channel = c3_channel_q;
 
   assign stall = c3_valid_q && !c3_fire;
 

@@ -46,14 +46,18 @@ module hfh_hold_free (
     hold_drop_event,
     early_lost_valid,
     early_lost_handle,
+    early_lost_channel,
     offer_lost_valid,
     offer_lost_handle,
+    offer_lost_channel,
     offer_lost_wait,
     chan_lost_valid,
     chan_lost_handle,
+    chan_lost_channel,
     chan_lost_wait,
     hold_shadow_lost_valid,
-    hold_shadow_lost_handle
+    hold_shadow_lost_handle,
+    hold_shadow_lost_channel
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -115,14 +119,18 @@ module hfh_hold_free (
   // SHADOWS THE STORE COULD NOT KEEP
   input wire early_lost_valid;  // at the store's failure report
   input wire [H_W-1:0] early_lost_handle;
+  input wire [HFH_CH_W-1:0] early_lost_channel;
   input wire offer_lost_valid;
   input wire [H_W-1:0] offer_lost_handle;
+  input wire [HFH_CH_W-1:0] offer_lost_channel;
   output wire offer_lost_wait;
   input wire chan_lost_valid;
   input wire [H_W-1:0] chan_lost_handle;
+  input wire [HFH_CH_W-1:0] chan_lost_channel;
   output wire chan_lost_wait;
   output wire hold_shadow_lost_valid;
   output wire [H_W-1:0] hold_shadow_lost_handle;
+  output wire [HFH_CH_W-1:0] hold_shadow_lost_channel;
 
   // FREES
   // One free per cycle: source registers first, because a register must settle before its
@@ -196,10 +204,13 @@ module hfh_hold_free (
   // their next report back while one of theirs waits, so one register each is enough.
   reg early_q;
   reg [H_W-1:0] early_handle_q;
+  reg [HFH_CH_W-1:0] early_channel_q;
   reg offer_pend_q;
   reg [H_W-1:0] offer_handle_q;
+  reg [HFH_CH_W-1:0] offer_channel_q;
   reg chan_pend_q;
   reg [H_W-1:0] chan_handle_q;
+  reg [HFH_CH_W-1:0] chan_channel_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -219,19 +230,24 @@ module hfh_hold_free (
 
   always @(posedge clk) begin
     if (early_lost_valid) begin
-      early_handle_q <= early_lost_handle;
+      early_handle_q  <= early_lost_handle;
+      early_channel_q <= early_lost_channel;
     end
     if (offer_lost_valid) begin
-      offer_handle_q <= offer_lost_handle;
+      offer_handle_q  <= offer_lost_handle;
+      offer_channel_q <= offer_lost_channel;
     end
     if (chan_lost_valid) begin
-      chan_handle_q <= chan_lost_handle;
+      chan_handle_q  <= chan_lost_handle;
+      chan_channel_q <= chan_lost_channel;
     end
   end
 
   assign hold_shadow_lost_valid = early_q || offer_pend_q || chan_pend_q;
   assign hold_shadow_lost_handle = early_q ? early_handle_q :
       offer_pend_q ? offer_handle_q : chan_handle_q;
+  assign hold_shadow_lost_channel = early_q ? early_channel_q :
+      offer_pend_q ? offer_channel_q : chan_channel_q;
   assign offer_lost_wait = offer_pend_q;
   assign chan_lost_wait = chan_pend_q;
 

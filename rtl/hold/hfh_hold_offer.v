@@ -113,6 +113,7 @@ module hfh_hold_offer (
     force_channel,
     shadow_lost_valid,
     shadow_lost_handle,
+    shadow_lost_channel,
     shadow_lost_wait
 );
 
@@ -284,6 +285,7 @@ module hfh_hold_offer (
   output reg [HFH_CH_W-1:0] force_channel;
   output wire shadow_lost_valid;  // a shadow the store could not keep
   output wire [H_W-1:0] shadow_lost_handle;
+  output wire [HFH_CH_W-1:0] shadow_lost_channel;
   input wire shadow_lost_wait;  // the previous report has not gone out
 
   function automatic [HFH_SEQ_W-1:0] mask_of;
@@ -677,6 +679,7 @@ module hfh_hold_offer (
   assign shadow_lost_valid = (grant_shadow && handle_failed[hold_cand_handle]) ||
       (state_q == ST_LOAD && handle_failed[hold_cand_handle] && kept_shadow_q[hold_cand_handle]);
   assign shadow_lost_handle = hold_cand_handle;
+  assign shadow_lost_channel = chan_q;
 
   // CHANNEL RESET WALK
   wire walk_free;

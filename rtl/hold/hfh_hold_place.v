@@ -40,6 +40,7 @@ module hfh_hold_place (
     st_done_handle,
     st_done_ok,
     shadow_lost_match,
+    shadow_lost_channel,
     withhold,
     withhold_now,
     slots_offer_valid,
@@ -202,6 +203,7 @@ module hfh_hold_place (
   input wire [H_W-1:0] st_done_handle;
   input wire st_done_ok;
   output wire shadow_lost_match;
+  output wire [HFH_CH_W-1:0] shadow_lost_channel;
   output reg [CHANNELS-1:0] withhold;  // offers of the channel wait, from flops
   output reg [CHANNELS-1:0] withhold_now;  // the same, with this cycle's checks
 
@@ -410,6 +412,7 @@ module hfh_hold_place (
       .st_done_handle    (st_done_handle),
       .st_done_ok        (st_done_ok),
       .lost_match        (shadow_lost_match),
+      .lost_channel      (shadow_lost_channel),
       .promote_valid     (shadow_promote_valid),
       .promote_ready     (~pq_full),
       .promote_data      (shadow_promote_data),

@@ -19,6 +19,7 @@ module hfh_hold_shadow (
     st_done_handle,
     st_done_ok,
     lost_match,
+    lost_channel,
     promote_valid,
     promote_ready,
     promote_data,
@@ -66,6 +67,7 @@ module hfh_hold_shadow (
   input wire [H_W-1:0] st_done_handle;
   input wire st_done_ok;
   output wire lost_match;  // a kept shadow failed in the store, report it
+  output reg [HFH_CH_W-1:0] lost_channel;
 
   // PROMOTIONS AND FREES
   output wire promote_valid;
@@ -133,6 +135,17 @@ module hfh_hold_shadow (
   end
 
   assign lost_match = |match;
+
+  always @* begin : b_lost_channel
+    integer e;
+
+    lost_channel = {HFH_CH_W{1'b0}};
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      if (match[e]) begin
+        lost_channel = channel_q[e];
+      end
+    end
+  end
   assign entry_withhold = live_q & report_q & ((done_q & promote_q) | (hit & hit_bad));
 
   // PICKS

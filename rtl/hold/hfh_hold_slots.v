@@ -32,6 +32,7 @@ module hfh_hold_slots (
     st_done_handle,
     st_done_ok,
     lost_match,
+    lost_channel,
     slot_withhold,
     slot_valid,
     slot_kept,
@@ -147,6 +148,7 @@ module hfh_hold_slots (
   input wire [H_W-1:0] st_done_handle;
   input wire st_done_ok;
   output wire lost_match;  // a shadow in a register failed in the store, report it
+  output reg [HFH_CH_W-1:0] lost_channel;
   output reg [S-1:0] slot_withhold;  // a former shadow whose check passed waits here
 
   // TO THE CHANNEL PIPELINE
@@ -358,6 +360,17 @@ module hfh_hold_slots (
   end
 
   assign lost_match = |lost_now;
+
+  always @* begin : b_lost_channel
+    integer g;
+
+    lost_channel = {HFH_CH_W{1'b0}};
+    for (g = 0; g < S; g = g + 1) begin
+      if (lost_now[g]) begin
+        lost_channel = channel_q[g*HFH_CH_W+:HFH_CH_W];
+      end
+    end
+  end
 
   // REQUESTS
   // A direct packet's free goes out at its admission, before its check. A direct packet

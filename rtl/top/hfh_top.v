@@ -273,6 +273,7 @@ module hfh_top (
   wire [HFH_CHANNELS-1:0] hold_chan_busy;
   wire hold_shadow_lost_valid;
   wire [HFH_HANDLE_W-1:0] hold_shadow_lost_handle;
+  wire [HFH_CH_W-1:0] hold_shadow_lost_channel;
   wire hold_fix_ready;
   wire hold_beat_valid;
   wire [HFH_DATA_W-1:0] hold_beat_data;
@@ -567,7 +568,8 @@ module hfh_top (
       .msg_admit_channel      (msg_admit_channel),
       .msg_admit_follow       (msg_admit_follow),
       .hold_shadow_lost_valid (hold_shadow_lost_valid),
-      .hold_shadow_lost_handle(hold_shadow_lost_handle)
+      .hold_shadow_lost_handle(hold_shadow_lost_handle),
+      .hold_shadow_lost_channel(hold_shadow_lost_channel)
   );
 
   // MESSAGE UNIT
@@ -822,6 +824,7 @@ module hfh_top (
       .hold_chan_busy         (hold_chan_busy),
       .hold_shadow_lost_valid (hold_shadow_lost_valid),
       .hold_shadow_lost_handle(hold_shadow_lost_handle),
+      .hold_shadow_lost_channel(hold_shadow_lost_channel),
       .msg_admit_valid        (msg_admit_valid),
       .msg_admit_divert       (msg_admit_divert),
       .msg_admit_index        (msg_admit_index),

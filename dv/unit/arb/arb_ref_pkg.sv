@@ -209,6 +209,13 @@ package arb_ref_pkg;
     bit promo[CHANNELS];  // promotion after a failed or diverted first packet
     bit promo_tentative[CHANNELS];  // a lost or failed last promoted shadow ends the promotion
     int promo_open[CHANNELS];  // promoted shadows whose check is open
+    // Promotion starts and passed promoted shadows of the last steps, and whether the
+    // candidate on hold's port was offered before hold saw one of its channel
+    longint unsigned stale_at[$];
+    int stale_channel[$];
+    bit port_valid;  // set by the testbench before each step
+    int port_channel;
+    bit port_stale;
 
     // Good-shadow entries, one per source, holding a good shadow of a pending winner or a
     // promoted shadow whose check passed
@@ -372,6 +379,9 @@ package arb_ref_pkg;
         rec_open[l] = 0;
         rec_closed_step[l] = '1;
       end
+      stale_at.delete();
+      stale_channel.delete();
+      port_stale = 0;
       for (int g = 0; g < SOURCES; g++) begin
         entry_used[g] = 0;
         entry_start[g] = 0;
@@ -749,6 +759,7 @@ package arb_ref_pkg;
     // passed.
     function void promote(int ch, bit [9:0] winner);
       promotions++;
+      stale_mark(ch);
       if (trace) $display("%0d: model promotion of ch%0d", now, ch);
       promo[ch] = 1;
       promo_tentative[ch] = 1;
@@ -784,6 +795,7 @@ package arb_ref_pkg;
     // A promoted shadow that passes stays tentative in its source's entry, or clears the
     // tentative marks of its channel when that entry is taken.
     function void promoted_check(int ch, bit bad, int source, bit [9:0] handle);
+      if (!bad) stale_mark(ch);
       if (!promo[ch]) return;
       promo_open[ch]--;
       if (!bad) begin
@@ -796,6 +808,29 @@ package arb_ref_pkg;
         return;
       end
       promoted_failed(ch);
+    endfunction
+
+    // STALE CANDIDATES
+    // Hold withholds the channel from the cycle after the event until the shadow is placed.
+    // A candidate transferred in the event's step or the next, or waiting on the port two
+    // steps after it, was offered before that and is answered HOLD.
+    function void stale_mark(int ch);
+      stale_at.push_back(now);
+      stale_channel.push_back(ch);
+    endfunction
+
+    function bit stale_near(int ch, longint unsigned t);
+      foreach (stale_at[i]) if (stale_channel[i] == ch && (stale_at[i] == t || stale_at[i] + 1 == t)) return 1;
+      return 0;
+    endfunction
+
+    function void stale_port(longint unsigned t);
+      foreach (stale_at[i])
+        if (port_valid && stale_channel[i] == port_channel && stale_at[i] + 2 == t) port_stale = 1;
+      while (stale_at.size() > 0 && stale_at[0] + 2 <= t) begin
+        void'(stale_at.pop_front());
+        void'(stale_channel.pop_front());
+      end
     endfunction
 
     function void tentative_clear(int ch);
@@ -820,14 +855,14 @@ package arb_ref_pkg;
     // Hold could not keep a shadow. It no longer counts for its winner, and a promoted one
     // whose check is open fails as a promoted shadow. Hold keeps the handle until the packet's
     // own check, or frees it at once when that check has passed.
-    function void shadow_lost(bit [9:0] handle);
+    function void shadow_lost(bit [9:0] handle, int channel);
       int i, entry;
       i = kept_find(handle);
       entry = -1;
       for (int g = 0; g < SOURCES; g++) if (entry_used[g] && entry_handle[g] == handle) entry = g;
       if (i < 0 || kept[i].lost) begin
-        lost_other++;
-        if (trace) $display("%0d: model lost report of h%0d changes nothing", now, handle);
+        if (!lost_untracked(handle, channel)) lost_other++;
+        if (trace) $display("%0d: model lost report of h%0d ch%0d outside the entries", now, handle, channel);
         return;
       end
       if (trace) $display("%0d: model lost report of h%0d ch%0d", now, handle, kept[i].channel);
@@ -852,10 +887,47 @@ package arb_ref_pkg;
         if (promo[kept[i].channel]) promoted_failed(kept[i].channel);
         kept.delete(i);
       end else begin
-        // An untracked good shadow still counts for its winner.
-        lost_other++;
+        if (!lost_untracked(handle, channel)) lost_other++;
         if (kept[i].check == 1 && !kept[i].shadow) kept.delete(i);
       end
+    endfunction
+
+    // A report that no kept shadow and no entry matches names its channel. The channel's
+    // pending winner then loses one of its good shadows outside the entries. During a
+    // promotion the channel returns to no state, unless a promoted shadow is still open or
+    // in an entry, and the open ones are then tentative.
+    function bit lost_untracked(bit [9:0] handle, int ch);
+      int line, j;
+      line = -1;
+      for (int l = 0; l < LINES; l++)
+        if (rec_open[l] && rec_channel[l] == ch &&
+            (rec_role[l] == ROLE_WINNER || rec_role[l] == ROLE_BEAT || rec_role[l] == ROLE_HOLD_WINNER))
+          line = l;
+      if (line >= 0) begin
+        j = -1;
+        foreach (kept[k])
+          if (kept[k].shadow && kept[k].check == 1 && !kept[k].tracked && !kept[k].lost &&
+              kept[k].winner == rec_handle[line] && (j < 0 || kept[k].handle == handle))
+            j = k;
+        if (j < 0) return 0;
+        lost_shadows++;
+        kept[j].shadow = 0;
+        if (kept[j].handle == handle) kept[j].lost = 1;
+        return 1;
+      end
+      if (!promo[ch]) return 0;
+      lost_promoted++;
+      wake_late[ch] = 1;
+      if (promo_open[ch] > 0 || entries_promoted(ch) > 0) begin
+        promo_tentative[ch] = 1;
+      end else begin
+        promo_lost++;
+        if (trace) $display("%0d: model promotion of ch%0d ends with no shadow", now, ch);
+        valid[ch] = 0;
+        promo[ch] = 0;
+        promo_tentative[ch] = 0;
+      end
+      return 1;
     endfunction
 
     // FRAME CHECKS
@@ -1218,7 +1290,7 @@ package arb_ref_pkg;
         // The lowest passed packet that hold offers is granted as the first packet.
         if (k.start && !k.is_release) g.action = ACT_DISCARD;
         else if (!k.is_release && k.count > 0 && k.good && !pending(ch) && !in_lanes_seen(ch) &&
-                 promo_open[ch] == 0) begin
+                 promo_open[ch] == 0 && !port_stale && !stale_near(ch, t)) begin
           g.action = ACT_DIRECT;
           g.seq = s;
           g.skip = k.index;
@@ -1456,7 +1528,7 @@ package arb_ref_pkg;
     function void step(longint unsigned t, hdr_t hdr[SOURCES], fc_t fc[LINES], cand_t cand,
                        bit quiesce, bit [5:0] done_channel[$], admit_t admits[LANES],
                        admit_t admits_next[LANES], bit reset_request, int reset_request_channel,
-                       bit lost_valid, bit [9:0] lost_handle);
+                       bit lost_valid, bit [9:0] lost_handle, int lost_channel);
       event_t ev;
       bit was_active;
       bit own[LINES];
@@ -1542,8 +1614,9 @@ package arb_ref_pkg;
         if (fc[l].valid && rec_open[l] &&
             (rec_role[l] == ROLE_WINNER || rec_role[l] == ROLE_BEAT || rec_role[l] == ROLE_HOLD_WINNER))
           touched[rec_channel[l]] = 1;
+      stale_port(t);
       // A lost report is applied before the frame checks of its cycle.
-      if (lost_valid) shadow_lost(lost_handle);
+      if (lost_valid) shadow_lost(lost_handle, lost_channel);
       failing_now.delete();
       for (int l = 0; l < LINES; l++)
         if (fc[l].valid && fc[l].bad && rec_open[l] && rec_tag[l] == fc[l].tag && rec_role[l] == ROLE_SHADOW)
@@ -1560,7 +1633,10 @@ package arb_ref_pkg;
       foreach (winners_good[i]) shadows_resolve(winners_good[i], 0);
       winners_good.delete();
       if (hdr[FIX].valid) header(t, FIX, hdr[FIX], quiesce, 0, 0);
-      if (cand.valid) candidate(t, cand);
+      if (cand.valid) begin
+        candidate(t, cand);
+        port_stale = 0;
+      end
 
       for (int c = 0; c < CHANNELS; c++) begin
         record_prev2[c] = record_prev1[c];

@@ -2027,6 +2027,68 @@ endtask
 // Promoted shadows that fail before a grant. While one shadow is open the promotion goes on,
 // and once a shadow has passed it is certain. When every shadow fails the channel has no state
 // again, its held packets are discarded and the next line packet is a first packet.
+// An offer that hold made before it saw a promoted shadow pass, or before it saw the bad
+// check that starts a promotion, is answered HOLD: in the cycle of that check (when 0), in
+// the next one (1), or while it waits on the port through a quiesce (2). The shadow is then
+// granted first, and the packet above it after it.
+task automatic promote_stale(int ch, int when, bit start);
+  bit [3:0] tag_winner, tag_b;
+  tag_winner = send(LA, KIND_DATA, ch, S1, 300, 5, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 300, 0, 3'b010);
+  idle(3);
+  tag_b = send(LB, KIND_DATA, ch, S1, 300, 5, 0, -1);
+  expect_dec(LB, ACT_SHADOW, 300, 0, 3'b000);
+  idle(3);
+  data(LR, ch, S1, 305, 2);
+  expect_dec(LR, ACT_HOLD, 305, 0, 3'b000);
+  idle(6);
+  if (start) begin
+    check_line(LB, tag_b, 0);
+  end else begin
+    expect_chk(LA, 1, 300, 305);
+    check_line(LA, tag_winner, 1);
+  end
+  idle(6);
+
+  if (when == 2) begin
+    quiesce_next = 1;
+    idle(2);
+    offer(ch, kept_handle(ch, 305), 305, 2);
+    idle(2);
+  end else if (when == 0) begin
+    offer(ch, kept_handle(ch, 305), 305, 2);
+  end
+  if (start) begin
+    expect_chk(LA, 1, 300, 305);
+    check_line(LA, tag_winner, 1);
+  end else begin
+    check_line(LB, tag_b, 0);
+  end
+  tick();
+  if (when == 1) offer(ch, kept_handle(ch, 305), 305, 2);
+  if (when == 2) begin
+    idle(4);
+    quiesce_next = 0;
+  end
+  expect_grant(ACT_HOLD);
+  wait_slot0();
+  idle(6);
+  check_stat(ch, 1, 305);
+
+  offer_kept(ch, 300, ACT_DIRECT, 300, 0, 3'b010);
+  idle(15);
+  offer_kept(ch, 305, ACT_DIRECT, 305, 0, 3'b000);
+  idle(15);
+  check_stat(ch, 1, 307);
+endtask
+
+task automatic test_promote_stale();
+  for (int when = 0; when < 3; when++) begin
+    promote_stale(32 + when, when, 0);
+    promote_stale(35 + when, when, 1);
+  end
+endtask
+
 task automatic test_promote_next();
   bit [3:0] tag_winner, tag_b, tag_r;
   tag_winner = send(LA, KIND_DATA, 27, S1, 400, 5, 0, -1);
@@ -2562,6 +2624,55 @@ task automatic test_lost_meet();
   check_stat(22, 1, 505);
 endtask
 
+// Line B's entry holds channel 40's promoted shadow, so the good B shadows of channels 41
+// and 42 are untracked. Their lost reports name the channel: channel 41 loses its only good
+// shadow before its first packet fails and returns to no state at that check, and channel
+// 42 ends its promotion when the report comes after the check.
+task automatic test_lost_untracked();
+  bit [3:0] tag_winner;
+  tag_winner = send(LA, KIND_DATA, 40, S1, 100, 4, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 100, 0, 3'b010);
+  idle(3);
+  data(LB, 40, S1, 100, 4, 0, 0);
+  expect_dec(LB, ACT_SHADOW, 100, 0, 3'b000);
+  idle(6);
+  expect_chk(LA, 1, 100, 104);
+  check_line(LA, tag_winner, 1);
+  idle(6);
+  check_stat(40, 1, 104);
+
+  tag_winner = send(LA, KIND_DATA, 41, S1, 200, 4, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 200, 0, 3'b010);
+  idle(3);
+  data(LB, 41, S1, 200, 4, 0, 0);
+  expect_dec(LB, ACT_SHADOW, 200, 0, 3'b000);
+  idle(6);
+  shadow_lost(kept_handle(41, 200));
+  idle(4);
+  expect_chk(LA, 1, 200, 204);
+  check_line(LA, tag_winner, 1);
+  idle(6);
+  check_stat(41, 0);
+
+  tag_winner = send(LA, KIND_DATA, 42, S1, 300, 4, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 300, 0, 3'b010);
+  idle(3);
+  data(LB, 42, S1, 300, 4, 0, 0);
+  expect_dec(LB, ACT_SHADOW, 300, 0, 3'b000);
+  idle(6);
+  expect_chk(LA, 1, 300, 304);
+  check_line(LA, tag_winner, 1);
+  idle(6);
+  check_stat(42, 1, 304);
+  shadow_lost(kept_handle(42, 300));
+  idle(6);
+  check_stat(42, 0);
+
+  offer_kept(40, 100, ACT_DIRECT, 100, 0, 3'b010);
+  idle(15);
+  check_stat(40, 1, 104);
+endtask
+
 // A lost shadow of an ordinary winner changes nothing at the ports: a bad check restores E
 // to d and the span is a range as before, a good one counts no DUPLICATE, and a report of a
 // handle the arbiter no longer tracks changes nothing.
@@ -2656,6 +2767,7 @@ task automatic run_test(string name);
     "arb_first_shadow": fork test_first_shadow(); join
     "arb_beat_span": fork test_beat_span(); join
     "arb_promote_next": fork test_promote_next(); join
+    "arb_promote_stale": fork test_promote_stale(); join
     "arb_beat_lane": fork test_beat_lane(); join
     "arb_first_held": fork test_first_held(); join
     "arb_beat_beyond": fork test_beat_beyond(); join
@@ -2664,6 +2776,7 @@ task automatic run_test(string name);
     "arb_lost_two": fork test_lost_two(); join
     "arb_lost_meet": fork test_lost_meet(); join
     "arb_lost_ordinary": fork test_lost_ordinary(); join
+    "arb_lost_untracked": fork test_lost_untracked(); join
     "arb_random_1": fork test_random(3000, 0); join
     "arb_random_2": fork test_random(3000, 0); join
     "arb_random_3": fork test_random(3000, 0); join

@@ -133,6 +133,7 @@ module tb_arb;
   logic [63:0] hold_chan_busy;
   logic hold_shadow_lost_valid;
   logic [9:0] hold_shadow_lost_handle;
+  logic [5:0] hold_shadow_lost_channel;
   wire [L-1:0] arb_dec_epoch;
 
   hfh_arb dut (
@@ -257,7 +258,8 @@ module tb_arb;
       .arb_dec_epoch(arb_dec_epoch),
       .hold_chan_busy(hold_chan_busy),
       .hold_shadow_lost_valid(hold_shadow_lost_valid),
-      .hold_shadow_lost_handle(hold_shadow_lost_handle)
+      .hold_shadow_lost_handle(hold_shadow_lost_handle),
+      .hold_shadow_lost_channel(hold_shadow_lost_channel)
   );
 
   // TESTBENCH STATE
@@ -347,6 +349,7 @@ module tb_arb;
   typedef struct {
     longint unsigned at;
     bit [9:0] handle;
+    bit [5:0] channel;  // the kept packet's channel, as hold reports it
   } lost_t;
   lost_t lost_q[$];
   int lost_pct;  // shadows the hold side gives up, in percent
@@ -1082,6 +1085,7 @@ module tb_arb;
     bit fix_offer, fix_handle, cand_offer, free, both, want_fix, want_cand;
     bit lost_valid;
     bit [9:0] lost_handle;
+    bit [5:0] lost_channel;
     score();
     lanes_observe();
     busy_seen = chan_rst_busy;
@@ -1144,18 +1148,23 @@ module tb_arb;
     hold_lose_auto();
     lost_valid = 0;
     lost_handle = 10'(lost_rng);
+    lost_channel = 6'(lost_rng >> 10);
     if (lost_q.size() > 0 && lost_q[0].at <= cycle && rst_n && !clear) begin
       lost_t r;
       r = lost_q.pop_front();
       lost_valid = 1;
       lost_handle = r.handle;
+      lost_channel = r.channel;
       lost_sent++;
     end
     hold_shadow_lost_valid = lost_valid;
     hold_shadow_lost_handle = lost_handle;
+    hold_shadow_lost_channel = lost_channel;
     hold_offer_auto();
     cand_offer = cand_q.size() > 0 && cand_inflight.size() == 0;
     hold_cand_valid = cand_offer;
+    model.port_valid = cand_offer;
+    if (cand_offer) model.port_channel = cand_q[0].channel;
     if (cand_offer) begin
       hold_cand_release = cand_q[0].is_release;
       hold_cand_channel = cand_q[0].channel;
@@ -1250,7 +1259,7 @@ module tb_arb;
     stat_resetting = model.reset_active && model.reset_channel == stat_next;
     if (rst_n && !clear) begin
       model.step(cycle, hdr, cur_fc, cand, quiesce, done_channels, cur_admit, next_admit, cur_reset,
-                 cur_reset_channel, lost_valid, lost_handle);
+                 cur_reset_channel, lost_valid, lost_handle, lost_channel);
       if (cand.valid) cand_inflight.push_back(cand);
     end
     for (int l = 0; l < L; l++) cur_hdr[l].valid = 0;
@@ -1360,6 +1369,8 @@ module tb_arb;
     lost_t r;
     r.at = cycle + delay;
     r.handle = handle;
+    r.channel = 6'(lost_rng);
+    foreach (model.kept[i]) if (model.kept[i].handle == handle) r.channel = model.kept[i].channel;
     lost_q.push_back(r);
   endfunction
 
@@ -1766,6 +1777,7 @@ module tb_arb;
     hold_chan_busy = '0;
     hold_shadow_lost_valid = 0;
     hold_shadow_lost_handle = '0;
+    hold_shadow_lost_channel = '0;
     sess_rd_channel = '0;
     setup_profiles();
     running = 1;

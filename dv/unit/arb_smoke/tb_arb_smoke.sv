@@ -228,7 +228,8 @@ module tb_arb_smoke;
       .arb_dec_epoch(arb_dec_epoch),
       .hold_chan_busy(hold_chan_busy),
       .hold_shadow_lost_valid(hold_shadow_lost_valid),
-      .hold_shadow_lost_handle(hold_shadow_lost_handle)
+      .hold_shadow_lost_handle(hold_shadow_lost_handle),
+      .hold_shadow_lost_channel(6'd0)
   );
 
   int cycle;

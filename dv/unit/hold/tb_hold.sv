@@ -124,6 +124,7 @@ module tb_hold;
   wire [CH-1:0] hold_chan_busy;
   wire hold_shadow_lost_valid;
   wire [9:0] hold_shadow_lost_handle;
+  wire [5:0] hold_shadow_lost_channel;
 
   hfh_hold dut (
       .clk(clk),
@@ -256,7 +257,8 @@ module tb_hold;
       .hold_drop_event(hold_drop_event),
       .hold_chan_busy(hold_chan_busy),
       .hold_shadow_lost_valid(hold_shadow_lost_valid),
-      .hold_shadow_lost_handle(hold_shadow_lost_handle)
+      .hold_shadow_lost_handle(hold_shadow_lost_handle),
+      .hold_shadow_lost_channel(hold_shadow_lost_channel)
   );
 
   // PACKETS
@@ -1130,6 +1132,9 @@ module tb_hold;
       return;
     end
     ch = pk[id].channel;
+    if (int'(hold_shadow_lost_channel) != ch)
+      fail($sformatf("ch %0d: shadow lost report of handle %0d names channel %0d", ch, pk[id].handle,
+                     hold_shadow_lost_channel));
     pk[id].lost_reports++;
     if (!pk[id].lose_expected)
       fail($sformatf("ch %0d: shadow [%0d,%0d) reported lost, but the store had room for it", ch, pk[id].s,

@@ -263,7 +263,8 @@ module tb_hold_smoke;
       .gap_rel_reason(2'd0),
       .hold_event(hold_event),
       .hold_shadow_lost_valid(hold_shadow_lost_valid),
-      .hold_shadow_lost_handle(hold_shadow_lost_handle)
+      .hold_shadow_lost_handle(hold_shadow_lost_handle),
+      .hold_shadow_lost_channel()
   );
 
   // ARBITER MODEL
