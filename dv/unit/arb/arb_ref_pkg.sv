@@ -906,7 +906,8 @@ package arb_ref_pkg;
       if (line >= 0) begin
         j = -1;
         foreach (kept[k])
-          if (kept[k].shadow && kept[k].check == 1 && !kept[k].tracked && !kept[k].lost &&
+          if (kept[k].shadow && kept[k].check == 1 && !kept[k].tracked &&
+              (!kept[k].lost || kept[k].handle == handle) &&
               kept[k].winner == rec_handle[line] && (j < 0 || kept[k].handle == handle))
             j = k;
         if (j < 0) return 0;
