@@ -604,15 +604,14 @@ test's and that of the unit testbench), which keep no sessions of their own.
 
 The withheld channels, the highest segment taken by a packet at or behind E and the
 shadow report are driven by the top-level cases ``promote_wake_higher``,
-``promote_fifth_segment`` and ``promote_store_full``. ``promote_fifth_segment`` passes.
-``promote_wake_higher`` still fails where the offer of a higher packet is already on the
-candidate port when the former shadow's check passes, because only offers that have not
-started are withheld. A change that withheld the channel from the former shadow's open
-check on, and no longer withheld source register offers, made it pass, but in
-``hold_first_promote`` a higher packet was then offered from its source register above the
-former shadow, so that change was not kept. In ``promote_store_full`` a channel whose shadow found no free page before its winner failed
-still holds its next packet and never starts again, and we have not yet traced whether
-the shadow report leaves hold. No test yet drives a head that was answered ``SHADOW`` and
+``promote_fifth_segment`` and ``promote_store_full``. ``promote_fifth_segment`` and
+``promote_wake_higher`` pass. Only offers that have not started are withheld, and an offer
+of a higher packet that is already on the candidate port when the former shadow's check
+passes is answered ``HOLD`` by the arbiter (``doc/arb.rst``, "Promotion"). In
+``promote_store_full`` the shadow reports leave hold and end the promotions of their
+channels. A copy that arrives after its first packet failed without a shadow is held as a
+first packet, though, and when the store drops it no report reaches the arbiter, so that
+channel never starts again. No test yet drives a head that was answered ``SHADOW`` and
 whose store failure is reported after that answer, nor a shadow that drops the highest
 segment beside a parked run, so those two paths have not run. Such a drop counts
 ``HOLD_DROP`` once for the segment, not once per packet, so the counter can be low.
