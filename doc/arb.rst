@@ -181,11 +181,17 @@ each slot.
 
 The reads are arranged so that no late select drives a 64-entry mux:
 
-* Stage 1 reads the stored fields (valid, gap pending, pointers, phase, lane and lane
-  count) through a one-hot channel select registered in stage 0, as an AND-OR over the
-  channels. The header writes still in the write registers are applied after the read,
-  through channel matches between the stage 0 headers and the stage 1 headers, also
-  registered in stage 0. The result equals the read of the state with the writes applied.
+* Stage 1 reads the stored fields (valid, gap pending, pointers, phase and lane) through a
+  one-hot channel select registered in stage 0. Every bit is the OR reduction of its
+  column over the channels, written as a reduction so that it maps to a tree, because
+  ``hfh_arb_wb`` is mapped without ABC's restructuring. The header writes still in the
+  write registers are applied after the read, through channel matches between the stage
+  0 headers and the stage 1 headers, also registered in stage 0. The result equals the
+  read of the state with the writes applied.
+* The lane count is not read as a number. Each channel compares its count with 0 and with
+  255 - u for u = 0 to 4 before the select, and stage 1 reads these flags. The number u of
+  direct writes of the cycle before then picks busy (the count plus u is not 0 modulo 256)
+  and full (the count plus u is 255), with no adder after the read.
 * Slot 0 is given to a rebuilt header or a hold candidate late in the cycle, after
   ``quiesce``. Line 0 therefore reads E and the restore value for the channels of its
   line header, of the rebuilt header and of the hold candidate, and the slot 0 takes

@@ -407,50 +407,98 @@ module hfh_arb_wb (
     end
   end
 
-  reg [PKT_W-1:0] read1_count;
+  // Every field of a channel's entry is read as the OR reduction of its bit column under
+  // the select. The module is mapped without ABC's restructuring, so an OR chain over the
+  // channels would stay as deep as it is written. The packet count is read as compares
+  // made per channel before the select, one for each number of direct writes that can be
+  // added to it.
+  localparam ENTRY_W = 4 + 3 * SLOT_W + PH_W + HFH_LANE_W + 6;
+  localparam E_VALID = 0;
+  localparam E_GAP = 1;
+  localparam E_START = 2;
+  localparam E_PREV_OK = 3;
+  localparam E_CUR = 4;
+  localparam E_PREV = E_CUR + SLOT_W;
+  localparam E_WAIT = E_PREV + SLOT_W;
+  localparam E_PHASE = E_WAIT + SLOT_W;
+  localparam E_LANE = E_PHASE + PH_W;
+  localparam E_BUSY = E_LANE + HFH_LANE_W;  // count not 0
+  localparam E_LEFT = E_BUSY + 1;  // [u] count is PKT_FULL - u, u = 0 to 4
+
+  reg [CHANNELS*ENTRY_W-1:0] entry;
+  reg [ENTRY_W*CHANNELS-1:0] column;  // [b*CHANNELS+c] bit b of channel c's entry
+  reg [HFH_LINES*ENTRY_W-1:0] read1_entry;
+
+  always @* begin : b_entry
+    integer c;
+    integer b;
+    integer u;
+    reg [PKT_W-1:0] count;
+    reg [4:0] left;
+
+    for (c = 0; c < CHANNELS; c = c + 1) begin
+      count = count_q[c*PKT_W+:PKT_W];
+      for (u = 0; u < 5; u = u + 1) begin
+        left[u] = count == PKT_FULL - u[PKT_W-1:0];
+      end
+      entry[c*ENTRY_W+:ENTRY_W] = {
+        left,
+        count != {PKT_W{1'b0}},
+        lane_q[c*HFH_LANE_W+:HFH_LANE_W],
+        phase_q[c*PH_W+:PH_W],
+        wait_q[c*SLOT_W+:SLOT_W],
+        prev_q[c*SLOT_W+:SLOT_W],
+        cur_q[c*SLOT_W+:SLOT_W],
+        prev_ok_q[c],
+        start_q[c],
+        gap_q[c],
+        valid_q[c]
+      };
+    end
+    for (b = 0; b < ENTRY_W; b = b + 1) begin
+      for (c = 0; c < CHANNELS; c = c + 1) begin
+        column[b*CHANNELS+c] = entry[c*ENTRY_W+b];
+      end
+    end
+  end
+
+  always @* begin : b_read1_entry
+    integer i;
+    integer b;
+
+    for (i = 0; i < HFH_LINES; i = i + 1) begin
+      for (b = 0; b < ENTRY_W; b = b + 1) begin
+        read1_entry[i*ENTRY_W+b] = |(read1_hot_q[i*CHANNELS+:CHANNELS] &
+            column[b*CHANNELS+:CHANNELS]);
+      end
+    end
+  end
+
   reg [2:0] read1_up;
-  reg read1_hot;
+  reg [4:0] read1_up_hot;  // [u] u direct writes of the cycle before
+  reg [4:0] read1_left;
   reg read1_hit;
 
   always @* begin : b_read1
     integer i;
     integer k;
-    integer c;
+    integer u;
 
-    read1_count = {PKT_W{1'b0}};
     read1_up = 3'd0;
-    read1_hot = 1'b0;
+    read1_up_hot = 5'd0;
+    read1_left = 5'd0;
     read1_hit = 1'b0;
     for (i = 0; i < HFH_LINES; i = i + 1) begin
-      // Stored state, AND-OR over the channels
-      read1_valid[i] = 1'b0;
-      read1_gap[i] = 1'b0;
-      read1_start[i] = 1'b0;
-      read1_cur[i*SLOT_W+:SLOT_W] = {SLOT_W{1'b0}};
-      read1_prev[i*SLOT_W+:SLOT_W] = {SLOT_W{1'b0}};
-      read1_prev_ok[i] = 1'b0;
-      read1_phase[i*PH_W+:PH_W] = {PH_W{1'b0}};
-      read1_wait[i*SLOT_W+:SLOT_W] = {SLOT_W{1'b0}};
-      read1_lane[i*HFH_LANE_W+:HFH_LANE_W] = {HFH_LANE_W{1'b0}};
-      read1_count = {PKT_W{1'b0}};
-      for (c = 0; c < CHANNELS; c = c + 1) begin
-        read1_hot = read1_hot_q[i*CHANNELS+c];
-        read1_valid[i] = read1_valid[i] | (read1_hot & valid_q[c]);
-        read1_gap[i] = read1_gap[i] | (read1_hot & gap_q[c]);
-        read1_start[i] = read1_start[i] | (read1_hot & start_q[c]);
-        read1_cur[i*SLOT_W+:SLOT_W] = read1_cur[i*SLOT_W+:SLOT_W] |
-            ({SLOT_W{read1_hot}} & cur_q[c*SLOT_W+:SLOT_W]);
-        read1_prev[i*SLOT_W+:SLOT_W] = read1_prev[i*SLOT_W+:SLOT_W] |
-            ({SLOT_W{read1_hot}} & prev_q[c*SLOT_W+:SLOT_W]);
-        read1_prev_ok[i] = read1_prev_ok[i] | (read1_hot & prev_ok_q[c]);
-        read1_phase[i*PH_W+:PH_W] = read1_phase[i*PH_W+:PH_W] |
-            ({PH_W{read1_hot}} & phase_q[c*PH_W+:PH_W]);
-        read1_wait[i*SLOT_W+:SLOT_W] = read1_wait[i*SLOT_W+:SLOT_W] |
-            ({SLOT_W{read1_hot}} & wait_q[c*SLOT_W+:SLOT_W]);
-        read1_lane[i*HFH_LANE_W+:HFH_LANE_W] = read1_lane[i*HFH_LANE_W+:HFH_LANE_W] |
-            ({HFH_LANE_W{read1_hot}} & lane_q[c*HFH_LANE_W+:HFH_LANE_W]);
-        read1_count = read1_count | ({PKT_W{read1_hot}} & count_q[c*PKT_W+:PKT_W]);
-      end
+      read1_valid[i] = read1_entry[i*ENTRY_W+E_VALID];
+      read1_gap[i] = read1_entry[i*ENTRY_W+E_GAP];
+      read1_start[i] = read1_entry[i*ENTRY_W+E_START];
+      read1_cur[i*SLOT_W+:SLOT_W] = read1_entry[i*ENTRY_W+E_CUR+:SLOT_W];
+      read1_prev[i*SLOT_W+:SLOT_W] = read1_entry[i*ENTRY_W+E_PREV+:SLOT_W];
+      read1_prev_ok[i] = read1_entry[i*ENTRY_W+E_PREV_OK];
+      read1_phase[i*PH_W+:PH_W] = read1_entry[i*ENTRY_W+E_PHASE+:PH_W];
+      read1_wait[i*SLOT_W+:SLOT_W] = read1_entry[i*ENTRY_W+E_WAIT+:SLOT_W];
+      read1_lane[i*HFH_LANE_W+:HFH_LANE_W] = read1_entry[i*ENTRY_W+E_LANE+:HFH_LANE_W];
+      read1_left = read1_entry[i*ENTRY_W+E_LEFT+:5];
 
       // Writes of the cycle before, in line order as in b_headers
       read1_up = 3'd0;
@@ -477,9 +525,15 @@ module hfh_arb_wb (
         end
         read1_up = read1_up + {2'd0, read1_hit && wb_direct[k]};
       end
-      read1_count   = read1_count + {{(PKT_W - 3) {1'b0}}, read1_up};
-      read1_busy[i] = |read1_count;
-      read1_full[i] = read1_count == PKT_FULL;
+
+      // The count plus u is 0 modulo 2^PKT_W when the count is PKT_FULL + 1 - u, and
+      // PKT_FULL when it is PKT_FULL - u.
+      for (u = 0; u < 5; u = u + 1) begin
+        read1_up_hot[u] = read1_up == u[2:0];
+      end
+      read1_busy[i] = (read1_up_hot[0] && read1_entry[i*ENTRY_W+E_BUSY]) ||
+          |(read1_up_hot[4:1] & ~read1_left[3:0]);
+      read1_full[i] = |(read1_up_hot & read1_left);
     end
   end
 
