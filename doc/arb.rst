@@ -417,10 +417,12 @@ Lost shadows
 
 Hold reports on ``hold_shadow_lost_valid`` a shadow that it could not keep, for example
 because the store had no free page. The report is registered on entry and applied in
-stage 1 of the next cycle. Within a stage 1 cycle it comes first, before the frame checks
-and then the headers and candidate in slot order. The arbiter looks the handle up among
-the kept packets whose check is open and that are shadows or promoted shadows, and among
-the good-shadow entries:
+stage 1 of the next cycle. On entry its handle is compared with the handles that the kept
+packets and the entries hold in that next cycle, and only the matches are registered, so
+the lookup in stage 1 has no handle compare. Within a stage 1 cycle the report comes
+first, before the frame checks and then the headers and candidate in slot order. The
+arbiter looks the handle up among the kept packets whose check is open and that are
+shadows or promoted shadows, and among the good-shadow entries:
 
 * Every source (lines A, B, R and recovery, and slot 0 for a rebuilt packet or an offer)
   has one entry. It takes the handle of a shadow of that source whose check passed while

@@ -243,7 +243,8 @@ module hfh_arb_res (
   localparam G = L + 1;  // good-shadow entries: lines 0 to 3, then slot 0
 
   reg lost_valid_q;
-  reg [H_W-1:0] lost_handle_q;
+  reg [L-1:0] lost_line_match_q;  // handle of line l's kept packet is the reported one
+  reg [G-1:0] lost_ent_match_q;  // handle of entry s is the reported one
   reg [G-1:0] ent_valid_q;
   reg [G*H_W-1:0] ent_handle_q;
   reg [G*HFH_LINE_W-1:0] ent_line_q;  // winner's record while it is pending
@@ -265,14 +266,6 @@ module hfh_arb_res (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lost_handle_q <= {H_W{1'b0}};
-    end else begin
-      lost_handle_q <= hold_shadow_lost_handle;
-    end
-  end
-
   always @* begin : b_lost
     integer l;
     integer r;
@@ -282,10 +275,10 @@ module hfh_arb_res (
 
     for (l = 0; l < L; l = l + 1) begin
       lost_open[l] = lost_valid_q && open_q[l] && (shadow_q[l] || former_q[l]) &&
-          handle_q[l*H_W+:H_W] == lost_handle_q;
+          lost_line_match_q[l];
     end
     for (s = 0; s < G; s = s + 1) begin
-      lost_ent[s] = lost_valid_q && ent_valid_q[s] && ent_handle_q[s*H_W+:H_W] == lost_handle_q;
+      lost_ent[s] = lost_valid_q && ent_valid_q[s] && lost_ent_match_q[s];
     end
     for (r = 0; r < L; r = r + 1) begin
       gone = 3'd0;
@@ -673,6 +666,59 @@ module hfh_arb_res (
           ent_handle_q[s*H_W+:H_W] <= ent_handle_d[s*H_W+:H_W];
           ent_line_q[s*HFH_LINE_W+:HFH_LINE_W] <= ent_line_d[s*HFH_LINE_W+:HFH_LINE_W];
         end
+      end
+    end
+  end
+
+  // HANDLE MATCHES OF LOST REPORTS
+  // A report's handle is compared on entry with the handles that the line records and the
+  // entries take in the same cycle, and only the matches are registered, so the lost terms
+  // of the next cycle start without a handle compare.
+  reg [L-1:0] hold_match;  // ready handle of line l
+  reg [L-1:0] line_match;
+  reg [G-1:0] ent_match;
+  reg fix_match;
+  reg cand_match;
+
+  always @* begin : b_lost_match
+    integer l;
+    integer s;
+
+    for (l = 0; l < L; l = l + 1) begin
+      hold_match[l] = hold_hdl_handle[l*H_W+:H_W] == hold_shadow_lost_handle;
+      line_match[l] = handle_q[l*H_W+:H_W] == hold_shadow_lost_handle;
+    end
+    for (s = 0; s < G; s = s + 1) begin
+      ent_match[s] = ent_handle_q[s*H_W+:H_W] == hold_shadow_lost_handle;
+    end
+    fix_match  = hold_hdl_handle[L*H_W+:H_W] == hold_shadow_lost_handle;
+    cand_match = h1_cand_handle == hold_shadow_lost_handle;
+  end
+
+  always @(posedge clk or negedge rst_n) begin : b_lost_match_regs
+    integer l;
+    integer s;
+
+    if (!rst_n) begin
+      lost_line_match_q <= {L{1'b0}};
+      lost_ent_match_q  <= {G{1'b0}};
+    end else begin
+      for (l = 0; l < L; l = l + 1) begin
+        lost_line_match_q[l] <= line_keep[l] ? hold_match[l] : line_match[l];
+      end
+      for (s = 0; s < L; s = s + 1) begin
+        if (!ent_valid_q[s] && dec_good[s]) begin
+          lost_ent_match_q[s] <= hold_match[s];
+        end else if (!ent_valid_q[s]) begin
+          lost_ent_match_q[s] <= line_match[s];
+        end else begin
+          lost_ent_match_q[s] <= ent_match[s];
+        end
+      end
+      if (!ent_valid_q[L] && dec_good[L]) begin
+        lost_ent_match_q[L] <= h1_fix ? fix_match : cand_match;
+      end else begin
+        lost_ent_match_q[L] <= ent_match[L];
       end
     end
   end
