@@ -59,29 +59,26 @@ module hfh_arb_cmp (
   assign gen_end[0+:HFH_SEQ_W]  = sum2 & row2;
   assign prop_end[0+:HFH_SEQ_W] = sum2 ^ row2;
 
+  // Each level is written as whole words, so the simulator evaluates one expression per
+  // level instead of one per bit. LOW keeps the bits below the span, which pass through.
   genvar level;
-  genvar bit_index;
   generate
     for (level = 0; level < LEVELS; level = level + 1) begin : g_level
-      for (bit_index = 0; bit_index < HFH_SEQ_W; bit_index = bit_index + 1) begin : g_bit
-        if (bit_index >= (1 << level)) begin : g_merge
-          assign gen_seq[(level+1)*HFH_SEQ_W+bit_index] = gen_seq[level*HFH_SEQ_W+bit_index] |
-              (prop_seq[level*HFH_SEQ_W+bit_index] &
-               gen_seq[level*HFH_SEQ_W+bit_index-(1<<level)]);
-          assign prop_seq[(level+1)*HFH_SEQ_W+bit_index] = prop_seq[level*HFH_SEQ_W+bit_index] &
-              prop_seq[level*HFH_SEQ_W+bit_index-(1<<level)];
-          assign gen_end[(level+1)*HFH_SEQ_W+bit_index] = gen_end[level*HFH_SEQ_W+bit_index] |
-              (prop_end[level*HFH_SEQ_W+bit_index] &
-               gen_end[level*HFH_SEQ_W+bit_index-(1<<level)]);
-          assign prop_end[(level+1)*HFH_SEQ_W+bit_index] = prop_end[level*HFH_SEQ_W+bit_index] &
-              prop_end[level*HFH_SEQ_W+bit_index-(1<<level)];
-        end else begin : g_pass
-          assign gen_seq[(level+1)*HFH_SEQ_W+bit_index]  = gen_seq[level*HFH_SEQ_W+bit_index];
-          assign prop_seq[(level+1)*HFH_SEQ_W+bit_index] = prop_seq[level*HFH_SEQ_W+bit_index];
-          assign gen_end[(level+1)*HFH_SEQ_W+bit_index]  = gen_end[level*HFH_SEQ_W+bit_index];
-          assign prop_end[(level+1)*HFH_SEQ_W+bit_index] = prop_end[level*HFH_SEQ_W+bit_index];
-        end
-      end
+      localparam SPAN = 1 << level;
+      localparam [HFH_SEQ_W-1:0] LOW = {{(HFH_SEQ_W - SPAN) {1'b0}}, {SPAN{1'b1}}};
+      wire [HFH_SEQ_W-1:0] gen_seq_in = gen_seq[level*HFH_SEQ_W+:HFH_SEQ_W];
+      wire [HFH_SEQ_W-1:0] prop_seq_in = prop_seq[level*HFH_SEQ_W+:HFH_SEQ_W];
+      wire [HFH_SEQ_W-1:0] gen_end_in = gen_end[level*HFH_SEQ_W+:HFH_SEQ_W];
+      wire [HFH_SEQ_W-1:0] prop_end_in = prop_end[level*HFH_SEQ_W+:HFH_SEQ_W];
+
+      assign gen_seq[(level+1)*HFH_SEQ_W+:HFH_SEQ_W] = gen_seq_in |
+          (prop_seq_in & (gen_seq_in << SPAN));
+      assign prop_seq[(level+1)*HFH_SEQ_W+:HFH_SEQ_W] = prop_seq_in &
+          ((prop_seq_in << SPAN) | LOW);
+      assign gen_end[(level+1)*HFH_SEQ_W+:HFH_SEQ_W] = gen_end_in |
+          (prop_end_in & (gen_end_in << SPAN));
+      assign prop_end[(level+1)*HFH_SEQ_W+:HFH_SEQ_W] = prop_end_in &
+          ((prop_end_in << SPAN) | LOW);
     end
   endgenerate
 
