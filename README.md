@@ -161,14 +161,14 @@ optimistic by the wiring. All rows were measured on the RTL of this tree.
 | Unit | Cells | Area (um^2), macros | Worst setup slack | Removal slack | Measured by |
 | --- | --- | --- | --- | --- | --- |
 | `hfh_rx` | 27,524 | 3,321 | +1,062.5 ps | -29.5 ps | `make unit-timing UNIT=hfh_rx` |
-| `hfh_msg` | 288,085 | 64,316, 96 macros 26,418 | -247.2 ps | +4.5 ps | `make unit-timing UNIT=hfh_msg` |
+| `hfh_msg` | 287,483 | 64,347, 96 macros 26,418 | +30.9 ps | +4.5 ps | `make unit-timing UNIT=hfh_msg` |
 | `hfh_csr` | 116,312 | 15,492 | +1,336.5 ps | +39.1 ps | `make unit-timing UNIT=hfh_csr` |
 | `hfh_gap` | 38,092 | 7,150, 10 macros 2,752 | +602.2 ps | +5.6 ps | `make unit-timing UNIT=hfh_gap` |
 | `hfh_req` | 9,644 | 1,883, 2 macros 550 | +1,441.0 ps | +5.0 ps | `make unit-timing UNIT=hfh_req` |
 | `hfh_hold_store` | 84,048 | 105,493, 56 macros 94,665 | +562.7 ps | -30.2 ps | `make unit-timing UNIT=hfh_hold_store` |
 | `hfh_era` | 39,218 | 4,877 | +1,452.4 ps | -23.1 ps | `make unit-timing UNIT=hfh_era` |
 | `hfh_kes` | 153,678 | 20,104 | +1,309.4 ps | -29.5 ps | `make unit-timing UNIT=hfh_kes` |
-| `hfh_fix` | 77,343 | 19,707, 36 macros 9,907 | +1,174.3 ps | +4.5 ps | `make unit-timing UNIT=hfh_fix` |
+| `hfh_fix` | 78,838 | 19,875, 36 macros 9,907 | +1,102.2 ps | +4.5 ps | `make unit-timing UNIT=hfh_fix` |
 | `hfh_syn` | 312,403 | 77,273, 137 macros 34,766 | +840.5 ps | +39.1 ps | `make unit-timing UNIT=hfh_syn` |
 | `hfh_hold` | 396,947 | 174,851, 165 macros 124,064 | -376.1 ps | +39.1 ps | `make unit-timing UNIT=hfh_hold` |
 | `hfh_arb` | 873,911 | 90,037 | -1,141.0 ps | +39.1 ps | `make unit-timing UNIT=hfh_arb` |
@@ -184,9 +184,10 @@ after inserting hold buffers. The hold slacks that the reports print at the idea
 - `hfh_hold` misses on a path from the release engine's read register through placement
   and the channel state to the descriptor RAM address of the offer engine (logic depth
   80). The parked fifth-range packets added logic to the channel state on that path.
-- `hfh_msg` misses on a path from a lane's input beat through the splitter's window and
-  the lane buffer's cut-through offer to the scheduler's pick, which decides whether
-  another lane's cut-through beat is written to its head.
+- `hfh_msg` meets the clock with +30.9 ps, on a path from a lane's input queue through the
+  splitter's window and the cut-through offer to the scheduler's pick and the output
+  register's data word. Every beat that bypasses the lane buffer's RAM is written to its
+  head whether the pick takes it or not, so the head's pointers no longer wait for the pick.
 
 `make synth` of the whole design finished in 5,711 s (Yosys 61 minutes at 6.3 GB; the
 flow's synthesis report 31 minutes at 13.8 GB): 2,430,691 cells and 489,158 um^2, of which
@@ -284,25 +285,27 @@ reason. Open items:
   beats wait, so at most two direct packets of a line wait for their report (reasoning in
   `dv/tests/cases/admit_queue_full.yaml`). The rebuilt source presents its next header only
   after the fix lane has reported the one before, so it owes at most one.
-- Promotion of a failed first packet's shadow (doc/arb.rst, Promotion). Hold now withholds
-  a channel's head offers and range releases while a former shadow whose check passed is on
-  its way to its segment, a packet at or behind E takes the slot of the channel's highest
-  segment when it finds none free, and a parked run sends no forced release while a segment
-  lies at or behind E, so `top_promote_fifth_segment` passes. Hold reports a shadow that the
-  store could not keep on `hold_shadow_lost_*`, and the arbiter no longer counts it for its
-  winner (doc/arb.rst, Lost shadows). These cases still fail:
-  `top_promote_wake_higher` and `top_promote_wake_radio`, where a higher held packet whose
-  offer is already on the candidate port when the promoted copy's check passes is granted
-  first, and the copy is never delivered, with no gap flag. A change that also withheld
-  source register offers for an open check made `top_promote_wake_higher` pass but broke the
-  hold unit test `hold_first_promote` (an offer above the former shadow), so it was not kept.
-  `top_promote_store_full`, `top_promote_store_full_two` and `top_promote_lost_same_line`
-  still end with `HOLD_FREE` short of 0x2000: a channel whose shadow found no free page
-  before its winner failed holds its next packet and never starts again. Whether the report
-  leaves hold in these cases has not been traced. The arbiter tracks one good shadow per
-  source, so a report of a second good shadow of the same source changes nothing.
+- Promotion of a failed first packet's shadow (doc/arb.rst, Promotion and Lost shadows).
+  `top_promote_store_full` still fails, with `HOLD_FREE` 0x1f60 of 0x2000: on channels 7 to
+  11, B's copy arrives after A's first packet failed with no shadow kept, so it is itself a
+  first packet, held as a promotion while A's cancel record is still in lane A. The full
+  store drops it, hold reports lost shadows only and not dropped held packets, and the
+  arbiter waits for a grant that never comes. Found by reasoning and not tested: a first
+  packet held as a promotion that passes its check does not make hold withhold the
+  channel's head offers (only a former shadow does), so a higher head offered before it is
+  placed can be granted first; and a promotion with two good shadows that no entry tracks
+  ends when one of them is lost, because the arbiter cannot tell which, so the channel
+  starts again at its next packet with the session flag instead of at the surviving copy.
 - Beside a parked run, a shadow that needs a segment drops the channel's highest segment,
   and `HOLD_DROP` counts the drop once for the segment, not once per packet.
+- More than five separate losses in one FEC block still make hold drop received packets:
+  hold keeps four segments and one parked run per channel, so once a run is parked every
+  received packet that needs another range is dropped and counts `HOLD_DROP`, whatever a
+  block in flight will rebuild. `top_fec_seven_holes` and `top_fec_seven_holes_server`
+  (seven lost data positions of a block with n - k = 16) fail on it and are listed. A
+  design with 16 parked runs per channel passed both and the hold unit tests, but made
+  `make unit-timing UNIT=hfh_hold` go from -376.1 to -604.1 ps on the same release-to-offer
+  path, and its review left rows open, so it is not in this tree.
 - Three units miss 360 MHz before wiring (see Synthesis and timing): `hfh_arb` by
   1,141.0 ps, `hfh_hold` by 376.1 ps and `hfh_msg` by 247.2 ps
   (`make unit-timing UNIT=<unit>`), and the whole design by 1,120.7 ps (`make timing`, on
@@ -310,12 +313,7 @@ reason. Open items:
   same path from `read1_hot_q` to the admission queues. `hfh_hold` was at -537.1 ps before
   this change, on the same path from the release engine's read register to the offer
   engine's descriptor RAM.
-  `hfh_hold` was at -284.1 ps and `hfh_msg` at -98.2 ps before the parked fifth-range
-  packets and the lane's done-token guard. For `hfh_msg`, a trial that writes every
-  cut-through beat to the head and pops a taken one a cycle later reached -193.0 ps and met
-  `make latency`, and one without cut-through reached +86.3 ps but gave 13 cycles in
-  `same_cycle_headers`, so neither was kept. Making the head's pointer and count updates
-  independent of the scheduler's pick is the next step.
+  `hfh_hold` was at -284.1 ps before the parked fifth-range packets.
 - `make synth` takes 95 minutes here: Yosys 61 minutes at 6.3 GB, then the flow's
   synthesis report 31 minutes at 13.8 GB, so it needs a machine with about 14 GB free.
 - Unit figures put 20% of the period on every input port, including ports that another
@@ -396,8 +394,7 @@ reason. Open items:
   meets its winner's good result, and a shadow whose winner's result meets its move into the
   shadow table late in the placement path (the leak fixed at the source register has no
   test there).
-- Found by reasoning, not simulated: a slow-path column with n - k - e = 0 has no syndrome
-  left to check, so a suspect decoded there is released unchecked; a datapath reset waits
+- Found by reasoning, not simulated: a datapath reset waits
   without bound for a receiver whose MAC never ends its frame; where two lines' copies have
   the same bytes and timestamp, the top-level checker picks the copy by the recovered flag
   it sees, so a wrong recovered flag on such a copy is not caught.
