@@ -184,16 +184,16 @@ interface specification again before the fix.
      - ``top_first_divert_session_chan``, ``top_first_divert_session_dp``.
    * - L15. A promoted shadow passed its check a few cycles before hold placed it, and a wake in between let hold offer a higher held packet, which was granted as the first packet. The shadow's messages were lost without a gap flag.
      - Data loss
-     - Hold withholds a channel's head offers and range releases while a former shadow whose check passed is on its way to its segment. An offer already on the candidate port is not withheld, and that case still fails.
-     - ``hold_promote_wake``, ``hold_promote_wake_stall`` (unit), ``top_promote_wake_higher`` and ``top_promote_wake_radio`` (listed as known issues).
+     - Hold withholds a channel's head offers and range releases while a former shadow whose check passed is on its way to its segment. The arbiter answers ``HOLD`` to an offer decided in the cycle of a promoted shadow's good check, or of the bad check that starts a promotion, or in the next cycle, and to the candidate still waiting on the port then.
+     - ``hold_promote_wake``, ``hold_promote_wake_stall``, ``arb_promote_stale`` (unit), ``top_promote_wake_higher``, ``top_promote_wake_radio``.
    * - L16. A failed first packet's shadow needed a fifth segment of its channel in hold and was lost, so the channel restarted at the next held packet.
      - Data loss
      - A packet at or behind E takes the slot of the channel's highest segment, which is parked, or dropped with ``HOLD_DROP`` beside a parked run. A parked run sends no forced release while a segment lies at or behind E.
      - ``hold_promote_fifth`` (unit), ``top_promote_fifth_segment``.
    * - L17. With the store full, a shadow found no free page, but the arbiter still promoted it and answered every range release ``HOLD``, so the promotion never ended and the channel's pages were never freed.
      - Stall
-     - Hold reports a shadow it could not keep on ``hold_shadow_lost_*``, and the arbiter no longer counts it. The top-level cases still end with the channel holding its next packet, not yet traced.
-     - ``hold_shadow_lost``, ``arb_lost_first``, ``arb_lost_promoted``, ``arb_lost_two``, ``arb_lost_meet``, ``arb_lost_ordinary`` (unit), ``top_shadow_store_full_winner``; ``top_promote_store_full``, ``top_promote_store_full_two``, ``top_promote_lost_same_line`` (listed as known issues).
+     - Hold reports a shadow it could not keep on ``hold_shadow_lost_*`` with its handle and channel, and the arbiter no longer counts it. A report that matches no entry is taken as the loss of an untracked shadow of its channel. A first packet held as a promotion and then dropped by the full store is not reported, and that case still fails.
+     - ``hold_shadow_lost``, ``arb_lost_first``, ``arb_lost_promoted``, ``arb_lost_two``, ``arb_lost_meet``, ``arb_lost_ordinary``, ``arb_lost_untracked`` (unit), ``top_shadow_store_full_winner``, ``top_promote_store_full_two``, ``top_promote_lost_same_line``; ``top_promote_store_full`` (listed as a known issue).
    * - L18. A held copy offered from its source register was answered ``SHADOW`` in the cycle its winner's check result reached hold, and the register then waited for a result that had already gone, so its page leaked.
      - Resource leak
      - A ``SHADOW`` grant that meets its winner's result in the cycle it reaches the register settles the shadow at once. The arbiter's checker asserts that no result of the named winner comes in the grant cycle.
