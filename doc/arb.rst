@@ -731,9 +731,9 @@ stage 1 on a line whose pending-winner record names the channel.
 The check of a held packet has no record and does not block it. In every cycle the slot
 applies the diversion of the lowest lane that is due and not blocked, so a busy channel
 delays only the diversions of its own lane. A report in cycle t is therefore applied at
-the end of cycle t + 2 at the earliest. An applied diversion never meets another writer
-of E, no stage 0 compare needs E', and every header of the channel is decided either
-before the write or after it.
+the end of cycle t + 2 at the earliest. An applied diversion meets no other writer of E
+except the clear of a channel reset (see below), no stage 0 compare needs E', and every
+header of the channel is decided either before the write or after it.
 
 An applied diversion writes E' into E and sets gap pending to the gap flag of the
 diverted packet's own decision when ``msg_admit_index`` equals the packet's skip (the
@@ -813,7 +813,11 @@ must stay at E' because hold still keeps the rest of the diverted packet. The la
 hold still get the bad result.
 
 A diversion or follow of a channel whose ``arb_chan_clear_valid`` comes before its write
-slot is dropped, with no E write and no toggle.
+slot is dropped, with no E write and no toggle. The cycle in which the channel's reset
+completes does not block the slot. A diversion applied in that cycle changes nothing that
+remains, because the reset's clear at the end of the cycle overrides its E write and the
+epoch clear with ``arb_chan_clear_valid`` undoes its toggle. It has left the write slot,
+so its ``arb_wake`` rises together with the reset's, and no later wake follows.
 
 Status
 ------
@@ -1272,9 +1276,8 @@ The checker with the lanes' current mark rule ran in every arbiter unit test and
 top-level cases ``divert_mark_other_epoch``, ``divert_follow``, ``first_packet_divert``,
 ``first_divert_session_chan``, ``lane_small_stall``, ``lane_small_stall_ab``,
 ``release_divert_race``, ``heartbeat_lane_divert``, ``random_soak`` and
-``hold_soak_stall``, and none of its assertions fired. ``arb_random_reset`` fails there on
-a compare of ``arb_wake`` with the reference model (cycle 13,756), which is not a check of
-this checker. The rest of the top-level cases were not run with it. In an earlier ``make
+``hold_soak_stall``, and none of its assertions fired. The rest of the top-level cases
+were not run with it. In an earlier ``make
 test`` with the rule before, ``make coverage`` counted ``c_promote`` 18 times and
 ``c_promote_next`` once. Earlier, on the arbiter before
 the promotion change, the checker ran in every unit

@@ -1442,15 +1442,19 @@ package arb_ref_pkg;
         ch = divert_q[l][0].channel;
         busy_stage0 = cand.valid && cand.channel == ch;
         for (int g = 0; g < SOURCES; g++) if (hdr[g].valid && hdr[g].channel == ch) busy_stage0 = 1;
-        if (!busy_stage0 && !touched[ch] && ch != cleared_channel) lane = l;
+        if (!busy_stage0 && !touched[ch]) lane = l;
       end
       if (lane < 0) return;
       p = divert_q[lane].pop_front();
       ch = p.channel;
       if (trace)
-        $display("%0d: model slot lane %0d ch%0d %s index %0d%s", t, lane, ch,
+        $display("%0d: model slot lane %0d ch%0d %s index %0d%s%s", t, lane, ch,
                  p.follow ? (p.follow_ok ? "follow" : "follow as leading") : "leading", p.index,
-                 p.failed ? " ignored" : "");
+                 p.failed ? " ignored" : "", ch == cleared_channel ? " reset" : "");
+
+      // The channel reset completes in this cycle and its clear at the end of the cycle
+      // wins over the write, so the diversion only leaves the slot.
+      if (ch == cleared_channel) return;
 
       // A follow moves only its record end. One whose packet was decided after the last
       // write of its lane counts as a leading diversion from its skip.
@@ -1580,7 +1584,10 @@ package arb_ref_pkg;
       if (clear_shown >= 0)
         for (int l = 0; l < LANES; l++)
           for (int i = divert_q[l].size() - 1; i >= 0; i--)
-            if (divert_q[l][i].channel == clear_shown) divert_q[l].delete(i);
+            if (divert_q[l][i].channel == clear_shown) begin
+              if (trace) $display("%0d: model drops lane %0d ch%0d, channel reset", t, l, clear_shown);
+              divert_q[l].delete(i);
+            end
       clear_shown = cleared_channel;
       for (int l = 0; l < LANES; l++) if (admits[l].valid) admit(t, l, admits[l]);
       divert_write(t, hdr, cand);

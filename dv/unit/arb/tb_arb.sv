@@ -677,6 +677,8 @@ module tb_arb;
     if (msg_done_valid !== '0) line = {line, $sformatf(" done %b", msg_done_valid)};
     if (msg_admit_valid !== '0)
       line = {line, $sformatf(" admit %b div %b fol %b", msg_admit_valid, msg_admit_divert, msg_admit_follow)};
+    if (chan_rst_valid === 1'b1) line = {line, $sformatf(" rst ch%0d busy%0d", chan_rst_channel, chan_rst_busy)};
+    if (arb_chan_clear_valid === 1'b1) line = {line, $sformatf(" clear ch%0d", arb_chan_clear_channel)};
     if (hold_cand_valid === 1'b1 && hold_cand_ready === 1'b1)
       line = {line, $sformatf(" cand ch%0d rel%0d s%0d", hold_cand_channel, hold_cand_release, hold_cand_seq)};
     for (int l = 0; l < L; l++)
