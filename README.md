@@ -226,7 +226,7 @@ stopped in detailed routing with 2,223 violations left in the router's second pa
   the hold and message units, `hfh_msg`'s diversion marks against its Python model, and
   `hfh_csr` against every register of the map. The other tests of `hfh_req`, `hfh_rx` and
   `hfh_msg`, and the smoke tests in `dv/unit/*_smoke`, are their designers' own.
-- Top-level scenarios (`dv/tests/cases/`, 113 cases) run through the line, APB, sink,
+- Top-level scenarios (`dv/tests/cases/`, 119 cases) run through the line, APB, sink,
   recovery server and request bus-functional models and are checked against the Python
   transaction-level model (`dv/tlm/`) under the ordering rules with the hold store:
   sequence order, duplicates, gap flags, session switches, shadows, ranges, releases,
@@ -364,10 +364,11 @@ reason. Open items:
   to 512 cycles after it, and a range that became real after the report and is declared
   later still waits for FEC. Only request timing is affected.
 - `hfh_arb.v`, `hfh_hold.v` and `hfh_top.v` are past 600 lines without blanks and comment
-  lines, but are instances and connections with a few lines of glue. Six more files are past
-  600 such lines and should be split: `hfh_hold_chan.v` (777), `hfh_arb_res.v` (685, with
-  the good-shadow entries), `hfh_hold_slots.v` (652), `hfh_hold_offer.v` (633),
-  `hfh_arb_state.v` (629) and `hfh_rx.v` (611).
+  lines, but are instances and connections with a few lines of glue. Seven more files are
+  past 600 such lines and should be split: `hfh_arb_res.v` (823, with the good-shadow
+  entries and the lost reports), `hfh_hold_chan.v` (780), `hfh_hold_slots.v` (663),
+  `hfh_hold_offer.v` (636), `hfh_arb_state.v` (629), `hfh_rx.v` (611) and
+  `hfh_hold_place.v` (603).
 - No unit passes `make pnr`: `hfh_req` met hold at clock tree synthesis and was stopped in
   detailed routing with 2,223 violations in the router's second pass (see Layout). No
   gate-level run exists.
@@ -383,13 +384,18 @@ reason. Open items:
   `hfh_rx` and `hfh_kes` (`make unit-timing`). It is expected to close with hold buffers at
   clock tree synthesis, as hold did in `make pnr UNIT=hfh_req`, but no such unit has been
   laid out.
-- Found by probes of the arbiter's unit testbench: with a changed random stream,
-  `arb_random_1`, `arb_random_2` and `arb_random_reset` disagree with their reference on the
-  cycle of a channel's `arb_wake` after a follow report (2 cycles) and once on the flags of a
-  direct grant (010 against 000). `arb_random_reset` also disagrees with a changed stream
-  on the arbiter before this one. The committed seeds pass. The reference was not changed, because the rule on the follow wake was not
-  settled. `arb_random_lost` sends no lost report in its run, so lost reports are driven
-  only by the directed `arb_lost_*` tests.
+- Found by probes of the arbiter's unit testbench: with a changed random stream, the
+  arbiter tests disagree with their reference on `arb_wake` after a follow report. With
+  seed 23, `arb_random_2` sees the RTL raise a wake of a channel whose follow retired
+  behind another channel's waiting diversion, where the reference expects none; with seed 47,
+  `arb_random_reset` sees a wake one cycle later than the reference after a diversion queued
+  behind two others, one a follow applied as leading. Earlier probes also saw the flags of a
+  direct grant differ once (010 against 000). The committed seeds pass. Neither case was
+  traced, and the rule on the follow wake is not settled. The reference's rule that a
+  channel reset's completion cycle does not block the diversion write slot was written after
+  reading the arbiter RTL, so it needs a check by a verifier who has not. `arb_random_lost`
+  sends no lost report in its run, so lost reports are driven only by the directed
+  `arb_lost_*` and `arb_lost_untracked` tests.
 - Not checked: a store failure reported in the cycle a source register's `SHADOW` grant
   meets its winner's good result, and a shadow whose winner's result meets its move into the
   shadow table late in the placement path (the leak fixed at the source register has no
