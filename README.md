@@ -103,11 +103,14 @@ make coverage             # line, branch and cover-point coverage of the last ma
 
 `.ci/run` installs the Python packages (scapy, reedsolo, PyYAML, pytest), tshark and
 ccache, starts `make formal` in the background and runs `make lint`, `make elab`,
-`make test`, `make coverage` and `make mutants` beside it at a lower priority, printing the
-time of each step. The simulation builds of `make test` carry coverage, so `make coverage`
-only merges and reports. `make mutants` takes the verdicts without a mutant from
-`make test`, and its copies build with the same flags, so ccache serves every C++ file a
-mutant leaves unchanged (`doc/ci.rst`). A run of `.ci/run` of the previous tree on a fresh
+`make test`, `make coverage` and `make mutants` beside it at a lower priority. It prints the
+core count, the load, the time of each step and the compiler cache's hits. `make test`
+starts the testbench builds first, then the longest top-level cases, and ends with the unit
+tests. The simulation builds carry coverage, so `make coverage` only merges and reports.
+`make mutants` takes the verdicts without a mutant from `make test`, and its copies build
+with the same flags, starting with the largest testbenches. The compiler cache is kept in
+`$HOME/.cache/hfh-ccache`, outside the clone, so a later run on the same machine compiles
+only the C++ that changed (`doc/ci.rst`). A run of `.ci/run` of the previous tree on a fresh
 clone with HOME unset, on two cores of this machine with a cold compiler cache, passed in
 7,163 s (see Known issues). On the eight cores of this machine with a warm compiler cache
 this tree's run passed in 1,863 s: lint 99 s, elab 119 s, test 1,131 s, coverage 12 s and
@@ -275,9 +278,14 @@ reason. Open items:
   passed in 7,163 s (119 minutes): tools 14 s, lint 113 s, elab 139 s, test 5,880 s,
   coverage 10 s and mutants 1,007 s, with formal beside them for 1,379 s. That is 37 s
   inside the 120-minute limit, and this tree adds tests, so a 2-core run of it is expected
-  to pass the limit. In that run the 106 top-level cases took 5,476 s of simulation, the
+  to pass the limit. In that run the top-level cases took 5,476 s of simulation, the
   longest `heartbeat_span_copy` at 227 s, and the top-level testbench took about 10
-  minutes of the two cores to build. This tree has not been run on two cores.
+  minutes of the two cores to build. This tree has not been run on two cores. A profile of
+  `random_soak` put 23% of a top-level case's simulation in the bit-level prefix carries of
+  `hfh_arb_cmp`, now written as whole words per level (a Yosys SAT check proved the two
+  forms equal, and eight instances simulated 2 million cycles in 2.5 CPU s against 25.5 s).
+  The saving on a whole CI run has not been measured, and `doc/ci.rst` (Two cores)
+  extrapolates the tree before that change at 7,150 to 7,300 s.
 - `top_admit_queue_full` and `top_fix_admit_queue` fail on their cover points. Hold
   withholds a source's ready handle while its lane owes five admission reports
   (doc/hold.rst, Source registers), and the hold unit tests reach this. From the ports it
