@@ -49,10 +49,13 @@ module hfh_arb_cmp (
 
   wire [HFH_SEQ_W-1:0] diff_seq;
   wire [HFH_SEQ_W-1:0] diff_end;
+  // The last level's propagate words and its top carries are not needed by the sums.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [(LEVELS+1)*HFH_SEQ_W-1:0] gen_seq;
   wire [(LEVELS+1)*HFH_SEQ_W-1:0] prop_seq;
   wire [(LEVELS+1)*HFH_SEQ_W-1:0] gen_end;
   wire [(LEVELS+1)*HFH_SEQ_W-1:0] prop_end;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign gen_seq[0+:HFH_SEQ_W]  = sum1 & row1;
   assign prop_seq[0+:HFH_SEQ_W] = sum1 ^ row1;
