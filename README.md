@@ -174,16 +174,20 @@ optimistic by the wiring. All rows were measured on the RTL of this tree.
 | `hfh_fix` | 78,838 | 19,875, 36 macros 9,907 | +1,102.2 ps | +4.5 ps | `make unit-timing UNIT=hfh_fix` |
 | `hfh_syn` | 312,403 | 77,273, 137 macros 34,766 | +840.5 ps | +39.1 ps | `make unit-timing UNIT=hfh_syn` |
 | `hfh_hold` | 396,947 | 174,851, 165 macros 124,064 | -376.1 ps | +39.1 ps | `make unit-timing UNIT=hfh_hold` |
-| `hfh_arb` | 873,911 | 90,037 | -1,141.0 ps | +39.1 ps | `make unit-timing UNIT=hfh_arb` |
+| `hfh_arb` | 985,947 | 104,465 | -1,142.5 ps | +39.1 ps | `make unit-timing UNIT=hfh_arb` |
 
 Recovery slack is above +2,000 ps in every unit. The removal misses of up to 30.2 ps are
 at the ideal clock, before clock tree synthesis, where `make pnr UNIT=hfh_req` met hold
 after inserting hold buffers. The hold slacks that the reports print at the ideal clock
 (down to -70 ps) are of the same kind.
 
-- `hfh_arb` misses on paths from stage 1's registered one-hot channel select
-  (`u_state/u_wb/read1_hot_q`) through the table read to the admission queues, the
-  resolution unit's shadows and the output events.
+- `hfh_arb` misses on a path from the write-back channel of stage 1 (`u_state/u_wb`)
+  through the resolution unit's promotion terms into the header decisions of slots 0 to 3,
+  which are decided in turn within the cycle, and on to the admission queues (logic depth
+  105). The stage 1 table read is a balanced tree and a lost report's handle is compared on
+  entry; with those two changes alone the unit reached -811.7 ps, on a path from the lost
+  report's valid bit, and the stale-offer and untracked-shadow terms of the promotion
+  repair then put the new path in front.
 - `hfh_hold` misses on a path from the release engine's read register through placement
   and the channel state to the descriptor RAM address of the offer engine (logic depth
   80). The parked fifth-range packets added logic to the channel state on that path.
@@ -314,14 +318,14 @@ reason. Open items:
   design with 16 parked runs per channel passed both and the hold unit tests, but made
   `make unit-timing UNIT=hfh_hold` go from -376.1 to -604.1 ps on the same release-to-offer
   path, and its review left rows open, so it is not in this tree.
-- Three units miss 360 MHz before wiring (see Synthesis and timing): `hfh_arb` by
-  1,141.0 ps, `hfh_hold` by 376.1 ps and `hfh_msg` by 247.2 ps
-  (`make unit-timing UNIT=<unit>`), and the whole design by 1,120.7 ps (`make timing`, on
-  the previous RTL). `hfh_arb` was at -1,066.7 ps before the lost-shadow entries, on the
-  same path from `read1_hot_q` to the admission queues. `hfh_hold` was at -537.1 ps before
-  this change, on the same path from the release engine's read register to the offer
-  engine's descriptor RAM.
-  `hfh_hold` was at -284.1 ps before the parked fifth-range packets.
+- Two units miss 360 MHz before wiring (see Synthesis and timing): `hfh_arb` by 1,142.5 ps
+  and `hfh_hold` by 376.1 ps (`make unit-timing UNIT=<unit>`), and the whole design by
+  1,120.7 ps (`make timing`, on an earlier RTL). `hfh_arb` was at -1,066.7 ps before the
+  lost-shadow entries and at -1,141.0 ps before this tree's changes. `hfh_hold` was at
+  -537.1 ps before the previous change and -284.1 ps before the parked fifth-range packets,
+  on the same path from the release engine's read register to the offer engine's descriptor
+  RAM; its figure is of the tree before the lost report's channel was added, which was not
+  timed again.
 - `make synth` takes 95 minutes here: Yosys 61 minutes at 6.3 GB, then the flow's
   synthesis report 31 minutes at 13.8 GB, so it needs a machine with about 14 GB free.
 - Unit figures put 20% of the period on every input port, including ports that another
