@@ -159,7 +159,8 @@ high-fanout nets before placement, and times it at the slow corner at 2.78 ns wi
 uncertainty and the port delays of `syn/constraint.sdc` (a fifth of the period on every
 port, taken from a launching flop's clock pin). Setup, recovery and removal are timed, the
 reset release included. No wire load or placement is included, so every figure below is
-optimistic by the wiring. All rows were measured on the RTL of this tree.
+optimistic by the wiring. The `hfh_hold` row is of the tree before the lost report's channel
+was added to hold, and every other row was measured on the RTL of this tree.
 
 | Unit | Cells | Area (um^2), macros | Worst setup slack | Removal slack | Measured by |
 | --- | --- | --- | --- | --- | --- |
