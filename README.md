@@ -209,19 +209,18 @@ design. The table of every unit's worst path is in `build/syn/timing.rpt`.
 
 `make pnr UNIT=<module>` lays out one unit with the stock OpenROAD flow for ASAP7 from
 `syn/config.mk`, `syn/units/<module>.mk` and `syn/constraint.sdc`, and `make layout-table`
-prints every unit's figures (`doc/layout.rst`). No unit has passed yet. `make pnr UNIT=hfh_rx`
-placed the radio receiver (33,442 cells, 22% of a 130 um die, +676.3 ps setup slack after
-placement) and met hold at clock tree synthesis with 937 hold buffers. Global routing ended
-at +589.7 ps, and detailed routing was stopped at 60% of its first iteration with 3,488
-violations and 10.3 GB of memory, beside other runs.
+prints every unit's figures (`doc/layout.rst`). No unit has passed yet. `make pnr UNIT=hfh_req`
+routed the request unit with every net routed and no router DRC violation, and met setup at
+both corners and hold at WC, but missed hold at BC by 13.8 ps, so it fails. Why the hold repair left
+that path has not been analysed.
+`make pnr UNIT=hfh_rx` placed the radio receiver (33,442 cells, 22% of a 130 um die,
++676.3 ps setup slack after placement) and met hold at clock tree synthesis with 937 hold
+buffers. Global routing ended at +589.7 ps, and detailed routing was stopped at 60% of its
+first iteration with 3,488 violations and 10.3 GB of memory, beside other runs.
 
-| Unit | Size | Die (um) | Cells after placement | Area (um^2) | Utilization | Setup slack after placement | Hold slack at CTS | Result |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `hfh_req` | 64 channels, 8 profiles | 70.8 x 70.8 | 12,801 and 2 macros | 1,487 | 43% | +1,049.8 ps | -32.8 ps, +0.002 ps after 1,204 hold buffers | stopped in detailed routing (`make pnr UNIT=hfh_req`) |
-
-With input delays taken from a flop's clock pin, `hfh_req` met hold at clock tree
-synthesis and reached global routing with +995.5 ps setup and +0.08 ps hold. It was
-stopped in detailed routing with 2,223 violations left in the router's second pass.
+| Unit | Size | Die (um) | Cells | Std-cell area (um^2) | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | All routed | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `hfh_req` | 64 channels, 8 profiles | 70.8 x 70.8 | 13,517 and 2 macros | 1,612 | 46% | +1,006.7 ps | +29.1 ps | +1,375.8 ps | -13.8 ps | 0 | yes | fails on BC hold (`make pnr UNIT=hfh_req`) |
 
 ## Verification
 
@@ -382,9 +381,9 @@ reason. Open items:
   entries and the lost reports), `hfh_hold_chan.v` (780), `hfh_hold_slots.v` (663),
   `hfh_hold_offer.v` (636), `hfh_arb_state.v` (629), `hfh_rx.v` (611) and
   `hfh_hold_place.v` (603).
-- No unit passes `make pnr`: `hfh_req` met hold at clock tree synthesis and was stopped in
-  detailed routing with 2,223 violations in the router's second pass (see Layout). No
-  gate-level run exists.
+- No unit passes `make pnr`: `hfh_req` routed with no DRC violation and met setup at both
+  corners and hold at WC, but misses hold at BC by 13.8 ps (see Layout). No gate-level run
+  exists.
 - Found by reasoning or a bounded trace, not simulated: with one-byte sequences, a copy
   that lies more than half the sequence space behind E after a diversion moved E below a
   pending winner's record can be answered SHADOW past the record's end (the arbiter's
