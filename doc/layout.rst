@@ -70,9 +70,12 @@ fixed in the unit's RTL, never by a longer clock or a timing exception.
 Results
 -------
 
-No unit passes yet, so ``make layout-table`` has no row to print. ``make pnr UNIT=hfh_req``
-(with ``PNR_CORES=2``) passed clock tree synthesis and global routing and was stopped in
-detailed routing, with 2,223 violations left in its second pass. Its figures:
+No unit passes yet. ``make pnr UNIT=hfh_req`` (with ``PNR_CORES=2``) routed every net with
+no router DRC violation and met setup at both corners and hold at WC (+29.1 ps), but it
+misses hold at BC by 13.8 ps, on the path from the input ``gap_req_channel[2]`` to the
+register-file macro of ``u_last_start``, so ``make layout-table`` fails it. Why the hold
+repair left that path has not been analysed. The figures of the run before, which was
+stopped in detailed routing:
 
 .. list-table::
    :header-rows: 1

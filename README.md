@@ -211,8 +211,9 @@ design. The table of every unit's worst path is in `build/syn/timing.rpt`.
 `syn/config.mk`, `syn/units/<module>.mk` and `syn/constraint.sdc`, and `make layout-table`
 prints every unit's figures (`doc/layout.rst`). No unit has passed yet. `make pnr UNIT=hfh_req`
 routed the request unit with every net routed and no router DRC violation, and met setup at
-both corners and hold at WC, but missed hold at BC by 13.8 ps, so it fails. Why the hold repair left
-that path has not been analysed.
+both corners and hold at WC, but missed hold at BC by 13.8 ps, on the path from the input
+`gap_req_channel[2]` to the register-file macro of `u_last_start`, so it fails. Why the hold
+repair left that path has not been analysed.
 `make pnr UNIT=hfh_rx` placed the radio receiver (33,442 cells, 22% of a 130 um die,
 +676.3 ps setup slack after placement) and met hold at clock tree synthesis with 937 hold
 buffers. Global routing ended at +589.7 ps, and detailed routing was stopped at 60% of its
