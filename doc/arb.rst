@@ -1218,7 +1218,7 @@ was hit.
      - 9
    * - ``c_promote_next``
      - A promotion grant after a shadow of the same failed first packet failed.
-     - 9
+     - 10
    * - ``c_first_held``
      - A first packet after a reset that cannot go direct, held as a promotion.
      - 3
@@ -1227,7 +1227,8 @@ was hit.
      - 4
 
 The first steps are those of the ``bmc`` task of ``make formal`` (see `Results`_), in
-which every cover was reached by step 9. No cover is listed as a miss.
+which every cover was reached by step 10. ``c_promote_next`` moved from step 9 to 10 with
+the arbiter's answer of ``HOLD`` to stale offers in a promotion. No cover is listed as a miss.
 
 Results
 ~~~~~~~
@@ -1245,8 +1246,9 @@ Results
      - 45 of 45 assertions hold in steps 0 to 15, all 15 covers reached.
      - 31.1 min
 
-These are the two tasks of ``make formal`` on this RTL and harness, run on eight cores
-shared with several simulation builds. The CPU time is the process time sby reports, and
+These are the two tasks of ``make formal`` on the harness with the lanes' mark rule, run on
+eight cores shared with several simulation builds. On this RTL, in ``.ci/run``, the same
+counts held and ``make formal`` took 1,900 s of wall time beside the other steps. The CPU time is the process time sby reports, and
 it grows with the load on the machine. Steps 14 and 15 alone take about half of the
 ``bmc`` time. An earlier run with ``a_env_offer_once`` asserted failed it at step 14,
 because the harness offered a packet again with a handle it had reused, so it is an
