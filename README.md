@@ -113,8 +113,8 @@ with the same flags, starting with the largest testbenches. The compiler cache i
 only the C++ that changed (`doc/ci.rst`). A run of `.ci/run` of the previous tree on a fresh
 clone with HOME unset, on two cores of this machine with a cold compiler cache, passed in
 7,163 s (see Known issues). On the eight cores of this machine with a warm compiler cache
-this tree's run passed in 1,863 s: lint 99 s, elab 119 s, test 1,131 s, coverage 12 s and
-mutants 500 s, with formal beside them for 1,391 s. The tools used are Verilator 5.052, slang, Yosys with `read_slang`,
+this tree's run passed in 1,903 s: lint 51 s, elab 143 s, test 673 s, coverage 12 s and
+mutants 713 s, with formal beside them for 1,900 s. The tools used are Verilator 5.052, slang, Yosys with `read_slang`,
 SymbiYosys, eqy, OpenROAD and rumur.
 
 ## Measured results
