@@ -841,14 +841,17 @@ package arb_ref_pkg;
 
     function void promoted_failed(int ch);
       wake_late[ch] = 1;
-      if (promo_tentative[ch] && promo_open[ch] == 0 && entries_promoted(ch) == 0) begin
-        // no shadow left, so the channel has no state
-        promo_lost++;
-        if (trace) $display("%0d: model promotion of ch%0d ends with no shadow", now, ch);
-        valid[ch] = 0;
-        promo[ch] = 0;
-        promo_tentative[ch] = 0;
-      end
+      if (promo_tentative[ch] && promo_open[ch] == 0 && entries_promoted(ch) == 0)
+        promotion_lost(ch);
+    endfunction
+
+    // No shadow of the promotion is left, so the channel has no state.
+    function void promotion_lost(int ch);
+      promo_lost++;
+      if (trace) $display("%0d: model promotion of ch%0d ends with no shadow", now, ch);
+      valid[ch] = 0;
+      promo[ch] = 0;
+      promo_tentative[ch] = 0;
     endfunction
 
     // LOST SHADOWS
@@ -919,15 +922,8 @@ package arb_ref_pkg;
       if (!promo[ch]) return 0;
       lost_promoted++;
       wake_late[ch] = 1;
-      if (promo_open[ch] > 0 || entries_promoted(ch) > 0) begin
-        promo_tentative[ch] = 1;
-      end else begin
-        promo_lost++;
-        if (trace) $display("%0d: model promotion of ch%0d ends with no shadow", now, ch);
-        valid[ch] = 0;
-        promo[ch] = 0;
-        promo_tentative[ch] = 0;
-      end
+      if (promo_open[ch] > 0 || entries_promoted(ch) > 0) promo_tentative[ch] = 1;
+      else promotion_lost(ch);
       return 1;
     endfunction
 
