@@ -418,6 +418,50 @@ def promote_wake_cover(rows, packets, items, resets, hit, report, margin):
                               else "no higher packet held"))
 
 
+def held_first_cover(rows, packets, items, resets, hit, report, margin):
+    """A first packet after a reset that failed its check with no copy decided while that
+    check was open, and another line's good copy of it decided HOLD after the check and
+    before the cancel record left the output, so the copy was held as a first packet
+    (first_copy_held). Counts those with an offer of a higher packet of the channel taken
+    from the copy's decision to PROMOTE_NEAR cycles after its check, before hold can have
+    placed it (promote_held_higher_offered), and of those the ones whose offer came within
+    PROMOTE_NEAR cycles of that check (promote_held_higher_near_check)."""
+    holds = [r for r in rows if r[1] == "D" and r[4] == ACTIONS.index("HOLD")]
+    offers = [r for r in rows if r[1] == "C" and not r[3]]
+    for item, winner in failed_first_packets(packets, items, resets):
+        header = winner.beat_cycles[winner.decision_beat]
+        check = winner.beat_cycles[-1]
+        modulus = winner.profile.modulus
+        copies = [p for p in packets.values() if p.channel == winner.channel
+                  and p.line != winner.line and p.state == "parsed" and p.drop is None
+                  and p.kind == "data" and p.seq == winner.seq]
+        if any(header + margin < p.beat_cycles[p.decision_beat] < check - margin
+               for p in copies):
+            continue
+        for copy in copies:
+            decided = copy.beat_cycles[copy.decision_beat]
+            if copy.bad_check or not check <= decided <= item.last_cycle:
+                continue
+            held = [r for r in holds if r[3] == winner.channel and r[2] == copy.line
+                    and r[5] == copy.seq and decided <= r[0] <= decided + 64]
+            if not held:
+                continue
+            hit("first_copy_held")
+            passed = copy.beat_cycles[-1]
+            higher = [r for r in offers if r[2] == winner.channel
+                      and held[0][0] < r[0] <= passed + PROMOTE_NEAR
+                      and 0 < (r[5] - winner.seq) % modulus < modulus // 2]
+            if higher:
+                hit("promote_held_higher_offered")
+                if any(abs(r[0] - passed) <= PROMOTE_NEAR for r in higher):
+                    hit("promote_held_higher_near_check")
+            report.append("probe: ch %d copy %s of failed first packet %s held at %d, its "
+                          "check at %d, %s" % (
+                              winner.channel, copy.key, winner.key, held[0][0], passed,
+                              "higher offer at %d" % higher[-1][0] if higher
+                              else "no higher offer before it"))
+
+
 def promote_segments_cover(rows, packets, items, resets, hit, report, margin):
     """A first packet after a reset that failed its check with a copy kept as its shadow,
     while the channel held packets beyond it in PROMOTE_SEGMENTS or more separate runs, so
@@ -625,6 +669,7 @@ def run(directory, packets, apb_log, hit, report, margin, items=(), resets=()):
     heartbeat_lane_cover(rows, packets, items, hit, report)
     first_divert_session_cover(rows, packets, resets, hit, report, margin)
     promote_wake_cover(rows, packets, items, resets, hit, report, margin)
+    held_first_cover(rows, packets, items, resets, hit, report, margin)
     promote_segments_cover(rows, packets, items, resets, hit, report, margin)
     shadow_not_stored_cover(rows, store_rows, packets, resets, hit, report)
     offer_header_cover(rows, packets, hit, report)
