@@ -431,6 +431,19 @@ from the output and the model, these come from the probes and the final register
      - Promotions that needed a fifth run of the channel in hold.
    * - ``promote_shadow_not_stored``
      - Shadows of a first packet whose store write ended with ``ok`` 0.
+   * - ``first_copy_held``, ``promote_held_higher_offered``, ``promote_held_higher_near_check``
+     - Good copies on another line of a failed first packet after a reset that had no shadow,
+       decided ``HOLD`` after its check and before its cancel record left the output. Of
+       those, the copies with an offer of a higher packet of the channel taken up to 8
+       cycles after the copy's check, and the copies with such an offer within 8 cycles of
+       that check.
+   * - ``promote_two_untracked``, ``promote_untracked_kept_and_lost``, ``promote_untracked_lost_after_check``
+     - Failed first packets after a reset with two or more shadows whose checks passed while
+       a winner of another channel was pending with a good shadow of the same line, so that
+       no good-shadow entry tracked them. Of those, the ones with a shadow kept by the store
+       and another not kept, and of those the ones whose failed store write ended no
+       earlier than the failed packet's last beat plus the decision delay of the logged
+       decisions.
    * - ``heartbeat_span_direct``, ``heartbeat_span_fill``, ``heartbeat_span_late``
      - Copies of the span below a heartbeat or end of session beyond E, decided before the
        beat, after it but before the range's timers could release the span, or later.

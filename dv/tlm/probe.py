@@ -545,6 +545,70 @@ def shadow_not_stored_cover(rows, store_rows, packets, resets, hit, report):
                           "kept" % (key,))
 
 
+def untracked_shadows_cover(rows, store_rows, packets, resets, hit, report):
+    """A failed first packet after a reset with two or more copies decided SHADOW whose
+    checks passed before its own, each while a winner of another channel was pending with a
+    good shadow of the same line whose check had passed earlier, so that line's good-shadow
+    entry was taken (promote_two_untracked). Counts those with one such copy kept by the
+    store and another not kept (promote_untracked_kept_and_lost), and of those the ones
+    whose failed store write ended no earlier than the failed packet's check is applied,
+    taken as its last beat plus the decision delay of the logged decisions, so that the
+    loss is reported after the bad check (promote_untracked_lost_after_check)."""
+    if store_rows is None:
+        return
+    shadow = ACTIONS.index("SHADOW")
+    shadows = []
+    delays = []
+    for row in rows:
+        if row[1] != "D" or row[4] != shadow or row[2] >= 4:
+            continue
+        found = decision_packet(row, packets)
+        if found is None:
+            continue
+        copy = found[0]
+        delays.append(row[0] - found[1])
+        winners = [p for p in packets.values() if p.channel == copy.channel
+                   and p.line != copy.line and p.state == "parsed" and p.drop is None
+                   and p.kind == "data" and p.seq == copy.seq
+                   and p.beat_cycles[p.decision_beat] < row[0] < p.beat_cycles[-1] + 16]
+        results = [s for s in store_rows if s[2] == row[7] and row[0] <= s[0]
+                   <= row[0] + STORE_WINDOW]
+        if winners and results:
+            shadows.append((copy, winners[0], results[0]))
+    if not delays:
+        return
+    delay = min(delays)
+
+    def entry_taken(copy):
+        passed = copy.beat_cycles[-1]
+        return any(other.line == copy.line and other.channel != copy.channel
+                   and not other.bad_check and other.beat_cycles[-1] < passed
+                   and winner.beat_cycles[-1] > passed
+                   for other, winner, _ in shadows)
+
+    by_winner = {}
+    for copy, winner, result in shadows:
+        if winner.bad_check and not copy.bad_check \
+                and copy.beat_cycles[-1] < winner.beat_cycles[-1] \
+                and first_after_reset(winner, packets, resets):
+            by_winner.setdefault(winner.key, (winner, []))[1].append((copy, result))
+    for winner, copies in by_winner.values():
+        if len(copies) < 2 or not all(entry_taken(copy) for copy, _ in copies):
+            continue
+        hit("promote_two_untracked")
+        kept = [copy for copy, result in copies if result[3]]
+        lost = [(copy, result) for copy, result in copies if not result[3]]
+        if kept and lost:
+            hit("promote_untracked_kept_and_lost")
+            late = [result[0] >= winner.beat_cycles[-1] + delay for _, result in lost]
+            if any(late):
+                hit("promote_untracked_lost_after_check")
+        report.append("probe: ch %d failed first packet %s at %d with untracked shadows %s" % (
+            winner.channel, winner.key, winner.beat_cycles[-1], ", ".join(
+                "%s %s at %d" % (copy.key, "kept" if result[3] else "lost", result[0])
+                for copy, result in copies)))
+
+
 def shadow_store_results(directory, packets):
     """Per line copy decided SHADOW, whether its store write kept it. The store's page use
     is not seen at the ports, so this is the only way to tell a kept shadow from one that
@@ -672,6 +736,7 @@ def run(directory, packets, apb_log, hit, report, margin, items=(), resets=()):
     held_first_cover(rows, packets, items, resets, hit, report, margin)
     promote_segments_cover(rows, packets, items, resets, hit, report, margin)
     shadow_not_stored_cover(rows, store_rows, packets, resets, hit, report)
+    untracked_shadows_cover(rows, store_rows, packets, resets, hit, report)
     offer_header_cover(rows, packets, hit, report)
     start_offer_cover(rows, hit)
     first_copy_cover(packets, items, resets, hit, report)

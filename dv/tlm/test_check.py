@@ -378,3 +378,89 @@ def test_shadow_store_results(tmp_path):
     assert results == {kept.key: True, lost.key: False}
     (tmp_path / "store_probe.txt").unlink()
     assert probe.shadow_store_results(str(tmp_path), {kept.key: kept}) == {}
+
+
+class _Line:
+    """A decided frame of the probe tests: line, channel, sequence, count, its header beat
+    and its last beat."""
+
+    def __init__(self, line, index, channel, seq, header, last, bad=False, count=2):
+        self.line, self.key, self.channel, self.seq = line, (line, index), channel, seq
+        self.count, self.end, self.bad_check = count, seq + count, bad
+        self.state, self.drop, self.kind, self.session = "parsed", None, "data", b"S"
+        self.profile = _Profile()
+        self.beat_cycles, self.decision_beat = [header - 8, header, last], 1
+
+
+class _Out:
+    def __init__(self, channel, seq, end, cycle, tid=0, cancel=True):
+        self.channel, self.seq, self.end, self.tid, self.cancel = channel, seq, end, tid, cancel
+        self.first_cycle = self.last_cycle = cycle
+
+
+def _probe_rows(tmp_path, arb, store=""):
+    import probe
+    with open(tmp_path / "arb_probe.txt", "w") as handle:
+        handle.write(arb)
+    with open(tmp_path / "store_probe.txt", "w") as handle:
+        handle.write(store)
+    return (probe.read_probe(str(tmp_path / "arb_probe.txt")),
+            probe.read_probe(str(tmp_path / "store_probe.txt")))
+
+
+def test_held_first_copy_and_higher_offer(tmp_path):
+    import probe
+    winner = _Line(0, 0, 3, 5, 110, 300, bad=True)
+    copy = _Line(1, 0, 3, 5, 305, 700)
+    higher = _Line(0, 1, 3, 7, 360, 690)
+    packets = {p.key: p for p in (winner, copy, higher)}
+    rows, _ = _probe_rows(tmp_path, "112 D 0 3 1 5 0 10\n307 D 1 3 2 5 0 11\n"
+                                    "362 D 0 3 2 7 0 12\n695 C 3 0 0 7\n")
+    cover = {}
+
+    def hit(name, amount=1):
+        cover[name] = cover.get(name, 0) + amount
+
+    probe.held_first_cover(rows, packets, [_Out(3, 5, 7, 330)], [], hit, [], 16)
+    assert cover == {"first_copy_held": 1, "promote_held_higher_offered": 1,
+                     "promote_held_higher_near_check": 1}
+    # A copy decided while the failed packet's check was open is its shadow, not held.
+    early = _Line(2, 0, 3, 5, 200, 260)
+    packets[early.key] = early
+    cover.clear()
+    probe.held_first_cover(rows, packets, [_Out(3, 5, 7, 330)], [], hit, [], 16)
+    assert cover == {}
+
+
+def test_two_untracked_shadows(tmp_path):
+    import probe
+    failed = _Line(0, 0, 3, 5, 100, 520, bad=True)
+    partner = _Line(1, 0, 4, 9, 130, 550)
+    partner_r = _Line(2, 0, 4, 9, 160, 170)
+    partner_rec = _Line(3, 0, 4, 9, 450, 465)
+    copy_r = _Line(2, 1, 3, 5, 493, 516)
+    copy_rec = _Line(3, 1, 3, 5, 493, 518)
+    packets = {p.key: p for p in (failed, partner, partner_r, partner_rec, copy_r, copy_rec)}
+    arb = ("102 D 0 3 1 5 0 10\n132 D 1 4 1 9 0 11\n162 D 2 4 3 9 0 12\n"
+           "452 D 3 4 3 9 0 13\n495 D 2 3 3 5 0 14\n495 D 3 3 3 5 0 15\n")
+    cover = {}
+
+    def hit(name, amount=1):
+        cover[name] = cover.get(name, 0) + amount
+
+    rows, store = _probe_rows(tmp_path, arb, "168 S 12 1\n468 S 13 1\n519 S 14 1\n"
+                                             "523 S 15 0\n")
+    probe.untracked_shadows_cover(rows, store, packets, [], hit, [])
+    assert cover == {"promote_two_untracked": 1, "promote_untracked_kept_and_lost": 1,
+                     "promote_untracked_lost_after_check": 1}
+    # A loss written before the failed packet's check is applied is reported first.
+    cover.clear()
+    rows, store = _probe_rows(tmp_path, arb, "168 S 12 1\n468 S 13 1\n519 S 14 1\n"
+                                             "518 S 15 0\n")
+    probe.untracked_shadows_cover(rows, store, packets, [], hit, [])
+    assert cover == {"promote_two_untracked": 1, "promote_untracked_kept_and_lost": 1}
+    # With the partner's recovery-line shadow gone, that line's entry tracks the copy.
+    del packets[partner_rec.key]
+    cover.clear()
+    probe.untracked_shadows_cover(rows, store, packets, [], hit, [])
+    assert cover == {}
