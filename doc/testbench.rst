@@ -442,8 +442,7 @@ from the output and the model, these come from the probes and the final register
        a winner of another channel was pending with a good shadow of the same line, so that
        no good-shadow entry tracked them. Of those, the ones with a shadow kept by the store
        and another not kept, and of those the ones whose failed store write ended no
-       earlier than the failed packet's last beat plus the decision delay of the logged
-       decisions.
+       earlier than the failed packet's last beat.
    * - ``heartbeat_span_direct``, ``heartbeat_span_fill``, ``heartbeat_span_late``
      - Copies of the span below a heartbeat or end of session beyond E, decided before the
        beat, after it but before the range's timers could release the span, or later.

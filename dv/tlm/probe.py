@@ -551,14 +551,12 @@ def untracked_shadows_cover(rows, store_rows, packets, resets, hit, report):
     good shadow of the same line whose check had passed earlier, so that line's good-shadow
     entry was taken (promote_two_untracked). Counts those with one such copy kept by the
     store and another not kept (promote_untracked_kept_and_lost), and of those the ones
-    whose failed store write ended no earlier than the failed packet's check is applied,
-    taken as its last beat plus the decision delay of the logged decisions, so that the
-    loss is reported after the bad check (promote_untracked_lost_after_check)."""
+    whose failed store write ended no earlier than the failed packet's last beat, so that
+    the loss is reported after its bad check (promote_untracked_lost_after_check)."""
     if store_rows is None:
         return
     shadow = ACTIONS.index("SHADOW")
     shadows = []
-    delays = []
     for row in rows:
         if row[1] != "D" or row[4] != shadow or row[2] >= 4:
             continue
@@ -566,7 +564,6 @@ def untracked_shadows_cover(rows, store_rows, packets, resets, hit, report):
         if found is None:
             continue
         copy = found[0]
-        delays.append(row[0] - found[1])
         winners = [p for p in packets.values() if p.channel == copy.channel
                    and p.line != copy.line and p.state == "parsed" and p.drop is None
                    and p.kind == "data" and p.seq == copy.seq
@@ -575,9 +572,6 @@ def untracked_shadows_cover(rows, store_rows, packets, resets, hit, report):
                    <= row[0] + STORE_WINDOW]
         if winners and results:
             shadows.append((copy, winners[0], results[0]))
-    if not delays:
-        return
-    delay = min(delays)
 
     def entry_taken(copy):
         passed = copy.beat_cycles[-1]
@@ -600,8 +594,7 @@ def untracked_shadows_cover(rows, store_rows, packets, resets, hit, report):
         lost = [(copy, result) for copy, result in copies if not result[3]]
         if kept and lost:
             hit("promote_untracked_kept_and_lost")
-            late = [result[0] >= winner.beat_cycles[-1] + delay for _, result in lost]
-            if any(late):
+            if any(result[0] >= winner.beat_cycles[-1] for _, result in lost):
                 hit("promote_untracked_lost_after_check")
         report.append("probe: ch %d failed first packet %s at %d with untracked shadows %s" % (
             winner.channel, winner.key, winner.beat_cycles[-1], ", ".join(

@@ -453,10 +453,10 @@ def test_two_untracked_shadows(tmp_path):
     probe.untracked_shadows_cover(rows, store, packets, [], hit, [])
     assert cover == {"promote_two_untracked": 1, "promote_untracked_kept_and_lost": 1,
                      "promote_untracked_lost_after_check": 1}
-    # A loss written before the failed packet's check is applied is reported first.
+    # A loss written before the failed packet's last beat is reported before its check.
     cover.clear()
     rows, store = _probe_rows(tmp_path, arb, "168 S 12 1\n468 S 13 1\n519 S 14 1\n"
-                                             "518 S 15 0\n")
+                                             "519 S 15 0\n")
     probe.untracked_shadows_cover(rows, store, packets, [], hit, [])
     assert cover == {"promote_two_untracked": 1, "promote_untracked_kept_and_lost": 1}
     # With the partner's recovery-line shadow gone, that line's entry tracks the copy.
