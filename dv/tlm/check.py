@@ -1113,7 +1113,8 @@ def check_registers_hold(apb_log, rx, checker, packets, events, items, clear, fe
         exact["HOLD_DROP"] = (len(checker.admit_lost),
                               data_high if overflow
                               else len(blocked) + len(checker.range_dropped
-                                                         | checker.fifth_range_drops()))
+                                                         | checker.fifth_range_drops()
+                                                         | checker.parked_drops()))
         for name in ("OLD_SESSION", "MSG_OVERFLOW", "CHAN_RESET_DROP"):
             exact[name] = (0, data_high)
         exact["OLD_SESSION"] = (len(checker.verdicts), data_high)

@@ -88,6 +88,7 @@ class HoldCheck:
         self.fec_cache = {}
         self.commits = {}
         self.range_dropped = set()
+        self.parked_cache = None
         self.shadow_stored = {}
 
     def hit(self, name, amount=1):
@@ -459,6 +460,13 @@ class HoldCheck:
             self.hit("copy_lost_to_admit_queue")
             self.admit_lost.update(p.key for _, p in queued)
             lost = [entry for entry in lost if entry not in queued]
+        # A copy that needed another range while its channel kept a parked run was dropped,
+        # and its span is then a range like any other loss.
+        parked = [(c, p) for c, p in lost if p.key in self.parked_drops()]
+        if parked:
+            self.hit("copy_lost_to_parked_run")
+            self.range_dropped.update(p.key for _, p in parked)
+            lost = [entry for entry in lost if entry not in parked]
         aliased = [c for c, _ in lost if self.aliased(ch, session, position, c,
                                                       state["modulus"])]
         premature = released_by < earliest
@@ -510,8 +518,9 @@ class HoldCheck:
     def needless_request(self, request, since):
         """A request names a span whose first message had a good line copy that arrived
         before the range could be declared, so that copy must have been held and no range
-        was there to request. Copies that a full store or a withheld handle may have
-        dropped, short sequences that may alias, and the recovery line are left out."""
+        was there to request. Copies that a full store, a withheld handle or the parking
+        rule may have dropped, short sequences that may alias, and the recovery line are
+        left out."""
         ch = request.channel
         skew = self.settings.get("SKEW_WINDOW", 0)
         for pkt in self.decided(ch):
@@ -534,7 +543,8 @@ class HoldCheck:
             opened = self.range_opened(ch, self.session_of(pkt), position)
             if opened is None or decided >= opened + skew - DECIDE_MARGIN:
                 continue
-            if self.overflow_possible(decided) or self.admit_full_possible(pkt):
+            if self.overflow_possible(decided) or self.admit_full_possible(pkt) \
+                    or pkt.key in self.parked_drops():
                 continue
             return ("request %d (cycle %d): ch %d from %d, but frame %s held that message "
                     "and arrived at %d, before its range could be declared at %d" % (
@@ -637,6 +647,46 @@ class HoldCheck:
                 last = max(shown) if shown else None
                 if self.holes_at(ch, session, last, pkt.beat_cycles[-1]) > RANGES_PER_CHANNEL:
                     keys.add(pkt.key)
+        return keys
+
+    def parked_drops(self):
+        """Frames that the parking rule drops: a frame that finds more than four ranges of
+        its channel before it while the channel keeps a parked run that it neither continues
+        nor lies inside. The first such frame is parked, and the run ends when a later frame
+        finds four ranges or fewer. Ranges are counted from what had arrived and was not
+        dropped this way, so a dropped frame leaves a hole for the frames behind it."""
+        if self.parked_cache is not None:
+            return self.parked_cache
+        keys = set()
+        for ch in sorted({p.channel for p in self.decided_all()}):
+            runs = {}
+            frames = [p for p in self.decided(ch) if p.kind == "data" and not p.bad_check
+                      and not p.cut and p.key in self.absolute]
+            for pkt in sorted(frames, key=lambda p: p.beat_cycles[p.decision_beat]):
+                session = self.session_of(pkt)
+                header = pkt.beat_cycles[pkt.decision_beat]
+                shown = [self.position(d.pkt, item.seq)
+                         for d in self.deliveries.values() if d.items and d.cancel is None
+                         and d.pkt.channel == ch and self.session_of(d.pkt) == session
+                         for item in d.items if item.last_cycle < header]
+                last = max(shown) if shown else None
+                positions = sorted({p for p, _, done, frame in self.messages_of(ch, session)
+                                    if done <= pkt.beat_cycles[-1] and frame.key not in keys
+                                    and (last is None or p > last)})
+                holes = 1 if positions and last is not None and positions[0] > last + 1 else 0
+                holes += sum(1 for a, b in zip(positions, positions[1:]) if b > a + 1)
+                start = self.absolute[pkt.key]
+                end = start + pkt.count
+                run = runs.get(session)
+                if holes <= RANGES_PER_CHANNEL:
+                    runs.pop(session, None)
+                elif run is None:
+                    runs[session] = (start, end)
+                elif start == run[1]:
+                    runs[session] = (run[0], end)
+                elif not run[0] <= start < end <= run[1]:
+                    keys.add(pkt.key)
+        self.parked_cache = keys
         return keys
 
     def decided_all(self):
@@ -1188,6 +1238,11 @@ class HoldCheck:
         for position, header, _, pkt in sorted(self.messages_of(ch, state["session"]),
                                                key=lambda entry: entry[0]):
             if header < state["begin"]:
+                continue
+            if (last is None or position > last) and pkt.key in self.parked_drops():
+                # A frame dropped by the parking rule opens a range only once a later frame
+                # of the channel is held, so at the end of a run its loss may be unflagged.
+                self.hit("parked_drop_unflagged_at_end")
                 continue
             if last is None or position > last:
                 self.fail("ch %d: message %d of frame %s was never delivered and no later "
