@@ -18,12 +18,13 @@ TESTS += $(addprefix top_,$(TOP_CASES))
 # The cases that simulate the most cycles, longest first. make test starts them ahead of the
 # others so that no long case is left running alone at the end. make case-times lists the
 # cases of the last run by simulation time.
-TOP_LONG_CASES := $(addprefix top_,heartbeat_span_copy promote_wake_radio promote_wake_higher \
+TOP_LONG_CASES := $(addprefix top_,promote_held_first_pass heartbeat_span_copy promote_wake_radio promote_wake_higher \
     promote_fifth_segment first_divert_session_dp first_divert_session_chan \
     promote_lost_same_line shadow_offer_leak_skew shadow_offer_leak_sweep \
     shadow_offer_leak_check hold_overflow shadow_offer_leak_exact promote_store_full_two \
     chan_reset_inflight shadow_store_full_winner promote_store_full hold_store_full_head \
-    release_divert_race session_drain_wake fec_random_2 hold_full_two_lines fec_random_1)
+    release_divert_race session_drain_wake fec_random_2 hold_full_two_lines fec_random_1 \
+    promote_two_untracked)
 
 # UNITS IN THE BUILD
 # The stimulus and the checker follow the rules of the units that the file list builds:
