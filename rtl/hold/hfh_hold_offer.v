@@ -346,56 +346,101 @@ module hfh_hold_offer (
   );
 
   // CHANNEL PICK
-  // Channels are served round robin from the one after the last served.
+  // Channels are served round robin from the one after the last served. The channel that
+  // enters the channel pipeline in this cycle must not be offered, and it is known late in
+  // the cycle. The first two eligible channels are therefore found from flops alone, and
+  // the entering channel only chooses between them.
   reg [ST_W-1:0] state_q;
   reg [ORIGIN_W-1:0] origin_q;
   reg [HFH_CH_W-1:0] last_q;
   reg [CHANNELS-1:0] eligible;
   reg [CHANNELS-1:0] eligible_rel;
+  reg [CHANNELS-1:0] upper;  // after last_q, served before the others
+  reg [CHANNELS-1:0] upper_first;
+  reg [CHANNELS-1:0] upper_second;
+  reg [CHANNELS-1:0] lower_first;
+  reg [CHANNELS-1:0] lower_second;
+  reg [CHANNELS-1:0] first_hot;
+  reg [CHANNELS-1:0] second_hot;
+  reg [HFH_CH_W-1:0] first_pick;
+  reg skip_first;  // the first channel enters the channel pipeline
   reg [HFH_CH_W-1:0] pick;
   reg pick_any;
   reg pick_rel;
 
-  // The eligible channels are rotated so the one after the last served is at bit 0, and
-  // the lowest set bit is picked, so no entry loop compares channel numbers.
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [2*CHANNELS-1:0] doubled;  // only the low half is used after the shift
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [CHANNELS-1:0] rotated;
-  reg [HFH_CH_W:0] offset;
-  reg [HFH_CH_W:0] rotate;
-  reg [HFH_CH_W+1:0] sum;
-  localparam [HFH_CH_W:0] CH_COUNT = CHANNELS[HFH_CH_W:0];
-  localparam [HFH_CH_W+1:0] CH_COUNT2 = CHANNELS[HFH_CH_W+1:0];
-
-  always @* begin : b_pick
-    integer k;
-
-    eligible = ((offer_want & head_valid) | rel_want) & ~busy & ~lock & ~withhold;
-    if (entry_valid) begin
-      eligible[entry_channel] = 1'b0;
+  // Lowest and second lowest set bits, one-hot, from a prefix count that stops at two.
+  function automatic [2*CHANNELS-1:0] lowest_two;
+    input [CHANNELS-1:0] bits;
+    reg [CHANNELS-1:0] one_below;
+    reg [CHANNELS-1:0] two_below;
+    integer span;
+    begin
+      one_below = bits << 1;
+      two_below = {CHANNELS{1'b0}};
+      for (span = 1; span < CHANNELS; span = span * 2) begin
+        two_below = two_below | (two_below << span) | (one_below & (one_below << span));
+        one_below = one_below | (one_below << span);
+      end
+      lowest_two = {bits & one_below & ~two_below, bits & ~one_below};
     end
-    eligible_rel = rel_want & ~(offer_want & head_valid);
-    rotate = {1'b0, last_q} + 1'b1;
-    if (rotate >= CH_COUNT) begin
-      rotate = rotate - CH_COUNT;
-    end
-    doubled  = {eligible, eligible} >> rotate;
-    rotated  = doubled[CHANNELS-1:0];
-    offset   = {(HFH_CH_W + 1) {1'b0}};
-    pick_any = |rotated;
-    for (k = CHANNELS - 1; k >= 0; k = k - 1) begin
-      if (rotated[k]) begin
-        offset = k[HFH_CH_W:0];
+  endfunction
+
+  function automatic [HFH_CH_W-1:0] index_of;
+    input [CHANNELS-1:0] hot;
+    integer c;
+    begin
+      index_of = {HFH_CH_W{1'b0}};
+      for (c = 0; c < CHANNELS; c = c + 1) begin
+        index_of = index_of | ({HFH_CH_W{hot[c]}} & c[HFH_CH_W-1:0]);
       end
     end
-    sum = {1'b0, rotate} + {1'b0, offset};
-    if (sum >= CH_COUNT2) begin
-      sum = sum - CH_COUNT2;
+  endfunction
+
+  function automatic [H_W-1:0] handle_of;
+    input [CHANNELS-1:0] hot;
+    input [CHANNELS*H_W-1:0] handles;
+    integer c;
+    begin
+      handle_of = {H_W{1'b0}};
+      for (c = 0; c < CHANNELS; c = c + 1) begin
+        handle_of = handle_of | ({H_W{hot[c]}} & handles[c*H_W+:H_W]);
+      end
     end
-    pick = sum[HFH_CH_W-1:0];
-    pick_rel = eligible_rel[pick];
-    read_handle = head_handle[pick*H_W+:H_W];
+  endfunction
+
+  always @* begin : b_pick
+    integer c;
+
+    // Order from flops
+    eligible = ((offer_want & head_valid) | rel_want) & ~busy & ~lock & ~withhold;
+    eligible_rel = rel_want & ~(offer_want & head_valid);
+    for (c = 0; c < CHANNELS; c = c + 1) begin
+      upper[c] = c[HFH_CH_W-1:0] > last_q;
+    end
+    {upper_second, upper_first} = lowest_two(eligible & upper);
+    {lower_second, lower_first} = lowest_two(eligible & ~upper);
+    if (|upper_first) begin
+      first_hot  = upper_first;
+      second_hot = (|upper_second) ? upper_second : lower_first;
+    end else begin
+      first_hot  = lower_first;
+      second_hot = lower_second;
+    end
+    first_pick = index_of(first_hot);
+
+    // Entering channel
+    skip_first = entry_valid && entry_channel == first_pick;
+    if (skip_first) begin
+      pick = index_of(second_hot);
+      pick_any = |second_hot;
+      pick_rel = |(second_hot & eligible_rel);
+      read_handle = handle_of(second_hot, head_handle);
+    end else begin
+      pick = first_pick;
+      pick_any = |first_hot;
+      pick_rel = |(first_hot & eligible_rel);
+      read_handle = handle_of(first_hot, head_handle);
+    end
   end
 
   // CANDIDATE STATE
