@@ -213,8 +213,7 @@ module hfh_hold_release (
   wire prev_done = (dec_q == rd_q) || chk_q[dec_prev];
   wire dec_ready = (firsts_q != dec_q) && prev_done;
   wire chk_send = (dec_q != rd_q) && !chk_q[dec_prev] && res_q[dec_prev];
-  wire record_done = (rd_q != adm_q) && (rd_q != lasts_q) && chk_q[rd_ptr];
-  wire retire = record_done && done_ready;
+  wire retire = done_valid && done_ready;
 
   assign push_ready = ~full;
   assign st_rel_valid = rel_q != wr_q;
@@ -273,6 +272,36 @@ module hfh_hold_release (
   end
 
   // CONTROL
+  reg [DEPTH-1:0] res_d;
+  reg [DEPTH-1:0] bad_d;
+  reg [DEPTH-1:0] chk_d;
+  reg [DEPTH-1:0] divert_d;
+  reg [  PTR_W:0] adm_d;
+  reg [  PTR_W:0] lasts_d;
+  reg [  PTR_W:0] rd_d;
+
+  always @* begin
+    res_d = res_q | res_hit;
+    bad_d = bad_q | res_hit_bad;
+    chk_d = chk_q;
+    divert_d = divert_q;
+    if (push_fire) begin
+      res_d[wr_ptr] = push_good | push_bad | push_hit;
+      bad_d[wr_ptr] = push_bad || (!push_good && push_hit && push_hit_bad);
+      chk_d[wr_ptr] = 1'b0;
+      divert_d[wr_ptr] = 1'b0;
+    end
+    if (chk_send) begin
+      chk_d[dec_prev] = 1'b1;
+    end
+    if (admit_valid) begin
+      divert_d[adm_ptr] = admit_divert;
+    end
+    adm_d = adm_q + {{PTR_W{1'b0}}, admit_valid};
+    lasts_d = lasts_q + {{PTR_W{1'b0}}, beat_last_fire};
+    rd_d = rd_q + {{PTR_W{1'b0}}, retire};
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       res_q <= {DEPTH{1'b1}};
@@ -299,14 +328,15 @@ module hfh_hold_release (
       lasts_q <= {(PTR_W + 1) {1'b0}};
       rd_q <= {(PTR_W + 1) {1'b0}};
     end else begin
-      res_q <= res_q | res_hit;
-      bad_q <= bad_q | res_hit_bad;
+      res_q <= res_d;
+      bad_q <= bad_d;
+      chk_q <= chk_d;
+      divert_q <= divert_d;
+      adm_q <= adm_d;
+      lasts_q <= lasts_d;
+      rd_q <= rd_d;
       if (push_fire) begin
         wr_q <= wr_q + 1'b1;
-        res_q[wr_ptr] <= push_good | push_bad | push_hit;
-        bad_q[wr_ptr] <= push_bad || (!push_good && push_hit && push_hit_bad);
-        chk_q[wr_ptr] <= 1'b0;
-        divert_q[wr_ptr] <= 1'b0;
       end
       if (rel_fire) begin
         rel_q <= rel_q + 1'b1;
@@ -316,19 +346,6 @@ module hfh_hold_release (
       end
       if (dec_ready) begin
         dec_q <= dec_q + 1'b1;
-      end
-      if (chk_send) begin
-        chk_q[dec_prev] <= 1'b1;
-      end
-      if (admit_valid) begin
-        adm_q <= adm_q + 1'b1;
-        divert_q[adm_ptr] <= admit_divert;
-      end
-      if (beat_last_fire) begin
-        lasts_q <= lasts_q + 1'b1;
-      end
-      if (retire) begin
-        rd_q <= rd_q + 1'b1;
       end
     end
   end
@@ -401,22 +418,127 @@ module hfh_hold_release (
     end
   end
 
+  // HEAD RECORD
+  // The finished release is a copy of the record at rd_q in flops, so that placement starts
+  // from a flop and not from the read pointer's fanout and record multiplexer. The copy is
+  // loaded with the record that rd_q will point at, as this cycle's writes leave it.
+  localparam REC_W = H_W + HFH_CH_W + 2 * HFH_SEQ_W + HFH_CNT_W + HFH_PLEN_W + HFH_POFF_W +
+      HFH_MOFF_W + 8 + HFH_TS_W + 3;
+
+  wire [PTR_W-1:0] rd_stay = clear ? {PTR_W{1'b0}} : rd_ptr;
+  wire [PTR_W-1:0] rd_step = rd_ptr + 1'b1;
+  wire head_step = retire && !clear;
+  wire [REC_W-1:0] push_record = {
+    push_handle,
+    push_channel,
+    push_first,
+    push_end,
+    push_count,
+    push_plen,
+    push_poff,
+    push_moff,
+    push_lenfmt,
+    push_seqw,
+    push_time,
+    push_flags
+  };
+  reg [REC_W-1:0] stay_record;
+  reg [REC_W-1:0] step_record;
+  reg [HFH_CNT_W-1:0] stay_index;
+  reg [HFH_CNT_W-1:0] step_index;
+  reg [REC_W-1:0] head_record_q;
+  reg [HFH_CNT_W-1:0] head_index_q;
+  reg head_valid_q;
+  reg head_divert_q;
+  reg head_bad_q;
+
+  always @* begin
+    stay_record = {
+      rec_handle[rd_stay],
+      rec_channel[rd_stay],
+      rec_first[rd_stay],
+      rec_end[rd_stay],
+      rec_count[rd_stay],
+      rec_plen[rd_stay],
+      rec_poff[rd_stay],
+      rec_moff[rd_stay],
+      rec_lenfmt[rd_stay],
+      rec_seqw[rd_stay],
+      rec_time[rd_stay],
+      rec_flags[rd_stay]
+    };
+    step_record = {
+      rec_handle[rd_step],
+      rec_channel[rd_step],
+      rec_first[rd_step],
+      rec_end[rd_step],
+      rec_count[rd_step],
+      rec_plen[rd_step],
+      rec_poff[rd_step],
+      rec_moff[rd_step],
+      rec_lenfmt[rd_step],
+      rec_seqw[rd_step],
+      rec_time[rd_step],
+      rec_flags[rd_step]
+    };
+    stay_index = rec_index[rd_stay];
+    step_index = rec_index[rd_step];
+    if (push_fire && wr_ptr == rd_stay) begin
+      stay_record = push_record;
+    end
+    if (push_fire && wr_ptr == rd_step) begin
+      step_record = push_record;
+    end
+    if (admit_valid && adm_ptr == rd_stay) begin
+      stay_index = admit_index;
+    end
+    if (admit_valid && adm_ptr == rd_step) begin
+      step_index = admit_index;
+    end
+  end
+
+  always @(posedge clk) begin
+    head_record_q <= head_step ? step_record : stay_record;
+    head_index_q  <= head_step ? step_index : stay_index;
+  end
+
+  // The next pointers and flags are those the control registers take in this cycle.
+  wire [PTR_W-1:0] rd_d_ptr = rd_d[PTR_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q  <= 1'b0;
+      head_divert_q <= 1'b0;
+      head_bad_q    <= 1'b0;
+    end else if (clear) begin
+      head_valid_q  <= 1'b0;
+      head_divert_q <= 1'b0;
+      head_bad_q    <= 1'b0;
+    end else begin
+      head_valid_q  <= (rd_d != adm_d) && (rd_d != lasts_d) && chk_d[rd_d_ptr];
+      head_divert_q <= divert_d[rd_d_ptr];
+      head_bad_q    <= bad_d[rd_d_ptr];
+    end
+  end
+
   // FINISHED RELEASES
-  assign done_valid = record_done;
-  assign done_divert = divert_q[rd_ptr];
-  assign done_bad = bad_q[rd_ptr];
-  assign done_handle = rec_handle[rd_ptr];
-  assign done_channel = rec_channel[rd_ptr];
-  assign done_first = rec_first[rd_ptr];
-  assign done_end = rec_end[rd_ptr];
-  assign done_index = rec_index[rd_ptr];
-  assign done_count = rec_count[rd_ptr];
-  assign done_plen = rec_plen[rd_ptr];
-  assign done_poff = rec_poff[rd_ptr];
-  assign done_moff = rec_moff[rd_ptr];
-  assign done_lenfmt = rec_lenfmt[rd_ptr];
-  assign done_seqw = rec_seqw[rd_ptr];
-  assign done_time = rec_time[rd_ptr];
-  assign done_flags = rec_flags[rd_ptr];
+  assign done_valid = head_valid_q;
+  assign done_divert = head_divert_q;
+  assign done_bad = head_bad_q;
+  assign {
+    done_handle,
+    done_channel,
+    done_first,
+    done_end,
+    done_count,
+    done_plen,
+    done_poff,
+    done_moff,
+    done_lenfmt,
+    done_seqw,
+    done_time,
+    done_flags
+  } = head_record_q;
+  assign done_index = head_index_q;
 
 endmodule
