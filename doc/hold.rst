@@ -392,6 +392,16 @@ grant goes with the release, good or bad. The next decision on the hold lane wai
 that result. Up to 8 releases are in flight, and no candidate is offered while the
 release queue is full.
 
+Two structures shorten the path from the release queue through placement to the offer
+engine's descriptor read:
+
+* A channel that enters the placement pipeline is not offered in the same cycle. Its
+  number is known late, so the offer engine finds the first two eligible channels in
+  round-robin order from flops, and the entering channel only chooses between them.
+* The oldest record of the release queue, which placement and the frees read when the
+  release is finished, is a copy in flops. It is loaded with the record that the read
+  pointer moves to, as the writes of that cycle leave it.
+
 A ``gap_rel`` marks its range and every range below it. Hold then releases the head
 range, drains the segment above it, and goes on until the marked range is released. Each
 release counts ``RANGES_RELEASED``.
@@ -585,14 +595,14 @@ The parameter ``CHANNELS`` (64) sets how many channels keep segments, for formal
 Timing
 ------
 
-``make unit-timing UNIT=hfh_hold`` maps the unit with its store to 396,947 cells
-(174,851 um^2, of which 165 macros take 124,064 um^2). The worst setup slack is -376.1 ps
-and the TNS -128,815.6 ps at the slow corner before placement, so the 2.78 ns clock is not
-met. Synthesis took 1,699 s and timing 223 s on a loaded machine.
+``make unit-timing UNIT=hfh_hold`` maps the unit with its store to 396,393 cells
+(175,082 um^2, of which 165 macros take 124,064 um^2). The worst setup slack is +306.5 ps
+and the TNS 0.0 ps at the slow corner before placement, so the 2.78 ns clock is met
+before wiring. Synthesis took 3,023 s and timing 348 s on a loaded machine.
 
-The worst path, 80 cells deep, runs from the release queue's read pointer
-(``u_release/rd_q``) through the placement queue and the channel pipeline into the offer
-engine's pick and the read address of the descriptor RAM (``u_offer/u_desc``).
+The worst path, 63 cells deep, runs from the session store's push channel register
+(``u_place/u_session/push_channel_q``) through placement into the offer engine's start
+and the read enable of the descriptor RAM (``u_offer/u_desc``).
 
 Status
 ------
