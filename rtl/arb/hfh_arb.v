@@ -501,6 +501,7 @@ module hfh_arb (
   wire [HFH_CH_W-1:0] lost_wake_channel;
   wire [CHANNELS-1:0] chan_promote;
   wire [HFH_CHANNELS-1:0] chan_promote_all;
+  wire lost_promote;  // promotion bit of the registered lost report's channel
 
   // A bad check of a record marked by a diversion restores nothing, so the stage 0 and 1
   // logic and the channel state see it as good. The lanes and hold get the real result.
@@ -871,6 +872,8 @@ module hfh_arb (
       .lost_wake         (lost_wake),
       .lost_wake_channel (lost_wake_channel),
       .chan_promote      (chan_promote),
+      .lost_channel      (hold_shadow_lost_channel),
+      .lost_promote      (lost_promote),
       .divert_record     (divert_record),
       .new_commit        (new_commit),
       .new_drop          (new_drop),
@@ -966,6 +969,7 @@ module hfh_arb (
       .hold_shadow_lost_handle(hold_shadow_lost_handle),
       .hold_shadow_lost_channel(hold_shadow_lost_channel),
       .chan_promote           (chan_promote_all),
+      .lost_promote           (lost_promote),
       .lost_drop              (lost_drop),
       .lost_drop_channel      (lost_drop_channel),
       .lost_wake              (lost_wake),

@@ -57,6 +57,7 @@ module hfh_arb_res (
     hold_shadow_lost_handle,
     hold_shadow_lost_channel,
     chan_promote,
+    lost_promote,
     lost_drop,
     lost_drop_channel,
     lost_wake,
@@ -142,6 +143,7 @@ module hfh_arb_res (
   input wire [H_W-1:0] hold_shadow_lost_handle;
   input wire [HFH_CH_W-1:0] hold_shadow_lost_channel;
   input wire [HFH_CHANNELS-1:0] chan_promote;  // phase promotion with the header writes applied
+  input wire lost_promote;  // chan_promote of the registered report's channel, read early
   output reg lost_drop;  // a lost promoted shadow was the last tentative one of its channel
   output reg [HFH_CH_W-1:0] lost_drop_channel;
   output reg lost_wake;  // a promoted shadow was reported lost
@@ -548,7 +550,7 @@ module hfh_arb_res (
     // Its promotion counted it as a good shadow that ends the promotion only with a grant.
     // With no other promoted shadow left the channel returns to no state, and otherwise the
     // open ones become tentative.
-    lost_free = lost_none && !lost_pending && chan_promote[lost_channel_q];
+    lost_free = lost_none && !lost_pending && lost_promote;
     others = 1'b0;
     for (k = 0; k < L; k = k + 1) begin
       lost_retent[k] = lost_free && open_q[k] && promoted_q[k] && !hit[k] &&

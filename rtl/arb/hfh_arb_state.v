@@ -82,6 +82,8 @@ module hfh_arb_state (
     lost_wake,
     lost_wake_channel,
     chan_promote,
+    lost_channel,
+    lost_promote,
     divert_record,
     new_commit,
     new_drop,
@@ -206,6 +208,8 @@ module hfh_arb_state (
   input wire lost_wake;  // a promoted shadow was reported lost
   input wire [HFH_CH_W-1:0] lost_wake_channel;
   output reg [CHANNELS-1:0] chan_promote;  // phase promotion, header writes applied
+  input wire [HFH_CH_W-1:0] lost_channel;  // channel of a lost report on entry
+  output wire lost_promote;  // that channel's promotion bit one cycle later
   input wire [HFH_LINES-1:0] divert_record;  // record whose end moves with E
   input wire [HFH_LINES-1:0] new_commit;  // good check of line l's new-session packet
   input wire [HFH_LINES-1:0] new_drop;  // the channel's last open new-session packet failed
@@ -366,7 +370,9 @@ module hfh_arb_state (
       .read1_wait     (read1_wait),
       .read1_busy     (read1_busy),
       .read1_lane     (read1_lane),
-      .read1_full     (read1_full)
+      .read1_full     (read1_full),
+      .lost0_channel  (lost_channel),
+      .lost1_promote  (lost_promote)
   );
 
   // REGISTERS AND NEXT STATE

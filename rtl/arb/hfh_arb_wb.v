@@ -62,7 +62,9 @@ module hfh_arb_wb (
     read1_wait,
     read1_busy,
     read1_lane,
-    read1_full
+    read1_full,
+    lost0_channel,
+    lost1_promote
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -74,6 +76,7 @@ module hfh_arb_wb (
 
   localparam SLOT_W = 2;
   localparam PH_W = 2;
+  localparam [PH_W-1:0] PH_PROMOTE = 2'd3;
   localparam PKT_W = 8;  // packets of one channel in the lanes
   localparam [PKT_W-1:0] PKT_FULL = 8'd255;
 
@@ -149,6 +152,10 @@ module hfh_arb_wb (
   output reg [HFH_LINES-1:0] read1_busy;
   output reg [HFH_LINES*HFH_LANE_W-1:0] read1_lane;
   output reg [HFH_LINES-1:0] read1_full;  // packets in the lanes at the count's limit
+
+  // LOST-REPORT READ
+  input wire [HFH_CH_W-1:0] lost0_channel;  // channel of a lost report on entry
+  output reg lost1_promote;  // its phase one cycle later is promotion, writes applied
 
   reg [HFH_LINES*3-1:0] slot_we;  // [k*3+j] registered header k writes slot j
   reg [HFH_LINES*CHANNELS-1:0] read1_hot_q;  // [i*CHANNELS+c] stage 1 header i is of channel c
@@ -534,6 +541,54 @@ module hfh_arb_wb (
       read1_busy[i] = (read1_up_hot[0] && read1_entry[i*ENTRY_W+E_BUSY]) ||
           |(read1_up_hot[4:1] & ~read1_left[3:0]);
       read1_full[i] = |(read1_up_hot & read1_left);
+    end
+  end
+
+  // LOST-REPORT READ
+  // The channel of a lost report is decoded and matched against the header writes on
+  // entry, like the stage 1 reads, so the promotion bit of the next cycle is read from
+  // registers and reaches the lost terms ahead of the stage 1 decisions.
+  reg [CHANNELS-1:0] lost0_hot;
+  reg [CHANNELS-1:0] lost1_hot_q;
+  reg [HFH_LINES-1:0] lost1_match_q;  // [k] the report meets registered write k
+  reg [CHANNELS-1:0] promote_column;
+
+  always @* begin : b_lost0
+    integer c;
+
+    for (c = 0; c < CHANNELS; c = c + 1) begin
+      lost0_hot[c] = lost0_channel == c[HFH_CH_W-1:0];
+    end
+  end
+
+  // A channel above CHANNELS, possible only in formal runs, has no state and never
+  // matches a write.
+  always @(posedge clk or negedge rst_n) begin : b_lost1_select
+    integer k;
+
+    if (!rst_n) begin
+      lost1_hot_q   <= {{(CHANNELS - 1) {1'b0}}, 1'b1};
+      lost1_match_q <= {HFH_LINES{1'b1}};
+    end else begin
+      lost1_hot_q <= lost0_hot;
+      for (k = 0; k < HFH_LINES; k = k + 1) begin
+        lost1_match_q[k] <= |lost0_hot && lost0_channel == wr_channel[k*HFH_CH_W+:HFH_CH_W];
+      end
+    end
+  end
+
+  always @* begin : b_lost1
+    integer c;
+    integer k;
+
+    for (c = 0; c < CHANNELS; c = c + 1) begin
+      promote_column[c] = phase_q[c*PH_W+:PH_W] == PH_PROMOTE;
+    end
+    lost1_promote = |(lost1_hot_q & promote_column);
+    for (k = 0; k < HFH_LINES; k = k + 1) begin
+      if (lost1_match_q[k] && wb_sess_set[k]) begin
+        lost1_promote = wb_sess_phase[k*PH_W+:PH_W] == PH_PROMOTE;
+      end
     end
   end
 
