@@ -37,7 +37,8 @@ The unit is split into these modules:
        E reads, wake-ups, and the instances below.
    * - ``hfh_arb_wb``
      - Header write stage: the stage 1 writes to the channel state, applied one cycle
-       later, the session compares that depend on them, and the stage 1 reads.
+       later, the session compares that depend on them, the stage 1 reads and the phase
+       read for a lost-shadow report.
    * - ``hfh_arb_table``
      - Channel state registers and their next state (diversions, frame checks,
        new-session checks, lane counts, channel clear).
@@ -492,6 +493,18 @@ Because the report comes first, a report that meets the shadow's own check leave
 check counting nothing, one that meets its winner's check keeps the shadow from being
 promoted or counted, and a candidate decided in the same cycle sees the channel after the
 report.
+
+The report's terms are kept ahead of the stage 1 decisions:
+
+* The channel is decoded on entry and matched with the header writes that
+  ``hfh_arb_wb`` will hold in the next cycle, the same way as the stage 1 reads. The
+  promotion test of an untracked loss is then an OR reduction of registered phase bits
+  under a registered select, corrected by the write registers.
+* A loss that ends a promotion reaches the decisions as one bit per stage 1 header. Every
+  channel that the drop can name (each entry's and the report's own) is compared with the
+  four header channels, and with the channels of the packets that would keep the
+  promotion alive, in parallel. The headers therefore never wait for the select of the
+  dropped channel.
 
 Request unit ports
 ------------------

@@ -497,6 +497,7 @@ module hfh_arb (
   wire cand_defer;
   wire lost_drop;
   wire [HFH_CH_W-1:0] lost_drop_channel;
+  wire [L-1:0] lost_end;  // per stage 1 header: lost_drop of its channel
   wire lost_wake;
   wire [HFH_CH_W-1:0] lost_wake_channel;
   wire [CHANNELS-1:0] chan_promote;
@@ -747,8 +748,7 @@ module hfh_arb (
       .promote_open     (promote_open),
       .promote_drop     (promote_drop),
       .cand_stale       (cand_stale),
-      .lost_drop        (lost_drop),
-      .lost_drop_channel(lost_drop_channel),
+      .lost_end         (lost_end),
       .direct           (dec_direct),
       .first            (dec_first),
       .in_order         (dec_in_order),
@@ -972,6 +972,7 @@ module hfh_arb (
       .lost_promote           (lost_promote),
       .lost_drop              (lost_drop),
       .lost_drop_channel      (lost_drop_channel),
+      .lost_end               (lost_end),
       .lost_wake              (lost_wake),
       .lost_wake_channel      (lost_wake_channel),
       .arb_dec_handle         (arb_dec_handle),

@@ -66,8 +66,7 @@ module hfh_arb_decide (
     promote_open,
     promote_drop,
     cand_stale,
-    lost_drop,
-    lost_drop_channel,
+    lost_end,
     direct,
     first,
     in_order,
@@ -193,8 +192,7 @@ module hfh_arb_decide (
   input wire [L-1:0] promote_open;  // line l keeps a promoted shadow whose check is open
   input wire [L-1:0] promote_drop;  // the channel's last tentative shadow failed
   input wire cand_stale;  // the candidate was offered before hold saw its channel's promotion
-  input wire lost_drop;  // the channel's last tentative shadow was reported lost
-  input wire [HFH_CH_W-1:0] lost_drop_channel;
+  input wire [L-1:0] lost_end;  // header i's channel lost its last tentative shadow
   output wire [L-1:0] direct;
   output wire [L-1:0] first;
   output wire [L-1:0] in_order;
@@ -312,7 +310,7 @@ module hfh_arb_decide (
       end
 
       // The last tentative shadow failed or was lost.
-      promote_end = promote_end || (lost_drop && lost_drop_channel == channel);
+      promote_end = promote_end || lost_end[i];
       if (promote_end && st_phase[i*PH_W+:PH_W] == PH_PROMOTE) begin
         base_valid[i] = 1'b0;
         base_phase[i*PH_W+:PH_W] = PH_NORMAL;

@@ -60,6 +60,7 @@ module hfh_arb_res (
     lost_promote,
     lost_drop,
     lost_drop_channel,
+    lost_end,
     lost_wake,
     lost_wake_channel,
     arb_dec_handle,
@@ -146,6 +147,7 @@ module hfh_arb_res (
   input wire lost_promote;  // chan_promote of the registered report's channel, read early
   output reg lost_drop;  // a lost promoted shadow was the last tentative one of its channel
   output reg [HFH_CH_W-1:0] lost_drop_channel;
+  output reg [L-1:0] lost_end;  // lost_drop of the channel of stage 1 header i
   output reg lost_wake;  // a promoted shadow was reported lost
   output reg [HFH_CH_W-1:0] lost_wake_channel;
 
@@ -570,6 +572,70 @@ module hfh_arb_res (
       lost_drop_channel = lost_channel_q;
       lost_wake = 1'b1;
       lost_wake_channel = lost_channel_q;
+    end
+  end
+
+  // LOST DROPS PER HEADER
+  // lost_drop and lost_drop_channel compared with each stage 1 header's channel. Every
+  // channel the drop can name is compared with the headers and with the blocking packets
+  // in parallel, so no select of lost_drop_channel lies in front of the header decisions.
+  reg [G-1:0] drop_ent;  // entry s names the channel and its drop stands
+  reg free_others;  // the channel of an untracked loss keeps a promoted shadow
+
+  always @* begin : b_lost_end
+    integer i;
+    integer k;
+    integer s;
+    integer t;
+    reg later;
+    reg blocked;
+
+    for (s = 0; s < G; s = s + 1) begin
+      later   = 1'b0;
+      blocked = 1'b0;
+      for (t = s + 1; t < G; t = t + 1) begin
+        if (lost_ent[t] && ent_promoted_q[t]) begin
+          later = 1'b1;
+        end
+      end
+      for (k = 0; k < L; k = k + 1) begin
+        if (channel_q[k*HFH_CH_W+:HFH_CH_W] == ent_channel_q[s*HFH_CH_W+:HFH_CH_W] &&
+            ((open_q[k] && tentative_q[k] && !hit[k]) || pass[k])) begin
+          blocked = 1'b1;
+        end
+      end
+      for (t = 0; t < G; t = t + 1) begin
+        if (ent_valid_q[t] && ent_promoted_q[t] && !lost_ent[t] &&
+            ent_channel_q[t*HFH_CH_W+:HFH_CH_W] == ent_channel_q[s*HFH_CH_W+:HFH_CH_W]) begin
+          blocked = 1'b1;
+        end
+      end
+      drop_ent[s] = lost_ent[s] && ent_promoted_q[s] && !later && !blocked;
+    end
+
+    free_others = 1'b0;
+    for (k = 0; k < L; k = k + 1) begin
+      if (lost_retent[k] || (pass[k] && channel_q[k*HFH_CH_W+:HFH_CH_W] == lost_channel_q)) begin
+        free_others = 1'b1;
+      end
+    end
+    for (s = 0; s < G; s = s + 1) begin
+      if (ent_valid_q[s] && ent_promoted_q[s] &&
+          ent_channel_q[s*HFH_CH_W+:HFH_CH_W] == lost_channel_q) begin
+        free_others = 1'b1;
+      end
+    end
+
+    for (i = 0; i < L; i = i + 1) begin
+      lost_end[i] = 1'b0;
+      for (s = 0; s < G; s = s + 1) begin
+        if (drop_ent[s] && ent_channel_q[s*HFH_CH_W+:HFH_CH_W] == h1_channel[i*HFH_CH_W+:HFH_CH_W]) begin
+          lost_end[i] = 1'b1;
+        end
+      end
+      if (lost_free) begin
+        lost_end[i] = !free_others && lost_channel_q == h1_channel[i*HFH_CH_W+:HFH_CH_W];
+      end
     end
   end
 
