@@ -548,10 +548,10 @@ module hfh_arb_wb (
   // The channel of a lost report is decoded and matched against the header writes on
   // entry, like the stage 1 reads, so the promotion bit of the next cycle is read from
   // registers and reaches the lost terms ahead of the stage 1 decisions.
-  reg [CHANNELS-1:0] lost0_hot;
-  reg [CHANNELS-1:0] lost1_hot_q;
+  reg [ CHANNELS-1:0] lost0_hot;
+  reg [ CHANNELS-1:0] lost1_hot_q;
   reg [HFH_LINES-1:0] lost1_match_q;  // [k] the report meets registered write k
-  reg [CHANNELS-1:0] promote_column;
+  reg [ CHANNELS-1:0] promote_column;
 
   always @* begin : b_lost0
     integer c;
