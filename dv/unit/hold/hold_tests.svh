@@ -1279,6 +1279,42 @@
     if (gaps_seen != 0) fail($sformatf("%0d gap flags, expected 0", gaps_seen));
   endtask
 
+  // A first packet fails with no shadow while its cancel waits in lane A, so B's later copy
+  // is held as the first packet of a promotion. A higher packet from R is placed first and
+  // offered again when the lane count drops, which is swept around the copy's good check
+  // (152 cycles after the failed packet's decision). The copy must still be granted first.
+  task automatic test_first_held_wake();
+    auto_release = 0;
+    for (int k = -8; k < 8; k++) begin
+      int ch;
+      int w;
+      int b;
+      ch = 38 + k;
+      start_channel(ch, 1);
+      start_channel(ch + 16, 1);
+      first_next[ch] = 1;
+      w = copy(0, ch, 1, 8, 1, -1, 20);
+      void'(copy(1, ch + 16, 1, 1, 0, -1, 30));
+      b = copy(1, ch, 1, 8, 0, -1, 40);
+      void'(copy(2, ch + 16, 2, 1, 0, -1, 40));
+      void'(copy(2, ch, 9, 1, 0, -1, 3));
+      pk[w].admit_delay = 152 + k;
+      quiet();
+      checks++;
+      if (!pk[b].former_shadow) fail($sformatf("ch %0d: B's copy was not held as a first packet", ch));
+      expect_delivered(ch, 10);
+      expect_delivered(ch + 16, 3);
+      checks++;
+      if (promo_granted_id[ch] != b)
+        fail($sformatf("ch %0d: promotion granted %s, not the held first packet (lane report %0d)",
+                       ch, promo_granted_id[ch] < 0 ? "nothing" :
+                       $sformatf("[%0d,%0d)", pk[promo_granted_id[ch]].s,
+                                 pk[promo_granted_id[ch]].s + pk[promo_granted_id[ch]].c), k));
+    end
+    checks++;
+    if (gaps_seen != 0) fail($sformatf("%0d gap flags, expected 0", gaps_seen));
+  endtask
+
   // A first packet fails while its channel holds four runs beyond E, and on two channels a
   // fifth run that is parked. Its shadow passed before (kept in the shadow table) or still
   // arrives. The promoted shadow lies behind E and must be kept and granted first. Copies
@@ -1334,6 +1370,7 @@
         test_promote_wake();
       end
       "hold_promote_fifth": test_promote_fifth();
+      "hold_first_held_wake": test_first_held_wake();
       "hold_beat_copy": test_beat_copy();
       "hold_fill": test_fill();
       "hold_bad_held": test_bad_held();

@@ -7,7 +7,8 @@ HOLD_TESTS := hold_gap_release hold_fill hold_bad_held hold_open_check hold_five
               hold_admit_random hold_admit_random_8 hold_span_force_1 hold_span_force_2 \
               hold_span_force_8 hold_span_random hold_first_promote hold_beat_copy \
               hold_fifth_park hold_fifth_wait hold_session_wake hold_offer_wake hold_shadow_offer_leak \
-              hold_shadow_lost hold_promote_wake hold_promote_wake_stall hold_promote_fifth
+              hold_shadow_lost hold_promote_wake hold_promote_wake_stall hold_promote_fifth \
+              hold_first_held_wake
 TESTS += $(HOLD_TESTS)
 
 HOLD_BUILD := $(BUILD)/hold
