@@ -363,7 +363,9 @@ in three cases:
   header writes the channel's state as a first packet does (valid, its session in slot
   0, E = s + c) with the phase promotion, so the packet lies behind E and hold offers it
   with no range before it. Its kept record is marked promoted, and tentative while its
-  check is open, so its failure returns the channel to no state.
+  check is open, so its failure returns the channel to no state. The decision carries
+  ``arb_dec_first``, so hold reports the packet on ``hold_shadow_lost_*`` when the store
+  cannot keep it, which also returns the channel to no state (see `Lost shadows`_).
 
 The channel keeps its state and its session slots, the phase becomes promotion and gap
 pending is cleared. A bad check does not restore E, so every shadow lies at or behind E
@@ -434,7 +436,8 @@ the handles that the kept packets and the entries hold in that next cycle, and o
 matches are registered, so the lookup in stage 1 has no handle compare. Within a stage 1
 cycle the report comes first, before the frame checks and then the headers and candidate
 in slot order. The arbiter looks the handle up among the kept packets whose check is open
-and that are shadows or promoted shadows, and among the good-shadow entries:
+and that are shadows, promoted shadows or a held first packet, and among the good-shadow
+entries:
 
 * Every source (lines A, B, R and recovery, and slot 0 for a rebuilt packet or an offer)
   has one entry. It takes the handle of a shadow of that source whose check passed while
@@ -466,7 +469,7 @@ A matched report has this effect:
        handle, so the shadow is neither promoted nor counted ``DUPLICATE``. An offer
        answered ``SHADOW`` counts again a shadow that is already counted, and then two
        entries can hold its handle.
-   * - Promoted, check open or passed
+   * - Promoted or held first packet, check open, or promoted entry
      - Applied as a bad check of a promoted shadow (see above). It no longer holds back a
        grant, and ``arb_wake`` of its channel rises in the next cycle.
 
@@ -479,7 +482,8 @@ untracked good shadow of its channel (``hold_shadow_lost_channel``):
   channel to no state at its bad check.
 * When the channel is in promotion and no winner of it is pending, the report is applied
   as the loss of a promoted shadow. With no promoted shadow of the channel open and no
-  promoted entry of it, the channel returns to no state. Otherwise its open promoted
+  promoted entry of it, the channel returns to no state. A held first packet whose check
+  has passed is in no entry, so its loss ends its promotion this way. Otherwise its open promoted
   shadows become tentative, so the failure or loss of the last one ends the promotion.
   ``arb_wake`` of the channel rises in the next cycle in both cases.
 * Otherwise it changes nothing.
@@ -578,6 +582,10 @@ These ports join the arbiter to hfh_hold. Sources are numbered A 0, B 1, R 2, re
      - out
      - 4 x 10
      - The pending winner's handle for ``SHADOW``.
+   * - ``arb_dec_first``
+     - out
+     - 4
+     - With ``HOLD``, a first packet after a reset held because it could not go direct.
    * - ``fix_dec_winner``
      - out
      - 10

@@ -175,7 +175,10 @@ A former shadow (a shadow made a held packet by its winner's bad check) whose ow
 has passed is lower than every other packet of its channel that the arbiter has not yet
 granted, but it needs a few cycles to reach its segment. A wake-up in that time (a lane
 count or E change) would otherwise let a higher head of the channel be offered and
-granted as the first packet of a promotion. Hold therefore withholds the channel:
+granted as the first packet of a promotion. The same holds for a first packet that the
+arbiter holds because it cannot go direct (``arb_dec_first``), so hold treats such a packet
+as a former shadow, here and for the shadow report below. Hold therefore withholds the
+channel:
 
 * The channel is withheld while such a packet is in a source register with its check
   passed, in the shadow table with its winner failed, in the placement queue, or in the
@@ -302,11 +305,13 @@ segment then starts at that packet's first undelivered sequence, so no message o
 next packet is skipped by the forced release.
 
 A shadow that the store could not keep is reported to the arbiter on
-``hold_shadow_lost_valid`` with its handle and channel, so that the arbiter does not count it as a
-shadow of its winner (``doc/arb.rst``, "Promotion"). Here a shadow is a packet that hold
-took with a ``SHADOW`` decision or whose offer was answered ``SHADOW``, and a former
-shadow one that its winner's bad check made a held packet. Each is reported at most once,
-at the first of these points:
+``hold_shadow_lost_valid`` with its handle and channel, so that the arbiter does not count
+it as a shadow of its winner (``doc/arb.rst``, "Promotion"). Here a shadow is a packet that
+hold took with a ``SHADOW`` decision or whose offer was answered ``SHADOW``, and a former
+shadow is one that its winner's bad check made a held packet, or a held first packet
+(``arb_dec_first``). A promotion waits for the grant of such a packet, so its loss must be
+reported, or the channel would wait for ever with every later packet held behind it. Each
+is reported at most once, at the first of these points:
 
 * The store reports the packet failed (``st_done`` with ``st_done_ok`` 0, at least 3
   cycles after its last beat, see ``doc/hold_store.rst``) while it is a shadow or former
@@ -492,6 +497,11 @@ g at bit g or at ``[g*W +: W]``. The ports that go straight to the store (``src_
      - in
      - 4 x 10
      - For ``SHADOW``, the handle of the pending winner.
+   * - ``arb_dec_first``
+     - in
+     - 4
+     - With ``HOLD``, the packet is the first packet after a reset of a channel without
+       state, which starts a promotion.
    * - ``fix_dec_*``
      - in
      - as ``arb_dec_*``, one source

@@ -392,6 +392,12 @@ passed, and checks:
    * - ``hold_promote_wake_stall``
      - As ``hold_promote_wake`` with the candidate port ready in half of the cycles, as the
        arbiter takes no candidate in a cycle with a line event.
+   * - ``hold_first_held_wake``
+     - A first packet [1, 9) fails with no shadow while its cancel waits in lane A, so B's
+       later copy is held as the first packet of a promotion (``arb_dec_first``), and seq 9
+       from R is placed before the copy passes. The lane's report wakes the channel from 8
+       cycles before to 7 cycles after the copy's good check. The copy must be granted
+       first.
    * - ``hold_promote_fifth``
      - A first packet fails while its channel holds four runs beyond E, on two channels
        beside a parked run, with its shadow passed before or still arriving. The shadow is

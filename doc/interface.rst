@@ -489,8 +489,9 @@ Sessions:
   packet.
 * A first packet after a reset that cannot go direct is held in the same way. The channel
   takes its state (E = s + c) and waits for its grant, and a packet of another session
-  that arrives meanwhile is dropped and counted ``OLD_SESSION``. If its check fails, the
-  channel returns to no state and its other held packets are freed.
+  that arrives meanwhile is dropped and counted ``OLD_SESSION``. If its check fails, or
+  hold cannot keep it (no free page in the store), the channel returns to no state and its
+  other held packets are freed.
 * When a lane diverts a first packet after a reset at its first message while a session
   switch waits or drains, the session flag stays pending and goes on the channel's next
   delivered message.

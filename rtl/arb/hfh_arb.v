@@ -87,6 +87,7 @@ module hfh_arb (
     fix_chk_end,
     fix_chk_time,
     arb_dec_handle,
+    arb_dec_first,
     arb_dec_winner,
     fix_dec_winner,
     hold_hdl_valid,
@@ -249,6 +250,7 @@ module hfh_arb (
 
   // HOLD UNIT
   output wire [L*H_W-1:0] arb_dec_handle;
+  output wire [L-1:0] arb_dec_first;  // a HOLD decision of a first packet after a reset
   output wire [L*H_W-1:0] arb_dec_winner;
   output wire [H_W-1:0] fix_dec_winner;
   input wire [HFH_SOURCES-1:0] hold_hdl_valid;
@@ -971,6 +973,7 @@ module hfh_arb (
       .lost_wake              (lost_wake),
       .lost_wake_channel      (lost_wake_channel),
       .arb_dec_handle         (arb_dec_handle),
+      .arb_dec_first          (arb_dec_first),
       .fix_dec_handle         (fix_dec_handle),
       .arb_res_valid          (arb_res_valid),
       .arb_res_bad            (arb_res_bad),

@@ -62,6 +62,7 @@ module hfh_arb_res (
     lost_wake,
     lost_wake_channel,
     arb_dec_handle,
+    arb_dec_first,
     fix_dec_handle,
     arb_res_valid,
     arb_res_bad,
@@ -149,6 +150,7 @@ module hfh_arb_res (
 
   // TO THE HOLD UNIT
   output reg [L*H_W-1:0] arb_dec_handle;
+  output reg [L-1:0] arb_dec_first;  // held as the first packet of a promotion
   output reg [H_W-1:0] fix_dec_handle;
   output reg [S-1:0] arb_res_valid;
   output reg [S-1:0] arb_res_bad;
@@ -295,7 +297,7 @@ module hfh_arb_res (
     reg [2:0] gone;
 
     for (l = 0; l < L; l = l + 1) begin
-      lost_open[l] = lost_valid_q && open_q[l] && (shadow_q[l] || former_q[l]) &&
+      lost_open[l] = lost_valid_q && open_q[l] && (shadow_q[l] || promoted_q[l]) &&
           lost_line_match_q[l];
     end
     for (s = 0; s < G; s = s + 1) begin
@@ -894,6 +896,7 @@ module hfh_arb_res (
       winner_q <= {(L * H_W) {1'b0}};
       own_bad_q <= {L{1'b0}};
       arb_dec_handle <= {(L * H_W) {1'b0}};
+      arb_dec_first <= {L{1'b0}};
       fix_dec_handle <= {H_W{1'b0}};
     end else begin
       for (l = 0; l < L; l = l + 1) begin
@@ -919,6 +922,7 @@ module hfh_arb_res (
       end
       own_bad_q <= h1_own_bad;
       arb_dec_handle <= hold_hdl_handle[L*H_W-1:0];
+      arb_dec_first <= h1_valid & dec_first_held;
       fix_dec_handle <= hold_hdl_handle[L*H_W+:H_W];
     end
   end

@@ -25,6 +25,7 @@ module hfh_hold (
     arb_dec_time,
     arb_dec_flags,
     arb_dec_winner,
+    arb_dec_first,
     fix_dec_valid,
     fix_dec_action,
     fix_dec_handle,
@@ -173,6 +174,7 @@ module hfh_hold (
   input wire [L*HFH_TS_W-1:0] arb_dec_time;
   input wire [L*3-1:0] arb_dec_flags;
   input wire [L*H_W-1:0] arb_dec_winner;
+  input wire [L-1:0] arb_dec_first;  // HOLD of a first packet after a reset
   input wire fix_dec_valid;
   input wire [HFH_ACT_W-1:0] fix_dec_action;
   input wire [H_W-1:0] fix_dec_handle;
@@ -523,6 +525,7 @@ module hfh_hold (
       .dec_time          ({fix_dec_time, arb_dec_time}),
       .dec_flags         (dec_flags),
       .dec_winner        ({fix_dec_winner, arb_dec_winner}),
+      .dec_first         ({1'b0, arb_dec_first}),
       .dec_after         (dec_after),
       .res_valid         (arb_res_valid),
       .res_bad           (arb_res_bad),

@@ -19,6 +19,7 @@ module hfh_hold_slots (
     dec_time,
     dec_flags,
     dec_winner,
+    dec_first,
     dec_after,
     res_valid,
     res_bad,
@@ -131,6 +132,7 @@ module hfh_hold_slots (
   input wire [S*HFH_TS_W-1:0] dec_time;
   input wire [S*3-1:0] dec_flags;
   input wire [S*H_W-1:0] dec_winner;
+  input wire [S-1:0] dec_first;  // HOLD of a first packet after a reset, which starts a promotion
   input wire [S-1:0] dec_after;  // its channel's new session has started
 
   // CHECKS AND ADMISSION REPORTS
@@ -233,6 +235,7 @@ module hfh_hold_slots (
   reg [S-1:0] new_q;  // held with the new-session flag
   reg [S-1:0] after_q;  // decided after the start of its channel's session
   reg [S-1:0] former_q;  // a shadow whose winner failed
+  reg [S-1:0] first_held_q;  // held as the first packet of a promotion
   reg [S-1:0] reported_q;  // reported lost
   reg [S*H_W-1:0] handle_q;
   reg [S*HFH_CH_W-1:0] channel_q;
@@ -336,7 +339,9 @@ module hfh_hold_slots (
   end
 
   // STORE FAILURES
-  // A shadow or former shadow is reported once, unless it is already marked for freeing.
+  // A shadow or former shadow is reported once, unless it is already marked for freeing. A
+  // held first packet is reported and withholds its channel as a former shadow does,
+  // because its promotion waits for its grant.
   reg [S-1:0] shadowish;
   reg [S-1:0] lost_now;
   reg [S-1:0] good_now;
@@ -346,7 +351,7 @@ module hfh_hold_slots (
 
     for (g = 0; g < S; g = g + 1) begin
       shadowish[g] = kind_q[g*KIND_W+:KIND_W] == KIND_SHADOW ||
-          (kind_q[g*KIND_W+:KIND_W] == KIND_HELD && former_q[g]);
+          (kind_q[g*KIND_W+:KIND_W] == KIND_HELD && (former_q[g] || first_held_q[g]));
       good_now[g] = res_valid[g] && !res_bad[g] && res_handle[g*H_W+:H_W] == handle_q[g*H_W+:H_W];
       lost_now[g] = st_done_valid && !st_done_ok && live_q[g] && shadowish[g] &&
           !reported_q[g] && handle_q[g*H_W+:H_W] == st_done_handle && !(res_q[g] && bad_q[g]) &&
@@ -553,6 +558,7 @@ module hfh_hold_slots (
       new_q <= {S{1'b0}};
       after_q <= {S{1'b0}};
       former_q <= {S{1'b0}};
+      first_held_q <= {S{1'b0}};
       reported_q <= {S{1'b0}};
       wake_valid <= 1'b0;
     end else if (clear) begin
@@ -567,6 +573,7 @@ module hfh_hold_slots (
       new_q <= {S{1'b0}};
       after_q <= {S{1'b0}};
       former_q <= {S{1'b0}};
+      first_held_q <= {S{1'b0}};
       reported_q <= {S{1'b0}};
       wake_valid <= 1'b0;
     end else begin
@@ -688,6 +695,7 @@ module hfh_hold_slots (
           new_q[g] <= dec_action[g*HFH_ACT_W+:HFH_ACT_W] == HFH_ACT_HOLD && dec_flags[g*3+1];
           after_q[g] <= dec_after[g];
           former_q[g] <= dec_action[g*HFH_ACT_W+:HFH_ACT_W] == HFH_ACT_SHADOW && dec_winner_bad[g];
+          first_held_q[g] <= dec_action[g*HFH_ACT_W+:HFH_ACT_W] == HFH_ACT_HOLD && dec_first[g];
           reported_q[g] <= 1'b0;
           case (dec_action[g*HFH_ACT_W+:HFH_ACT_W])
             HFH_ACT_HOLD: kind_q[g*KIND_W+:KIND_W] <= KIND_HELD;

@@ -195,6 +195,7 @@ module hfh_top (
   wire [L-1:0] arb_dec_epoch;
   wire [L*HFH_HANDLE_W-1:0] arb_dec_handle;
   wire [L*HFH_HANDLE_W-1:0] arb_dec_winner;
+  wire [L-1:0] arb_dec_first;
   wire [L-1:0] arb_chk_valid;
   wire [L-1:0] arb_chk_bad;
   wire [L*HFH_CH_W-1:0] arb_chk_channel;
@@ -483,6 +484,7 @@ module hfh_top (
       .arb_dec_epoch          (arb_dec_epoch),
       .arb_dec_handle         (arb_dec_handle),
       .arb_dec_winner         (arb_dec_winner),
+      .arb_dec_first          (arb_dec_first),
       .arb_chk_valid          (arb_chk_valid),
       .arb_chk_bad            (arb_chk_bad),
       .arb_chk_channel        (arb_chk_channel),
@@ -778,6 +780,7 @@ module hfh_top (
       .arb_dec_time           (arb_dec_time),
       .arb_dec_flags          (arb_dec_flags),
       .arb_dec_winner         (arb_dec_winner),
+      .arb_dec_first          (arb_dec_first),
       .fix_dec_valid          (fix_dec_valid),
       .fix_dec_action         (fix_dec_action),
       .fix_dec_handle         (fix_dec_handle),

@@ -41,6 +41,7 @@ module tb_hold;
   logic [L*64-1:0] arb_dec_time;
   logic [L*3-1:0] arb_dec_flags;
   logic [L*10-1:0] arb_dec_winner;
+  logic [L-1:0] arb_dec_first;
   logic fix_dec_valid;
   logic [S-1:0] arb_res_valid;
   logic [S-1:0] arb_res_bad;
@@ -151,6 +152,7 @@ module tb_hold;
       .arb_dec_time(arb_dec_time),
       .arb_dec_flags(arb_dec_flags),
       .arb_dec_winner(arb_dec_winner),
+      .arb_dec_first(arb_dec_first),
       .fix_dec_valid(fix_dec_valid),
       .fix_dec_action(2'd0),
       .fix_dec_handle(10'd0),
@@ -904,6 +906,7 @@ module tb_hold;
     arb_dec_time[l*64+:64] = pk[id].stamp;
     arb_dec_flags[l*3+:3] = {l == 3, pk[id].new_session && action == HOLD, 1'b0};
     arb_dec_winner[l*10+:10] = 10'(winner);
+    arb_dec_first[l] = action == HOLD && pk[id].promoted;
     // The winner field is free for other actions, and may name the pending winner.
     if (winner_always && pw[ch] && action != SHADOW) arb_dec_winner[l*10+:10] = 10'(pk[pw_id[ch]].handle);
     if (action == HOLD && !pk[id].new_session) busy_due[ch] = cycle + 3;
@@ -1127,7 +1130,8 @@ module tb_hold;
         break;
       end
     if (trace) $display("%0d: shadow lost, handle %0d", cycle, hold_shadow_lost_handle);
-    if (id < 0 || !pk[id].shadowed) begin
+    // A first packet held for a promotion is reported like a former shadow.
+    if (id < 0 || !(pk[id].shadowed || pk[id].former_shadow)) begin
       fail($sformatf("shadow lost report of handle %0d, which holds no shadow", hold_shadow_lost_handle));
       return;
     end
@@ -2278,6 +2282,7 @@ module tb_hold;
     arb_dec_time = '0;
     arb_dec_flags = '0;
     arb_dec_winner = '0;
+    arb_dec_first = '0;
     fix_dec_valid = 0;
     arb_res_valid = '0;
     arb_res_bad = '0;

@@ -159,6 +159,7 @@ module tb_hold_smoke;
       .arb_dec_time(arb_dec_time),
       .arb_dec_flags(arb_dec_flags),
       .arb_dec_winner(arb_dec_winner),
+      .arb_dec_first({L{1'b0}}),
       .fix_dec_valid(1'b0),
       .fix_dec_action(2'd0),
       .fix_dec_handle('0),
