@@ -478,19 +478,31 @@ untracked good shadow of its channel (``hold_shadow_lost_channel``):
 
 * When a winner of the channel is pending and has more good shadows than its entries
   hold, its count drops by one, so the lost shadow is neither promoted nor counted
-  ``DUPLICATE``. A first packet whose good shadows were all lost this way returns the
-  channel to no state at its bad check.
+  ``DUPLICATE``. Its count of line and rebuilt shadows (below) drops in the same way. A
+  first packet whose good shadows were all lost this way returns the channel to no state
+  at its bad check.
 * When the channel is in promotion and no winner of it is pending, the report is applied
-  as the loss of a promoted shadow. With no promoted shadow of the channel open and no
-  promoted entry of it, the channel returns to no state. A held first packet whose check
-  has passed is in no entry, so its loss ends its promotion this way. Otherwise its open promoted
-  shadows become tentative, so the failure or loss of the last one ends the promotion.
-  ``arb_wake`` of the channel rises in the next cycle in both cases.
+  as the loss of a promoted shadow. While the promotion counts more than one good shadow
+  (below), the count drops by one and nothing else changes. Otherwise the count is
+  cleared, and with no promoted shadow of the channel open and no promoted entry of it,
+  the channel returns to no state. A held first packet whose check has passed is in no
+  entry, so its loss ends its promotion this way. With a promoted shadow open or in an
+  entry, the open ones become tentative, so the failure or loss of the last one ends the
+  promotion. ``arb_wake`` of the channel rises in the next cycle in every case.
 * Otherwise it changes nothing.
 
-The channel cannot tell which untracked shadow was lost, so a promotion that had two of
-them ends with the loss of one. The next packet of the channel is then a first packet,
-and the other one is answered ``DISCARD`` when hold offers it.
+A promotion that starts with an untracked good shadow keeps no entry. It counts instead
+the good shadows of its winner, up to 7, that line headers, line checks and rebuilt
+packets brought and that were not reported lost, including those that pass with the
+winner's bad check. The channel cannot tell which untracked shadow a report names, but
+while the count is above one another one is left, so the loss of one leaves the promotion
+to the others. Offers answered ``SHADOW`` are left out of the count, because an offer can
+bring again a shadow that is already counted, and a count that is too high would leave the
+channel waiting for a packet that is gone. When an offer brought the surviving shadow, the
+loss of the last counted one therefore still ends the promotion, the next packet of the
+channel is a first packet, and the survivor is answered ``DISCARD`` when hold offers it.
+The count is cleared in every cycle in which the channel's phase, with the header writes of
+the cycle before applied, is not promotion.
 
 Because the report comes first, a report that meets the shadow's own check leaves that
 check counting nothing, one that meets its winner's check keeps the shadow from being
@@ -849,10 +861,10 @@ packet and the promotion above are built. These limits are known:
   ``top_promote_lost_same_line`` still end with a channel whose shadow found no free page
   holding its next packet, so the promotion does not end there. The cause has not been
   traced.
-* A good shadow is tracked by handle only when its source's entry is free (see
-  `Lost shadows`_). A report of an untracked shadow changes nothing, so if hold loses
-  such a shadow and it was its winner's last one, a promotion waits for a later held
-  packet of the channel as before.
+* A promotion with untracked good shadows counts only those that lines and rebuilt
+  packets brought (see `Lost shadows`_). When the only surviving good shadow came from an
+  offer answered ``SHADOW``, the loss of the last counted one ends the promotion, and the
+  survivor's messages are lost without a gap flag.
 * A ``SHADOW`` can lie past its winner's recorded end when a diversion of an earlier
   packet has moved E below a follow winner's d and the copy is more than half the
   sequence space behind E (one-byte sequences of the formal harness, step 10 of an
@@ -1008,6 +1020,10 @@ the random wait, so the random tests meet that case.
    * - ``arb_lost_untracked``
      - Good shadows outside the entries reported lost by channel, before their first
        packet's bad check (no promotion) and after it (the promotion ends).
+   * - ``arb_lost_untracked_two``
+     - Two good B shadows of a failed first packet, the second outside the entries. Either
+       one is reported lost after the promotion starts, and the other is still granted as
+       the first packet.
    * - ``arb_beat_span``
      - Copies of the span skipped by a held heartbeat, line and rebuilt, that fill the
        range, and a copy whose own check fails replaced by a later one.

@@ -173,6 +173,7 @@ package arb_ref_pkg;
     bit orphan;  // a new-session packet whose switch the channel forgot
     bit lost;  // hold gave it up and keeps only its handle until its check
     bit tracked;  // a good shadow held in its source's good-shadow entry
+    bit offered;  // made a good shadow by an offer answered SHADOW
     int source;  // source whose check or answer makes it good
     longint unsigned visible;  // first cycle hold_chan_busy shows it
     longint unsigned retry;  // earliest cycle of the next offer
@@ -209,6 +210,7 @@ package arb_ref_pkg;
     bit promo[CHANNELS];  // promotion after a failed or diverted first packet
     bit promo_tentative[CHANNELS];  // a lost or failed last promoted shadow ends the promotion
     int promo_open[CHANNELS];  // promoted shadows whose check is open
+    int promo_count[CHANNELS];  // good shadows of lines and rebuilt packets outside the entries
     // Promotion starts and passed promoted shadows of the last steps, and whether the
     // candidate on hold's port was offered before hold saw one of its channel
     longint unsigned stale_at[$];
@@ -370,6 +372,7 @@ package arb_ref_pkg;
         promo[c] = 0;
         promo_tentative[c] = 0;
         promo_open[c] = 0;
+        promo_count[c] = 0;
         wake_late[c] = 0;
         record_prev1[c] = 0;
         record_prev2[c] = 0;
@@ -668,6 +671,7 @@ package arb_ref_pkg;
       k.orphan = 0;
       k.lost = 0;
       k.tracked = 0;
+      k.offered = 0;
       k.source = 0;
       k.visible = visible;
       k.retry = visible;
@@ -764,6 +768,7 @@ package arb_ref_pkg;
       promo[ch] = 1;
       promo_tentative[ch] = 1;
       promo_open[ch] = 0;
+      promo_count[ch] = 0;
       gap_pending[ch] = 0;
       forget_switch(ch);
       foreach (kept[i]) begin
@@ -774,6 +779,14 @@ package arb_ref_pkg;
           promo_open[ch]++;
         end
       end
+      // With a good shadow outside the entries no entry is kept, and the good shadows that
+      // lines and rebuilt packets brought are counted instead, so that the loss of one of
+      // them leaves the promotion to the others.
+      if (!promo_tentative[ch])
+        foreach (kept[i])
+          if (kept[i].shadow && kept[i].winner == winner && kept[i].check == 1 && !kept[i].offered &&
+              promo_count[ch] < 7)
+            promo_count[ch]++;
       // Tracked good shadows stay tentative in their entries unless an untracked one passed.
       if (promo_tentative[ch])
         for (int g = 0; g < SOURCES; g++)
@@ -922,6 +935,11 @@ package arb_ref_pkg;
       if (!promo[ch]) return 0;
       lost_promoted++;
       wake_late[ch] = 1;
+      if (promo_count[ch] > 1) begin
+        promo_count[ch]--;
+        return 1;
+      end
+      promo_count[ch] = 0;
       if (promo_open[ch] > 0 || entries_promoted(ch) > 0) promo_tentative[ch] = 1;
       else promotion_lost(ch);
       return 1;
@@ -1184,6 +1202,7 @@ package arb_ref_pkg;
           promo[ch] = 1;
           promo_tentative[ch] = src != FIX;
           promo_open[ch] = (src != FIX) ? 1 : 0;
+          promo_count[ch] = 0;
           kept[$].promoted = src != FIX;
           // E is written even when it keeps its value, so hold is woken.
           wake_late[ch] = 1;
@@ -1386,6 +1405,7 @@ package arb_ref_pkg;
             kept[i].shadow = 1;
             kept[i].winner = g.winner;
             kept[i].source = k.good ? FIX : line;
+            kept[i].offered = k.good;
             if (k.good) entry_take(i);
           end
           default: kept[i].retry = t + 20;
@@ -1473,6 +1493,7 @@ package arb_ref_pkg;
         promo[ch] = 1;
         promo_tentative[ch] = 0;
         promo_open[ch] = 0;
+        promo_count[ch] = 0;
         gap_pending[ch] = 0;
       end
       // Any other pending winner of the channel was decided on an E that no longer holds.

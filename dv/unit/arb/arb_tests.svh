@@ -2673,6 +2673,39 @@ task automatic test_lost_untracked();
   check_stat(40, 1, 104);
 endtask
 
+// Two good B shadows of a failed first packet, the second untracked because the first holds
+// line B's entry. One of them is reported lost after the promotion starts, and the other is
+// still granted as the first packet.
+task automatic lost_untracked_two(int ch, bit lose_low);
+  bit [3:0] tag_winner;
+  longint unsigned keep_first;
+  tag_winner = send(LA, KIND_DATA, ch, S1, 800, 8, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 800, 0, 3'b010);
+  idle(3);
+  data(LB, ch, S1, 800, 4, 0, 0);
+  expect_dec(LB, ACT_SHADOW, 800, 0, 3'b000);
+  idle(4);
+  data(LB, ch, S1, 804, 4, 0, 0);
+  expect_dec(LB, ACT_SHADOW, 804, 0, 3'b000);
+  idle(6);
+  expect_chk(LA, 1, 800, 808);
+  check_line(LA, tag_winner, 1);
+  idle(6);
+  check_stat(ch, 1, 808);
+  shadow_lost(kept_handle(ch, lose_low ? 800 : 804));
+  idle(6);
+  check_stat(ch, 1, 808);
+  keep_first = lose_low ? 804 : 800;
+  offer_kept(ch, keep_first, ACT_DIRECT, keep_first, 0, 3'b010);
+  idle(15);
+  check_stat(ch, 1, keep_first + 4);
+endtask
+
+task automatic test_lost_untracked_two();
+  lost_untracked_two(24, 0);
+  lost_untracked_two(25, 1);
+endtask
+
 // A lost shadow of an ordinary winner changes nothing at the ports: a bad check restores E
 // to d and the span is a range as before, a good one counts no DUPLICATE, and a report of a
 // handle the arbiter no longer tracks changes nothing.
@@ -2777,6 +2810,7 @@ task automatic run_test(string name);
     "arb_lost_meet": fork test_lost_meet(); join
     "arb_lost_ordinary": fork test_lost_ordinary(); join
     "arb_lost_untracked": fork test_lost_untracked(); join
+    "arb_lost_untracked_two": fork test_lost_untracked_two(); join
     "arb_random_1": fork test_random(3000, 0); join
     "arb_random_2": fork test_random(3000, 0); join
     "arb_random_3": fork test_random(3000, 0); join
