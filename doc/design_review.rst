@@ -193,7 +193,7 @@ interface specification again before the fix.
    * - L17. With the store full, a shadow found no free page, but the arbiter still promoted it and answered every range release ``HOLD``, so the promotion never ended and the channel's pages were never freed.
      - Stall
      - Hold reports a shadow it could not keep on ``hold_shadow_lost_*`` with its handle and channel, and the arbiter no longer counts it. A report that matches no entry is taken as the loss of an untracked shadow of its channel. A first packet held as a promotion is marked on its decision (``arb_dec_first``), and hold reports and withholds it as a former shadow, so its loss returns the channel to no state.
-     - ``hold_shadow_lost``, ``arb_lost_first``, ``arb_lost_promoted``, ``arb_lost_two``, ``arb_lost_meet``, ``arb_lost_ordinary``, ``arb_lost_untracked`` (unit), ``top_shadow_store_full_winner``, ``top_promote_store_full_two``, ``top_promote_lost_same_line``; ``top_promote_store_full`` (listed as a known issue).
+     - ``hold_shadow_lost``, ``arb_lost_first``, ``arb_lost_promoted``, ``arb_lost_two``, ``arb_lost_meet``, ``arb_lost_ordinary``, ``arb_lost_untracked`` (unit), ``top_shadow_store_full_winner``, ``top_promote_store_full_two``, ``top_promote_lost_same_line``, ``top_promote_store_full``.
    * - L18. A held copy offered from its source register was answered ``SHADOW`` in the cycle its winner's check result reached hold, and the register then waited for a result that had already gone, so its page leaked.
      - Resource leak
      - A ``SHADOW`` grant that meets its winner's result in the cycle it reaches the register settles the shadow at once. The arbiter's checker asserts that no result of the named winner comes in the grant cycle.

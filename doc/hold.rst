@@ -619,9 +619,10 @@ shadow report are driven by the top-level cases ``promote_wake_higher``,
 of a higher packet that is already on the candidate port when the former shadow's check
 passes is answered ``HOLD`` by the arbiter (``doc/arb.rst``, "Promotion"). In
 ``promote_store_full`` the shadow reports leave hold and end the promotions of their
-channels. A copy that arrives after its first packet failed without a shadow is held as a
-first packet, though, and when the store drops it no report reaches the arbiter, so that
-channel never starts again. No test yet drives a head that was answered ``SHADOW`` and
+channels, and a copy that arrives after its first packet failed without a shadow is held
+as a first packet, dropped by the full store and reported, so its channel starts again at
+its next packet. ``hold_first_held_wake`` drives the withholding for such a packet whose
+check passes. No test yet drives a head that was answered ``SHADOW`` and
 whose store failure is reported after that answer, nor a shadow that drops the highest
 segment beside a parked run, so those two paths have not run. Such a drop counts
 ``HOLD_DROP`` once for the segment, not once per packet, so the counter can be low.

@@ -545,7 +545,7 @@ Tests
      - A failed first packet's shadow needs a fifth run of the channel in hold. The copy must be delivered first, and the missing packets fill the ranges with no gap flag.
      - 
    * - ``promote_store_full``
-     - With the store filled by lines B and recovery under a 70,000-cycle stall, the shadow of a failed first packet finds no free page. The channel's next packet must then go direct as its first packet. It fails: the channel holds its next packet and never starts again, and at the end 64 hold pages are not freed.
+     - With the store filled by lines B and recovery under a 70,000-cycle stall, the shadow of a failed first packet finds no free page. The channel's next packet must then go direct as its first packet. On some channels B's copy comes after the failure and is held as the first packet of a promotion, which the full store drops, and the channel must not stall.
      - 
    * - ``promote_wake_radio``
      - ``promote_wake_higher`` with the failed first packet on R and its copy on B, the copy's check swept across lane R's cancel record leaving. It fails as ``promote_wake_higher`` does.
