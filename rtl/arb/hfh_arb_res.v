@@ -171,6 +171,7 @@ module hfh_arb_res (
   reg [L*HFH_LINE_W-1:0] winner_line_q;
   reg [L*H_W-1:0] winner_q;
   reg [L*3-1:0] shadows_q;  // shadows of the winner in record l with a good check, saturating
+  reg [L*3-1:0] lshadows_q;  // those of them that lines and rebuilt packets brought
   reg [L-1:0] freed_q;  // the kept packet is a shadow whose winner passed
   reg [L-1:0] promoted_q;  // a shadow of a first packet that failed
   reg [L-1:0] tentative_q;  // promoted while no shadow of that winner had passed
@@ -263,11 +264,14 @@ module hfh_arb_res (
   reg [G*HFH_LINE_W-1:0] ent_line_q;  // winner's record while it is pending
   reg [G-1:0] ent_promoted_q;
   reg [G*HFH_CH_W-1:0] ent_channel_q;  // channel of a promoted entry
+  reg [G-1:0] ent_counted_q;  // its shadow is in its record's lshadows_q
+  reg [HFH_CHANNELS*3-1:0] promo_count_q;  // good shadows of a promotion that no entry holds
 
   reg [L-1:0] lost_open;  // the report names line l's open shadow
   reg [G-1:0] lost_ent;
   reg [L*3-1:0] shadows_base;  // good shadows of record r after the report
   reg [L*3-1:0] tracked;  // good shadows of record r held in entries after the report
+  reg [L*3-1:0] lshadows_base;  // line and rebuilt good shadows of record r after the report
   reg lost_none;  // the report matches no kept shadow and no entry
   reg lost_pending;  // and its channel has a pending winner
 
@@ -295,6 +299,8 @@ module hfh_arb_res (
     integer s;
     reg [2:0] kept;
     reg [2:0] gone;
+    reg [2:0] line_kept;
+    reg [2:0] line_gone;
 
     for (l = 0; l < L; l = l + 1) begin
       lost_open[l] = lost_valid_q && open_q[l] && (shadow_q[l] || promoted_q[l]) &&
@@ -308,13 +314,17 @@ module hfh_arb_res (
     for (r = 0; r < L; r = r + 1) begin
       gone = 3'd0;
       kept = 3'd0;
+      line_gone = 3'd0;
+      line_kept = 3'd0;
       for (s = 0; s < G; s = s + 1) begin
         if (ent_valid_q[s] && !ent_promoted_q[s] &&
             ent_line_q[s*HFH_LINE_W+:HFH_LINE_W] == r[HFH_LINE_W-1:0]) begin
           if (lost_ent[s]) begin
             gone = gone + 3'd1;
+            line_gone = line_gone + {2'b00, ent_counted_q[s]};
           end else begin
             kept = kept + 3'd1;
+            line_kept = line_kept + {2'b00, ent_counted_q[s]};
           end
         end
       end
@@ -324,6 +334,11 @@ module hfh_arb_res (
       end else begin
         shadows_base[r*3+:3] = 3'd0;
       end
+      if (lshadows_q[r*3+:3] > line_gone) begin
+        lshadows_base[r*3+:3] = lshadows_q[r*3+:3] - line_gone;
+      end else begin
+        lshadows_base[r*3+:3] = 3'd0;
+      end
 
       // A shadow outside the entries is reported with its channel, and it is one of the
       // pending winner's good shadows that no entry holds.
@@ -331,6 +346,9 @@ module hfh_arb_res (
         lost_pending = 1'b1;
         if (shadows_base[r*3+:3] > kept) begin
           shadows_base[r*3+:3] = shadows_base[r*3+:3] - 3'd1;
+        end
+        if (lshadows_base[r*3+:3] > line_kept) begin
+          lshadows_base[r*3+:3] = lshadows_base[r*3+:3] - 3'd1;
         end
       end
     end
@@ -342,6 +360,8 @@ module hfh_arb_res (
   // of its winner that passed first. A kept packet whose check is open remembers its winner,
   // and whether that winner has passed.
   reg [L*3-1:0] shadows_d;
+  reg [L*3-1:0] lshadows_d;
+  reg [L*3-1:0] late_count;  // shadows of record r passing with its check
   reg [HFH_EV_CNT_W+1:0] dup_sum;
   reg [L-1:0] good_now;  // slot i is decided with a check that has already passed
   reg [L-1:0] freed_set;
@@ -369,8 +389,10 @@ module hfh_arb_res (
     integer i;
     integer m;
     reg [2:0] gain;
+    reg [2:0] line_gain;
     reg [2:0] late;
     reg [3:0] sum;
+    reg [3:0] line_sum;
 
     for (i = 0; i < L; i = i + 1) begin
       good_now[i] = h1_own[i] && !h1_own_bad[i];
@@ -404,22 +426,30 @@ module hfh_arb_res (
           shadow_clear[m] = f1_bad[r];
         end
       end
+      line_gain = gain;
       for (i = 0; i < L; i = i + 1) begin
         if (dec_shadow[i] && good_now[i] && !(i == 0 && h1_cand && cand_defer) &&
             dec_winner_line[i*HFH_LINE_W+:HFH_LINE_W] == r[HFH_LINE_W-1:0]) begin
           gain = gain + 3'd1;
+          if (!(i == 0 && h1_cand)) begin
+            line_gain = line_gain + 3'd1;
+          end
         end
       end
+      late_count[r*3+:3] = late;
       if (fc_hit[r] && !f1_bad[r]) begin
         dup_sum = dup_sum + {{(HFH_EV_CNT_W - 2) {1'b0}}, 1'b0, shadows_base[r*3+:3]} +
             {{(HFH_EV_CNT_W - 2) {1'b0}}, 1'b0, late};
       end
       if (fc_hit[r] || rec_set[r]) begin
         sum = {1'b0, gain};
+        line_sum = {1'b0, line_gain};
       end else begin
         sum = {1'b0, shadows_base[r*3+:3]} + {1'b0, gain};
+        line_sum = {1'b0, lshadows_base[r*3+:3]} + {1'b0, line_gain};
       end
       shadows_d[r*3+:3] = (sum > 4'd7) ? 3'd7 : sum[2:0];
+      lshadows_d[r*3+:3] = (line_sum > 4'd7) ? 3'd7 : line_sum[2:0];
     end
     shadow_dup = (dup_sum > 5'd7) ? {HFH_EV_CNT_W{1'b1}} : dup_sum[HFH_EV_CNT_W-1:0];
   end
@@ -439,7 +469,9 @@ module hfh_arb_res (
   reg [L-1:0] pass_entry;  // and takes its line's entry as a tentative one
   reg [L-1:0] marks_clear;  // and clears the tentative marks of its channel
   reg lost_free;  // a promoted shadow outside the entries was reported lost
+  reg lost_more;  // and another good one outside the entries is left
   reg [L-1:0] lost_retent;  // and the open promoted shadow of line l becomes tentative
+  reg [HFH_CHANNELS-1:0] promo_more;  // more than one good shadow of the promotion is counted
 
   always @* begin : b_promote
     integer r;
@@ -548,12 +580,13 @@ module hfh_arb_res (
 
     // Loss of a promoted shadow outside the entries
     // Its promotion counted it as a good shadow that ends the promotion only with a grant.
-    // With no other promoted shadow left the channel returns to no state, and otherwise the
-    // open ones become tentative.
+    // While another counted one is left nothing changes. Otherwise, with no other promoted
+    // shadow left, the channel returns to no state, and the open ones become tentative.
     lost_free = lost_none && !lost_pending && chan_promote[lost_channel_q];
-    others = 1'b0;
+    lost_more = lost_free && promo_more[lost_channel_q];
+    others = lost_more;
     for (k = 0; k < L; k = k + 1) begin
-      lost_retent[k] = lost_free && open_q[k] && promoted_q[k] && !hit[k] &&
+      lost_retent[k] = lost_free && !lost_more && open_q[k] && promoted_q[k] && !hit[k] &&
           channel_q[k*HFH_CH_W+:HFH_CH_W] == lost_channel_q;
       if (lost_retent[k] || (pass[k] && channel_q[k*HFH_CH_W+:HFH_CH_W] == lost_channel_q)) begin
         others = 1'b1;
@@ -600,6 +633,47 @@ module hfh_arb_res (
           promoted_q[l]  <= 1'b1;
           tentative_q[l] <= tentative_set[l];
           former_q[l]    <= !line_keep[l];
+        end
+      end
+    end
+  end
+
+  // PROMOTION COUNTS
+  // A promotion that starts with a good shadow outside the entries keeps no entry, and
+  // counts the good shadows that lines and rebuilt packets brought instead. An offer answered
+  // SHADOW can count a shadow again, so those are left out, and a loss that the count misses
+  // ends the promotion as before rather than leaving it waiting for a packet that is gone.
+  always @* begin : b_promo_more
+    integer c;
+
+    for (c = 0; c < HFH_CHANNELS; c = c + 1) begin
+      promo_more[c] = promo_count_q[c*3+1+:2] != 2'b00;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin : b_promo_count
+    integer c;
+    integer r;
+    reg [3:0] start;
+
+    if (!rst_n) begin
+      promo_count_q <= {(HFH_CHANNELS * 3) {1'b0}};
+    end else if (clear) begin
+      promo_count_q <= {(HFH_CHANNELS * 3) {1'b0}};
+    end else begin
+      for (c = 0; c < HFH_CHANNELS; c = c + 1) begin
+        if (!chan_promote[c]) begin
+          promo_count_q[c*3+:3] <= 3'd0;
+        end else if (lost_free && lost_channel_q == c[HFH_CH_W-1:0] &&
+                     promo_count_q[c*3+:3] != 3'd0) begin
+          promo_count_q[c*3+:3] <= promo_count_q[c*3+:3] - 3'd1;
+        end
+      end
+      for (r = 0; r < L; r = r + 1) begin
+        start = {1'b0, lshadows_base[r*3+:3]} + {1'b0, late_count[r*3+:3]};
+        if (promote_start[r]) begin
+          promo_count_q[rec_channel[r*HFH_CH_W+:HFH_CH_W]*3+:3] <= !untracked[r] ? 3'd0 :
+              (start > 4'd7) ? 3'd7 : start[2:0];
         end
       end
     end
@@ -672,6 +746,7 @@ module hfh_arb_res (
   reg [G*HFH_LINE_W-1:0] ent_line_d;
   reg [G-1:0] ent_promoted_d;
   reg [G*HFH_CH_W-1:0] ent_channel_d;
+  reg [G-1:0] ent_counted_d;
   reg [G-1:0] dec_good;  // a shadow decided with its check passed
   reg [G*H_W-1:0] dec_good_handle;
   reg [G*HFH_LINE_W-1:0] dec_good_line;
@@ -688,6 +763,7 @@ module hfh_arb_res (
     ent_line_d = ent_line_q;
     ent_promoted_d = ent_promoted_q;
     ent_channel_d = ent_channel_q;
+    ent_counted_d = ent_counted_q;
 
     // ENTRIES IN USE
     for (s = 0; s < G; s = s + 1) begin
@@ -726,6 +802,7 @@ module hfh_arb_res (
             ent_valid_d[s] = !fc_hit[r] || (promote_start[r] && !untracked[r]);
             ent_line_d[s*HFH_LINE_W+:HFH_LINE_W] = r[HFH_LINE_W-1:0];
             ent_promoted_d[s] = fc_hit[r];
+            ent_counted_d[s] = 1'b1;
           end
         end
         if (pass_entry[s]) begin
@@ -756,17 +833,21 @@ module hfh_arb_res (
     if (!rst_n) begin
       ent_valid_q <= {G{1'b0}};
       ent_promoted_q <= {G{1'b0}};
+      ent_counted_q <= {G{1'b0}};
     end else if (clear) begin
       ent_valid_q <= {G{1'b0}};
       ent_promoted_q <= {G{1'b0}};
+      ent_counted_q <= {G{1'b0}};
     end else begin
       for (s = 0; s < G; s = s + 1) begin
         if (!ent_valid_q[s] && dec_good[s]) begin
           ent_valid_q[s] <= 1'b1;
           ent_promoted_q[s] <= 1'b0;
+          ent_counted_q[s] <= s < L || h1_fix;
         end else begin
           ent_valid_q[s] <= ent_valid_d[s];
           ent_promoted_q[s] <= ent_promoted_d[s];
+          ent_counted_q[s] <= ent_counted_d[s];
         end
       end
     end
@@ -855,12 +936,14 @@ module hfh_arb_res (
       own_q <= {L{1'b0}};
       fix_q <= 1'b0;
       shadows_q <= {(L * 3) {1'b0}};
+      lshadows_q <= {(L * 3) {1'b0}};
       freed_q <= {L{1'b0}};
     end else if (clear) begin
       open_q <= {L{1'b0}};
       own_q <= {L{1'b0}};
       fix_q <= 1'b0;
       shadows_q <= {(L * 3) {1'b0}};
+      lshadows_q <= {(L * 3) {1'b0}};
       freed_q <= {L{1'b0}};
     end else begin
       freed_q <= freed_q | freed_set;
@@ -870,6 +953,7 @@ module hfh_arb_res (
         end
       end
       shadows_q <= shadows_d;
+      lshadows_q <= lshadows_d;
       for (l = 0; l < L; l = l + 1) begin
         if (hit[l]) begin
           open_q[l] <= 1'b0;
