@@ -37,7 +37,8 @@ The unit is split into these modules:
        E reads, wake-ups, and the instances below.
    * - ``hfh_arb_wb``
      - Header write stage: the stage 1 writes to the channel state, applied one cycle
-       later, the session compares that depend on them, and the stage 1 reads.
+       later, the session compares that depend on them, the stage 1 reads and the phase
+       read for a lost-shadow report.
    * - ``hfh_arb_table``
      - Channel state registers and their next state (diversions, frame checks,
        new-session checks, lane counts, channel clear).
@@ -363,7 +364,9 @@ in three cases:
   header writes the channel's state as a first packet does (valid, its session in slot
   0, E = s + c) with the phase promotion, so the packet lies behind E and hold offers it
   with no range before it. Its kept record is marked promoted, and tentative while its
-  check is open, so its failure returns the channel to no state.
+  check is open, so its failure returns the channel to no state. The decision carries
+  ``arb_dec_first``, so hold reports the packet on ``hold_shadow_lost_*`` when the store
+  cannot keep it, which also returns the channel to no state (see `Lost shadows`_).
 
 The channel keeps its state and its session slots, the phase becomes promotion and gap
 pending is cleared. A bad check does not restore E, so every shadow lies at or behind E
@@ -434,7 +437,8 @@ the handles that the kept packets and the entries hold in that next cycle, and o
 matches are registered, so the lookup in stage 1 has no handle compare. Within a stage 1
 cycle the report comes first, before the frame checks and then the headers and candidate
 in slot order. The arbiter looks the handle up among the kept packets whose check is open
-and that are shadows or promoted shadows, and among the good-shadow entries:
+and that are shadows, promoted shadows or a held first packet, and among the good-shadow
+entries:
 
 * Every source (lines A, B, R and recovery, and slot 0 for a rebuilt packet or an offer)
   has one entry. It takes the handle of a shadow of that source whose check passed while
@@ -466,7 +470,7 @@ A matched report has this effect:
        handle, so the shadow is neither promoted nor counted ``DUPLICATE``. An offer
        answered ``SHADOW`` counts again a shadow that is already counted, and then two
        entries can hold its handle.
-   * - Promoted, check open or passed
+   * - Promoted or held first packet, check open, or promoted entry
      - Applied as a bad check of a promoted shadow (see above). It no longer holds back a
        grant, and ``arb_wake`` of its channel rises in the next cycle.
 
@@ -475,23 +479,48 @@ untracked good shadow of its channel (``hold_shadow_lost_channel``):
 
 * When a winner of the channel is pending and has more good shadows than its entries
   hold, its count drops by one, so the lost shadow is neither promoted nor counted
-  ``DUPLICATE``. A first packet whose good shadows were all lost this way returns the
-  channel to no state at its bad check.
+  ``DUPLICATE``. Its count of line and rebuilt shadows (below) drops in the same way. A
+  first packet whose good shadows were all lost this way returns the channel to no state
+  at its bad check.
 * When the channel is in promotion and no winner of it is pending, the report is applied
-  as the loss of a promoted shadow. With no promoted shadow of the channel open and no
-  promoted entry of it, the channel returns to no state. Otherwise its open promoted
-  shadows become tentative, so the failure or loss of the last one ends the promotion.
-  ``arb_wake`` of the channel rises in the next cycle in both cases.
+  as the loss of a promoted shadow. While the promotion counts more than one good shadow
+  (below), the count drops by one and nothing else changes. Otherwise the count is
+  cleared, and with no promoted shadow of the channel open and no promoted entry of it,
+  the channel returns to no state. A held first packet whose check has passed is in no
+  entry, so its loss ends its promotion this way. With a promoted shadow open or in an
+  entry, the open ones become tentative, so the failure or loss of the last one ends the
+  promotion. ``arb_wake`` of the channel rises in the next cycle in every case.
 * Otherwise it changes nothing.
 
-The channel cannot tell which untracked shadow was lost, so a promotion that had two of
-them ends with the loss of one. The next packet of the channel is then a first packet,
-and the other one is answered ``DISCARD`` when hold offers it.
+A promotion that starts with an untracked good shadow keeps no entry. It counts instead
+the good shadows of its winner, up to 7, that line headers, line checks and rebuilt
+packets brought and that were not reported lost, including those that pass with the
+winner's bad check. The channel cannot tell which untracked shadow a report names, but
+while the count is above one another one is left, so the loss of one leaves the promotion
+to the others. Offers answered ``SHADOW`` are left out of the count, because an offer can
+bring again a shadow that is already counted, and a count that is too high would leave the
+channel waiting for a packet that is gone. When an offer brought the surviving shadow, the
+loss of the last counted one therefore still ends the promotion, the next packet of the
+channel is a first packet, and the survivor is answered ``DISCARD`` when hold offers it.
+The count is cleared in every cycle in which the channel's phase, with the header writes of
+the cycle before applied, is not promotion.
 
 Because the report comes first, a report that meets the shadow's own check leaves that
 check counting nothing, one that meets its winner's check keeps the shadow from being
 promoted or counted, and a candidate decided in the same cycle sees the channel after the
 report.
+
+The report's terms are kept ahead of the stage 1 decisions:
+
+* The channel is decoded on entry and matched with the header writes that
+  ``hfh_arb_wb`` will hold in the next cycle, the same way as the stage 1 reads. The
+  promotion test of an untracked loss is then an OR reduction of registered phase bits
+  under a registered select, corrected by the write registers.
+* A loss that ends a promotion reaches the decisions as one bit per stage 1 header. Every
+  channel that the drop can name (each entry's and the report's own) is compared with the
+  four header channels, and with the channels of the packets that would keep the
+  promotion alive, in parallel. The headers therefore never wait for the select of the
+  dropped channel.
 
 Request unit ports
 ------------------
@@ -578,6 +607,10 @@ These ports join the arbiter to hfh_hold. Sources are numbered A 0, B 1, R 2, re
      - out
      - 4 x 10
      - The pending winner's handle for ``SHADOW``.
+   * - ``arb_dec_first``
+     - out
+     - 4
+     - With ``HOLD``, a first packet after a reset held because it could not go direct.
    * - ``fix_dec_winner``
      - out
      - 10
@@ -841,10 +874,10 @@ packet and the promotion above are built. These limits are known:
   ``top_promote_lost_same_line`` still end with a channel whose shadow found no free page
   holding its next packet, so the promotion does not end there. The cause has not been
   traced.
-* A good shadow is tracked by handle only when its source's entry is free (see
-  `Lost shadows`_). A report of an untracked shadow changes nothing, so if hold loses
-  such a shadow and it was its winner's last one, a promotion waits for a later held
-  packet of the channel as before.
+* A promotion with untracked good shadows counts only those that lines and rebuilt
+  packets brought (see `Lost shadows`_). When the only surviving good shadow came from an
+  offer answered ``SHADOW``, the loss of the last counted one ends the promotion, and the
+  survivor's messages are lost without a gap flag.
 * A ``SHADOW`` can lie past its winner's recorded end when a diversion of an earlier
   packet has moved E below a follow winner's d and the copy is more than half the
   sequence space behind E (one-byte sequences of the formal harness, step 10 of an
@@ -1000,6 +1033,10 @@ the random wait, so the random tests meet that case.
    * - ``arb_lost_untracked``
      - Good shadows outside the entries reported lost by channel, before their first
        packet's bad check (no promotion) and after it (the promotion ends).
+   * - ``arb_lost_untracked_two``
+     - Two good B shadows of a failed first packet, the second outside the entries. Either
+       one is reported lost after the promotion starts, and the other is still granted as
+       the first packet.
    * - ``arb_beat_span``
      - Copies of the span skipped by a held heartbeat, line and rebuilt, that fill the
        range, and a copy whose own check fails replaced by a later one.

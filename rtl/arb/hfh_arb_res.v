@@ -57,11 +57,14 @@ module hfh_arb_res (
     hold_shadow_lost_handle,
     hold_shadow_lost_channel,
     chan_promote,
+    lost_promote,
     lost_drop,
     lost_drop_channel,
+    lost_end,
     lost_wake,
     lost_wake_channel,
     arb_dec_handle,
+    arb_dec_first,
     fix_dec_handle,
     arb_res_valid,
     arb_res_bad,
@@ -142,13 +145,16 @@ module hfh_arb_res (
   input wire [H_W-1:0] hold_shadow_lost_handle;
   input wire [HFH_CH_W-1:0] hold_shadow_lost_channel;
   input wire [HFH_CHANNELS-1:0] chan_promote;  // phase promotion with the header writes applied
+  input wire lost_promote;  // chan_promote of the registered report's channel, read early
   output reg lost_drop;  // a lost promoted shadow was the last tentative one of its channel
   output reg [HFH_CH_W-1:0] lost_drop_channel;
+  output reg [L-1:0] lost_end;  // lost_drop of the channel of stage 1 header i
   output reg lost_wake;  // a promoted shadow was reported lost
   output reg [HFH_CH_W-1:0] lost_wake_channel;
 
   // TO THE HOLD UNIT
   output reg [L*H_W-1:0] arb_dec_handle;
+  output reg [L-1:0] arb_dec_first;  // held as the first packet of a promotion
   output reg [H_W-1:0] fix_dec_handle;
   output reg [S-1:0] arb_res_valid;
   output reg [S-1:0] arb_res_bad;
@@ -169,6 +175,7 @@ module hfh_arb_res (
   reg [L*HFH_LINE_W-1:0] winner_line_q;
   reg [L*H_W-1:0] winner_q;
   reg [L*3-1:0] shadows_q;  // shadows of the winner in record l with a good check, saturating
+  reg [L*3-1:0] lshadows_q;  // those of them that lines and rebuilt packets brought
   reg [L-1:0] freed_q;  // the kept packet is a shadow whose winner passed
   reg [L-1:0] promoted_q;  // a shadow of a first packet that failed
   reg [L-1:0] tentative_q;  // promoted while no shadow of that winner had passed
@@ -261,11 +268,14 @@ module hfh_arb_res (
   reg [G*HFH_LINE_W-1:0] ent_line_q;  // winner's record while it is pending
   reg [G-1:0] ent_promoted_q;
   reg [G*HFH_CH_W-1:0] ent_channel_q;  // channel of a promoted entry
+  reg [G-1:0] ent_counted_q;  // its shadow is in its record's lshadows_q
+  reg [HFH_CHANNELS*3-1:0] promo_count_q;  // good shadows of a promotion that no entry holds
 
   reg [L-1:0] lost_open;  // the report names line l's open shadow
   reg [G-1:0] lost_ent;
   reg [L*3-1:0] shadows_base;  // good shadows of record r after the report
   reg [L*3-1:0] tracked;  // good shadows of record r held in entries after the report
+  reg [L*3-1:0] lshadows_base;  // line and rebuilt good shadows of record r after the report
   reg lost_none;  // the report matches no kept shadow and no entry
   reg lost_pending;  // and its channel has a pending winner
 
@@ -293,9 +303,11 @@ module hfh_arb_res (
     integer s;
     reg [2:0] kept;
     reg [2:0] gone;
+    reg [2:0] line_kept;
+    reg [2:0] line_gone;
 
     for (l = 0; l < L; l = l + 1) begin
-      lost_open[l] = lost_valid_q && open_q[l] && (shadow_q[l] || former_q[l]) &&
+      lost_open[l] = lost_valid_q && open_q[l] && (shadow_q[l] || promoted_q[l]) &&
           lost_line_match_q[l];
     end
     for (s = 0; s < G; s = s + 1) begin
@@ -306,13 +318,17 @@ module hfh_arb_res (
     for (r = 0; r < L; r = r + 1) begin
       gone = 3'd0;
       kept = 3'd0;
+      line_gone = 3'd0;
+      line_kept = 3'd0;
       for (s = 0; s < G; s = s + 1) begin
         if (ent_valid_q[s] && !ent_promoted_q[s] &&
             ent_line_q[s*HFH_LINE_W+:HFH_LINE_W] == r[HFH_LINE_W-1:0]) begin
           if (lost_ent[s]) begin
             gone = gone + 3'd1;
+            line_gone = line_gone + {2'b00, ent_counted_q[s]};
           end else begin
             kept = kept + 3'd1;
+            line_kept = line_kept + {2'b00, ent_counted_q[s]};
           end
         end
       end
@@ -322,6 +338,11 @@ module hfh_arb_res (
       end else begin
         shadows_base[r*3+:3] = 3'd0;
       end
+      if (lshadows_q[r*3+:3] > line_gone) begin
+        lshadows_base[r*3+:3] = lshadows_q[r*3+:3] - line_gone;
+      end else begin
+        lshadows_base[r*3+:3] = 3'd0;
+      end
 
       // A shadow outside the entries is reported with its channel, and it is one of the
       // pending winner's good shadows that no entry holds.
@@ -329,6 +350,9 @@ module hfh_arb_res (
         lost_pending = 1'b1;
         if (shadows_base[r*3+:3] > kept) begin
           shadows_base[r*3+:3] = shadows_base[r*3+:3] - 3'd1;
+        end
+        if (lshadows_base[r*3+:3] > line_kept) begin
+          lshadows_base[r*3+:3] = lshadows_base[r*3+:3] - 3'd1;
         end
       end
     end
@@ -340,6 +364,8 @@ module hfh_arb_res (
   // of its winner that passed first. A kept packet whose check is open remembers its winner,
   // and whether that winner has passed.
   reg [L*3-1:0] shadows_d;
+  reg [L*3-1:0] lshadows_d;
+  reg [L*3-1:0] late_count;  // shadows of record r passing with its check
   reg [HFH_EV_CNT_W+1:0] dup_sum;
   reg [L-1:0] good_now;  // slot i is decided with a check that has already passed
   reg [L-1:0] freed_set;
@@ -367,8 +393,10 @@ module hfh_arb_res (
     integer i;
     integer m;
     reg [2:0] gain;
+    reg [2:0] line_gain;
     reg [2:0] late;
     reg [3:0] sum;
+    reg [3:0] line_sum;
 
     for (i = 0; i < L; i = i + 1) begin
       good_now[i] = h1_own[i] && !h1_own_bad[i];
@@ -402,22 +430,30 @@ module hfh_arb_res (
           shadow_clear[m] = f1_bad[r];
         end
       end
+      line_gain = gain;
       for (i = 0; i < L; i = i + 1) begin
         if (dec_shadow[i] && good_now[i] && !(i == 0 && h1_cand && cand_defer) &&
             dec_winner_line[i*HFH_LINE_W+:HFH_LINE_W] == r[HFH_LINE_W-1:0]) begin
           gain = gain + 3'd1;
+          if (!(i == 0 && h1_cand)) begin
+            line_gain = line_gain + 3'd1;
+          end
         end
       end
+      late_count[r*3+:3] = late;
       if (fc_hit[r] && !f1_bad[r]) begin
         dup_sum = dup_sum + {{(HFH_EV_CNT_W - 2) {1'b0}}, 1'b0, shadows_base[r*3+:3]} +
             {{(HFH_EV_CNT_W - 2) {1'b0}}, 1'b0, late};
       end
       if (fc_hit[r] || rec_set[r]) begin
         sum = {1'b0, gain};
+        line_sum = {1'b0, line_gain};
       end else begin
         sum = {1'b0, shadows_base[r*3+:3]} + {1'b0, gain};
+        line_sum = {1'b0, lshadows_base[r*3+:3]} + {1'b0, line_gain};
       end
       shadows_d[r*3+:3] = (sum > 4'd7) ? 3'd7 : sum[2:0];
+      lshadows_d[r*3+:3] = (line_sum > 4'd7) ? 3'd7 : line_sum[2:0];
     end
     shadow_dup = (dup_sum > 5'd7) ? {HFH_EV_CNT_W{1'b1}} : dup_sum[HFH_EV_CNT_W-1:0];
   end
@@ -437,7 +473,9 @@ module hfh_arb_res (
   reg [L-1:0] pass_entry;  // and takes its line's entry as a tentative one
   reg [L-1:0] marks_clear;  // and clears the tentative marks of its channel
   reg lost_free;  // a promoted shadow outside the entries was reported lost
+  reg lost_more;  // and another good one outside the entries is left
   reg [L-1:0] lost_retent;  // and the open promoted shadow of line l becomes tentative
+  reg [HFH_CHANNELS-1:0] promo_more;  // more than one good shadow of the promotion is counted
 
   always @* begin : b_promote
     integer r;
@@ -546,12 +584,13 @@ module hfh_arb_res (
 
     // Loss of a promoted shadow outside the entries
     // Its promotion counted it as a good shadow that ends the promotion only with a grant.
-    // With no other promoted shadow left the channel returns to no state, and otherwise the
-    // open ones become tentative.
-    lost_free = lost_none && !lost_pending && chan_promote[lost_channel_q];
-    others = 1'b0;
+    // While another counted one is left nothing changes. Otherwise, with no other promoted
+    // shadow left, the channel returns to no state, and the open ones become tentative.
+    lost_free = lost_none && !lost_pending && lost_promote;
+    lost_more = lost_free && promo_more[lost_channel_q];
+    others = lost_more;
     for (k = 0; k < L; k = k + 1) begin
-      lost_retent[k] = lost_free && open_q[k] && promoted_q[k] && !hit[k] &&
+      lost_retent[k] = lost_free && !lost_more && open_q[k] && promoted_q[k] && !hit[k] &&
           channel_q[k*HFH_CH_W+:HFH_CH_W] == lost_channel_q;
       if (lost_retent[k] || (pass[k] && channel_q[k*HFH_CH_W+:HFH_CH_W] == lost_channel_q)) begin
         others = 1'b1;
@@ -568,6 +607,70 @@ module hfh_arb_res (
       lost_drop_channel = lost_channel_q;
       lost_wake = 1'b1;
       lost_wake_channel = lost_channel_q;
+    end
+  end
+
+  // LOST DROPS PER HEADER
+  // lost_drop and lost_drop_channel compared with each stage 1 header's channel. Every
+  // channel the drop can name is compared with the headers and with the blocking packets
+  // in parallel, so no select of lost_drop_channel lies in front of the header decisions.
+  reg [G-1:0] drop_ent;  // entry s names the channel and its drop stands
+  reg free_others;  // the channel of an untracked loss keeps a promoted shadow
+
+  always @* begin : b_lost_end
+    integer i;
+    integer k;
+    integer s;
+    integer t;
+    reg later;
+    reg blocked;
+
+    for (s = 0; s < G; s = s + 1) begin
+      later   = 1'b0;
+      blocked = 1'b0;
+      for (t = s + 1; t < G; t = t + 1) begin
+        if (lost_ent[t] && ent_promoted_q[t]) begin
+          later = 1'b1;
+        end
+      end
+      for (k = 0; k < L; k = k + 1) begin
+        if (channel_q[k*HFH_CH_W+:HFH_CH_W] == ent_channel_q[s*HFH_CH_W+:HFH_CH_W] &&
+            ((open_q[k] && tentative_q[k] && !hit[k]) || pass[k])) begin
+          blocked = 1'b1;
+        end
+      end
+      for (t = 0; t < G; t = t + 1) begin
+        if (ent_valid_q[t] && ent_promoted_q[t] && !lost_ent[t] &&
+            ent_channel_q[t*HFH_CH_W+:HFH_CH_W] == ent_channel_q[s*HFH_CH_W+:HFH_CH_W]) begin
+          blocked = 1'b1;
+        end
+      end
+      drop_ent[s] = lost_ent[s] && ent_promoted_q[s] && !later && !blocked;
+    end
+
+    free_others = lost_more;
+    for (k = 0; k < L; k = k + 1) begin
+      if (lost_retent[k] || (pass[k] && channel_q[k*HFH_CH_W+:HFH_CH_W] == lost_channel_q)) begin
+        free_others = 1'b1;
+      end
+    end
+    for (s = 0; s < G; s = s + 1) begin
+      if (ent_valid_q[s] && ent_promoted_q[s] &&
+          ent_channel_q[s*HFH_CH_W+:HFH_CH_W] == lost_channel_q) begin
+        free_others = 1'b1;
+      end
+    end
+
+    for (i = 0; i < L; i = i + 1) begin
+      lost_end[i] = 1'b0;
+      for (s = 0; s < G; s = s + 1) begin
+        if (drop_ent[s] && ent_channel_q[s*HFH_CH_W+:HFH_CH_W] == h1_channel[i*HFH_CH_W+:HFH_CH_W]) begin
+          lost_end[i] = 1'b1;
+        end
+      end
+      if (lost_free) begin
+        lost_end[i] = !free_others && lost_channel_q == h1_channel[i*HFH_CH_W+:HFH_CH_W];
+      end
     end
   end
 
@@ -598,6 +701,47 @@ module hfh_arb_res (
           promoted_q[l]  <= 1'b1;
           tentative_q[l] <= tentative_set[l];
           former_q[l]    <= !line_keep[l];
+        end
+      end
+    end
+  end
+
+  // PROMOTION COUNTS
+  // A promotion that starts with a good shadow outside the entries keeps no entry, and
+  // counts the good shadows that lines and rebuilt packets brought instead. An offer answered
+  // SHADOW can count a shadow again, so those are left out, and a loss that the count misses
+  // ends the promotion as before rather than leaving it waiting for a packet that is gone.
+  always @* begin : b_promo_more
+    integer c;
+
+    for (c = 0; c < HFH_CHANNELS; c = c + 1) begin
+      promo_more[c] = promo_count_q[c*3+1+:2] != 2'b00;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin : b_promo_count
+    integer c;
+    integer r;
+    reg [3:0] start;
+
+    if (!rst_n) begin
+      promo_count_q <= {(HFH_CHANNELS * 3) {1'b0}};
+    end else if (clear) begin
+      promo_count_q <= {(HFH_CHANNELS * 3) {1'b0}};
+    end else begin
+      for (c = 0; c < HFH_CHANNELS; c = c + 1) begin
+        if (!chan_promote[c]) begin
+          promo_count_q[c*3+:3] <= 3'd0;
+        end else if (lost_free && lost_channel_q == c[HFH_CH_W-1:0] &&
+                     promo_count_q[c*3+:3] != 3'd0) begin
+          promo_count_q[c*3+:3] <= promo_count_q[c*3+:3] - 3'd1;
+        end
+      end
+      for (r = 0; r < L; r = r + 1) begin
+        start = {1'b0, lshadows_base[r*3+:3]} + {1'b0, late_count[r*3+:3]};
+        if (promote_start[r]) begin
+          promo_count_q[rec_channel[r*HFH_CH_W+:HFH_CH_W]*3+:3] <= !untracked[r] ? 3'd0 :
+              (start > 4'd7) ? 3'd7 : start[2:0];
         end
       end
     end
@@ -670,6 +814,7 @@ module hfh_arb_res (
   reg [G*HFH_LINE_W-1:0] ent_line_d;
   reg [G-1:0] ent_promoted_d;
   reg [G*HFH_CH_W-1:0] ent_channel_d;
+  reg [G-1:0] ent_counted_d;
   reg [G-1:0] dec_good;  // a shadow decided with its check passed
   reg [G*H_W-1:0] dec_good_handle;
   reg [G*HFH_LINE_W-1:0] dec_good_line;
@@ -686,6 +831,7 @@ module hfh_arb_res (
     ent_line_d = ent_line_q;
     ent_promoted_d = ent_promoted_q;
     ent_channel_d = ent_channel_q;
+    ent_counted_d = ent_counted_q;
 
     // ENTRIES IN USE
     for (s = 0; s < G; s = s + 1) begin
@@ -724,6 +870,7 @@ module hfh_arb_res (
             ent_valid_d[s] = !fc_hit[r] || (promote_start[r] && !untracked[r]);
             ent_line_d[s*HFH_LINE_W+:HFH_LINE_W] = r[HFH_LINE_W-1:0];
             ent_promoted_d[s] = fc_hit[r];
+            ent_counted_d[s] = 1'b1;
           end
         end
         if (pass_entry[s]) begin
@@ -754,17 +901,21 @@ module hfh_arb_res (
     if (!rst_n) begin
       ent_valid_q <= {G{1'b0}};
       ent_promoted_q <= {G{1'b0}};
+      ent_counted_q <= {G{1'b0}};
     end else if (clear) begin
       ent_valid_q <= {G{1'b0}};
       ent_promoted_q <= {G{1'b0}};
+      ent_counted_q <= {G{1'b0}};
     end else begin
       for (s = 0; s < G; s = s + 1) begin
         if (!ent_valid_q[s] && dec_good[s]) begin
           ent_valid_q[s] <= 1'b1;
           ent_promoted_q[s] <= 1'b0;
+          ent_counted_q[s] <= s < L || h1_fix;
         end else begin
           ent_valid_q[s] <= ent_valid_d[s];
           ent_promoted_q[s] <= ent_promoted_d[s];
+          ent_counted_q[s] <= ent_counted_d[s];
         end
       end
     end
@@ -853,12 +1004,14 @@ module hfh_arb_res (
       own_q <= {L{1'b0}};
       fix_q <= 1'b0;
       shadows_q <= {(L * 3) {1'b0}};
+      lshadows_q <= {(L * 3) {1'b0}};
       freed_q <= {L{1'b0}};
     end else if (clear) begin
       open_q <= {L{1'b0}};
       own_q <= {L{1'b0}};
       fix_q <= 1'b0;
       shadows_q <= {(L * 3) {1'b0}};
+      lshadows_q <= {(L * 3) {1'b0}};
       freed_q <= {L{1'b0}};
     end else begin
       freed_q <= freed_q | freed_set;
@@ -868,6 +1021,7 @@ module hfh_arb_res (
         end
       end
       shadows_q <= shadows_d;
+      lshadows_q <= lshadows_d;
       for (l = 0; l < L; l = l + 1) begin
         if (hit[l]) begin
           open_q[l] <= 1'b0;
@@ -894,6 +1048,7 @@ module hfh_arb_res (
       winner_q <= {(L * H_W) {1'b0}};
       own_bad_q <= {L{1'b0}};
       arb_dec_handle <= {(L * H_W) {1'b0}};
+      arb_dec_first <= {L{1'b0}};
       fix_dec_handle <= {H_W{1'b0}};
     end else begin
       for (l = 0; l < L; l = l + 1) begin
@@ -919,6 +1074,7 @@ module hfh_arb_res (
       end
       own_bad_q <= h1_own_bad;
       arb_dec_handle <= hold_hdl_handle[L*H_W-1:0];
+      arb_dec_first <= h1_valid & dec_first_held;
       fix_dec_handle <= hold_hdl_handle[L*H_W+:H_W];
     end
   end
