@@ -846,21 +846,12 @@ The hold ports, the diversion rules, the shadows of every pending winner, the he
 packet and the promotion above are built. These limits are known:
 
 * A promotion that ends because its held first packet or its last tentative shadow
-  fails, or because that shadow is reported lost, returns the channel to no state, and the
+  fails, or because that packet or shadow is reported lost, returns the channel to no state, and the
   data packets that were held during the promotion are then answered ``DISCARD`` when
   offered. A good packet held behind the failed one is therefore lost, and the next packet
   is a first packet with the session flag.
 * A data packet of another session that arrives while a channel waits for a held first
   packet is dropped as ``OLD_SESSION`` instead of becoming a first packet itself.
-* A promoted shadow that passes its check while an offer of a higher held packet of its
-  channel is already on the candidate port is granted after that packet, which goes out as
-  the first packet, and the shadow's messages are lost without a gap flag
-  (``top_promote_wake_higher`` and ``top_promote_wake_radio`` fail on it). Hold withholds
-  only the offers it has not started.
-* ``top_promote_store_full``, ``top_promote_store_full_two`` and
-  ``top_promote_lost_same_line`` still end with a channel whose shadow found no free page
-  holding its next packet, so the promotion does not end there. The cause has not been
-  traced.
 * A promotion with untracked good shadows counts only those that lines and rebuilt
   packets brought (see `Lost shadows`_). When the only surviving good shadow came from an
   offer answered ``SHADOW``, the loss of the last counted one ends the promotion, and the
