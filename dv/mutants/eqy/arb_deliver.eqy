@@ -100,6 +100,7 @@ module arb_start (
     fix_chk_end,
     fix_chk_time,
     arb_dec_handle,
+    arb_dec_first,
     arb_dec_winner,
     fix_dec_winner,
     hold_hdl_valid,
@@ -226,6 +227,7 @@ module arb_start (
   output wire [HFH_SEQ_W-1:0] fix_chk_end;
   output wire [HFH_TS_W-1:0] fix_chk_time;
   output wire [L*H_W-1:0] arb_dec_handle;
+  output wire [L-1:0] arb_dec_first;
   output wire [L*H_W-1:0] arb_dec_winner;
   output wire [H_W-1:0] fix_dec_winner;
   input wire [HFH_SOURCES-1:0] hold_hdl_valid;
@@ -353,6 +355,7 @@ module arb_start (
       .fix_chk_end(fix_chk_end),
       .fix_chk_time(fix_chk_time),
       .arb_dec_handle(arb_dec_handle),
+      .arb_dec_first(arb_dec_first),
       .arb_dec_winner(arb_dec_winner),
       .fix_dec_winner(fix_dec_winner),
       .hold_hdl_valid(hold_hdl_valid),
