@@ -88,11 +88,11 @@ Hold frees a handle in these cases:
 * a shadow whose pending winner passed its check;
 * a head packet that the arbiter answers with ``DISCARD``;
 * a packet whose range was already filled by held packets (a duplicate of held data);
-* a packet that would need a fifth segment while its channel has a parked run that it
-  does not continue (see `Segments and ranges`_);
+* a packet that would need a seventeenth parked run of its channel, or that reaches
+  beyond the run above it (see `Segments and ranges`_);
 * a packet that the store could not keep (``st_done_ok`` 0), at its placement or, when the
   report came after it was placed, at the head of its segment;
-* every held packet of a channel at its channel reset, including its parked run,
+* every held packet of a channel at its channel reset, including its parked runs,
   new-session packets and placements that were queued before the reset;
 * every new-session packet of a channel whose start offer is answered ``DISCARD`` or
   ``SHADOW``.
@@ -248,49 +248,83 @@ released (E becomes s, with the gap flag), hold offers it and the arbiter answer
 ``DISCARD``, so nothing of it reaches the hold lane. The arbiter must put count 0 on the
 decision of a held end-of-session packet, whose count field carries ``EOS_VAL``.
 
-A packet that would need a fifth segment is parked, and the channel's head range is
-asked on ``rng_force_*`` with ``rng_force_keep`` set. The gap unit releases the oldest
-real range as for any force, unless that range waits for FEC, and then it releases
-nothing (see the gap unit note). No force is sent while one of the four segments lies at
-or behind E, such as a former shadow placed just before, because that segment is offered
-and leaves its slot without any release, and a force would release a range before its
-time. Parking works as follows:
+A channel's four ranges are always its four lowest holes. Packets that would need a
+further range are parked, and every parked packet lies beyond the end of the channel's
+highest segment. The parked packets of a channel form up to 16 parked runs
+(``HFH_PARK_RUNS``), each a chain of packets with no hole between them, kept in sequence
+order. The holes between the highest segment and the first run, and between runs, bound
+no range, so the gap unit never sees them. A channel thus keeps its received packets
+across up to 20 holes beyond E, which covers the n - k = 16 erasures of any block with
+four holes to spare for other losses of the channel.
 
-* Each channel has one parked run, a chain of packets in the link RAM with no hole
-  between them. Its first sequence, end and width sit in a 64-entry RAM by channel, and
-  its head and tail handles in flops. The run bounds no range, so the gap unit never
-  sees the hole in front of it.
-* A later packet that would need a fifth segment and starts exactly where the run ends
-  is linked behind the run's tail. Any other such packet is dropped and raises
-  ``hold_drop_event``, which counts ``HOLD_DROP``, and no force is sent for it.
-* After every other operation of the channel (a placement, a wake-up or a reset) and
-  after every pop of its head, the run is placed again as one packet from its head to its
-  tail. Stage 1 reads its bounds from the RAM beside the bounds row. A run that still
-  finds no room stays parked and sends no force. A run that lies inside a segment by then
-  is linked behind that segment's tail, and its packets are discarded when offered
-  behind E.
-* A channel reset links the run behind the lowest segment's tail, or walks it alone, so
-  the reset walk frees it.
-* The next placement of a run is picked a cycle ahead from the flops, after the
-  placement queue and before wake-ups.
+The runs of a channel sit in one row of the parked table (``u_chan.u_park``, 64 rows of
+16 entries), each entry with its first sequence, end, head and tail handles, and the row
+with the channel's sequence width. The number of runs per channel is kept in flops. Stage
+1 reads the row beside the bounds row, stage 2 compares the packet with every entry, and
+stage 3 writes the row back from a registered copy. The compares are the four the
+segments use (s against first, end against s, e against first, end against e), 64 in
+parallel, so stage 2 gets no deeper. Their result reaches the segment update as one bit,
+whether the packet reaches the first run, so the path into the channel state is unchanged.
 
-A packet whose first undelivered sequence is at or behind E, such as a former shadow,
-needs no range before it. When it finds no free segment and touches none, it takes the
-slot of the channel's highest segment instead of being parked:
+Placement works as follows:
 
-* The range before that segment is closed, and the packet becomes a segment with its
-  rank among the others, so it is offered as soon as it is the lowest.
-* With no parked run, the highest segment becomes the channel's parked run, with its
-  bounds and head and tail handles. It is placed again after the channel's next pop or
-  operation like any parked run, and its range opens again when it finds room.
-* With a parked run, only a shadow or former shadow takes the slot, because it must be
-  kept, and the highest segment is dropped. A walk frees its packets, and
-  ``hold_drop_event`` rises once for the segment, whatever its number of packets. Any
-  other packet is then joined to the run, freed as a copy or dropped, as above.
+* A packet that finds no free segment and touches none takes the slot of the highest
+  segment when it lies below that segment or at or behind E. The highest segment is
+  inserted as the first run, and the packet becomes a segment with its rank among the
+  others. The slot's range is closed, and when the packet needs a range it is opened
+  again for the packet, so its timers start afresh. That case is a new parked hole (see
+  below).
+* A packet above the highest segment goes to the parked table instead. So does a packet
+  that would start a new segment while it reaches the first run, which can happen in the
+  few cycles between a segment leaving and the first run being placed again.
+* In the table, the compares give the packet's place between the runs. A packet that
+  lies inside a run is freed as a duplicate. One that starts inside or at the end of the
+  run below extends it, one that reaches the run above is put in front of it, and one that
+  does both joins the two runs. Any other packet becomes a new run in its place, which is
+  a new parked hole.
+* A new parked hole sends ``rng_force_*`` with ``rng_force_keep`` set. The gap unit releases the channel's oldest real range, unless that range waits for
+  FEC, and then it releases nothing. No force is sent while a segment lies at or behind E,
+  because that segment leaves its slot without any release.
 
-A parked run that lies below the head range is not seen by that range, so a release of
-the head range, forced or timed, can move E past it. Its packets are then discarded when
-it is placed again, and the released messages carry the gap flag as for any release.
+Every insert writes the two links around the packet (the tail of the run below to the
+packet, the packet to the head of the run above), so all parked packets of a channel form
+one chain in the link RAM from the head of the first run to the tail of the last. A
+channel reset links that chain behind the lowest segment's tail, or walks it alone in
+slot 0, and the walk frees every parked packet. A run that is placed in a segment leaves a stale link
+from its tail, which is overwritten when the segment grows and is never followed past the
+segment's tail.
+
+After every other operation of the channel (a placement into the segments, a wake-up or a
+reset), after every pop of its head and after every run that found room, the first run
+is placed again as one packet from its head to its tail. Its bounds and handles come from
+entry 0 of the row read in stage 1. When it finds room it leaves the table and the other
+entries move down, and when it does not, it stays and sends no force. Only the first run
+is ever tried: every other run lies beyond it, so when the first finds no slot and
+touches no segment, no other run can. The next placement of a run is picked a cycle
+ahead from the flops, after the placement queue and before wake-ups.
+
+Because every parked packet lies beyond the highest segment, a release of the head range,
+forced or timed, moves E to a segment's first sequence and never past a parked packet.
+Each parked hole becomes a range when the first run is placed, after a range below it has
+closed, and its skew window and timers start then.
+
+When FEC rebuilds the block, each rebuilt packet fills a range or a parked hole and is
+placed or parked like any held packet, so every message is delivered without the gap flag
+and without a request. When FEC fails for such a block, the four ranges are requested or
+released as any range, and the parked holes follow four at a time as the ranges below them
+close, each with its own skew window and timers. A parked hole that becomes a range more
+than 512 cycles after the failure report waits for FEC again while a block of the channel
+is in flight (see the gap unit note).
+
+A packet is still dropped, raises ``hold_drop_event`` and counts ``HOLD_DROP`` in these
+cases:
+
+* it would be a seventeenth run of its channel;
+* it reaches beyond the end of the run above it, which only happens when copies on two
+  lines cut the messages differently;
+* a shadow or former shadow at or behind E must take the highest segment's slot while the
+  table is full, and the highest segment is dropped instead. A walk frees its packets, and
+  ``hold_drop_event`` rises once for the segment, whatever its number of packets.
 
 When the store reports that a kept packet found no free page (``st_done_ok`` 0), the
 packet is dropped and reported on ``rng_force_*`` with ``rng_force_keep`` low, so the gap
@@ -442,7 +476,7 @@ one at a time, lowest channel first.
 
 ``hold_chan_busy`` is high for a channel with a packet in a source register (not a direct
 packet and not a new-session one), the placement queue, the placement pipeline, a
-segment, its parked run, the shadow table, the candidate port, or the release queue before its hold lane
+segment, its parked runs, the shadow table, the candidate port, or the release queue before its hold lane
 decision, and while the channel is started. A ``HOLD`` decision without the new-session
 flag raises it in the next cycle.
 
@@ -568,7 +602,7 @@ g at bit g or at ``[g*W +: W]``. The ports that go straight to the store (``src_
    * - ``hold_drop_event``
      - out
      - 1
-     - A packet dropped because it needs a fifth segment beside a parked run. hfh_top adds
+     - A packet dropped because its channel's parked table has no room for it. hfh_top adds
        it to ``HOLD_DROP``.
    * - ``hold_shadow_lost_valid`` ``hold_shadow_lost_handle`` ``hold_shadow_lost_channel``
      - out

@@ -452,15 +452,34 @@ Ranges:
   channel's oldest real range is released at once, as if its time had run out. E then
   never falls half the sequence space behind a held packet, unless a single packet spans
   more than a quarter of it.
-* A held packet that would need a fifth range of its channel is parked, one run per
-  channel. At parking, the channel's oldest real range is released at once, unless it
-  waits for FEC (``FEC_EN`` set, a block of the channel in flight and no FEC failure
-  reported for it), and then nothing is released. A later such packet that starts exactly
-  where the parked packets end joins them, and one that lies inside them is freed as a
-  duplicate. The parked packets bound no range. They are placed again whenever the
-  channel's held packets or E change, and are then offered like any held packet. Any
-  other packet that would need a fifth range while the channel has parked packets is
-  dropped and counts ``HOLD_DROP``.
+* A channel has at most four ranges, and they are its four lowest holes. A held packet
+  that would need a further range is parked. Parked packets bound no range, so the gap
+  unit never sees the holes before them, and every parked packet lies beyond every held
+  packet of the channel that is not parked. A held packet below the highest of those, or
+  at or behind E, that finds the four ranges taken and joins none of them, takes the place
+  of the highest held packets, and they are parked instead.
+* A channel keeps its parked packets in up to 16 runs, each a run of parked packets with
+  no hole between them. It therefore keeps received packets across up to 20 holes beyond
+  E (four ranges and 16 parked holes). A parked packet that continues a run, or that
+  closes the hole between two runs, joins them. One that lies inside a run is freed as a
+  duplicate.
+* When a packet is parked in a new hole, the channel's oldest real range is released at
+  once, unless it waits for FEC (``FEC_EN`` set, a block of the channel in flight and no
+  FEC failure reported for it), and then nothing is released.
+* Whenever the channel has room for another range, its lowest parked run is placed
+  again, and the hole before it becomes a range, real at once, with its timers starting
+  then. The parked packets are then offered like any held packet. A release therefore
+  never moves E past a parked packet.
+* A packet that FEC rebuilds for a parked hole is parked like any other, so a block that
+  FEC completes is delivered whole, without the gap flag and without a request, however
+  its holes fall between ranges and parked runs.
+* When FEC fails for a block whose holes are partly parked, its four lowest holes are
+  requested or released as any range, and the parked holes become ranges four at a time as
+  the ranges below them close.
+* A held packet is dropped and counts ``HOLD_DROP`` when it would be a seventeenth run,
+  when it reaches beyond the end of the parked run above it, and when it is a shadow at
+  or behind E that needs the range of the highest held packets while the channel has 16
+  runs. In the last case the highest held packets are dropped instead, and count once.
 * Hold offers a packet only when no range lies before it.
 * A held heartbeat or end-of-session packet bounds a range like any held packet. Hold
   offers it once the range before it is filled or released, and the arbiter answers
@@ -630,8 +649,8 @@ cycles until it closes, and after ``RETRY_LIMIT`` requests it is released with t
 flag. With ``RETRY_LIMIT`` 0 it is released where it would be requested. A range is also
 released ``GAP_TIMEOUT`` cycles after its declaration and ``HOLD_TIMEOUT`` cycles after it
 became real. A range is never released before it is declared, except when the hold store
-is full, when the channel would need a fifth range and its oldest real range does not wait
-for FEC, or when a session switch releases it. Timers are checked in turn, so each of
+is full, when a packet is parked in a new hole and the channel's oldest real range does not
+wait for FEC, or when a session switch releases it. Timers are checked in turn, so each of
 these times may be late by up to 260 cycles.
 
 The request names the range's first missing sequence and its length, at most 65,535
@@ -1082,8 +1101,8 @@ is lost.
      - Messages sent with the gap flag.
    * - 6
      - ``HOLD_DROP``
-     - Packets dropped because they could not be held. This includes a packet that would
-       need a fifth range while its channel has parked packets, and every packet of a
+     - Packets dropped because they could not be held. This includes a packet that its
+       channel cannot park (see `Ordering and delivery`_, Ranges), and every packet of a
        line that arrives while five direct packets of that line wait in hold for their
        lane's admission report, four of them reported late. Such a drop opens a range
        like any other loss.
