@@ -362,7 +362,7 @@ module hfh_hold_chk #(
       bounds_we && bounds_re |-> bounds_waddr != bounds_raddr)
   else $error("%m: bounds row of channel %0d read and written in one cycle", bounds_raddr);
 
-  // The parked run's bounds follow the same rule, and a channel parks one run at a time.
+  // The parked runs follow the same rule, and a channel never takes a run beyond its 16.
   a_park_read_apart :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       park_we && park_re |-> park_waddr != park_raddr)
@@ -370,7 +370,7 @@ module hfh_hold_chk #(
 
   a_park_one :
   assert property (@(posedge clk) disable iff (!rst_n || clear) park_new |-> !park_had)
-  else $error("%m: a second run parked on channel %0d", park_waddr);
+  else $error("%m: a run inserted on channel %0d with every parked run taken", park_waddr);
 
   // The end of a head range release is the head first sequence, which a pop would move.
   a_release_not_offered :
@@ -459,8 +459,8 @@ bind hfh_hold hfh_hold_chk #(
     .park_waddr       (u_chan.u_park.waddr),
     .park_re          (u_chan.u_park.re),
     .park_raddr       (u_chan.u_park.raddr),
-    .park_new         (u_chan.c3_fire && u_chan.c3_park),
-    .park_had         (u_chan.park_valid_q[u_chan.c3_channel_q]),
+    .park_new         (u_chan.c3_fire && u_chan.u_parked.insert),
+    .park_had         (u_chan.c3_park_count == u_chan.P_FULL),
     .chan_offer_want  (offer_want),
     .chan_rel_want    (rel_want),
     .hold_shadow_lost_valid(hold_shadow_lost_valid),

@@ -5,6 +5,7 @@ rtl/hold/hfh_hold_slot_offer.v
 rtl/hold/hfh_hold_slots.v
 rtl/hold/hfh_hold_shadow.v
 rtl/hold/hfh_hold_update.v
+rtl/hold/hfh_hold_parked.v
 rtl/hold/hfh_hold_segs.v
 rtl/hold/hfh_hold_events.v
 rtl/hold/hfh_hold_chan.v

@@ -240,22 +240,28 @@ module hfh_hold_chan (
   reg c0_park_d;  // the placement is the parked packet's
 
   // PARKED PACKETS
-  // A packet that would need a fifth segment waits apart, one run per channel, and is
-  // placed again after any other operation of its channel or a pop. A packet that starts
-  // where the run ends joins it. The run's bounds sit in a RAM by channel that stage 1
-  // reads beside the bounds row, and its head and tail handles in flops. The channel of
-  // the next placement of a run is picked a cycle ahead from flops only.
-  localparam PARK_W = 2 * HFH_SEQ_W + 3;
+  // Packets beyond the highest segment wait apart in up to 16 sorted runs per channel. The
+  // first run is placed again after any other operation of its channel, a pop, or a run
+  // that found room. The runs sit in one RAM row per channel that stage 1 reads beside the
+  // bounds row, and their count in flops. The channel of the next placement of a run is
+  // picked a cycle ahead from flops only.
+  localparam P = HFH_PARK_RUNS;
+  localparam P_W = HFH_PARK_W;
+  localparam RUN_W = 2 * HFH_SEQ_W + 2 * H_W;
+  localparam PARK_W = P * RUN_W + 3;
+  localparam [P_W-1:0] P_FULL = P;
   reg [CHANNELS-1:0] park_valid_q;
   reg [CHANNELS-1:0] park_retry_q;
-  reg [CHANNELS*H_W-1:0] park_head_q;
-  reg [CHANNELS*H_W-1:0] park_tail_q;
+  reg [CHANNELS*P_W-1:0] park_count_q;
   reg park_next_q;  // park_channel_q is picked for a placement
   reg [HFH_CH_W-1:0] park_channel_q;
   wire [PARK_W-1:0] park_rdata;
-  wire [HFH_SEQ_W-1:0] park_first = park_rdata[PARK_W-1-:HFH_SEQ_W];
-  wire [HFH_SEQ_W-1:0] park_end = park_rdata[3+:HFH_SEQ_W];
-  wire [2:0] park_top = park_rdata[2:0];
+  wire [P*RUN_W-1:0] park_runs = park_rdata[P*RUN_W-1:0];
+  wire [HFH_SEQ_W-1:0] park_first = park_rdata[RUN_W-1-:HFH_SEQ_W];
+  wire [HFH_SEQ_W-1:0] park_end = park_rdata[2*H_W+:HFH_SEQ_W];
+  wire [H_W-1:0] park_head = park_rdata[H_W+:H_W];
+  wire [H_W-1:0] park_tail = park_rdata[0+:H_W];
+  wire [2:0] park_top = park_rdata[PARK_W-1-:3];
   wire park_ready = park_next_q && park_valid_q[park_channel_q] && !busy_q[park_channel_q] &&
       !lock[park_channel_q];
   reg [CHANNELS-1:0] park_ask;
@@ -354,6 +360,8 @@ module hfh_hold_chan (
   wire [HFH_SEQ_W-1:0] c2_first = c2_park_q ? park_first : c2_first_q;
   wire [HFH_SEQ_W-1:0] c2_end = c2_park_q ? park_end : c2_end_q;
   wire [2:0] c2_top = c2_park_q ? park_top : c2_top_q;
+  wire [H_W-1:0] c2_handle = c2_park_q ? park_head : c2_handle_q;
+  wire [H_W-1:0] c2_tail = c2_park_q ? park_tail : c2_tail_q;
   wire [HFH_SEQ_W-1:0] expect_now = c2_fresh_q ? exp_value : c2_expect_q;
   wire [HFH_SEQ_W-1:0] expect_masked = expect_now & mask_of(c2_top);
 
@@ -370,9 +378,12 @@ module hfh_hold_chan (
   reg c3_report_q;
   reg c3_park_q;
   reg [H_W-1:0] c3_tail_q;
-  reg c3_append_q;  // starts where the channel's parked run ends
-  reg c3_park_copy_q;  // lies inside the channel's parked run
-  reg [HFH_SEQ_W-1:0] c3_park_first_q;
+  reg c3_reach_first_q;  // reaches the channel's first parked run
+  reg [P*RUN_W-1:0] c3_runs_q;
+  reg [P-1:0] c3_run_s_ge_first_q;  // compares with every parked run
+  reg [P-1:0] c3_run_end_ge_s_q;
+  reg [P-1:0] c3_run_e_ge_first_q;
+  reg [P-1:0] c3_run_end_ge_e_q;
   reg [K-1:0] c3_s_ge_first_q;  // s at or after the segment's first
   reg [K-1:0] c3_end_ge_s_q;  // s at or before the segment's end
   reg [K-1:0] c3_e_ge_first_q;
@@ -424,8 +435,8 @@ module hfh_hold_chan (
     if (!stall) begin
       c1_op_q <= c0_op_d;
       c1_channel_q <= c0_channel_d;
-      c1_handle_q <= c0_park_d ? park_head_q[park_channel_q*H_W+:H_W] : place_handle;
-      c1_tail_q <= c0_park_d ? park_tail_q[park_channel_q*H_W+:H_W] : place_handle;
+      c1_handle_q <= place_handle;
+      c1_tail_q <= place_handle;
       c1_first_q <= (place_first + {{(HFH_SEQ_W - HFH_CNT_W) {1'b0}}, place_index}) & mask_of(
           place_top
       );
@@ -448,7 +459,7 @@ module hfh_hold_chan (
 
       c3_op_q <= c2_op_q;
       c3_channel_q <= c2_channel_q;
-      c3_handle_q <= c2_handle_q;
+      c3_handle_q <= c2_handle;
       c3_first_q <= c2_first;
       c3_end_q <= c2_end;
       c3_expect_q <= expect_masked;
@@ -456,12 +467,17 @@ module hfh_hold_chan (
       c3_failed_q <= c2_failed_q;
       c3_report_q <= c2_report_q;
       c3_park_q <= c2_park_q;
-      c3_tail_q <= c2_tail_q;
-      c3_append_q <= c2_op_q == OP_PLACE && !c2_park_q && park_valid_q[c2_channel_q] &&
-          c2_first_q == park_end;
-      c3_park_copy_q <= c2_op_q == OP_PLACE && !c2_park_q && park_valid_q[c2_channel_q] &&
-          ge_at(c2_first_q, park_first, c2_top) && ge_at(park_end, c2_end_q, c2_top);
-      c3_park_first_q <= park_first;
+      c3_tail_q <= c2_tail;
+      c3_reach_first_q <= ge_at(c2_end_q, park_first, c2_top);
+      c3_runs_q <= park_runs;
+      for (k = 0; k < P; k = k + 1) begin
+        c3_run_s_ge_first_q[k] <= ge_at(c2_first_q, park_runs[k*RUN_W+2*H_W+HFH_SEQ_W+:HFH_SEQ_W],
+                                        c2_top);
+        c3_run_end_ge_s_q[k] <= ge_at(park_runs[k*RUN_W+2*H_W+:HFH_SEQ_W], c2_first_q, c2_top);
+        c3_run_e_ge_first_q[k] <= ge_at(c2_end_q, park_runs[k*RUN_W+2*H_W+HFH_SEQ_W+:HFH_SEQ_W],
+                                        c2_top);
+        c3_run_end_ge_e_q[k] <= ge_at(park_runs[k*RUN_W+2*H_W+:HFH_SEQ_W], c2_end_q, c2_top);
+      end
       for (k = 0; k < K; k = k + 1) begin
         c3_s_ge_first_q[k] <= ge_at(c2_first, c2_seg_first[k*HFH_SEQ_W+:HFH_SEQ_W], c2_top);
         c3_end_ge_s_q[k] <= ge_at(c2_seg_end[k*HFH_SEQ_W+:HFH_SEQ_W], c2_first, c2_top);
@@ -502,10 +518,26 @@ module hfh_hold_chan (
   wire [K-1:0] asked;
   wire c3_drop;
   wire c3_force;
-  wire c3_park;
+  wire c3_evict_hole;
   wire c3_keep;
   wire c3_lost;
-  wire c3_append;
+  wire c3_table;
+  wire c3_force_ok;
+  wire [P_W-1:0] c3_park_count = park_count_q[c3_channel_q*P_W+:P_W];
+  wire [H_W-1:0] chain_head;
+  wire [H_W-1:0] chain_tail;
+  wire [P*RUN_W-1:0] park_new_runs;
+  wire [P_W-1:0] park_new_count;
+  wire park_write;
+  wire park_drop;
+  wire park_lost;
+  wire park_hole;
+  wire park_link;
+  wire [H_W-1:0] park_link_addr;
+  wire [H_W-1:0] park_link_data;
+  wire park_link_next;
+  wire [H_W-1:0] park_link_next_addr;
+  wire [H_W-1:0] park_link_next_data;
   wire c3_link;
   wire [H_W-1:0] c3_link_addr;
   wire [H_W-1:0] c3_link_data;
@@ -549,11 +581,11 @@ module hfh_hold_chan (
       .failed         (c3_failed_q),
       .shadow         (c3_report_q),
       .parked         (park_valid_q[c3_channel_q]),
+      .full           (c3_park_count == P_FULL),
+      .reach_first    (c3_reach_first_q),
       .replace        (c3_park_q),
-      .append_ok      (c3_append_q),
-      .park_copy      (c3_park_copy_q),
-      .park_head      (park_head_q[c3_channel_q*H_W+:H_W]),
-      .park_tail      (park_tail_q[c3_channel_q*H_W+:H_W]),
+      .park_head      (chain_head),
+      .park_tail      (chain_tail),
       .drain_now      (drain[c3_channel_q]),
       .s_ge_first     (c3_s_ge_first_q),
       .end_ge_s       (c3_end_ge_s_q),
@@ -585,10 +617,11 @@ module hfh_hold_chan (
       .ev_lower       (ev_lower),
       .drop           (c3_drop),
       .forced         (c3_force),
-      .park           (c3_park),
+      .park           (c3_evict_hole),
       .keep           (c3_keep),
       .lost           (c3_lost),
-      .append         (c3_append),
+      .to_park        (c3_table),
+      .force_ok       (c3_force_ok),
       .link           (c3_link),
       .link_addr      (c3_link_addr),
       .link_data      (c3_link_data),
@@ -610,6 +643,55 @@ module hfh_hold_chan (
       .front_first    (c3_head_first),
       .front_valid    (c3_head_valid)
   );
+
+  // PARKED RUNS OF THE CHANNEL
+  wire c3_park_place = c3_op_q == OP_PLACE && c3_table;
+  wire c3_park_remove = c3_op_q == OP_PLACE && c3_park_q && !c3_keep;
+
+  hfh_hold_parked u_parked (
+      .place         (c3_park_place),
+      .evict         (c3_evict),
+      .remove        (c3_park_remove),
+      .pkt_handle    (c3_handle_q),
+      .pkt_tail      (c3_tail_q),
+      .pkt_first     (c3_first_q),
+      .pkt_end       (c3_end_q),
+      .evict_head    (evict_head),
+      .evict_tail    (evict_tail),
+      .evict_first   (evict_first),
+      .evict_last    (evict_last),
+      .count         (c3_park_count),
+      .row           (c3_runs_q),
+      .s_ge_first    (c3_run_s_ge_first_q),
+      .end_ge_s      (c3_run_end_ge_s_q),
+      .e_ge_first    (c3_run_e_ge_first_q),
+      .end_ge_e      (c3_run_end_ge_e_q),
+      .new_row       (park_new_runs),
+      .new_count     (park_new_count),
+      .write         (park_write),
+      .drop          (park_drop),
+      .lost          (park_lost),
+      .new_hole      (park_hole),
+      .link          (park_link),
+      .link_addr     (park_link_addr),
+      .link_data     (park_link_data),
+      .link_next     (park_link_next),
+      .link_next_addr(park_link_next_addr),
+      .link_next_data(park_link_next_data),
+      .chain_head    (chain_head),
+      .chain_tail    (chain_tail)
+  );
+
+  // A new parked hole asks for the head range, as an evicted segment does.
+  wire c3_park = c3_evict_hole || (park_hole && c3_force_ok);
+  wire c3_events_link = c3_link || park_link;
+  wire [H_W-1:0] c3_events_link_addr = park_link ? park_link_addr : c3_link_addr;
+  wire [H_W-1:0] c3_events_link_data = park_link ? park_link_data : c3_link_data;
+  wire [K-2:0] c3_events_more = c3_more | {{(K - 2) {1'b0}}, park_link_next};
+  wire [(K-1)*H_W-1:0] c3_events_more_addr = park_link_next ?
+      {{((K - 2) * H_W) {1'b0}}, park_link_next_addr} : c3_more_addr;
+  wire [(K-1)*H_W-1:0] c3_events_more_data = park_link_next ?
+      {{((K - 2) * H_W) {1'b0}}, park_link_next_data} : c3_more_data;
 
   // RANGE EVENTS
   wire events_pending;
@@ -637,16 +719,16 @@ module hfh_hold_chan (
       .in_update        (ev_update),
       .in_lower         (ev_lower),
       .in_first         (first),
-      .in_force         (c3_force || c3_far_q),
+      .in_force         (c3_force || c3_park || c3_far_q),
       .in_keep          (c3_park && !c3_far_q),
-      .in_drop          (c3_drop),
-      .in_lost          (c3_lost),
-      .in_link          (c3_link),
-      .in_link_addr     (c3_link_addr),
-      .in_link_data     (c3_link_data),
-      .in_more          (c3_more),
-      .in_more_addr     (c3_more_addr),
-      .in_more_data     (c3_more_data),
+      .in_drop          (c3_drop || park_drop),
+      .in_lost          (c3_lost || park_lost),
+      .in_link          (c3_events_link),
+      .in_link_addr     (c3_events_link_addr),
+      .in_link_data     (c3_events_link_data),
+      .in_more          (c3_events_more),
+      .in_more_addr     (c3_events_more_addr),
+      .in_more_data     (c3_events_more_data),
       .pending          (events_pending),
       .link_we          (link_we),
       .link_addr        (link_addr),
@@ -806,7 +888,7 @@ module hfh_hold_chan (
 
   assign seg_any = segs_any | park_valid_q;
 
-  // PARKED PACKET STATE
+  // PARKED RUN STATE
   wire c3_clear_park = c3_op_q == OP_CLEAR && park_valid_q[c3_channel_q];
 
   hfh_ram_1r1w #(
@@ -814,13 +896,9 @@ module hfh_hold_chan (
       .DEPTH(CHANNELS)
   ) u_park (
       .clk  (clk),
-      .we   (c3_fire && (c3_park || c3_append || c3_evict)),
+      .we   (c3_fire && park_write),
       .waddr(c3_channel_q),
-      .wdata({
-        c3_evict ? evict_first : c3_append ? c3_park_first_q : c3_first_q,
-        c3_evict ? evict_last : c3_end_q,
-        c3_top_q
-      }),
+      .wdata({c3_top_q, park_new_runs}),
       .re   (c1_valid_q && !stall),
       .raddr(c1_channel_q),
       .rdata(park_rdata)
@@ -832,11 +910,13 @@ module hfh_hold_chan (
     if (!rst_n) begin
       park_valid_q <= {CHANNELS{1'b0}};
       park_retry_q <= {CHANNELS{1'b0}};
+      park_count_q <= {(CHANNELS * P_W) {1'b0}};
       park_next_q <= 1'b0;
       park_channel_q <= {HFH_CH_W{1'b0}};
     end else if (clear) begin
       park_valid_q <= {CHANNELS{1'b0}};
       park_retry_q <= {CHANNELS{1'b0}};
+      park_count_q <= {(CHANNELS * P_W) {1'b0}};
       park_next_q  <= 1'b0;
     end else begin
       if (park_take) begin
@@ -846,33 +926,19 @@ module hfh_hold_chan (
         park_next_q <= 1'b0;
       end
       for (c = 0; c < CHANNELS; c = c + 1) begin
-        // A run placed, a run taken into the walk of a reset, or a new run
-        if (c3_we[c] && (c3_park || c3_evict || c3_clear_park || (c3_park_q && !c3_keep))) begin
-          park_valid_q[c] <= c3_park || c3_evict;
+        // A run inserted, joined or placed, or every run taken into the walk of a reset
+        if (c3_we[c] && (park_write || c3_clear_park)) begin
+          park_count_q[c*P_W+:P_W] <= c3_clear_park ? {P_W{1'b0}} : park_new_count;
+          park_valid_q[c] <= !c3_clear_park && park_new_count != {P_W{1'b0}};
         end
+        // Every operation that can make room tries the first run again, and a run that
+        // found room lets the next one try.
         if (park_take && park_pick == c[HFH_CH_W-1:0]) begin
           park_retry_q[c] <= 1'b0;
-        end else if ((c3_we[c] && !c3_park_q && !c3_park && !c3_append && !c3_evict) ||
+        end else if ((c3_we[c] && !(c3_park_q && c3_keep) && !c3_park_place && !c3_evict) ||
                      pop_we[c]) begin
           park_retry_q[c] <= 1'b1;
         end
-      end
-    end
-  end
-
-  always @(posedge clk) begin : b_park_handles
-    integer c;
-
-    for (c = 0; c < CHANNELS; c = c + 1) begin
-      if (c3_we[c] && c3_park) begin
-        park_head_q[c*H_W+:H_W] <= c3_handle_q;
-      end
-      if (c3_we[c] && (c3_park || c3_append)) begin
-        park_tail_q[c*H_W+:H_W] <= c3_handle_q;
-      end
-      if (c3_we[c] && c3_evict) begin
-        park_head_q[c*H_W+:H_W] <= evict_head;
-        park_tail_q[c*H_W+:H_W] <= evict_tail;
       end
     end
   end

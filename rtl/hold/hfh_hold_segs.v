@@ -285,7 +285,7 @@ module hfh_hold_segs (
           for (k = 0; k < K; k = k + 1) begin
             seg_valid_q[c*K+k] <= wr_seg_valid[k];
             seg_rank_q[(c*K+k)*K_W+:K_W] <= wr_rank[k*K_W+:K_W];
-            open_q[c*K+k] <= (wr_opened[k] | wr_ev_open[k]) & ~wr_ev_close[k];
+            open_q[c*K+k] <= wr_ev_open[k] | (wr_opened[k] & ~wr_ev_close[k]);
             ask_q[c*K+k] <= (wr_asked[k] & wr_seg_valid[k] & ~wr_ev_close[k]) |
                 (gap_we[c] && gap_rel_slot == k[K_W-1:0]);
           end

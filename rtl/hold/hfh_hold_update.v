@@ -10,9 +10,9 @@ module hfh_hold_update (
     failed,
     shadow,
     parked,
+    full,
+    reach_first,
     replace,
-    append_ok,
-    park_copy,
     park_head,
     park_tail,
     drain_now,
@@ -49,7 +49,8 @@ module hfh_hold_update (
     park,
     keep,
     lost,
-    append,
+    to_park,
+    force_ok,
     link,
     link_addr,
     link_data,
@@ -92,12 +93,12 @@ module hfh_hold_update (
   input wire [HFH_SEQ_W-1:0] expect_seq;
   input wire failed;  // the store could not keep it
   input wire shadow;  // a shadow or former shadow
-  input wire parked;  // the channel has a parked packet
-  input wire replace;  // this placement is the parked run's
-  input wire append_ok;  // the packet starts where the parked run ends
-  input wire park_copy;  // the packet lies inside the parked run
-  input wire [H_W-1:0] park_head;
-  input wire [H_W-1:0] park_tail;
+  input wire parked;  // the channel has a parked run
+  input wire full;  // every parked run of the channel is taken
+  input wire reach_first;  // the packet reaches the first parked run
+  input wire replace;  // this placement is the first parked run's
+  input wire [H_W-1:0] park_head;  // head of the first parked run
+  input wire [H_W-1:0] park_tail;  // tail of the last parked run
   input wire drain_now;  // release every range, the session has switched
 
   // COMPARES OF STAGE 2
@@ -131,10 +132,11 @@ module hfh_hold_update (
   output reg [K-1:0] asked;
   output reg drop;
   output reg forced;
-  output reg park;  // park the packet, it needs a fifth segment
-  output reg keep;  // the parked packet still needs one
-  output reg lost;  // needs a fifth segment while another packet is parked
-  output reg append;  // appended to the parked run
+  output reg park;  // the evicted segment leaves a new parked hole
+  output reg keep;  // the first parked run still finds no room
+  output reg lost;  // the highest segment dropped for a shadow, counts HOLD_DROP
+  output reg to_park;  // the packet goes to the parked runs
+  output reg force_ok;  // no segment lies at or behind E
   output reg link;
   output reg [H_W-1:0] link_addr;
   output reg [H_W-1:0] link_data;
@@ -172,6 +174,8 @@ module hfh_hold_update (
   reg [K_W-1:0] used_slot;  // lowest valid segment
   reg [K_W-1:0] top_slot;  // highest segment
   reg evict_drop;  // the highest segment is dropped to make room
+  reg need;  // no free segment and none touched
+  reg renew;  // the evicted slot's range is closed and opened again
   reg new_free;
   reg [K*H_W-1:0] chain_addr;
   reg [K*H_W-1:0] chain_data;
@@ -274,7 +278,10 @@ module hfh_hold_update (
     park = 1'b0;
     keep = 1'b0;
     lost = 1'b0;
-    append = 1'b0;
+    to_park = 1'b0;
+    renew = 1'b0;
+    need = !(|lo) && !(|hi) && !new_free;
+    force_ok = !(|(in_valid & exp_ge_first_in));
     link = 1'b0;
     link_addr = {H_W{1'b0}};
     link_data = {H_W{1'b0}};
@@ -295,14 +302,17 @@ module hfh_hold_update (
         // A store failure drops the packet and asks the gap unit to release the head range.
         drop   = 1'b1;
         forced = 1'b1;
-      end else if (!(|lo) && !(|hi) && !new_free && exp_ge_s && !replace &&
-                   (!parked || shadow)) begin
-        // A packet at or behind E needs no range, so it takes the highest segment's slot.
-        // That segment becomes the parked run, or, for a shadow that must be kept, is dropped
-        // when the channel has one.
-        evict = !parked;
-        evict_drop = parked;
-        lost = parked;
+      end else if (need && !replace && (exp_ge_s || !s_ge_first[top_slot]) &&
+                   (!full || (shadow && exp_ge_s))) begin
+        // A packet below the highest segment, or at or behind E, takes that segment's slot,
+        // and the segment becomes the first parked run. With the runs full, only a shadow,
+        // which must be kept, takes the slot, and the highest segment is dropped instead.
+        evict = !full;
+        evict_drop = full;
+        lost = full;
+        renew = !exp_ge_s;
+        park = !full && !exp_ge_s && force_ok;
+        forced = !full && !exp_ge_s && force_ok;
         for (k = 0; k < K; k = k + 1) begin
           if (v[k] && k[K_W-1:0] != top_slot && rank[k*K_W+:K_W] >= below[K_W-1:0]) begin
             rank[k*K_W+:K_W] = rank[k*K_W+:K_W] + 1'b1;
@@ -316,22 +326,12 @@ module hfh_hold_update (
         asked[top_slot] = 1'b0;
         exp_ge_first[top_slot] = exp_ge_s;
         exp_ge_end[top_slot] = exp_ge_e;
-      end else if (!(|lo) && !(|hi) && !new_free) begin
-        // A fifth segment parks the packet and asks for the head range, which the gap unit
-        // spares while it waits for FEC. A packet that continues the parked run joins it, a
-        // copy of parked data is freed, and any other one is dropped.
-        // No force goes out while a segment lies at or behind E, because that segment is
-        // offered and frees its slot without a release, and a force would release a range
-        // early.
-        keep      = replace;
-        park      = !replace && !parked;
-        forced    = !replace && !parked && !(|(in_valid & exp_ge_first_in));
-        append    = !replace && parked && append_ok;
-        drop      = !replace && parked && !append_ok;
-        lost      = !replace && parked && !append_ok && !park_copy;
-        link      = append;
-        link_addr = park_tail;
-        link_data = pkt_handle;
+      end else if (!replace && !(|lo) && !(|hi) && (need || (parked && reach_first))) begin
+        // A packet beyond the highest segment is parked, and so is one that would start a
+        // segment at or above the first run before that run is placed again.
+        to_park = 1'b1;
+      end else if (need) begin
+        keep = 1'b1;
       end else if ((|dup) && replace) begin
         // A parked run that held data now covers is put behind its segment's tail. Its
         // packets are offered behind E there and discarded one by one.
@@ -450,11 +450,16 @@ module hfh_hold_update (
       lower_is_exp = !has_prev || exp_ge_end[prev];
       ev_lower[k*HFH_SEQ_W+:HFH_SEQ_W] = lower_is_exp ? expect_seq :
           last[prev*HFH_SEQ_W+:HFH_SEQ_W];
-      if (opened[k] && !(v[k] && !exp_ge_first[k])) begin
+      if (renew && k[K_W-1:0] == top_slot) begin
+        ev_close[k] = opened[k];
+        ev_open[k]  = v[k] && !exp_ge_first[k];
+      end else if (opened[k] && !(v[k] && !exp_ge_first[k])) begin
         ev_close[k] = 1'b1;
       end else if (!opened[k] && v[k] && !exp_ge_first[k]) begin
         ev_open[k] = 1'b1;
-      end else if (opened[k] && (op == OP_PLACE || lower_is_exp)) begin
+      end else if (opened[k] && ((op == OP_PLACE && !keep && !to_park) || lower_is_exp)) begin
+        // A run that found no room and a packet gone to the runs change no segment, so
+        // they send no updates that would hold a close back behind them.
         ev_update[k] = 1'b1;
       end
       if (v[k] && rank[k*K_W+:K_W] == {K_W{1'b0}}) begin
