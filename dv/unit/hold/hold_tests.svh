@@ -115,9 +115,10 @@
   endtask
 
   // The gap unit releases nothing on the force, as for a range that waits for FEC, so 11 stays
-  // parked. 13 then needs a fifth segment as well and is dropped with a drop event. B's 4 joins
-  // two segments and 11 is placed. The hole at 2, filled late by R, and the one left by 13,
-  // filled by B, end with every message delivered and no gap flag.
+  // parked. 13 is parked as a second run behind a hole of its own, with no drop event. B's 4
+  // joins two segments and 11 is placed, then 13 once the hole before it has a range. The
+  // hole at 2, filled late by R, and B's copies end with every message delivered and no gap
+  // flag, and B's 13 is a copy of held data.
   task automatic test_fifth_wait();
     int ch;
     int id;
@@ -131,10 +132,9 @@
     end
     quiet();
     id = copy(0, ch, 13, 1);
-    pk[id].expect_drop = 1;
     quiet();
     checks++;
-    if (drop_events != 1) fail($sformatf("%0d drop events for the second parked packet, expected 1", drop_events));
+    if (drop_events != 0) fail($sformatf("%0d drop events for the second parked packet, expected 0", drop_events));
     expect_delivered(ch, 2);
     void'(copy(1, ch, 4, 1));
     quiet();
@@ -142,13 +142,13 @@
     quiet();
     void'(copy(2, ch, 2, 1));
     quiet();
-    expect_delivered(ch, 13);
+    expect_delivered(ch, 14);
     void'(copy(1, ch, 13, 1));
     quiet();
     expect_delivered(ch, 14);
     checks++;
     if (gaps_seen != 0) fail($sformatf("%0d gap flags, expected 0", gaps_seen));
-    if (drop_events != 1) fail($sformatf("%0d drop events, expected 1", drop_events));
+    if (drop_events != 0) fail($sformatf("%0d drop events, expected 0", drop_events));
   endtask
 
   // A session switch drains an old packet held behind a hole. Its last hold lane beat is
