@@ -40,6 +40,9 @@ as a range release, is asked of the arbiter on the candidate port.
        handles sit in a register file of one row per channel.
    * - ``hfh_hold_update``
      - Stage 3 of that pipeline: placement, merge, channel reset and ranges of one channel.
+   * - ``hfh_hold_parked``
+     - Stage 3 of that pipeline for the parked runs of one channel: place among the runs,
+       row update and the links around an inserted packet.
    * - ``hfh_hold_events``
      - Range events one per cycle, the link writes of a merge, packets dropped at placement.
    * - ``hfh_hold_offer``
@@ -628,6 +631,10 @@ The worst path, 80 cells deep, runs from the release queue's read pointer
 (``u_release/rd_q``) through the placement queue and the channel pipeline into the offer
 engine's pick and the read address of the descriptor RAM (``u_offer/u_desc``).
 
+These figures are of the unit without the parked table. ``make unit-timing UNIT=hfh_hold``
+has not completed on the unit with it, so its slack and its 38 extra register-file macros
+of the parked table (64 rows of 2,371 bits) are not yet measured.
+
 Status
 ------
 
@@ -647,8 +654,15 @@ channels. A copy that arrives after its first packet failed without a shadow is 
 first packet, though, and when the store drops it no report reaches the arbiter, so that
 channel never starts again. No test yet drives a head that was answered ``SHADOW`` and
 whose store failure is reported after that answer, nor a shadow that drops the highest
-segment beside a parked run, so those two paths have not run. Such a drop counts
+segment beside a full parked table, so those two paths have not run. Such a drop counts
 ``HOLD_DROP`` once for the segment, not once per packet, so the counter can be low.
+
+The parked runs are driven by the unit tests ``hold_fifth_park``, ``hold_fifth_wait`` (a
+second run behind a hole of its own), ``hold_promote_fifth`` and ``hold_span_random`` (one-byte
+sequences with many holes), and by the top-level cases ``fifth_hole_plain``,
+``fifth_hole_fec``, ``five_ranges`` and ``promote_fifth_segment``. No directed test fills
+the 16 runs of a channel, joins two runs with one packet or sends a packet that reaches past
+the run above it, and we have not checked whether the random tests reach them.
 
 Verification
 ------------
