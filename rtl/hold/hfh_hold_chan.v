@@ -379,6 +379,9 @@ module hfh_hold_chan (
   reg c3_park_q;
   reg [H_W-1:0] c3_tail_q;
   reg c3_reach_first_q;  // reaches the channel's first parked run
+  reg c3_parked_q;  // the channel has a parked run
+  reg [P_W-1:0] c3_park_count_q;
+  reg c3_walk_may_q;  // a channel reset, or a shadow beside a full parked table
   reg [P*RUN_W-1:0] c3_runs_q;
   reg [P-1:0] c3_run_s_ge_first_q;  // compares with every parked run
   reg [P-1:0] c3_run_end_ge_s_q;
@@ -469,6 +472,10 @@ module hfh_hold_chan (
       c3_park_q <= c2_park_q;
       c3_tail_q <= c2_tail;
       c3_reach_first_q <= ge_at(c2_end_q, park_first, c2_top);
+      c3_parked_q <= park_valid_q[c2_channel_q];
+      c3_park_count_q <= park_count_q[c2_channel_q*P_W+:P_W];
+      c3_walk_may_q <= c2_op_q == OP_CLEAR || (c2_op_q == OP_PLACE && c2_report_q &&
+          park_count_q[c2_channel_q*P_W+:P_W] == P_FULL);
       c3_runs_q <= park_runs;
       for (k = 0; k < P; k = k + 1) begin
         c3_run_s_ge_first_q[k] <= ge_at(c2_first_q, park_runs[k*RUN_W+2*H_W+HFH_SEQ_W+:HFH_SEQ_W],
@@ -523,7 +530,7 @@ module hfh_hold_chan (
   wire c3_lost;
   wire c3_table;
   wire c3_force_ok;
-  wire [P_W-1:0] c3_park_count = park_count_q[c3_channel_q*P_W+:P_W];
+  wire [P_W-1:0] c3_park_count = c3_park_count_q;
   wire [H_W-1:0] chain_head;
   wire [H_W-1:0] chain_tail;
   wire [P*RUN_W-1:0] park_new_runs;
@@ -580,7 +587,7 @@ module hfh_hold_chan (
       .expect_seq     (c3_expect_q),
       .failed         (c3_failed_q),
       .shadow         (c3_report_q),
-      .parked         (park_valid_q[c3_channel_q]),
+      .parked         (c3_parked_q),
       .full           (c3_park_count == P_FULL),
       .reach_first    (c3_reach_first_q),
       .replace        (c3_park_q),
@@ -695,9 +702,11 @@ module hfh_hold_chan (
 
   // RANGE EVENTS
   wire events_pending;
-  // A dropped shadow waits here while the previous report of a placement is out.
+  // A dropped shadow waits here while the previous report of a placement is out. Stage 3
+  // waits for the walk whenever it may start one, decided in stage 2, so the stall that
+  // gates the operation pick and the offer engine does not pass through the update.
   wire c3_shadow_lost = c3_op_q == OP_PLACE && c3_failed_q && c3_report_q;
-  wire c3_fire = c3_valid_q && !events_pending && !(c3_walk && !walk_ready) &&
+  wire c3_fire = c3_valid_q && !events_pending && !(c3_walk_may_q && !walk_ready) &&
       !(c3_shadow_lost && shadow_lost_wait);
 
   assign shadow_lost_valid = c3_fire && c3_shadow_lost;
@@ -889,7 +898,7 @@ module hfh_hold_chan (
   assign seg_any = segs_any | park_valid_q;
 
   // PARKED RUN STATE
-  wire c3_clear_park = c3_op_q == OP_CLEAR && park_valid_q[c3_channel_q];
+  wire c3_clear_park = c3_op_q == OP_CLEAR && c3_parked_q;
 
   hfh_ram_1r1w #(
       .WIDTH(PARK_W),
