@@ -81,6 +81,8 @@ module hfh_hold_chk #(
     input logic [5:0] park_raddr,
     input logic park_new,
     input logic park_had,
+    input logic walk_start,
+    input logic walk_may,
     input logic [CHANNELS-1:0] chan_offer_want,
     input logic [CHANNELS-1:0] chan_rel_want,
     input logic hold_shadow_lost_valid,
@@ -372,6 +374,11 @@ module hfh_hold_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || clear) park_new |-> !park_had)
   else $error("%m: a run inserted on channel %0d with every parked run taken", park_waddr);
 
+  // Stage 3 waits for the walk on a flag from stage 2, which must cover every walk.
+  a_walk_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) walk_start |-> walk_may)
+  else $error("%m: stage 3 starts a walk that stage 2 did not flag");
+
   // The end of a head range release is the head first sequence, which a pop would move.
   a_release_not_offered :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
@@ -461,6 +468,8 @@ bind hfh_hold hfh_hold_chk #(
     .park_raddr       (u_chan.u_park.raddr),
     .park_new         (u_chan.c3_fire && u_chan.u_parked.insert),
     .park_had         (u_chan.c3_park_count == u_chan.P_FULL),
+    .walk_start       (u_chan.c3_valid_q && u_chan.c3_walk),
+    .walk_may         (u_chan.c3_walk_may_q),
     .chan_offer_want  (offer_want),
     .chan_rel_want    (rel_want),
     .hold_shadow_lost_valid(hold_shadow_lost_valid),

@@ -129,14 +129,17 @@ module hfh_gap_force (
     end
   end
 
-  // WAIT FOR FEC
-  // A force for a fifth range spares an oldest range that waits for FEC, or will at its
-  // declaration, because FEC of the block in flight may still fill it.
+  // SPARED RANGES
+  // A force for a parked hole spares an oldest range that waits for FEC, or will at its
+  // declaration, because FEC of the block in flight may still fill it. It also spares one
+  // that is requested or marked by an FEC failure, because its reply may still fill it.
   wire [HFH_GAP_ST_W-1:0] force_state = force_becomes_real[force_slot] ? HFH_GAP_ST_SKEW :
       force_states[force_slot*HFH_GAP_ST_W+:HFH_GAP_ST_W];
+  wire force_marked = fail_mark_q[{force_channel_f3, force_slot}];
   wire force_fec_live = csr_chan_fec[force_channel_f3] && fec_busy[force_channel_f3] &&
-      !fec_failed[force_channel_f3] && !fail_mark_q[{force_channel_f3, force_slot}];
+      !fec_failed[force_channel_f3] && !force_marked;
   wire force_spare = force_keep_f3 && (force_state == HFH_GAP_ST_FEC ||
+      force_state == HFH_GAP_ST_REQ || force_marked ||
       (force_state == HFH_GAP_ST_SKEW && force_fec_live));
 
   assign force_index_f3 = {force_channel_f3, force_slot};
