@@ -45,8 +45,8 @@ ranges below a released one and the old session's ranges.
    * - ``rng_force_keep``
      - in
      - 1
-     - With ``rng_force_valid``: the force is for a fifth range, so an oldest range that
-       waits for FEC is spared.
+     - With ``rng_force_valid``: the force is for a parked hole, so an oldest range that
+       waits for FEC, is requested or is marked by an FEC failure is spared.
    * - ``fec_busy``
      - in
      - 64
@@ -178,13 +178,14 @@ Three conditions release a range ahead of the transitions above:
 * ``rng_force`` names the channel and the range is the channel's oldest real range
   (``HFH_REL_OVERFLOW``). A force on a channel with no real range, or whose oldest real
   range is already released, changes nothing.
-* A force with ``rng_force_keep`` set (hold parked a packet that needs a fifth range)
-  changes nothing either when the oldest real range waits for FEC: it is in FEC wait, or
-  it is in the skew state on a channel with ``FEC_EN`` set, ``fec_busy`` high and no FEC
-  failure report or mark that applies to it. FEC of the block in flight may still fill
-  it, and its own timers release it otherwise. Hold overflow and a packet far ahead of E
-  force with ``rng_force_keep`` low, and their force releases the range whatever its
-  state.
+* A force with ``rng_force_keep`` set (hold parked a packet in a new hole) changes
+  nothing either when the oldest real range waits for FEC: it is in FEC wait, or it is in
+  the skew state on a channel with ``FEC_EN`` set, ``fec_busy`` high and no FEC failure
+  report or mark that applies to it. FEC of the block in flight may still fill it. Such a
+  force also changes nothing when that range is requested or marked by an FEC failure,
+  because a reply may still fill it. Its own timers release a spared range otherwise.
+  Hold overflow and a packet far ahead of E force with ``rng_force_keep`` low, and their
+  force releases the range whatever its state.
 
 "Oldest" is the order in which the ranges became real. The hold unit releases the
 named range and every range before it, so a force always frees the head of the channel.

@@ -269,6 +269,13 @@ segments use (s against first, end against s, e against first, end against e), 6
 parallel, so stage 2 gets no deeper. Their result reaches the segment update as one bit,
 whether the packet reaches the first run, so the path into the channel state is unchanged.
 
+Stage 2 also registers the channel's parked flag and run count, and whether stage 3 may
+start a walk (a channel reset, or a shadow placed while the table is full). Stage 3 waits
+for ``walk_ready`` on that flag alone, even when the update then starts no walk. The
+pipeline stall, which gates the operation pick and through ``entry_valid`` the offer
+engine's pick, therefore comes from stage 3 registers and not from the segment update or
+the parked table.
+
 Placement works as follows:
 
 * A packet that finds no free segment and touches none takes the slot of the highest
@@ -285,9 +292,12 @@ Placement works as follows:
   run below extends it, one that reaches the run above is put in front of it, and one that
   does both joins the two runs. Any other packet becomes a new run in its place, which is
   a new parked hole.
-* A new parked hole sends ``rng_force_*`` with ``rng_force_keep`` set. The gap unit releases the channel's oldest real range, unless that range waits for
-  FEC, and then it releases nothing. No force is sent while a segment lies at or behind E,
-  because that segment leaves its slot without any release.
+* A new parked hole sends ``rng_force_*`` with ``rng_force_keep`` set. The gap unit
+  releases the channel's oldest real range, unless that range waits for FEC, is requested
+  or is marked by an FEC failure, and then it releases nothing. A range still in its skew
+  window on a channel that waits for no FEC, or the lower part of a range that a packet
+  split, is released. No force is sent while a segment lies at or behind E, because that
+  segment leaves its slot without any release.
 
 Every insert writes the two links around the packet (the tail of the run below to the
 packet, the packet to the head of the run above), so all parked packets of a channel form
@@ -309,7 +319,9 @@ ahead from the flops, after the placement queue and before wake-ups.
 Because every parked packet lies beyond the highest segment, a release of the head range,
 forced or timed, moves E to a segment's first sequence and never past a parked packet.
 Each parked hole becomes a range when the first run is placed, after a range below it has
-closed, and its skew window and timers start then.
+closed, and its skew window and timers start then. This includes the range of a segment
+that was moved to the table and is placed again, so its timers restart, because the gap
+unit keeps no state for a hole that has no range slot.
 
 When FEC rebuilds the block, each rebuilt packet fills a range or a parked hole and is
 placed or parked like any held packet, so every message is delivered without the gap flag
@@ -322,7 +334,8 @@ is in flight (see the gap unit note).
 A packet is still dropped, raises ``hold_drop_event`` and counts ``HOLD_DROP`` in these
 cases:
 
-* it would be a seventeenth run of its channel;
+* it would be a seventeenth run of its channel. The 16 runs are the channel's, so the
+  parked holes of every open block of the channel count against them;
 * it reaches beyond the end of the run above it, which only happens when copies on two
   lines cut the messages differently;
 * a shadow or former shadow at or behind E must take the highest segment's slot while the
@@ -660,9 +673,11 @@ segment beside a full parked table, so those two paths have not run. Such a drop
 The parked runs are driven by the unit tests ``hold_fifth_park``, ``hold_fifth_wait`` (a
 second run behind a hole of its own), ``hold_promote_fifth`` and ``hold_span_random`` (one-byte
 sequences with many holes), and by the top-level cases ``fifth_hole_plain``,
-``fifth_hole_fec``, ``five_ranges`` and ``promote_fifth_segment``. No directed test fills
-the 16 runs of a channel, joins two runs with one packet or sends a packet that reaches past
-the run above it, and we have not checked whether the random tests reach them.
+``fifth_hole_fec``, ``five_ranges``, ``promote_fifth_segment``, ``fec_seven_holes`` and
+``fec_seven_holes_server`` (seven holes in one block, all rebuilt, nothing dropped). No
+directed test fills the 16 runs of a channel, joins two runs with one packet or sends a
+packet that reaches past the run above it, and we have not checked whether the random
+tests reach them.
 
 Verification
 ------------

@@ -460,22 +460,31 @@ Ranges:
   of the highest held packets, and they are parked instead.
 * A channel keeps its parked packets in up to 16 runs, each a run of parked packets with
   no hole between them. It therefore keeps received packets across up to 20 holes beyond
-  E (four ranges and 16 parked holes). A parked packet that continues a run, or that
+  E (four ranges and 16 parked holes). The bound is per channel, so the holes of all open
+  blocks of the channel count against it. A parked packet that continues a run, or that
   closes the hole between two runs, joins them. One that lies inside a run is freed as a
   duplicate.
 * When a packet is parked in a new hole, the channel's oldest real range is released at
   once, unless it waits for FEC (``FEC_EN`` set, a block of the channel in flight and no
-  FEC failure reported for it), and then nothing is released.
+  FEC failure reported for it) or a reply (it is requested, or an FEC failure was reported
+  for the channel while it was real), and then nothing is released. Any other oldest real
+  range is released, even while it is still in its skew window or when it is the lower
+  part of a range that a packet split. This bounds how long the parked packets, which have
+  no timers of their own, wait behind the four ranges.
 * Whenever the channel has room for another range, its lowest parked run is placed
-  again, and the hole before it becomes a range, real at once, with its timers starting
-  then. The parked packets are then offered like any held packet. A release therefore
+  again, and the hole before it becomes a range, real at once, with its skew window and
+  timers starting then. This also holds for held packets that were parked to make room
+  for a lower packet and are placed again, so the range before them starts its timers
+  afresh. The parked packets are then offered like any held packet. A release therefore
   never moves E past a parked packet.
 * A packet that FEC rebuilds for a parked hole is parked like any other, so a block that
   FEC completes is delivered whole, without the gap flag and without a request, however
   its holes fall between ranges and parked runs.
 * When FEC fails for a block whose holes are partly parked, its four lowest holes are
   requested or released as any range, and the parked holes become ranges four at a time as
-  the ranges below them close.
+  the ranges below them close. Each such range waits its own skew window, and while a
+  block of the channel is in flight it can wait up to ``FEC_WAIT`` for FEC again (see
+  `Requests and replies`_).
 * A held packet is dropped and counts ``HOLD_DROP`` when it would be a seventeenth run,
   when it reaches beyond the end of the parked run above it, and when it is a shadow at
   or behind E that needs the range of the highest held packets while the channel has 16
@@ -649,8 +658,8 @@ cycles until it closes, and after ``RETRY_LIMIT`` requests it is released with t
 flag. With ``RETRY_LIMIT`` 0 it is released where it would be requested. A range is also
 released ``GAP_TIMEOUT`` cycles after its declaration and ``HOLD_TIMEOUT`` cycles after it
 became real. A range is never released before it is declared, except when the hold store
-is full, when a packet is parked in a new hole and the channel's oldest real range does not
-wait for FEC, or when a session switch releases it. Timers are checked in turn, so each of
+is full, when a packet is parked in a new hole and the channel's oldest real range waits
+neither for FEC nor for a reply, or when a session switch releases it. Timers are checked in turn, so each of
 these times may be late by up to 260 cycles.
 
 The request names the range's first missing sequence and its length, at most 65,535
