@@ -645,18 +645,16 @@ The parameter ``CHANNELS`` (64) sets how many channels keep segments, for formal
 Timing
 ------
 
-``make unit-timing UNIT=hfh_hold`` maps the unit with its store to 396,393 cells
-(175,082 um^2, of which 165 macros take 124,064 um^2). The worst setup slack is +306.5 ps
-and the TNS 0.0 ps at the slow corner before placement, so the 2.78 ns clock is met
-before wiring. Synthesis took 3,023 s and timing 348 s on a loaded machine.
+``make unit-timing UNIT=hfh_hold`` maps the unit with its store to 434,705 cells
+(187,293 um^2, of which 200 macros take 132,090 um^2).
+The worst setup slack is +225.7 ps and the TNS 0.0 ps at the slow corner before placement,
+so the 2.78 ns clock is met before wiring. Synthesis took 3,534 s and timing 320 s on a
+loaded machine.
 
-The worst path, 63 cells deep, runs from the session store's push channel register
+The worst path, 64 cells deep, runs from the session store's push channel register
 (``u_place/u_session/push_channel_q``) through placement into the offer engine's start
-and the read enable of the descriptor RAM (``u_offer/u_desc``).
-
-These figures are of the unit without the parked table. ``make unit-timing UNIT=hfh_hold``
-has not completed on the unit with it, so its slack and its 38 extra register-file macros
-of the parked table (64 rows of 2,371 bits) are not yet measured.
+and the read enable of the link RAM (``u_offer/u_link``). It passes through no logic of
+the channel pipeline or the parked table.
 
 Status
 ------
