@@ -693,7 +693,10 @@ The parked runs are driven by the unit tests ``hold_fifth_park``, ``hold_fifth_w
 second run behind a hole of its own), ``hold_promote_fifth`` and ``hold_span_random`` (one-byte
 sequences with many holes), and by the top-level cases ``fifth_hole_plain``,
 ``fifth_hole_fec``, ``five_ranges``, ``promote_fifth_segment``, ``fec_seven_holes`` and
-``fec_seven_holes_server`` (seven holes in one block, all rebuilt, nothing dropped). No
+``fec_seven_holes_server`` (seven holes in one block, all rebuilt, nothing dropped),
+``fec_holes_two_blocks`` (six holes in each of two blocks in flight),
+``fec_holes_requested_range`` (a requested range kept while a later block parks packets) and
+``fec_holes_fail_parked`` (a failed block with six holes, each requested once). No
 directed test fills the 16 runs of a channel, joins two runs with one packet or sends a
 packet that reaches past the run above it, and we have not checked whether the random
 tests reach them.

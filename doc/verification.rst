@@ -539,7 +539,7 @@ Tests
      - The first packet after a channel or datapath reset meets a full lane buffer and is diverted at its first message, while B's packet of a new session waits for a switch or drains one. Copies sweep the new-session packet in single cycles from 3 before the first packet's header to 8 after. The held rest must carry the session flag.
      - 
    * - ``promote_wake_higher``
-     - A failed first packet's B copy is promoted while A's next packet is held, and the copy's check passes within about 25 cycles of the failed packet's cancel record leaving lane A. The promoted copy must be delivered first and whole. It fails in one copy: a higher packet whose offer is already on the candidate port when the copy's check passes is granted first, and the copy is lost without a gap flag.
+     - A failed first packet's B copy is promoted while A's next packet is held, and the copy's check passes within about 25 cycles of the failed packet's cancel record leaving lane A. The promoted copy must be delivered first and whole.
      - 
    * - ``promote_fifth_segment``
      - A failed first packet's shadow needs a fifth run of the channel in hold. The copy must be delivered first, and the missing packets fill the ranges with no gap flag.
@@ -548,13 +548,13 @@ Tests
      - With the store filled by lines B and recovery under a 70,000-cycle stall, the shadow of a failed first packet finds no free page. The channel's next packet must then go direct as its first packet. On some channels B's copy comes after the failure and is held as the first packet of a promotion, which the full store drops, and the channel must not stall.
      - 
    * - ``promote_wake_radio``
-     - ``promote_wake_higher`` with the failed first packet on R and its copy on B, the copy's check swept across lane R's cancel record leaving. It fails as ``promote_wake_higher`` does.
+     - ``promote_wake_higher`` with the failed first packet on R and its copy on B, the copy's check swept across lane R's cancel record leaving.
      - 
    * - ``promote_store_full_two``
-     - A failed first packet with two shadows under a full store, one stored and one not. The stored one must be delivered first with the session flag. It fails in the copy where both shadows were lost, as ``promote_store_full`` does.
+     - A failed first packet with two shadows under a full store, one stored and one not. The stored one must be delivered first with the session flag.
      - 
    * - ``promote_lost_same_line``
-     - Two channels' shadows arrive on line B while both winners are pending and the store is full, so the arbiter tracks only one of them. It fails as ``promote_store_full`` does.
+     - Two channels' shadows arrive on line B while both winners are pending and the store is full, so the arbiter tracks only one of them.
      - 
    * - ``shadow_store_full_winner``
      - An ordinary winner whose shadow finds no free page fails. The span must be a range, requested and filled or released with the gap flag.
