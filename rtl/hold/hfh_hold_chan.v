@@ -81,6 +81,7 @@ module hfh_hold_chan (
 
   /* verilator lint_off UNUSEDPARAM */
   `include "hfh_defs.vh"
+  `include "hfh_hold_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // Channels kept in state; smaller only for formal runs

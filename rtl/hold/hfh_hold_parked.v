@@ -36,6 +36,7 @@ module hfh_hold_parked (
 
   /* verilator lint_off UNUSEDPARAM */
   `include "hfh_defs.vh"
+  `include "hfh_hold_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam H_W = HFH_HANDLE_W;

@@ -153,8 +153,6 @@ localparam HFH_HANDLES       = 1024;     // packet handles of the hold store
 localparam HFH_HANDLE_W      = 10;
 localparam HFH_SEGMENTS      = 4;        // segments, and so ranges, per channel
 localparam HFH_SEG_W         = 2;
-localparam HFH_PARK_RUNS     = 16;       // parked runs per channel, beyond the segments
-localparam HFH_PARK_W        = 5;        // parked run count, 0 to 16
 
 // SUSPECT ROWS
 // One row per suspect position of a slot, 16 per slot, each the 1,478 column bytes of the

@@ -27,7 +27,7 @@ hold_seed_hold_admit_random_8 := 8
 hold_seed_hold_span_random := 55
 
 # The build never fails make: its status is read by every test rule.
-$(HOLD_BUILD)/build.status: $(HOLD_RTL) $(HOLD_DV) dv/unit/hold/hold_tests.svh rtl/include/hfh_defs.vh \
+$(HOLD_BUILD)/build.status: $(HOLD_RTL) $(HOLD_DV) dv/unit/hold/hold_tests.svh rtl/include/hfh_defs.vh rtl/include/hfh_hold_defs.vh \
                             dv/unit/hold/unit.mk rtl/hold/hfh_hold.f rtl/hold/hfh_hold_store.f
 	@mkdir -p $(HOLD_BUILD)
 	@if $(VERILATOR) $(VFLAGS_SIM) -Idv/unit/hold --top-module tb_hold --timescale 1ns/1ps \
