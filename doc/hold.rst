@@ -655,10 +655,10 @@ The parameter ``CHANNELS`` (64) sets how many channels keep segments, for formal
 Timing
 ------
 
-``make unit-timing UNIT=hfh_hold`` maps the unit with its store to 434,705 cells
-(187,293 um^2, of which 200 macros take 132,090 um^2).
-The worst setup slack is +225.7 ps and the TNS 0.0 ps at the slow corner before placement,
-so the 2.78 ns clock is met before wiring. Synthesis took 3,534 s and timing 320 s on a
+``make unit-timing UNIT=hfh_hold`` maps the unit with its store to 434,857 cells
+(187,268 um^2, of which 200 macros take 132,090 um^2).
+The worst setup slack is +216.6 ps and the TNS 0.0 ps at the slow corner before placement,
+so the 2.78 ns clock is met before wiring. Synthesis took 2,581 s and timing 255 s on a
 loaded machine.
 
 The worst path, 64 cells deep, runs from the session store's push channel register

@@ -173,7 +173,7 @@ optimistic by the wiring. Every row was measured on the RTL of this tree.
 | `hfh_kes` | 153,678 | 20,104 | +1,309.4 ps | -29.5 ps | `make unit-timing UNIT=hfh_kes` |
 | `hfh_fix` | 78,838 | 19,875, 36 macros 9,907 | +1,102.2 ps | +4.5 ps | `make unit-timing UNIT=hfh_fix` |
 | `hfh_syn` | 312,403 | 77,273, 137 macros 34,766 | +840.5 ps | +39.1 ps | `make unit-timing UNIT=hfh_syn` |
-| `hfh_hold` | 396,947 | 174,851, 165 macros 124,064 | -376.1 ps | +39.1 ps | `make unit-timing UNIT=hfh_hold` |
+| `hfh_hold` | 434,857 | 187,268, 200 macros 132,090 | +216.6 ps | +39.1 ps | `make unit-timing UNIT=hfh_hold` |
 | `hfh_arb` | 990,376 | 105,012 | -792.9 ps | +39.1 ps | `make unit-timing UNIT=hfh_arb` |
 
 Recovery slack is above +2,000 ps in every unit. The removal misses of up to 30.2 ps are
@@ -188,7 +188,7 @@ after inserting hold buffers. The hold slacks that the reports print at the idea
   front of the header decisions any more. Those decisions are still made in turn for slots
   0 to 3 within the cycle, and that chain is the bulk of the next paths to the admission
   queues.
-- `hfh_hold` meets the clock with HOLD_SLACK, on a path from the session store's push channel
+- `hfh_hold` meets the clock with +216.6 ps, on a path from the session store's push channel
   register through placement to the offer engine's link RAM. The offer engine picks its first
   two eligible channels from flops, and the channel entering placement only chooses between
   them. The release engine's finished records come from a copy of the queue head in flops.
