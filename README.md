@@ -113,8 +113,9 @@ with the same flags, starting with the largest testbenches. The compiler cache i
 only the C++ that changed (`doc/ci.rst`). A run of `.ci/run` of the previous tree on a fresh
 clone with HOME unset, on two cores of this machine with a cold compiler cache, passed in
 7,163 s (see Known issues). On the eight cores of this machine with a warm compiler cache
-this tree's run passed in 1,903 s: lint 51 s, elab 143 s, test 673 s, coverage 12 s and
-mutants 713 s, with formal beside them for 1,900 s. The tools used are Verilator 5.052, slang, Yosys with `read_slang`,
+this tree's run passed in 1,765 s: lint 53 s, elab 171 s, test 750 s, coverage 15 s and
+mutants 618 s, with formal beside them for 1,761 s. It used 8,806 CPU seconds (user and
+system, `/usr/bin/time`), so two cores need at least 4,403 s for it. The tools used are Verilator 5.052, slang, Yosys with `read_slang`,
 SymbiYosys, eqy, OpenROAD and rumur.
 
 ## Measured results
@@ -260,7 +261,7 @@ first iteration with 3,488 violations and 10.3 GB of memory, beside other runs.
   line and branch coverage per unit with the hit counts of the cover points
   (`doc/coverage.rst`; exclusions with their reasons in `dv/coverage_exclusions.tsv`).
   The target is 90% of lines and of branches per unit, and `make coverage` fails below
-  it. In the `.ci/run` of this tree every unit met it, with 99.5% of lines and 98.7% of
+  it. In the `.ci/run` of this tree every unit met it, with 99.3% of lines and 98.5% of
   branches in all and `hfh_gap` lowest at 90.9% of lines. A test listed in `dv/known_issues.txt` excuses its missing data only when its
   verdict matches its row. Verilator counts a line only where a statement block opens, so continuous
   assignments count only through their `?:` arms, and toggle, expression and FSM coverage
