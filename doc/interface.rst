@@ -458,10 +458,11 @@ Ranges:
   packet of the channel that is not parked. A held packet below the highest of those, or
   at or behind E, that finds the four ranges taken and joins none of them, takes the place
   of the highest held packets, and they are parked instead.
-* A channel keeps its parked packets in up to 16 runs, each a run of parked packets with
-  no hole between them. It therefore keeps received packets across up to 20 holes beyond
-  E (four ranges and 16 parked holes). The bound is per channel, so the holes of all open
-  blocks of the channel count against it. A parked packet that continues a run, or that
+* A channel keeps its parked packets in up to 60 runs, each a run of parked packets with
+  no hole between them. It therefore keeps received packets across up to 64 holes beyond
+  E (four ranges and 60 parked holes). FEC of the four blocks in flight can fill at most
+  4 x 16 = 64 holes, so a received packet is kept while FEC can still fill every hole
+  before it, however those holes fall among the open blocks of the channel. A parked packet that continues a run, or that
   closes the hole between two runs, joins them. One that lies inside a run is freed as a
   duplicate.
 * When a packet is parked in a new hole, the channel's oldest real range is released at
@@ -485,9 +486,9 @@ Ranges:
   the ranges below them close. Each such range waits its own skew window, and while a
   block of the channel is in flight it can wait up to ``FEC_WAIT`` for FEC again (see
   `Requests and replies`_).
-* A held packet is dropped and counts ``HOLD_DROP`` when it would be a seventeenth run,
+* A held packet is dropped and counts ``HOLD_DROP`` when it would be a sixty-first run,
   when it reaches beyond the end of the parked run above it, and when it is a shadow at
-  or behind E that needs the range of the highest held packets while the channel has 16
+  or behind E that needs the range of the highest held packets while the channel has 60
   runs. In the last case the highest held packets are dropped instead, and count once.
 * Hold offers a packet only when no range lies before it.
 * A held heartbeat or end-of-session packet bounds a range like any held packet. Hold
@@ -515,11 +516,21 @@ Sessions:
   span it would have filled is a range, as for a lost packet. With no shadow left, the
   channel's held packets are freed and the next packet from any line is again a first
   packet.
-* A first packet after a reset that cannot go direct is held in the same way. The channel
-  takes its state (E = s + c) and waits for its grant, and a packet of another session
-  that arrives meanwhile is dropped and counted ``OLD_SESSION``. If its check fails, or
-  hold cannot keep it (no free page in the store), the channel returns to no state and its
-  other held packets are freed.
+* A first packet after a reset that cannot go direct is held in the same way, and so is
+  the rest of a first packet that a lane diverts at its first message. The channel takes
+  its state (E = s + c) and waits for its grant. If its check fails, or hold cannot keep
+  it (no free page in the store), the channel returns to no state and its other held
+  packets are freed.
+* While a channel waits for the grant of a held first packet or of a promoted shadow, a
+  packet of another session is decided as in the table of `Ordering and delivery`_, as if
+  the first packet had gone direct. A packet of the previous session is dropped and counted
+  ``OLD_SESSION``. A packet of a session neither current nor previous waits as a new
+  session and is held, so once its check passes it is delivered after the first packet,
+  with the session flag. Whether a lane diverts the first packet therefore never changes
+  which packets are delivered.
+* Every good shadow that hold keeps counts towards the promotion, whether it came from a
+  line, from a rebuilt packet or from an offer answered ``SHADOW``. A promotion ends
+  without a grant only when no such shadow is left.
 * When a lane diverts a first packet after a reset at its first message while a session
   switch waits or drains, the session flag stays pending and goes on the channel's next
   delivered message.
