@@ -22,6 +22,7 @@ DECIDE_MARGIN = 16
 OVERFLOW_SHARE = 0.75
 
 RANGES_PER_CHANNEL = 4
+PARKED_RUNS_PER_CHANNEL = 60
 
 # Messages of a channel that may be inside the lanes, ahead of what the output has shown.
 ALIAS_SLACK = 32
@@ -432,11 +433,12 @@ class HoldCheck:
         """A missing message may have been released with the gap flag.
 
         Its range cannot be declared before the skew window has passed since the range
-        opened, and a good copy that arrived before then must have filled it. A fifth
-        range, a full store, a session switch or a held packet a quarter of the sequence
-        space beyond E forces an earlier release. A copy that found the store full, or
-        its source without a handle while its lane lagged, was dropped. Timers may fire
-        late, so only the earliest cycle is checked.
+        opened, and a good copy that arrived before then must have filled it. A packet
+        parked in a new hole, a full store, a session switch or a held packet a quarter of
+        the sequence space beyond E forces an earlier release. A copy that found the store
+        full, its source without a handle while its lane lagged, or its channel with 60
+        parked runs, was dropped. Timers may fire late, so only the earliest cycle is
+        checked.
         """
         session = state["session"]
         opened = self.range_opened(ch, session, position)
@@ -460,8 +462,8 @@ class HoldCheck:
             self.hit("copy_lost_to_admit_queue")
             self.admit_lost.update(p.key for _, p in queued)
             lost = [entry for entry in lost if entry not in queued]
-        # A copy that needed another range while its channel kept a parked run was dropped,
-        # and its span is then a range like any other loss.
+        # A copy that would have been a sixty-first parked run, or that reached beyond the
+        # end of a parked run, was dropped, and its span is then a range like any other loss.
         parked = [(c, p) for c, p in lost if p.key in self.parked_drops()]
         if parked:
             self.hit("copy_lost_to_parked_run")
@@ -480,13 +482,11 @@ class HoldCheck:
                         ch, seq, released_by, floor))
         if not premature and not lost:
             return None
-        # A fifth range releases the oldest one at once, and the packet that needed it is
-        # kept. Only a packet that needs one more while the channel keeps such a packet is
-        # dropped.
-        if holes > RANGES_PER_CHANNEL + 1 or holes > RANGES_PER_CHANNEL and not lost:
+        # A packet parked in a new hole releases the channel's oldest real range at once
+        # when that range waits neither for FEC nor for a reply, and the parked packet is
+        # kept. A range that FEC rebuilds was ruled out above.
+        if holes > RANGES_PER_CHANNEL and not lost:
             self.hit("release_fifth_range")
-            # Such a drop counts HOLD_DROP.
-            self.range_dropped.update(p.key for _, p in lost)
             return None
         if self.switch_pending(ch, session, state["history"], released_by):
             self.hit("release_at_session_switch")
@@ -627,9 +627,10 @@ class HoldCheck:
         return holes
 
     def fifth_range_drops(self):
-        """Frames that may have met a channel already needing a fifth range, so hold may
-        have dropped them even though their messages came later from another copy. A frame
-        whose messages FEC of its block rebuilds is kept, so it is left out."""
+        """Frames that may have met a channel with its four ranges and 60 parked runs
+        taken, so hold may have dropped them even though their messages came later from
+        another copy. A frame whose messages FEC of its block rebuilds is kept, so it is
+        left out."""
         keys = set()
         for ch in sorted({p.channel for p in self.decided_all()}):
             rebuilt = self.rebuildable(ch)
@@ -645,21 +646,22 @@ class HoldCheck:
                          and d.pkt.channel == ch and self.session_of(d.pkt) == session
                          for item in d.items if item.last_cycle < header]
                 last = max(shown) if shown else None
-                if self.holes_at(ch, session, last, pkt.beat_cycles[-1]) > RANGES_PER_CHANNEL:
+                if self.holes_at(ch, session, last, pkt.beat_cycles[-1]) > \
+                        RANGES_PER_CHANNEL + PARKED_RUNS_PER_CHANNEL:
                     keys.add(pkt.key)
         return keys
 
     def parked_drops(self):
-        """Frames that the parking rule drops: a frame that finds more than four ranges of
-        its channel before it while the channel keeps a parked run that it neither continues
-        nor lies inside. The first such frame is parked, and the run ends when a later frame
-        finds four ranges or fewer. Ranges are counted from what had arrived and was not
-        dropped this way, so a dropped frame leaves a hole for the frames behind it."""
+        """Frames that the parking rule drops: a frame that would be a sixty-first parked
+        run of its channel, because it lies in a new hole while 64 holes (four ranges and
+        60 parked runs) are open before it, and a frame that starts below a parked run and
+        reaches beyond its end. Holes are counted from what had arrived and was not dropped
+        this way, so a dropped frame leaves a hole for the frames behind it."""
         if self.parked_cache is not None:
             return self.parked_cache
         keys = set()
+        limit = RANGES_PER_CHANNEL + PARKED_RUNS_PER_CHANNEL
         for ch in sorted({p.channel for p in self.decided_all()}):
-            runs = {}
             frames = [p for p in self.decided(ch) if p.kind == "data" and not p.bad_check
                       and not p.cut and p.key in self.absolute]
             for pkt in sorted(frames, key=lambda p: p.beat_cycles[p.decision_beat]):
@@ -670,24 +672,46 @@ class HoldCheck:
                          and d.pkt.channel == ch and self.session_of(d.pkt) == session
                          for item in d.items if item.last_cycle < header]
                 last = max(shown) if shown else None
-                positions = sorted({p for p, _, done, frame in self.messages_of(ch, session)
-                                    if done <= pkt.beat_cycles[-1] and frame.key not in keys
-                                    and (last is None or p > last)})
-                holes = 1 if positions and last is not None and positions[0] > last + 1 else 0
-                holes += sum(1 for a, b in zip(positions, positions[1:]) if b > a + 1)
+                others = {p for p, _, done, frame in self.messages_of(ch, session)
+                          if done <= pkt.beat_cycles[-1] and frame.key not in keys
+                          and frame.key != pkt.key and (last is None or p > last)}
                 start = self.absolute[pkt.key]
-                end = start + pkt.count
-                run = runs.get(session)
-                if holes <= RANGES_PER_CHANNEL:
-                    runs.pop(session, None)
-                elif run is None:
-                    runs[session] = (start, end)
-                elif start == run[1]:
-                    runs[session] = (run[0], end)
-                elif not run[0] <= start < end <= run[1]:
+                own = {p for p in range(start, start + pkt.count) if last is None or p > last}
+                if not own or own <= others:
+                    continue
+                holes = self.hole_count(others | own, last)
+                if holes > limit and holes > self.hole_count(others, last):
+                    keys.add(pkt.key)
+                elif any(min(own) < first and max(own) >= end
+                         for first, end in self.parked_runs(others, last)):
                     keys.add(pkt.key)
         self.parked_cache = keys
         return keys
+
+    @staticmethod
+    def hole_count(positions, last):
+        """Holes between the last delivered message and the positions held beyond it."""
+        ordered = sorted(positions)
+        if not ordered:
+            return 0
+        holes = 1 if last is not None and ordered[0] > last + 1 else 0
+        return holes + sum(1 for a, b in zip(ordered, ordered[1:]) if b > a + 1)
+
+    @staticmethod
+    def parked_runs(positions, last):
+        """[first, end) of every run of held positions beyond the fourth hole."""
+        runs = []
+        holes = 0
+        previous = last
+        for position in sorted(positions):
+            if previous is not None and position > previous + 1:
+                holes += 1
+                if holes > RANGES_PER_CHANNEL:
+                    runs.append([position, position + 1])
+            elif runs and holes > RANGES_PER_CHANNEL:
+                runs[-1][1] = position + 1
+            previous = position
+        return [tuple(run) for run in runs]
 
     def decided_all(self):
         return [p for p in self.packets.values()
