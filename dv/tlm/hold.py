@@ -697,7 +697,10 @@ class HoldCheck:
     def session_rules(self, ch, channel_events):
         """Follows the session switch in header and check order and marks the packets
         that must never be delivered: previous-session packets and packets of a third
-        session that arrive while a new session waits for its first good check.
+        session that arrive while a new session waits for its first good check. A first
+        packet's bad check leaves the channel in its session while a good shadow of it is
+        promoted, so packets of other sessions are then decided as after a direct first
+        packet.
 
         A mark needs DECIDE_MARGIN cycles between the header and the events that set and
         end the state it depends on, because headers and checks of different lines may
@@ -760,7 +763,11 @@ class HoldCheck:
             if pkt.key == state["first"]:
                 state["first"] = None
                 if pkt.bad_check:
-                    state = dict(fresh, open=set(), third=[])
+                    promoted = self.first_failed_session(ch, pkt, state)
+                    if promoted is None:
+                        state["known"] = False
+                    elif not promoted:
+                        state = dict(fresh, open=set(), third=[])
                 continue
             if pkt.key not in state["open"]:
                 continue
@@ -790,6 +797,51 @@ class HoldCheck:
                               "TID %d at cycle %d" % (ch, key, reason, delivery.items[0].seq,
                                                       tid, delivery.items[0].first_cycle))
                     break
+
+    def first_failed_session(self, ch, winner, state):
+        """After the bad check of a first packet, True when a good shadow kept by hold is
+        promoted, so the channel stays in the failed packet's session and waits for the
+        shadow's grant. False when no shadow is left, so the channel has no state again.
+        None when the input does not settle it: a copy decided close to the failed
+        packet's header, a copy that may have met a full store or a lagging lane, a shadow
+        whose own bad check comes later, or a switch that passed while the check was open.
+        """
+        if winner.key not in self.absolute:
+            self.unroll(ch)
+        header = winner.beat_cycles[winner.decision_beat]
+        check = winner.beat_cycles[-1]
+        start = self.absolute[winner.key]
+        end = start + winner.count
+        session = self.session_of(winner)
+        kept = False
+        unsettled = False
+        for pkt in self.decided(ch):
+            if pkt.key == winner.key or pkt.kind != "data" or pkt.cut or not pkt.messages \
+                    or self.session_of(pkt) != session:
+                continue
+            decided = pkt.beat_cycles[pkt.decision_beat]
+            first = self.absolute[pkt.key]
+            if not header - DECIDE_MARGIN < decided < check or first >= end \
+                    or first + pkt.count <= start or first + pkt.count > end:
+                continue
+            if pkt.bad_check:
+                if pkt.beat_cycles[-1] >= check:
+                    unsettled = True
+                continue
+            stored = self.shadow_stored.get(pkt.key)
+            if stored is False:
+                continue
+            if decided <= header + DECIDE_MARGIN or stored is None and (
+                    self.overflow_possible(decided) or self.admit_full_possible(pkt)):
+                unsettled = True
+                continue
+            kept = True
+        if kept and state["current"] == session:
+            self.hit("session_promotion_kept")
+            return True
+        if kept or unsettled:
+            return None
+        return False
 
     def session_start(self, ch, pkt, position, item, begin=0):
         """A new session starts at its lowest held packet whose check passed.
