@@ -170,11 +170,8 @@ package arb_ref_pkg;
     bit shadow;
     bit [9:0] winner;
     bit promoted;  // a promoted shadow whose check is still open
-    bit orphan;  // a new-session packet whose switch the channel forgot
+    bit member;  // a former shadow or held first packet that its channel's promotion waits for
     bit lost;  // hold gave it up and keeps only its handle until its check
-    bit tracked;  // a good shadow held in its source's good-shadow entry
-    bit offered;  // made a good shadow by an offer answered SHADOW
-    int source;  // source whose check or answer makes it good
     longint unsigned visible;  // first cycle hold_chan_busy shows it
     longint unsigned retry;  // earliest cycle of the next offer
     longint unsigned resolved;  // step that applied its winner's check
@@ -208,9 +205,8 @@ package arb_ref_pkg;
     int new_open[CHANNELS];  // new-session packets whose check is open or good
     bit epoch[CHANNELS];  // diversion epoch
     bit promo[CHANNELS];  // promotion after a failed or diverted first packet
-    bit promo_tentative[CHANNELS];  // a lost or failed last promoted shadow ends the promotion
+    bit promo_tentative[CHANNELS];  // the failure or loss of its last member ends the promotion
     int promo_open[CHANNELS];  // promoted shadows whose check is open
-    int promo_count[CHANNELS];  // good shadows of lines and rebuilt packets outside the entries
     // Promotion starts and passed promoted shadows of the last steps, and whether the
     // candidate on hold's port was offered before hold saw one of its channel
     longint unsigned stale_at[$];
@@ -219,15 +215,6 @@ package arb_ref_pkg;
     int port_channel;
     bit port_stale;
 
-    // Good-shadow entries, one per source, holding a good shadow of a pending winner or a
-    // promoted shadow whose check passed
-    bit entry_used[SOURCES];
-    bit entry_start[SOURCES];  // taken at the start of the step
-    bit entry_promoted[SOURCES];
-    bit [9:0] entry_handle[SOURCES];
-    bit [9:0] entry_winner[SOURCES];
-    bit [5:0] entry_channel[SOURCES];
-    bit entry_expire[SOURCES];  // promoted entry freed at the end of the step
     bit wake_late[CHANNELS];  // arb_wake of a promoted shadow's bad check
 
     // Line records
@@ -372,7 +359,6 @@ package arb_ref_pkg;
         promo[c] = 0;
         promo_tentative[c] = 0;
         promo_open[c] = 0;
-        promo_count[c] = 0;
         wake_late[c] = 0;
         record_prev1[c] = 0;
         record_prev2[c] = 0;
@@ -385,12 +371,6 @@ package arb_ref_pkg;
       stale_at.delete();
       stale_channel.delete();
       port_stale = 0;
-      for (int g = 0; g < SOURCES; g++) begin
-        entry_used[g] = 0;
-        entry_start[g] = 0;
-        entry_promoted[g] = 0;
-        entry_expire[g] = 0;
-      end
       for (int l = 0; l < LANES; l++) lane_fifo[l].delete();
       for (int l = 0; l < LANES; l++) divert_q[l].delete();
       report_next = '0;
@@ -569,7 +549,7 @@ package arb_ref_pkg;
       // packets of a session that waits are not of the current session yet
       foreach (kept[i])
         if (kept[i].channel == ch && kept[i].visible <= x && !(kept[i].new_session && new_waiting[ch]) &&
-            !kept[i].orphan && !kept[i].lost)
+            !kept[i].lost)
           return 1;
       return 0;
     endfunction
@@ -580,7 +560,7 @@ package arb_ref_pkg;
       v = busy_force;
       foreach (kept[i])
         if (kept[i].visible <= x && !(kept[i].new_session && new_waiting[kept[i].channel]) &&
-            !kept[i].orphan && !kept[i].lost)
+            !kept[i].lost)
           v[kept[i].channel] = 1'b1;
       return v;
     endfunction
@@ -668,11 +648,8 @@ package arb_ref_pkg;
       k.shadow = shadow;
       k.winner = winner;
       k.promoted = 0;
-      k.orphan = 0;
+      k.member = 0;
       k.lost = 0;
-      k.tracked = 0;
-      k.offered = 0;
-      k.source = 0;
       k.visible = visible;
       k.retry = visible;
       k.resolved = '1;
@@ -682,8 +659,6 @@ package arb_ref_pkg;
 
     // A winner's check frees its good shadows or turns them into held packets.
     function void shadows_resolve(bit [9:0] winner, bit bad);
-      for (int g = 0; g < SOURCES; g++)
-        if (entry_used[g] && !entry_promoted[g] && entry_winner[g] == winner) entry_used[g] = 0;
       for (int i = kept.size() - 1; i >= 0; i--) begin
         if (kept[i].shadow && kept[i].winner == winner) begin
           if (bad) begin
@@ -699,30 +674,9 @@ package arb_ref_pkg;
       end
     endfunction
 
-    // A shadow that turns good while its winner is pending takes its source's entry when the
-    // entry was free at the start of the step, and is untracked otherwise.
-    function void entry_take(int i);
-      int g;
-      g = kept[i].source;
-      kept[i].tracked = 0;
-      if (entry_start[g] || entry_used[g]) return;
-      entry_used[g] = 1;
-      entry_promoted[g] = 0;
-      entry_handle[g] = kept[i].handle;
-      entry_winner[g] = kept[i].winner;
-      entry_channel[g] = kept[i].channel;
-      kept[i].tracked = 1;
-    endfunction
-
-    function int entries_promoted(int ch);
-      int n;
-      n = 0;
-      for (int g = 0; g < SOURCES; g++) if (entry_used[g] && entry_promoted[g] && entry_channel[g] == ch) n++;
-      return n;
-    endfunction
-
     function void kept_check(bit [9:0] handle, bit bad);
-      int i;
+      int i, ch;
+      bit was_promoted;
       foreach (dup_wait[j]) begin
         if (dup_wait[j] == handle) begin
           if (!bad) count_event(EV_DUPLICATE);
@@ -732,12 +686,20 @@ package arb_ref_pkg;
       end
       i = kept_find(handle);
       if (i < 0) return;
-      if (kept[i].promoted) promoted_check(kept[i].channel, bad, kept[i].source, handle);
+      ch = kept[i].channel;
+      was_promoted = kept[i].promoted;
+      if (was_promoted) begin
+        if (!bad) stale_mark(ch);
+        if (promo[ch]) promo_open[ch]--;
+      end
       if (bad || kept[i].lost) kept.delete(i);
       else begin
         kept[i].check = 1;
         kept[i].promoted = 0;
-        if (kept[i].shadow) entry_take(i);
+      end
+      if (was_promoted && bad && promo[ch]) begin
+        wake_late[ch] = 1;
+        promotion_check(ch);
       end
     endfunction
 
@@ -758,9 +720,9 @@ package arb_ref_pkg;
       return 0;
     endfunction
 
-    // The channel keeps its state, E stays where the packet left it, and hold's shadows
-    // become held packets at or behind E. The promotion is tentative while no shadow has
-    // passed.
+    // The channel keeps its state and any session switch, E stays where the packet left it,
+    // and hold's shadows become held packets at or behind E. Every shadow whose check is open
+    // or has passed is a member, and the promotion waits while one of them is left.
     function void promote(int ch, bit [9:0] winner);
       promotions++;
       stale_mark(ch);
@@ -768,59 +730,15 @@ package arb_ref_pkg;
       promo[ch] = 1;
       promo_tentative[ch] = 1;
       promo_open[ch] = 0;
-      promo_count[ch] = 0;
       gap_pending[ch] = 0;
-      forget_switch(ch);
       foreach (kept[i]) begin
         if (!kept[i].shadow || kept[i].winner != winner) continue;
-        if (kept[i].check == 1 && !kept[i].tracked) promo_tentative[ch] = 0;
-        else if (kept[i].check == 0) begin
+        kept[i].member = 1;
+        if (kept[i].check == 0) begin
           kept[i].promoted = 1;
           promo_open[ch]++;
         end
       end
-      // With a good shadow outside the entries no entry is kept, and the good shadows that
-      // lines and rebuilt packets brought are counted instead, so that the loss of one of
-      // them leaves the promotion to the others.
-      if (!promo_tentative[ch])
-        foreach (kept[i])
-          if (kept[i].shadow && kept[i].winner == winner && kept[i].check == 1 && !kept[i].offered &&
-              promo_count[ch] < 7)
-            promo_count[ch]++;
-      // Tracked good shadows stay tentative in their entries unless an untracked one passed.
-      if (promo_tentative[ch])
-        for (int g = 0; g < SOURCES; g++)
-          if (entry_used[g] && !entry_promoted[g] && entry_winner[g] == winner) begin
-            entry_promoted[g] = 1;
-            entry_channel[g] = ch[5:0];
-          end
-    endfunction
-
-    // A waiting or draining switch ends, and hold's new-session packets of the channel are
-    // left to its start offers, which are discarded.
-    function void forget_switch(int ch);
-      new_waiting[ch] = 0;
-      draining[ch] = 0;
-      new_open[ch] = 0;
-      foreach (kept[j]) if (kept[j].channel == ch && kept[j].new_session) kept[j].orphan = 1;
-    endfunction
-
-    // A promoted shadow that passes stays tentative in its source's entry, or clears the
-    // tentative marks of its channel when that entry is taken.
-    function void promoted_check(int ch, bit bad, int source, bit [9:0] handle);
-      if (!bad) stale_mark(ch);
-      if (!promo[ch]) return;
-      promo_open[ch]--;
-      if (!bad) begin
-        if (!entry_start[source] && !entry_used[source]) begin
-          entry_used[source] = 1;
-          entry_promoted[source] = 1;
-          entry_handle[source] = handle;
-          entry_channel[source] = ch[5:0];
-        end else tentative_clear(ch);
-        return;
-      end
-      promoted_failed(ch);
     endfunction
 
     // STALE CANDIDATES
@@ -846,103 +764,49 @@ package arb_ref_pkg;
       end
     endfunction
 
-    function void tentative_clear(int ch);
-      promo_tentative[ch] = 0;
-      for (int g = 0; g < SOURCES; g++)
-        if (entry_used[g] && entry_promoted[g] && entry_channel[g] == ch) entry_used[g] = 0;
-    endfunction
-
-    function void promoted_failed(int ch);
-      wake_late[ch] = 1;
-      if (promo_tentative[ch] && promo_open[ch] == 0 && entries_promoted(ch) == 0)
-        promotion_lost(ch);
-    endfunction
-
-    // No shadow of the promotion is left, so the channel has no state.
-    function void promotion_lost(int ch);
+    // A promotion with no member left ends, and the channel has no state. A session switch
+    // that waits or drains ends with it, and its packets are freed like the others.
+    function void promotion_check(int ch);
+      if (!promo[ch] || !promo_tentative[ch]) return;
+      foreach (kept[i]) if (kept[i].channel == ch && kept[i].member && !kept[i].lost) return;
       promo_lost++;
       if (trace) $display("%0d: model promotion of ch%0d ends with no shadow", now, ch);
       valid[ch] = 0;
       promo[ch] = 0;
       promo_tentative[ch] = 0;
+      new_waiting[ch] = 0;
+      draining[ch] = 0;
+      new_open[ch] = 0;
+      foreach (kept[j]) if (kept[j].channel == ch) kept[j].new_session = 0;
     endfunction
 
     // LOST SHADOWS
-    // Hold could not keep a shadow. It no longer counts for its winner, and a promoted one
-    // whose check is open fails as a promoted shadow. Hold keeps the handle until the packet's
-    // own check, or frees it at once when that check has passed.
+    // Hold could not keep a shadow. It no longer counts for its winner, and a member of a
+    // promotion no longer holds it up. Hold keeps the handle until the packet's own check, or
+    // frees it at once when that check has passed. A report of a handle that hold no longer
+    // keeps changes nothing.
     function void shadow_lost(bit [9:0] handle, int channel);
-      int i, entry;
+      int i, ch;
       i = kept_find(handle);
-      entry = -1;
-      for (int g = 0; g < SOURCES; g++) if (entry_used[g] && entry_handle[g] == handle) entry = g;
       if (i < 0 || kept[i].lost) begin
-        if (!lost_untracked(handle, channel)) lost_other++;
-        if (trace) $display("%0d: model lost report of h%0d ch%0d outside the entries", now, handle, channel);
+        lost_other++;
+        if (trace) $display("%0d: model lost report of h%0d ch%0d, not kept", now, handle, channel);
         return;
       end
-      if (trace) $display("%0d: model lost report of h%0d ch%0d", now, handle, kept[i].channel);
+      ch = kept[i].channel;
+      if (trace) $display("%0d: model lost report of h%0d ch%0d", now, handle, ch);
       kept[i].lost = 1;
-      if (kept[i].check == 0 && kept[i].shadow) begin
+      if (kept[i].shadow) begin
         lost_shadows++;
         kept[i].shadow = 0;
-      end else if (kept[i].check == 0 && kept[i].promoted) begin
+      end else if (kept[i].member && promo[ch]) begin
         lost_promoted++;
+        if (kept[i].promoted) promo_open[ch]--;
         kept[i].promoted = 0;
-        if (promo[kept[i].channel]) begin
-          promo_open[kept[i].channel]--;
-          promoted_failed(kept[i].channel);
-        end
-      end else if (entry >= 0 && !entry_promoted[entry]) begin
-        lost_shadows++;
-        entry_used[entry] = 0;
-        kept.delete(i);
-      end else if (entry >= 0) begin
-        lost_promoted++;
-        entry_used[entry] = 0;
-        if (promo[kept[i].channel]) promoted_failed(kept[i].channel);
-        kept.delete(i);
-      end else begin
-        if (!lost_untracked(handle, channel)) lost_other++;
-        if (kept[i].check == 1 && !kept[i].shadow) kept.delete(i);
-      end
-    endfunction
-
-    // A report that no kept shadow and no entry matches names its channel. The channel's
-    // pending winner then loses one of its good shadows outside the entries. During a
-    // promotion the channel returns to no state, unless a promoted shadow is still open or
-    // in an entry, and the open ones are then tentative.
-    function bit lost_untracked(bit [9:0] handle, int ch);
-      int line, j;
-      line = -1;
-      for (int l = 0; l < LINES; l++)
-        if (rec_open[l] && rec_channel[l] == ch &&
-            (rec_role[l] == ROLE_WINNER || rec_role[l] == ROLE_BEAT || rec_role[l] == ROLE_HOLD_WINNER))
-          line = l;
-      if (line >= 0) begin
-        j = -1;
-        foreach (kept[k])
-          if (kept[k].shadow && kept[k].check == 1 && !kept[k].tracked &&
-              (!kept[k].lost || kept[k].handle == handle) &&
-              kept[k].winner == rec_handle[line] && (j < 0 || kept[k].handle == handle))
-            j = k;
-        if (j < 0) return 0;
-        lost_shadows++;
-        kept[j].shadow = 0;
-        if (kept[j].handle == handle) kept[j].lost = 1;
-        return 1;
-      end
-      if (!promo[ch]) return 0;
-      lost_promoted++;
-      wake_late[ch] = 1;
-      if (promo_count[ch] > 1) begin
-        promo_count[ch]--;
-        return 1;
-      end
-      promo_count[ch] = 0;
-      if (promo_open[ch] > 0 || entries_promoted(ch) > 0) promo_tentative[ch] = 1;
-      else promotion_lost(ch);
-      return 1;
+        wake_late[ch] = 1;
+      end else lost_other++;
+      if (kept[i].check == 1) kept.delete(i);
+      promotion_check(ch);
     endfunction
 
     // FRAME CHECKS
@@ -1104,11 +968,12 @@ package arb_ref_pkg;
       end else if (src == 3 && h.kind == KIND_DATA && !unsolicited && !rec_open_req[ch]) begin
         cycle_unmatched++;
         total_unmatched++;
-      end else if (valid[ch] && promo[ch]) begin
-        // promotion: every data packet of the session is held until a shadow is granted
-        if (is_beat) count_event(h.kind == KIND_HEARTBEAT ? EV_HEARTBEAT : EV_EOS);
-        else if (h.session != cur_session[ch]) count_event(EV_OLD_SESSION);
-        else if (keep_ok) hold = 1;
+      end else if (valid[ch] && promo[ch] && is_beat) begin
+        count_event(h.kind == KIND_HEARTBEAT ? EV_HEARTBEAT : EV_EOS);
+      end else if (valid[ch] && promo[ch] && !draining[ch] && h.session == cur_session[ch]) begin
+        // Promotion: data of the session is held until a member is granted. Other sessions
+        // are decided below, as if the first packet had gone direct.
+        if (keep_ok) hold = 1;
         else count_event(EV_HOLD_DROP);
       end else if (is_beat) begin
         // Beyond E it is always held as [s, s), so the span before it is a range like any other.
@@ -1187,8 +1052,6 @@ package arb_ref_pkg;
         if (hold) hold_decided[ch] = t;
         kept_add(d.handle, ch, s, c, (src == FIX) ? 1 : 0, d.flags[2], new_sess, shadow, d.winner,
                  t + 3);
-        kept[$].source = src;
-        if (shadow && src == FIX) entry_take(kept.size() - 1);
         if (first_hold) begin
           // The channel takes the packet's state with the promotion phase, so the packet lies
           // behind E and its grant is the first packet. A failed check while it is the only
@@ -1202,8 +1065,8 @@ package arb_ref_pkg;
           promo[ch] = 1;
           promo_tentative[ch] = src != FIX;
           promo_open[ch] = (src != FIX) ? 1 : 0;
-          promo_count[ch] = 0;
           kept[$].promoted = src != FIX;
+          kept[$].member = 1;
           // E is written even when it keeps its value, so hold is woken.
           wake_late[ch] = 1;
         end
@@ -1304,7 +1167,8 @@ package arb_ref_pkg;
         g.action = ACT_DISCARD;
       end else if (promo[ch]) begin
         // The lowest passed packet that hold offers is granted as the first packet.
-        if (k.start && !k.is_release) g.action = ACT_DISCARD;
+        // A committed switch starts only after the grant.
+        if (k.start && !k.is_release) g.action = draining[ch] ? ACT_HOLD : ACT_DISCARD;
         else if (!k.is_release && k.count > 0 && k.good && !pending(ch) && !in_lanes_seen(ch) &&
                  promo_open[ch] == 0 && !port_stale && !stale_near(ch, t)) begin
           g.action = ACT_DIRECT;
@@ -1404,9 +1268,6 @@ package arb_ref_pkg;
           ACT_SHADOW: begin
             kept[i].shadow = 1;
             kept[i].winner = g.winner;
-            kept[i].source = k.good ? FIX : line;
-            kept[i].offered = k.good;
-            if (k.good) entry_take(i);
           end
           default: kept[i].retry = t + 20;
         endcase
@@ -1493,7 +1354,6 @@ package arb_ref_pkg;
         promo[ch] = 1;
         promo_tentative[ch] = 0;
         promo_open[ch] = 0;
-        promo_count[ch] = 0;
         gap_pending[ch] = 0;
       end
       // Any other pending winner of the channel was decided on an E that no longer holds.
@@ -1556,10 +1416,6 @@ package arb_ref_pkg;
       bit own[LINES];
       bit [63:0] flight;
       now = t;
-      for (int g = 0; g < SOURCES; g++) begin
-        entry_start[g] = entry_used[g];
-        entry_expire[g] = entry_used[g] && entry_promoted[g] && !promo[entry_channel[g]];
-      end
       for (int c = 0; c < CHANNELS; c++) wake_before[c] = wake_view(c);
       for (int e = 0; e < EV_N; e++) cycle_events[e] = 0;
       cycle_unmatched = 0;
@@ -1667,8 +1523,6 @@ package arb_ref_pkg;
         record_prev2[c] = record_prev1[c];
         record_prev1[c] = has_record(c);
       end
-      for (int g = 0; g < SOURCES; g++)
-        if (entry_expire[g] && entry_used[g] && entry_promoted[g]) entry_used[g] = 0;
       ev.due = t + 2;
       for (int e = 0; e < EV_N; e++) ev.counts[e] = cycle_events[e];
       ev.unmatched = cycle_unmatched;

@@ -1051,15 +1051,6 @@ module tb_arb;
     int low_new[64];
     if (!cand_auto || cand_q.size() > 0 || cand_inflight.size() > 0 || cycle < cand_idle_until) return;
     if (model.kept.size() == 0) return;
-    // A new-session packet whose switch the channel forgot is offered as a start and discarded.
-    foreach (model.kept[i]) begin
-      kept_t k;
-      k = model.kept[i];
-      if (k.orphan && !k.lost && k.check == 1 && k.retry <= cycle) begin
-        offer(k.channel, k.handle, k.first, k.count, k.index, 1, k.recovered, 1);
-        return;
-      end
-    end
     for (int c = 0; c < 64; c++) begin
       low_old[c] = -1;
       low_new[c] = -1;
@@ -1067,7 +1058,7 @@ module tb_arb;
     foreach (model.kept[i]) begin
       int c;
       c = model.kept[i].channel;
-      if (model.kept[i].shadow || model.kept[i].orphan || model.kept[i].lost) continue;
+      if (model.kept[i].shadow || model.kept[i].lost) continue;
       if (model.kept[i].new_session) begin
         if (low_new[c] < 0 || model.is_before(c, model.kept[i].first, model.kept[low_new[c]].first))
           low_new[c] = i;
