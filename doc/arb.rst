@@ -1009,7 +1009,8 @@ the random wait, so the random tests meet that case.
        diverted at its first message keeps its decision's gap flag on the rest.
    * - ``arb_promote``
      - A first packet after a reset fails with a shadow, which is promoted and granted as
-       the first packet with the session flag.
+       the first packet with the session flag. A new session's packet that arrives during
+       the promotion starts after it.
    * - ``arb_first_shadow``
      - Copies of a pending first packet kept as shadows and freed at its good check with
        ``DUPLICATE`` at the later good check, and a copy wholly below the first packet
@@ -1028,6 +1029,16 @@ the random wait, so the random tests meet that case.
      - Two good B shadows of a failed first packet, the second outside the entries. Either
        one is reported lost after the promotion starts, and the other is still granted as
        the first packet.
+   * - ``arb_promote_session_shadow``, ``arb_promote_session_held``,
+       ``arb_promote_session_divert``
+     - Data headers of a new session, of a third session and of the previous session while
+       the channel waits for a promoted shadow, for a held first packet, and for the rest of
+       a first packet diverted at its first message. The new session is held, commits, and
+       starts after the first packet's grant.
+   * - ``arb_promote_offered``
+     - A promotion whose only surviving good shadow came from an offer answered ``SHADOW``
+       after both line shadows are reported lost. The offered copy is granted as the first
+       packet.
    * - ``arb_beat_span``
      - Copies of the span skipped by a held heartbeat, line and rebuilt, that fill the
        range, and a copy whose own check fails replaced by a later one.

@@ -1869,7 +1869,7 @@ task automatic test_promote();
   data(LA, 21, S1, 105, 2);
   expect_dec(LA, ACT_HOLD, 105, 0, 3'b000);
   data(LREC, 21, S2, 1, 1);
-  expect_dec(LREC, ACT_DISCARD);
+  expect_dec(LREC, ACT_HOLD, 1, 0, 3'b110);
   idle(4);
   void'(send(LR, KIND_HEARTBEAT, 21, S1, 120, 0));
   expect_dec(LR, ACT_DISCARD);
@@ -1888,6 +1888,11 @@ task automatic test_promote();
   offer_kept(21, 107, ACT_DIRECT, 107, 0, 3'b000);
   idle(15);
   check_stat(21, 1, 109);
+
+  // the new session waited behind the promotion and starts after the old one drained
+  session_start(21, 1, 1);
+  idle(15);
+  check_stat(21, 1, 2);
 endtask
 
 // A shadow of a first packet that passes is freed, and counts DUPLICATE once at the later of
@@ -2762,6 +2767,183 @@ task automatic test_lost_ordinary();
   check_stat(23, 1, 111);
 endtask
 
+// SESSIONS DURING A PROMOTION
+// A data header of another session while the channel waits for the grant of a promoted
+// shadow, of a held first packet or of the rest of a diverted first packet is decided as if
+// the first packet had gone direct (Interface specification, Sessions). A new session waits
+// and is held with the new-session flag, a third one is dropped, and once the waiting
+// session commits the first packet's session is the previous one and is dropped too. The
+// first packet is granted with the session flag and the new session starts after it.
+task automatic promote_session_shadow(int ch);
+  bit [3:0] tag_winner, tag_shadow, tag_new;
+  tag_winner = send(LA, KIND_DATA, ch, S1, 100, 5, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 100, 0, 3'b010);
+  idle(3);
+  tag_shadow = send(LB, KIND_DATA, ch, S1, 100, 5, 0, -1);
+  expect_dec(LB, ACT_SHADOW, 100, 0, 3'b000);
+  idle(4);
+  expect_chk(LA, 1, 100, 105);
+  check_line(LA, tag_winner, 1);
+  idle(6);
+  check_stat(ch, 1, 105);
+
+  tag_new = send(LR, KIND_DATA, ch, S2, 1, 2, 0, -1);
+  expect_dec(LR, ACT_HOLD, 1, 0, 3'b010);
+  idle(3);
+  data(LREC, ch, S3, 1, 1);
+  expect_dec(LREC, ACT_DISCARD);
+  idle(4);
+  check_line(LR, tag_new, 0);
+  idle(4);
+  data(LREC, ch, S1, 105, 2);
+  expect_dec(LREC, ACT_DISCARD);
+  idle(6);
+  check_stat(ch, 1, 105);
+
+  check_line(LB, tag_shadow, 0);
+  idle(6);
+  offer_kept(ch, 100, ACT_DIRECT, 100, 0, 3'b010);
+  idle(15);
+  check_stat(ch, 1, 105);
+  session_start(ch, 1);
+  idle(15);
+  check_stat(ch, 1, 3);
+endtask
+
+// The first packet cannot go direct while its own cancel record waits in lane A.
+task automatic promote_session_held(int ch);
+  bit [3:0] tag, tag_new;
+  lat_min = 40;
+  lat_max = 40;
+  tag = send(LA, KIND_DATA, ch, S1, 1, 1, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 1, 0, 3'b010);
+  idle(4);
+  expect_chk(LA, 1, 1, 2);
+  check_line(LA, tag, 1);
+  tick();
+  data(LB, ch, S1, 1, 1);
+  expect_dec(LB, ACT_HOLD, 1, 0, 3'b000);
+  idle(8);
+  check_stat(ch, 1, 2);
+
+  tag_new = send(LR, KIND_DATA, ch, S2, 50, 2, 0, -1);
+  expect_dec(LR, ACT_HOLD, 50, 0, 3'b010);
+  idle(3);
+  data(LREC, ch, S3, 1, 1);
+  expect_dec(LREC, ACT_DISCARD);
+  idle(4);
+  check_line(LR, tag_new, 0);
+  idle(4);
+  data(LREC, ch, S1, 2, 1);
+  expect_dec(LREC, ACT_DISCARD);
+  idle(40);
+  check_stat(ch, 1, 2);
+
+  offer_kept(ch, 1, ACT_DIRECT, 1, 0, 3'b010);
+  idle(50);
+  check_stat(ch, 1, 2);
+  session_start(ch, 50);
+  idle(50);
+  check_stat(ch, 1, 52);
+  lat_min = 3;
+  lat_max = 8;
+endtask
+
+// Lane A diverts the first packet at its first message, so hold delivers all of it. The
+// new session's header comes after the diversion is applied.
+task automatic promote_session_divert(int ch);
+  bit [3:0] tag_first, tag_new;
+  plan_divert(LA, ch, 0);
+  tag_first = send(LA, KIND_DATA, ch, S1, 100, 4, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 100, 0, 3'b010);
+  idle(12);
+  check_stat(ch, 1);
+
+  tag_new = send(LB, KIND_DATA, ch, S2, 1, 2, 0, -1);
+  expect_dec(LB, ACT_HOLD, 1, 0, 3'b010);
+  idle(3);
+  data(LREC, ch, S3, 1, 1);
+  expect_dec(LREC, ACT_DISCARD);
+  idle(4);
+  check_line(LA, tag_first, 0);
+  idle(2);
+  check_line(LB, tag_new, 0);
+  idle(4);
+  data(LR, ch, S1, 104, 1);
+  expect_dec(LR, ACT_DISCARD);
+  idle(15);
+
+  offer_kept(ch, 100, ACT_DIRECT, 100, 0, 3'b010);
+  idle(15);
+  check_stat(ch, 1, 104);
+  session_start(ch, 1);
+  idle(15);
+  check_stat(ch, 1, 3);
+endtask
+
+task automatic test_promote_session_shadow();
+  promote_session_shadow(30);
+endtask
+
+task automatic test_promote_session_held();
+  promote_session_held(31);
+endtask
+
+task automatic test_promote_session_divert();
+  promote_session_divert(32);
+endtask
+
+// A promotion whose only surviving good shadow came from an offer answered SHADOW. Line R's
+// copy is held behind a first packet that then fails alone, so hold still keeps it when the
+// next first packet arrives, and its offer is answered SHADOW. Two good B copies are the line
+// shadows of that first packet. It fails, both B copies are reported lost, and R's copy is
+// still a shadow that hold keeps, so the promotion waits for it and grants it as the first
+// packet (Interface specification, Sessions).
+task automatic test_promote_offered();
+  bit [3:0] tag;
+  int i;
+  tag = send(LA, KIND_DATA, 34, S1, 100, 4, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 100, 0, 3'b010);
+  idle(3);
+  data(LR, 34, S1, 104, 4, 0, 0);
+  expect_dec(LR, ACT_HOLD, 104, 0, 3'b000);
+  idle(4);
+  expect_chk(LA, 1, 100, 104);
+  check_line(LA, tag, 1);
+  idle(6);
+  check_stat(34, 0);
+
+  tag = send(LA, KIND_DATA, 34, S1, 100, 8, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 100, 0, 3'b010);
+  idle(3);
+  data(LB, 34, S1, 100, 4, 0, 0);
+  expect_dec(LB, ACT_SHADOW, 100, 0, 3'b000);
+  idle(4);
+  data(LB, 34, S1, 104, 2, 0, 0);
+  expect_dec(LB, ACT_SHADOW, 104, 0, 3'b000);
+  idle(6);
+  offer_kept(34, 104, ACT_SHADOW, 0, -1, -1, 0, 4);
+  idle(4);
+  expect_chk(LA, 1, 100, 108);
+  check_line(LA, tag, 1);
+  idle(6);
+  check_stat(34, 1, 108);
+
+  shadow_lost(kept_handle(34, 100));
+  i = kept_index(34, 104, 2);
+  if (i < 0) fail("second B shadow not kept");
+  else shadow_lost(model.kept[i].handle);
+  idle(8);
+  check_stat(34, 1, 108);
+  offer_kept(34, 104, ACT_DIRECT, 104, 0, 3'b010, 0, 4);
+  idle(15);
+  check_stat(34, 1, 108);
+  data(LA, 34, S1, 108, 1);
+  expect_dec(LA, ACT_DIRECT, 108, 0, 3'b000);
+  idle(15);
+  check_stat(34, 1, 109);
+endtask
+
 // Each test runs in its own process, so Verilator emits it as a coroutine of its own. One
 // coroutine holding every inlined test took minutes and several GB to compile.
 task automatic run_test(string name);
@@ -2811,6 +2993,10 @@ task automatic run_test(string name);
     "arb_lost_ordinary": fork test_lost_ordinary(); join
     "arb_lost_untracked": fork test_lost_untracked(); join
     "arb_lost_untracked_two": fork test_lost_untracked_two(); join
+    "arb_promote_session_shadow": fork test_promote_session_shadow(); join
+    "arb_promote_session_held": fork test_promote_session_held(); join
+    "arb_promote_session_divert": fork test_promote_session_divert(); join
+    "arb_promote_offered": fork test_promote_offered(); join
     "arb_random_1": fork test_random(3000, 0); join
     "arb_random_2": fork test_random(3000, 0); join
     "arb_random_3": fork test_random(3000, 0); join
