@@ -516,11 +516,11 @@ Sessions:
   span it would have filled is a range, as for a lost packet. With no shadow left, the
   channel's held packets are freed and the next packet from any line is again a first
   packet.
-* A first packet after a reset that cannot go direct is held in the same way, and so is
-  the rest of a first packet that a lane diverts at its first message. The channel takes
-  its state (E = s + c) and waits for its grant. If its check fails, or hold cannot keep
-  it (no free page in the store), the channel returns to no state and its other held
-  packets are freed.
+* A first packet after a reset that cannot go direct is held in the same way. The channel
+  takes its state (E = s + c) and waits for its grant. If its check fails, or hold cannot
+  keep it (no free page in the store), the channel returns to no state and its other held
+  packets are freed. The rest of a first packet that a lane diverts at its first message
+  waits for its grant in the same way, with E moved back to s as for any diversion.
 * While a channel waits for the grant of a held first packet or of a promoted shadow, a
   packet of another session is decided as in the table of `Ordering and delivery`_, as if
   the first packet had gone direct. A packet of the previous session is dropped and counted
