@@ -81,6 +81,8 @@ module hfh_hold_chk #(
     input logic [5:0] park_raddr,
     input logic park_new,
     input logic park_had,
+    input logic park_place,
+    input logic park_prefix,
     input logic walk_start,
     input logic walk_may,
     input logic [CHANNELS-1:0] chan_offer_want,
@@ -364,7 +366,7 @@ module hfh_hold_chk #(
       bounds_we && bounds_re |-> bounds_waddr != bounds_raddr)
   else $error("%m: bounds row of channel %0d read and written in one cycle", bounds_raddr);
 
-  // The parked runs follow the same rule, and a channel never takes a run beyond its 16.
+  // The parked runs follow the same rule, and a channel never takes a run beyond its 60.
   a_park_read_apart :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       park_we && park_re |-> park_waddr != park_raddr)
@@ -373,6 +375,11 @@ module hfh_hold_chk #(
   a_park_one :
   assert property (@(posedge clk) disable iff (!rst_n || clear) park_new |-> !park_had)
   else $error("%m: a run inserted on channel %0d with every parked run taken", park_waddr);
+
+  // Placement finds a packet's neighbours at the edge of the runs below it.
+  a_park_prefix :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) park_place |-> park_prefix)
+  else $error("%m: the parked runs below a packet are not a prefix of the table");
 
   // Stage 3 waits for the walk on a flag from stage 2, which must cover every walk.
   a_walk_flagged :
@@ -468,6 +475,8 @@ bind hfh_hold hfh_hold_chk #(
     .park_raddr       (u_chan.u_park.raddr),
     .park_new         (u_chan.c3_fire && u_chan.u_parked.insert),
     .park_had         (u_chan.c3_park_count == u_chan.P_FULL),
+    .park_place       (u_chan.c3_fire && u_chan.c3_park_place),
+    .park_prefix      ((u_chan.u_parked.below & (u_chan.u_parked.below + 1'b1)) == '0),
     .walk_start       (u_chan.c3_valid_q && u_chan.c3_walk),
     .walk_may         (u_chan.c3_walk_may_q),
     .chan_offer_want  (offer_want),

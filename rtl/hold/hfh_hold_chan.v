@@ -241,7 +241,7 @@ module hfh_hold_chan (
   reg c0_park_d;  // the placement is the parked packet's
 
   // PARKED PACKETS
-  // Packets beyond the highest segment wait apart in up to 16 sorted runs per channel. The
+  // Packets beyond the highest segment wait apart in up to 60 sorted runs per channel. The
   // first run is placed again after any other operation of its channel, a pop, or a run
   // that found room. The runs sit in one RAM row per channel that stage 1 reads beside the
   // bounds row, and their count in flops. The channel of the next placement of a run is

@@ -44,7 +44,6 @@ module hfh_hold_parked (
   localparam P_W = HFH_PARK_W;
   localparam RUN_W = 2 * HFH_SEQ_W + 2 * H_W;
   localparam [P_W-1:0] P_FULL = P;
-  localparam I_W = P_W - 1;  // index of a run
 
   // Fields of a run
   localparam F_TAIL = 0;
@@ -90,9 +89,12 @@ module hfh_hold_parked (
   output reg [H_W-1:0] chain_tail;
 
   reg [P-1:0] used;
-  reg [P_W-1:0] pos;  // runs that start at or below the packet
-  reg [I_W-1:0] prev;
-  reg [I_W-1:0] next;
+  reg [P:0] below;  // runs that start at or below the packet, a prefix of the table
+  reg [P-1:0] below_prev;  // the entry below is at or below the packet
+  reg [P-1:0] at_pos;  // one-hot: where the packet would be inserted
+  reg [P-1:0] at_prev;  // one-hot: the last run at or below the packet
+  reg [P-1:0] at_next;  // one-hot: the first run above the packet
+  reg [P-1:0] at_last;
   reg has_prev;
   reg has_next;
   reg copy;
@@ -102,42 +104,44 @@ module hfh_hold_parked (
   reg full;
   reg [H_W-1:0] prev_tail;
   reg [H_W-1:0] next_head;
-  reg [H_W-1:0] next_tail;
-  reg [HFH_SEQ_W-1:0] next_end;
-  reg [I_W-1:0] last;
   reg [RUN_W-1:0] fresh;
   reg insert;
-  reg [I_W-1:0] insert_at;
   reg cut;
-  reg [I_W-1:0] cut_at;
+  reg [P-1:0] insert_here;
+  reg [P-1:0] insert_shift;
+  reg [P-1:0] cut_shift;
   reg [P*RUN_W-1:0] edited;
 
   always @* begin : b_parked
     integer i;
 
     // PLACE AMONG THE RUNS
-    // The runs are sorted and disjoint, so the runs at or below the packet are a prefix.
+    // The runs are sorted and disjoint, so the runs at or below the packet are a prefix. Its
+    // edges give the neighbours one-hot, so no count of the prefix is needed.
     for (i = 0; i < P; i = i + 1) begin
       used[i] = i < count;
     end
-    pos = {P_W{1'b0}};
-    for (i = 0; i < P; i = i + 1) begin
-      pos = pos + {{(P_W - 1) {1'b0}}, used[i] && s_ge_first[i]};
-    end
-    has_prev = pos != {P_W{1'b0}};
-    has_next = pos < count;
-    prev = pos[I_W-1:0] - 1'b1;
-    next = pos[I_W-1:0];
-    last = count[I_W-1:0] - 1'b1;
-    prev_tail = row[prev*RUN_W+F_TAIL+:H_W];
-    next_head = row[next*RUN_W+F_HEAD+:H_W];
-    next_tail = row[next*RUN_W+F_TAIL+:H_W];
-    next_end = row[next*RUN_W+F_END+:HFH_SEQ_W];
+    below = {1'b0, used & s_ge_first};
+    below_prev = {below[P-2:0], 1'b1};
+    at_pos = ~below[P-1:0] & below_prev;
+    at_prev = below[P-1:0] & ~below[P:1];
+    at_next = used & at_pos;
+    at_last = used & ~{1'b0, used[P-1:1]};
+    has_prev = below[0];
+    has_next = |at_next;
     full = count == P_FULL;
-    copy = has_prev && end_ge_e[prev];
-    join_prev = has_prev && end_ge_s[prev];
-    join_next = has_next && e_ge_first[next];
-    span = join_next && !end_ge_e[next];
+    copy = |(at_prev & end_ge_e);
+    join_prev = |(at_prev & end_ge_s);
+    join_next = |(at_next & e_ge_first);
+    span = join_next && !(|(at_next & end_ge_e));
+    prev_tail = {H_W{1'b0}};
+    next_head = {H_W{1'b0}};
+    chain_tail = {H_W{1'b0}};
+    for (i = 0; i < P; i = i + 1) begin
+      prev_tail  = prev_tail | (row[i*RUN_W+F_TAIL+:H_W] & {H_W{at_prev[i]}});
+      next_head  = next_head | (row[i*RUN_W+F_HEAD+:H_W] & {H_W{at_next[i]}});
+      chain_tail = chain_tail | (row[i*RUN_W+F_TAIL+:H_W] & {H_W{at_last[i]}});
+    end
 
     drop = place && (copy || span || (!join_prev && !join_next && full));
     lost = place && !copy && (span || (!join_prev && !join_next && full));
@@ -145,42 +149,49 @@ module hfh_hold_parked (
 
     // ROW UPDATE
     // A new run or the evicted segment is inserted, a joined or placed run is cut out, and
-    // the run below or above the packet takes its bounds.
+    // the run below or above the packet takes its bounds. When the packet joins two runs,
+    // the run above is the entry after the run below, which takes that entry's end and tail.
     fresh = {pkt_first, pkt_end, pkt_handle, pkt_tail};
     insert = 1'b0;
-    insert_at = next;
     cut = 1'b0;
-    cut_at = {I_W{1'b0}};
+    insert_here = at_pos;
+    insert_shift = ~below_prev;
+    cut_shift = ~below[P-1:0];
     edited = row;
     if (evict) begin
       insert = 1'b1;
-      insert_at = {I_W{1'b0}};
+      insert_here = {{(P - 1) {1'b0}}, 1'b1};
+      insert_shift = {{(P - 1) {1'b1}}, 1'b0};
       fresh = {evict_first, evict_last, evict_head, evict_tail};
     end else if (remove) begin
       cut = 1'b1;
+      cut_shift = {P{1'b1}};
     end else if (place && !drop) begin
-      if (join_prev && join_next) begin
-        edited[prev*RUN_W+F_END+:HFH_SEQ_W] = next_end;
-        edited[prev*RUN_W+F_TAIL+:H_W] = next_tail;
-        cut = 1'b1;
-        cut_at = next;
-      end else if (join_prev) begin
-        edited[prev*RUN_W+F_END+:HFH_SEQ_W] = pkt_end;
-        edited[prev*RUN_W+F_TAIL+:H_W] = pkt_tail;
-      end else if (join_next) begin
-        edited[next*RUN_W+F_FIRST+:HFH_SEQ_W] = pkt_first;
-        edited[next*RUN_W+F_HEAD+:H_W] = pkt_handle;
-      end else begin
-        insert = 1'b1;
+      insert = !join_prev && !join_next;
+      cut = join_prev && join_next;
+      for (i = 0; i < P - 1; i = i + 1) begin
+        if (join_prev && join_next && at_prev[i]) begin
+          edited[i*RUN_W+F_END+:HFH_SEQ_W] = row[(i+1)*RUN_W+F_END+:HFH_SEQ_W];
+          edited[i*RUN_W+F_TAIL+:H_W] = row[(i+1)*RUN_W+F_TAIL+:H_W];
+        end
+      end
+      for (i = 0; i < P; i = i + 1) begin
+        if (join_prev && !join_next && at_prev[i]) begin
+          edited[i*RUN_W+F_END+:HFH_SEQ_W] = pkt_end;
+          edited[i*RUN_W+F_TAIL+:H_W] = pkt_tail;
+        end else if (join_next && !join_prev && at_next[i]) begin
+          edited[i*RUN_W+F_FIRST+:HFH_SEQ_W] = pkt_first;
+          edited[i*RUN_W+F_HEAD+:H_W] = pkt_handle;
+        end
       end
     end
     new_row = edited;
     for (i = 0; i < P; i = i + 1) begin
-      if (insert && i[I_W-1:0] == insert_at) begin
+      if (insert && insert_here[i]) begin
         new_row[i*RUN_W+:RUN_W] = fresh;
-      end else if (insert && i[I_W-1:0] > insert_at) begin
+      end else if (insert && insert_shift[i] && i > 0) begin
         new_row[i*RUN_W+:RUN_W] = edited[(i-1)*RUN_W+:RUN_W];
-      end else if (cut && i[I_W-1:0] >= cut_at && i < P - 1) begin
+      end else if (cut && cut_shift[i] && i < P - 1) begin
         new_row[i*RUN_W+:RUN_W] = edited[(i+1)*RUN_W+:RUN_W];
       end
     end
@@ -206,7 +217,6 @@ module hfh_hold_parked (
     end
 
     chain_head = row[F_HEAD+:H_W];
-    chain_tail = row[last*RUN_W+F_TAIL+:H_W];
   end
 
 endmodule

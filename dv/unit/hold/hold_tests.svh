@@ -114,6 +114,49 @@
     if (drop_events != 0) fail($sformatf("%0d drop events, expected 0", drop_events));
   endtask
 
+  // A fills the four ranges with 3 to 9 and then 60 parked runs with 11 to 129, each behind a
+  // hole of its own, while the gap unit releases nothing. A's 131 would be a sixty-first run
+  // and is the one drop. B's 12 joins the runs of 11 and 13, so B's 131 is parked as the
+  // sixtieth run. R then fills every hole, and every message up to 131 is delivered with no
+  // gap flag.
+  task automatic test_park_runs();
+    int ch;
+    int id;
+    ch = 14;
+    auto_release = 0;
+    force_release = 0;
+    start_channel(ch, 2);
+    for (int k = 0; k < 4; k++) void'(copy(0, ch, 3 + 2 * k, 1));
+    quiet();
+    for (int k = 0; k < 60; k++) void'(copy(0, ch, 11 + 2 * k, 1));
+    quiet();
+    checks++;
+    if (drop_events != 0) fail($sformatf("%0d drop events with 60 parked runs, expected 0", drop_events));
+
+    id = copy(0, ch, 131, 1);
+    pk[id].expect_drop = 1;
+    quiet();
+    checks++;
+    if (drop_events != 1) fail($sformatf("%0d drop events for a sixty-first run, expected 1", drop_events));
+    if (overflow_events != 0) fail($sformatf("HOLD_OVERFLOW counted %0d, expected 0", overflow_events));
+
+    void'(copy(1, ch, 12, 1));
+    quiet();
+    void'(copy(1, ch, 131, 1));
+    quiet();
+    checks++;
+    if (drop_events != 1) fail($sformatf("%0d drop events after the join, expected 1", drop_events));
+    expect_delivered(ch, 2);
+
+    for (int k = 0; k < 5; k++) void'(copy(2, ch, 2 + 2 * k, 1));
+    for (int k = 0; k < 59; k++) void'(copy(2, ch, 14 + 2 * k, 1));
+    quiet();
+    expect_delivered(ch, 132);
+    checks++;
+    if (gaps_seen != 0) fail($sformatf("%0d gap flags, expected 0", gaps_seen));
+    if (drop_events != 1) fail($sformatf("%0d drop events, expected 1", drop_events));
+  endtask
+
   // The gap unit releases nothing on the force, as for a range that waits for FEC, so 11 stays
   // parked. 13 is parked as a second run behind a hole of its own, with no drop event. B's 4
   // joins two segments and 11 is placed, then 13 once the hole before it has a range. The
@@ -1378,6 +1421,7 @@
       "hold_five_ranges": test_five_ranges();
       "hold_fifth_park": test_fifth_park();
       "hold_fifth_wait": test_fifth_wait();
+      "hold_park_runs": test_park_runs();
       "hold_session_wake": test_session_wake();
       "hold_offer_wake": test_offer_wake();
       "hold_shadow_offer_leak": test_shadow_offer_leak();

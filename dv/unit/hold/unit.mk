@@ -8,7 +8,7 @@ HOLD_TESTS := hold_gap_release hold_fill hold_bad_held hold_open_check hold_five
               hold_span_force_8 hold_span_random hold_first_promote hold_beat_copy \
               hold_fifth_park hold_fifth_wait hold_session_wake hold_offer_wake hold_shadow_offer_leak \
               hold_shadow_lost hold_promote_wake hold_promote_wake_stall hold_promote_fifth \
-              hold_first_held_wake
+              hold_first_held_wake hold_park_runs
 TESTS += $(HOLD_TESTS)
 
 HOLD_BUILD := $(BUILD)/hold
