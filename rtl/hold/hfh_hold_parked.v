@@ -126,7 +126,6 @@ module hfh_hold_parked (
     at_pos = ~below[P-1:0] & below_prev;
     at_prev = below[P-1:0] & ~below[P:1];
     at_next = used & at_pos;
-    at_last = used & ~{1'b0, used[P-1:1]};
     has_prev = below[0];
     has_next = |at_next;
     full = count == P_FULL;
@@ -136,11 +135,9 @@ module hfh_hold_parked (
     span = join_next && !(|(at_next & end_ge_e));
     prev_tail = {H_W{1'b0}};
     next_head = {H_W{1'b0}};
-    chain_tail = {H_W{1'b0}};
     for (i = 0; i < P; i = i + 1) begin
-      prev_tail  = prev_tail | (row[i*RUN_W+F_TAIL+:H_W] & {H_W{at_prev[i]}});
-      next_head  = next_head | (row[i*RUN_W+F_HEAD+:H_W] & {H_W{at_next[i]}});
-      chain_tail = chain_tail | (row[i*RUN_W+F_TAIL+:H_W] & {H_W{at_last[i]}});
+      prev_tail = prev_tail | (row[i*RUN_W+F_TAIL+:H_W] & {H_W{at_prev[i]}});
+      next_head = next_head | (row[i*RUN_W+F_HEAD+:H_W] & {H_W{at_next[i]}});
     end
 
     drop = place && (copy || span || (!join_prev && !join_next && full));
@@ -215,8 +212,22 @@ module hfh_hold_parked (
       link = has_prev;
       link_next = has_next;
     end
+  end
 
+  // ENDS OF THE CHAIN
+  // These feed the segment update, which drives the eviction back into this table, so they
+  // are worked out apart from the placement.
+  always @* begin : b_chain
+    integer i;
+
+    for (i = 0; i < P; i = i + 1) begin
+      at_last[i] = i < count && i + 1 >= count;
+    end
     chain_head = row[F_HEAD+:H_W];
+    chain_tail = {H_W{1'b0}};
+    for (i = 0; i < P; i = i + 1) begin
+      chain_tail = chain_tail | (row[i*RUN_W+F_TAIL+:H_W] & {H_W{at_last[i]}});
+    end
   end
 
 endmodule
