@@ -91,7 +91,7 @@ Hold frees a handle in these cases:
 * a shadow whose pending winner passed its check;
 * a head packet that the arbiter answers with ``DISCARD``;
 * a packet whose range was already filled by held packets (a duplicate of held data);
-* a packet that would need a seventeenth parked run of its channel, or that reaches
+* a packet that would need a sixty-first parked run of its channel, or that reaches
   beyond the run above it (see `Segments and ranges`_);
 * a packet that the store could not keep (``st_done_ok`` 0), at its placement or, when the
   report came after it was placed, at the head of its segment;
@@ -256,21 +256,28 @@ decision of a held end-of-session packet, whose count field carries ``EOS_VAL``.
 
 A channel's four ranges are always its four lowest holes. Packets that would need a
 further range are parked, and every parked packet lies beyond the end of the channel's
-highest segment. The parked packets of a channel form up to 16 parked runs
+highest segment. The parked packets of a channel form up to 60 parked runs
 (``HFH_PARK_RUNS``), each a chain of packets with no hole between them, kept in sequence
 order. The holes between the highest segment and the first run, and between runs, bound
 no range, so the gap unit never sees them. A channel thus keeps its received packets
-across up to 20 holes beyond E, which covers the n - k = 16 erasures of any block with
-four holes to spare for other losses of the channel.
+across up to 64 holes beyond E. That is the most FEC can fill with four blocks in flight
+of up to 16 erasures each, however the holes fall among the open blocks of the channel.
 
 The runs of a channel sit in one row of the parked table (``u_chan.u_park``, 64 rows of
-16 entries), each entry with its first sequence, end, head and tail handles, and the row
-with the channel's sequence width. The number of runs per channel is kept in flops. Stage
-1 reads the row beside the bounds row, stage 2 compares the packet with every entry, and
-stage 3 writes the row back from a registered copy. The compares are the four the
-segments use (s against first, end against s, e against first, end against e), 64 in
-parallel, so stage 2 gets no deeper. Their result reaches the segment update as one bit,
-whether the packet reaches the first run, so the path into the channel state is unchanged.
+60 entries), each entry with its first sequence, end, head and tail handles (148 bits),
+and the row with the channel's sequence width, 8,883 bits in all. Under
+``HFH_ASAP7_MACROS``, ``hfh_ram_1r1w`` builds the table from 139 ``fakeregfile_64x64``
+macros side by side. The number of runs per channel is kept in flops. Stage 1 reads the
+row beside the bounds row, stage 2 compares the packet with every entry, and stage 3
+writes the row back from a registered copy. The compares are the four the segments use
+(s against first, end against s, e against first, end against e), 240 in parallel, so
+stage 2 gets no deeper. Their result reaches the segment update as one bit, whether the
+packet reaches the first run, so the path into the channel state is unchanged.
+
+Because the runs are sorted and disjoint, the runs that start at or below a packet are a
+prefix of the row. Stage 3 takes the run below and the run above the packet one-hot from
+the edges of that prefix, and the shift of an insert or a cut from the prefix itself, so
+the size of the table adds only OR levels and no count of the runs.
 
 Stage 2 also registers the channel's parked flag and run count, and whether stage 3 may
 start a walk (a channel reset, or a shadow placed while the table is full). Stage 3 waits
@@ -337,8 +344,7 @@ is in flight (see the gap unit note).
 A packet is still dropped, raises ``hold_drop_event`` and counts ``HOLD_DROP`` in these
 cases:
 
-* it would be a seventeenth run of its channel. The 16 runs are the channel's, so the
-  parked holes of every open block of the channel count against them;
+* it would be a sixty-first run of its channel;
 * it reaches beyond the end of the run above it, which only happens when copies on two
   lines cut the messages differently;
 * a shadow or former shadow at or behind E must take the highest segment's slot while the
@@ -696,10 +702,10 @@ sequences with many holes), and by the top-level cases ``fifth_hole_plain``,
 ``fec_seven_holes_server`` (seven holes in one block, all rebuilt, nothing dropped),
 ``fec_holes_two_blocks`` (six holes in each of two blocks in flight),
 ``fec_holes_requested_range`` (a requested range kept while a later block parks packets) and
-``fec_holes_fail_parked`` (a failed block with six holes, each requested once). No
-directed test fills the 16 runs of a channel, joins two runs with one packet or sends a
-packet that reaches past the run above it, and we have not checked whether the random
-tests reach them.
+``fec_holes_fail_parked`` (a failed block with six holes, each requested once). The unit
+test ``hold_park_runs`` fills the 60 runs of one channel, drops a sixty-first, joins two
+runs with one packet and then fills every hole. No directed test sends a packet that
+reaches past the run above it, and we have not checked whether the random tests reach it.
 
 Verification
 ------------
