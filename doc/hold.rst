@@ -661,13 +661,13 @@ The parameter ``CHANNELS`` (64) sets how many channels keep segments, for formal
 Timing
 ------
 
-``make unit-timing UNIT=hfh_hold`` maps the unit with its store to 434,857 cells
-(187,268 um^2, of which 200 macros take 132,090 um^2).
-The worst setup slack is +216.6 ps and the TNS 0.0 ps at the slow corner before placement,
-so the 2.78 ns clock is met before wiring. Synthesis took 2,581 s and timing 255 s on a
+``make unit-timing UNIT=hfh_hold`` maps the unit with its store to 540,264 cells
+(223,136 um^2, of which 301 macros take 155,252 um^2, 139 of them the parked table).
+The worst setup slack is +204.9 ps and the TNS 0.0 ps at the slow corner before placement,
+so the 2.78 ns clock is met before wiring. Synthesis took 1,260 s and timing 190 s on a
 loaded machine.
 
-The worst path, 64 cells deep, runs from the session store's push channel register
+The worst path, 66 cells deep, runs from the session store's push channel register
 (``u_place/u_session/push_channel_q``) through placement into the offer engine's start
 and the read enable of the link RAM (``u_offer/u_link``). It passes through no logic of
 the channel pipeline or the parked table.
