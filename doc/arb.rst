@@ -80,9 +80,9 @@ Every channel keeps its state in flops:
      - 2 + 2 + 1
      - Slot numbers of the current and previous session, and whether a previous one exists.
    * - phase, waiting slot
-     - 2 + 2
-     - Session switch in progress (normal, waiting, draining) or promotion (see
-       `Promotion`_), and the slot of the waiting session.
+     - 3 + 2
+     - Step of a session switch (normal, waiting, draining), a promotion bit above it
+       (see `Promotion`_), and the slot of the waiting session.
    * - gap pending
      - 1
      - E moved without a delivery (a range release), so the next delivered message
@@ -368,9 +368,10 @@ in three cases:
   ``arb_dec_first``, so hold reports the packet on ``hold_shadow_lost_*`` when the store
   cannot keep it, which also returns the channel to no state (see `Lost shadows`_).
 
-The channel keeps its state and its session slots, the phase becomes promotion and gap
-pending is cleared. A bad check does not restore E, so every shadow lies at or behind E
-and hold offers it with no range before it. During a promotion:
+The channel keeps its state and its session slots, the promotion bit is set and gap
+pending is cleared. A switch that waits or drains keeps its step. A bad check does not
+restore E, so every shadow lies at or behind E and hold offers it with no range before
+it. During a promotion:
 
 .. list-table::
    :header-rows: 1
@@ -382,15 +383,25 @@ and hold offers it with no range before it. During a promotion:
        (below)
      - ``DIRECT`` on the hold lane: grant sequence ``hold_cand_seq``, skip
        ``hold_cand_index``, flags {recovered, 1, 0}. E becomes ``hold_cand_seq +
-       hold_cand_count`` and the phase returns to normal. No record is taken.
+       hold_cand_count`` and the promotion bit is cleared. No record is taken.
    * - Any other offer, and any range release
-     - ``HOLD``, and ``DISCARD`` for an offer with ``hold_cand_start``.
-   * - Data header (line or rebuilt) of the current session
+     - ``HOLD``. An offer with ``hold_cand_start`` is answered ``HOLD`` while a switch
+       drains and ``DISCARD`` otherwise.
+   * - Data header (line or rebuilt) of the current session, no switch draining
      - ``HOLD``, sequence s, skip 0, or ``DISCARD`` and ``HOLD_DROP`` without a handle.
-   * - Data header of any other session
-     - ``DISCARD``, ``OLD_SESSION``.
+   * - Any other data header
+     - As in `Sessions`_ for the switch step of the channel.
    * - Heartbeat or end-of-session packet
      - ``DISCARD``, no change.
+
+A packet of another session is therefore decided as if the first packet had gone direct.
+A new session is held with the new-session flag and its switch waits and drains under
+the promotion, and the previous session and a third one are dropped as ``OLD_SESSION``.
+The grant leaves the switch step as it is, so the granted packet is delivered first
+with the session flag, and the start offer of the new session follows once its switch
+has drained. Hold lists the new-session packets apart from its segments and offers none
+of them while the promoted packet is held, because the channel is busy in hold until
+then. A promotion that ends without a grant ends the switch with it.
 
 Hold offers its lowest packet first, so the lowest promoted shadow is granted. A
 promoted shadow whose check is still open holds the grant back until its check, because
@@ -862,9 +873,8 @@ packet and the promotion above are built. These limits are known:
   fails, or because that packet or shadow is reported lost, returns the channel to no state, and the
   data packets that were held during the promotion are then answered ``DISCARD`` when
   offered. A good packet held behind the failed one is therefore lost, and the next packet
-  is a first packet with the session flag.
-* A data packet of another session that arrives while a channel waits for a held first
-  packet is dropped as ``OLD_SESSION`` instead of becoming a first packet itself.
+  is a first packet with the session flag. The same holds for the packets of a new
+  session that were held under the promotion, whose start offer is answered ``DISCARD``.
 * A promotion with untracked good shadows counts only those that lines and rebuilt
   packets brought (see `Lost shadows`_). When the only surviving good shadow came from an
   offer answered ``SHADOW``, the loss of the last counted one ends the promotion, and the

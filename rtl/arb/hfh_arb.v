@@ -139,7 +139,7 @@ module hfh_arb (
   localparam SRC_W = 3;
   localparam H_W = HFH_HANDLE_W;
   localparam SLOT_W = 2;
-  localparam PH_W = 2;
+  localparam PH_W = 3;
   localparam PKT_W = 8;
 
   input wire clk;

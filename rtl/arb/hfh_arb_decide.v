@@ -118,11 +118,11 @@ module hfh_arb_decide (
   localparam PAIRS = HFH_LINES - 1;
 
   // SESSION PHASES
-  localparam PH_W = 2;
-  localparam [PH_W-1:0] PH_NORMAL = 2'd0;
-  localparam [PH_W-1:0] PH_WAIT = 2'd1;  // a new session is held in the spare slot
-  localparam [PH_W-1:0] PH_DRAIN = 2'd2;  // switched, E still counts the old session
-  localparam [PH_W-1:0] PH_PROMOTE = 2'd3;  // a held packet becomes the first packet
+  localparam PH_W = 3;  // promotion bit above the switch step
+  localparam [PH_W-1:0] PH_NORMAL = 3'd0;
+  localparam [1:0] STEP_NORMAL = 2'd0;
+  localparam [1:0] STEP_WAIT = 2'd1;  // a new session is held in the spare slot
+  localparam [1:0] STEP_DRAIN = 2'd2;  // switched, E still counts the old session
 
   input wire [L-1:0] hdr_live;  // valid and not quiesced
   input wire [L*HFH_KIND_W-1:0] hdr_kind;
@@ -290,7 +290,7 @@ module hfh_arb_decide (
             base_start[i] = rec_start[l];
             if (rec_first[l] && rec_shadowed[l]) begin
               base_gap[i] = 1'b0;
-              base_phase[i*PH_W+:PH_W] = PH_PROMOTE;
+              base_phase[i*PH_W+2] = 1'b1;
               base_promote_wait[i] = 1'b1;
             end else if (rec_first[l]) begin
               base_valid[i] = 1'b0;
@@ -309,23 +309,23 @@ module hfh_arb_decide (
         end
       end
 
-      // The last tentative shadow failed or was lost.
-      promote_end = promote_end || lost_end[i];
-      if (promote_end && st_phase[i*PH_W+:PH_W] == PH_PROMOTE) begin
-        base_valid[i] = 1'b0;
-        base_phase[i*PH_W+:PH_W] = PH_NORMAL;
-        base_start[i] = 1'b0;
-      end
-
       // A good check of a held new-session packet switches the session, and the failure of
-      // the last one drops the waiting session.
-      if (st_phase[i*PH_W+:PH_W] == PH_WAIT && fc_commit) begin
+      // the last one drops the waiting session. Either leaves a promotion in progress.
+      if (st_phase[i*PH_W+:2] == STEP_WAIT && fc_commit) begin
         base_prev[i*SLOT_W+:SLOT_W] = st_cur[i*SLOT_W+:SLOT_W];
         base_cur[i*SLOT_W+:SLOT_W] = st_wait[i*SLOT_W+:SLOT_W];
         base_prev_ok[i] = 1'b1;
-        base_phase[i*PH_W+:PH_W] = PH_DRAIN;
-      end else if (st_phase[i*PH_W+:PH_W] == PH_WAIT && fc_drop) begin
+        base_phase[i*PH_W+:2] = STEP_DRAIN;
+      end else if (st_phase[i*PH_W+:2] == STEP_WAIT && fc_drop) begin
+        base_phase[i*PH_W+:2] = STEP_NORMAL;
+      end
+
+      // The last tentative shadow failed or was lost, and a switch under it ends as well.
+      promote_end = promote_end || lost_end[i];
+      if (promote_end && st_phase[i*PH_W+2]) begin
+        base_valid[i] = 1'b0;
         base_phase[i*PH_W+:PH_W] = PH_NORMAL;
+        base_start[i] = 1'b0;
       end
     end
   end

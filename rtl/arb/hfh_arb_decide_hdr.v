@@ -129,11 +129,14 @@ module hfh_arb_decide_hdr (
   localparam PAIRS = HFH_LINES - 1;
 
   // SESSION PHASES
-  localparam PH_W = 2;
-  localparam [PH_W-1:0] PH_NORMAL = 2'd0;
-  localparam [PH_W-1:0] PH_WAIT = 2'd1;  // a new session is held in the spare slot
-  localparam [PH_W-1:0] PH_DRAIN = 2'd2;  // switched, E still counts the old session
-  localparam [PH_W-1:0] PH_PROMOTE = 2'd3;  // a held packet becomes the first packet
+  // The promotion bit sits above the switch step, so a switch can wait or drain while a
+  // promotion waits for its grant.
+  localparam PH_W = 3;
+  localparam [PH_W-1:0] PH_NORMAL = 3'd0;
+  localparam [PH_W-1:0] PH_PROMOTE = 3'd4;  // a held packet becomes the first packet
+  localparam [1:0] STEP_NORMAL = 2'd0;
+  localparam [1:0] STEP_WAIT = 2'd1;  // a new session is held in the spare slot
+  localparam [1:0] STEP_DRAIN = 2'd2;  // switched, E still counts the old session
 
   // HEADER
   input wire hdr_live;  // valid and not quiesced
@@ -281,6 +284,8 @@ module hfh_arb_decide_hdr (
   reg is_beat;
   reg active;
   reg promote;
+  reg [1:0] step;
+  reg draining;
   reg first_direct;
   reg first_held;  // held as the first packet, which starts a promotion
 
@@ -328,7 +333,9 @@ module hfh_arb_decide_hdr (
     end
     eq_cur  = (in_cur == 2'd3) ? 1'b0 : slot_eq[in_cur];
     eq_prev = in_prev_ok && (in_prev != 2'd3) && slot_eq[in_prev];
-    eq_wait = in_phase == PH_WAIT && (in_wait != 2'd3) && slot_eq[in_wait];
+    step = in_phase[1:0];
+    draining = step == STEP_DRAIN;
+    eq_wait = step == STEP_WAIT && (in_wait != 2'd3) && slot_eq[in_wait];
 
     // SEQUENCE MATCH
     if (in_source == SRC_FWD) begin
@@ -390,7 +397,7 @@ module hfh_arb_decide_hdr (
     own_good = is_fix || (hdr_own && !hdr_own_bad);
     own_fail = hdr_own && hdr_own_bad;
     started = 1'b0;
-    promote = in_phase == PH_PROMOTE;
+    promote = in_phase[2];
 
     reset_drop = hdr_live && !is_cand && st_resetting && (is_data || is_beat);
 
@@ -405,8 +412,9 @@ module hfh_arb_decide_hdr (
       if (cand_divert) begin
         held = 1'b1;
       end else if (cand_start) begin
-        started = in_phase == PH_DRAIN && !in_pending && !in_busy;
-        held = in_phase == PH_DRAIN && !started;
+        // The promoted packet is granted before the new session starts.
+        started = draining && !promote && !in_pending && !in_busy;
+        held = draining && !started;
       end else if (promote) begin
         // The first offer with messages whose check passed is granted as a first packet.
         started = cand_good && !cand_release && !cand_empty && !in_pending && !in_busy &&
@@ -435,14 +443,13 @@ module hfh_arb_decide_hdr (
         first_direct = can_direct && hdr_keep_ok;
         first_held = !can_direct && hdr_keep_ok;
         hold_drop = !hdr_keep_ok;
-      end else if ((in_phase == PH_DRAIN && !eq_cur) || (in_phase == PH_WAIT && !eq_cur && !eq_wait) ||
-                   (promote && !eq_cur)) begin
+      end else if ((draining && !eq_cur) || (step == STEP_WAIT && !eq_cur && !eq_wait)) begin
         // A third session while a switch runs.
         old_session = 1'b1;
-      end else if (promote) begin
+      end else if (promote && !draining && eq_cur) begin
         held = hdr_keep_ok;
         hold_drop = !hdr_keep_ok;
-      end else if (in_phase == PH_DRAIN || !eq_cur) begin
+      end else if (draining || !eq_cur) begin
         held_new  = hdr_keep_ok;
         hold_drop = !hdr_keep_ok;
       end else if (ge_end) begin
@@ -462,7 +469,7 @@ module hfh_arb_decide_hdr (
     if (active && is_beat) begin
       heartbeat = hdr_kind == HFH_KIND_HEARTBEAT;
       end_of_session = hdr_kind == HFH_KIND_EOS;
-      if (in_valid && eq_cur && !eq_prev && in_phase != PH_DRAIN && !promote && !ge_seq) begin
+      if (in_valid && eq_cur && !eq_prev && !draining && !promote && !ge_seq) begin
         held_empty = hdr_keep_ok;
       end
     end
@@ -494,27 +501,28 @@ module hfh_arb_decide_hdr (
       sess_prev_ok = 1'b0;
       sess_phase = first_held ? PH_PROMOTE : PH_NORMAL;
     end
+    // A promotion grant leaves a switch that waits or drains to go on after it.
     if (started && commit) begin
       sess_set   = 1'b1;
-      sess_phase = PH_NORMAL;
+      sess_phase = {1'b0, promote ? step : STEP_NORMAL};
     end
-    switched = held_new && in_phase == PH_NORMAL;
-    if (held_new && in_phase == PH_NORMAL && !own_fail) begin
+    switched = held_new && step == STEP_NORMAL;
+    if (held_new && step == STEP_NORMAL && !own_fail) begin
       wait_start = 1'b1;
       sess_set   = 1'b1;
       sess_wait  = free_slot;
-      sess_phase = PH_WAIT;
+      sess_phase = {promote, STEP_WAIT};
     end
-    if (held_new && in_phase != PH_DRAIN && own_good) begin
+    if (held_new && !draining && own_good) begin
       sess_set = 1'b1;
       sess_prev = in_cur;
-      sess_cur = (in_phase == PH_NORMAL) ? free_slot : in_wait;
+      sess_cur = (step == STEP_NORMAL) ? free_slot : in_wait;
       sess_prev_ok = 1'b1;
-      sess_phase = PH_DRAIN;
+      sess_phase = {promote, STEP_DRAIN};
     end
-    if (held_new && in_phase == PH_WAIT && own_fail && !in_new_open) begin
+    if (held_new && step == STEP_WAIT && own_fail && !in_new_open) begin
       sess_set   = 1'b1;
-      sess_phase = PH_NORMAL;
+      sess_phase = {promote, STEP_NORMAL};
     end
 
     // OUTPUTS

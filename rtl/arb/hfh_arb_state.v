@@ -115,9 +115,8 @@ module hfh_arb_state (
   parameter integer CHANNELS = HFH_CHANNELS;
 
   localparam SLOT_W = 2;
-  localparam PH_W = 2;
-  localparam [PH_W-1:0] PH_DRAIN = 2'd2;
-  localparam [PH_W-1:0] PH_PROMOTE = 2'd3;
+  localparam PH_W = 3;  // promotion bit above the switch step
+  localparam [1:0] STEP_DRAIN = 2'd2;
   localparam PKT_W = 8;  // packets of one channel in the lanes
   localparam [PKT_W-1:0] PKT_SAT = 8'd7;
 
@@ -670,7 +669,7 @@ module hfh_arb_state (
     integer c;
 
     for (c = 0; c < CHANNELS; c = c + 1) begin
-      chan_promote[c] = phase_w[c*PH_W+:PH_W] == PH_PROMOTE;
+      chan_promote[c] = phase_w[c*PH_W+2];
     end
   end
 
@@ -681,7 +680,7 @@ module hfh_arb_state (
   reg [SLOT_W-1:0] sess_slot;
 
   always @* begin : b_session
-    if (phase_w[sess_rd_channel*PH_W+:PH_W] == PH_DRAIN) begin
+    if (phase_w[sess_rd_channel*PH_W+:2] == STEP_DRAIN) begin
       sess_slot = prev_w[sess_rd_channel*SLOT_W+:SLOT_W];
     end else begin
       sess_slot = cur_w[sess_rd_channel*SLOT_W+:SLOT_W];

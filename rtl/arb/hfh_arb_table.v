@@ -64,11 +64,12 @@ module hfh_arb_table (
   parameter integer CHANNELS = HFH_CHANNELS;
 
   localparam SLOT_W = 2;
-  localparam PH_W = 2;
-  localparam [PH_W-1:0] PH_NORMAL = 2'd0;
-  localparam [PH_W-1:0] PH_WAIT = 2'd1;
-  localparam [PH_W-1:0] PH_DRAIN = 2'd2;
-  localparam [PH_W-1:0] PH_PROMOTE = 2'd3;  // a held packet becomes the first packet
+  localparam PH_W = 3;  // promotion bit above the switch step
+  localparam [PH_W-1:0] PH_NORMAL = 3'd0;
+  localparam [PH_W-1:0] PH_PROMOTE = 3'd4;  // a held packet becomes the first packet
+  localparam [1:0] STEP_NORMAL = 2'd0;
+  localparam [1:0] STEP_WAIT = 2'd1;
+  localparam [1:0] STEP_DRAIN = 2'd2;
   localparam PKT_W = 8;  // packets of one channel in the lanes
 
   input wire clk;
@@ -213,7 +214,7 @@ module hfh_arb_table (
           // at or behind E.
           if (rec_first[l] && rec_shadowed[l]) begin
             gap_d[c] = 1'b0;
-            phase_d[c*PH_W+:PH_W] = PH_PROMOTE;
+            phase_d[c*PH_W+2] = 1'b1;
           end else if (rec_first[l]) begin
             valid_d[c] = 1'b0;
             phase_d[c*PH_W+:PH_W] = PH_NORMAL;
@@ -227,27 +228,33 @@ module hfh_arb_table (
       // Drops are applied before switches, so a good check wins over a failed one.
       phase_now = phase_w[c*PH_W+:PH_W];
       for (l = 0; l < HFH_LINES; l = l + 1) begin
-        if (new_we[l*CHANNELS+c] && new_drop[l] && phase_now == PH_WAIT) begin
-          phase_d[c*PH_W+:PH_W] = PH_NORMAL;
+        if (new_we[l*CHANNELS+c] && new_drop[l] && phase_now[1:0] == STEP_WAIT) begin
+          phase_d[c*PH_W+:2] = STEP_NORMAL;
         end
-        if (new_we[l*CHANNELS+c] && promote_drop[l] && phase_now == PH_PROMOTE) begin
+      end
+      for (l = 0; l < HFH_LINES; l = l + 1) begin
+        if (new_we[l*CHANNELS+c] && new_commit[l] && phase_now[1:0] == STEP_WAIT) begin
+          prev_d[c*SLOT_W+:SLOT_W] = cur_w[c*SLOT_W+:SLOT_W];
+          cur_d[c*SLOT_W+:SLOT_W] = wait_w[c*SLOT_W+:SLOT_W];
+          prev_ok_d[c] = 1'b1;
+          phase_d[c*PH_W+:2] = STEP_DRAIN;
+        end
+      end
+
+      // END OF A PROMOTION WITHOUT GRANT
+      // The channel returns to no state, so a switch that waits or drains under the
+      // promotion ends with it.
+      for (l = 0; l < HFH_LINES; l = l + 1) begin
+        if (new_we[l*CHANNELS+c] && promote_drop[l] && phase_now[2]) begin
           valid_d[c] = 1'b0;
           phase_d[c*PH_W+:PH_W] = PH_NORMAL;
           start_d[c] = 1'b0;
         end
       end
-      if (lost_we[c] && phase_now == PH_PROMOTE) begin
+      if (lost_we[c] && phase_now[2]) begin
         valid_d[c] = 1'b0;
         phase_d[c*PH_W+:PH_W] = PH_NORMAL;
         start_d[c] = 1'b0;
-      end
-      for (l = 0; l < HFH_LINES; l = l + 1) begin
-        if (new_we[l*CHANNELS+c] && new_commit[l] && phase_now == PH_WAIT) begin
-          prev_d[c*SLOT_W+:SLOT_W] = cur_w[c*SLOT_W+:SLOT_W];
-          cur_d[c*SLOT_W+:SLOT_W] = wait_w[c*SLOT_W+:SLOT_W];
-          prev_ok_d[c] = 1'b1;
-          phase_d[c*PH_W+:PH_W] = PH_DRAIN;
-        end
       end
 
       // PACKETS IN THE LANES

@@ -75,8 +75,7 @@ module hfh_arb_wb (
   parameter integer CHANNELS = HFH_CHANNELS;
 
   localparam SLOT_W = 2;
-  localparam PH_W = 2;
-  localparam [PH_W-1:0] PH_PROMOTE = 2'd3;
+  localparam PH_W = 3;  // promotion bit above the switch step
   localparam PKT_W = 8;  // packets of one channel in the lanes
   localparam [PKT_W-1:0] PKT_FULL = 8'd255;
 
@@ -582,12 +581,12 @@ module hfh_arb_wb (
     integer k;
 
     for (c = 0; c < CHANNELS; c = c + 1) begin
-      promote_column[c] = phase_q[c*PH_W+:PH_W] == PH_PROMOTE;
+      promote_column[c] = phase_q[c*PH_W+2];
     end
     lost1_promote = |(lost1_hot_q & promote_column);
     for (k = 0; k < HFH_LINES; k = k + 1) begin
       if (lost1_match_q[k] && wb_sess_set[k]) begin
-        lost1_promote = wb_sess_phase[k*PH_W+:PH_W] == PH_PROMOTE;
+        lost1_promote = wb_sess_phase[k*PH_W+2];
       end
     end
   end
