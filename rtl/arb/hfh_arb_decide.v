@@ -320,11 +320,11 @@ module hfh_arb_decide (
         base_phase[i*PH_W+:2] = STEP_NORMAL;
       end
 
-      // The last tentative shadow failed or was lost. The phase is left as it is, because a
-      // header reads it only on a channel with state, and the loss report is late.
+      // The last tentative shadow failed or was lost, and a switch under it ends as well.
       promote_end = promote_end || lost_end[i];
       if (promote_end && st_phase[i*PH_W+2]) begin
         base_valid[i] = 1'b0;
+        base_phase[i*PH_W+:PH_W] = PH_NORMAL;
         base_start[i] = 1'b0;
       end
     end
