@@ -49,7 +49,7 @@ The unit is split into these modules:
        rebuilt-packet outputs.
    * - ``hfh_arb_res``
      - Ready handles, the kept packets whose check is open, ``arb_res``, new-session
-       checks and shadow counts.
+       checks, shadow counts and the shadow mark of every handle.
    * - ``hfh_arb_admit``
      - Admission queues of the lanes, diversions and follows, and the write slot that
        applies them.
@@ -493,17 +493,27 @@ untracked good shadow of its channel (``hold_shadow_lost_channel``):
 * Otherwise it changes nothing.
 
 A promotion that starts with an untracked good shadow keeps no entry. It counts instead
-the good shadows of its winner, up to 7, that line headers, line checks and rebuilt
-packets brought and that were not reported lost, including those that pass with the
-winner's bad check. The channel cannot tell which untracked shadow a report names, but
-while the count is above one another one is left, so the loss of one leaves the promotion
-to the others. Offers answered ``SHADOW`` are left out of the count, because an offer can
-bring again a shadow that is already counted, and a count that is too high would leave the
-channel waiting for a packet that is gone. When an offer brought the surviving shadow, the
-loss of the last counted one therefore still ends the promotion, the next packet of the
-channel is a first packet, and the survivor is answered ``DISCARD`` when hold offers it.
-The count is cleared in every cycle in which the channel's phase, with the header writes of
-the cycle before applied, is not promotion.
+the good shadows of its winner, up to 7, each packet once, that were not reported lost.
+Line shadows, rebuilt shadows, offers answered ``SHADOW`` with ``hold_cand_good`` 1 and
+the shadows that pass with the winner's bad check are all counted. The channel cannot tell
+which untracked shadow a report names, but while the count is above one another one is
+left, so the loss of one leaves the promotion to the others.
+
+Hold can offer a shadow that is already counted, because a good shadow that finds hold's
+shadow table full is placed and offered, and a head answered ``SHADOW`` is offered again
+after every wake-up. Every handle therefore has a mark, written when a line or rebuilt
+packet takes the handle (set for ``SHADOW``, cleared for any other kept action) and set
+when an offer of it is answered ``SHADOW``. An offer counts towards the promotion only
+when its handle is not marked. The 1,024 marks are flops, read in stage 1 with the
+registered candidate handle.
+
+A promoted packet whose check passes without taking its line's entry (a held first
+packet, a shadow that is not tentative, or one whose line's entry is taken) clears the
+tentative marks and frees the channel's promoted entries. It then joins the count, together with
+those entries, so the promotion still ends only when none of them is left. A tentative
+promoted shadow that fails while the count is above zero does not end the promotion
+either. The count is cleared in every cycle in which the channel's phase, with the header
+writes of the cycle before applied, is not promotion.
 
 Because the report comes first, a report that meets the shadow's own check leaves that
 check counting nothing, one that meets its winner's check keeps the shadow from being
@@ -865,10 +875,9 @@ packet and the promotion above are built. These limits are known:
   is a first packet with the session flag.
 * A data packet of another session that arrives while a channel waits for a held first
   packet is dropped as ``OLD_SESSION`` instead of becoming a first packet itself.
-* A promotion with untracked good shadows counts only those that lines and rebuilt
-  packets brought (see `Lost shadows`_). When the only surviving good shadow came from an
-  offer answered ``SHADOW``, the loss of the last counted one ends the promotion, and the
-  survivor's messages are lost without a gap flag.
+* A promotion with untracked good shadows counts at most 7 of them (see `Lost
+  shadows`_). With more than 7, the loss of 7 ends the promotion while others are still
+  kept, and their messages are lost without a gap flag.
 * A ``SHADOW`` can lie past its winner's recorded end when a diversion of an earlier
   packet has moved E below a follow winner's d and the copy is more than half the
   sequence space behind E (one-byte sequences of the formal harness, step 10 of an
@@ -1028,6 +1037,11 @@ the random wait, so the random tests meet that case.
      - Two good B shadows of a failed first packet, the second outside the entries. Either
        one is reported lost after the promotion starts, and the other is still granted as
        the first packet.
+   * - ``arb_lost_offered``
+     - A held packet answered ``SHADOW`` to an offer and a good B shadow outside the
+       entries. The B shadow is reported lost after the promotion starts, and the offered
+       packet is still granted as the first packet. A B shadow offered twice counts once,
+       so its loss ends the promotion.
    * - ``arb_beat_span``
      - Copies of the span skipped by a held heartbeat, line and rebuilt, that fill the
        range, and a copy whose own check fails replaced by a later one.

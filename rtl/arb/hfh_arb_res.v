@@ -175,7 +175,7 @@ module hfh_arb_res (
   reg [L*HFH_LINE_W-1:0] winner_line_q;
   reg [L*H_W-1:0] winner_q;
   reg [L*3-1:0] shadows_q;  // shadows of the winner in record l with a good check, saturating
-  reg [L*3-1:0] lshadows_q;  // those of them that lines and rebuilt packets brought
+  reg [L*3-1:0] lshadows_q;  // those of them counted once per packet
   reg [L-1:0] freed_q;  // the kept packet is a shadow whose winner passed
   reg [L-1:0] promoted_q;  // a shadow of a first packet that failed
   reg [L-1:0] tentative_q;  // promoted while no shadow of that winner had passed
@@ -270,6 +270,8 @@ module hfh_arb_res (
   reg [G*HFH_CH_W-1:0] ent_channel_q;  // channel of a promoted entry
   reg [G-1:0] ent_counted_q;  // its shadow is in its record's lshadows_q
   reg [HFH_CHANNELS*3-1:0] promo_count_q;  // good shadows of a promotion that no entry holds
+  reg [HFH_HANDLES-1:0] marked_q;  // the handle's packet was taken or answered as a shadow
+  wire cand_marked = marked_q[h1_cand_handle];
 
   reg [L-1:0] lost_open;  // the report names line l's open shadow
   reg [G-1:0] lost_ent;
@@ -435,7 +437,7 @@ module hfh_arb_res (
         if (dec_shadow[i] && good_now[i] && !(i == 0 && h1_cand && cand_defer) &&
             dec_winner_line[i*HFH_LINE_W+:HFH_LINE_W] == r[HFH_LINE_W-1:0]) begin
           gain = gain + 3'd1;
-          if (!(i == 0 && h1_cand)) begin
+          if (!(i == 0 && h1_cand && cand_marked)) begin
             line_gain = line_gain + 3'd1;
           end
         end
@@ -483,6 +485,7 @@ module hfh_arb_res (
     integer k;
     integer s;
     reg others;
+    reg [2:0] count_left;
 
     promote_set   = {L{1'b0}};
     tentative_set = {L{1'b0}};
@@ -520,6 +523,8 @@ module hfh_arb_res (
       marks_clear[m] = pass[m] && !pass_entry[m];
     end
 
+    lost_free = lost_none && !lost_pending && lost_promote;
+
     // Failure or loss of a tentative promoted shadow of a line
     for (m = 0; m < L; m = m + 1) begin
       others = 1'b0;
@@ -542,6 +547,12 @@ module hfh_arb_res (
             ent_channel_q[s*HFH_CH_W+:HFH_CH_W] == channel_q[m*HFH_CH_W+:HFH_CH_W]) begin
           others = 1'b1;
         end
+      end
+      count_left = promo_count_q[channel_q[m*HFH_CH_W+:HFH_CH_W]*3+:3];
+      if (lost_free && lost_channel_q == channel_q[m*HFH_CH_W+:HFH_CH_W]) begin
+        others = others || count_left > 3'd1;
+      end else begin
+        others = others || count_left != 3'd0;
       end
       promote_drop[m] = ((hit[m] && f1_bad[m]) || lost_open[m]) && tentative_q[m] && !others;
     end
@@ -586,7 +597,6 @@ module hfh_arb_res (
     // Its promotion counted it as a good shadow that ends the promotion only with a grant.
     // While another counted one is left nothing changes. Otherwise, with no other promoted
     // shadow left, the channel returns to no state, and the open ones become tentative.
-    lost_free = lost_none && !lost_pending && lost_promote;
     lost_more = lost_free && promo_more[lost_channel_q];
     others = lost_more;
     for (k = 0; k < L; k = k + 1) begin
@@ -708,9 +718,11 @@ module hfh_arb_res (
 
   // PROMOTION COUNTS
   // A promotion that starts with a good shadow outside the entries keeps no entry, and
-  // counts the good shadows that lines and rebuilt packets brought instead. An offer answered
-  // SHADOW can count a shadow again, so those are left out, and a loss that the count misses
-  // ends the promotion as before rather than leaving it waiting for a packet that is gone.
+  // counts its winner's good shadows instead, each packet once. A promoted shadow that
+  // passes outside an entry clears the channel's tentative marks and frees its promoted
+  // entries, so it and those entries join the count.
+  reg [HFH_CHANNELS*4-1:0] promo_add;
+
   always @* begin : b_promo_more
     integer c;
 
@@ -719,10 +731,37 @@ module hfh_arb_res (
     end
   end
 
+  always @* begin : b_promo_add
+    integer c;
+    integer m;
+    integer s;
+    reg [3:0] add;
+    reg cleared;
+
+    for (c = 0; c < HFH_CHANNELS; c = c + 1) begin
+      add = 4'd0;
+      cleared = 1'b0;
+      for (m = 0; m < L; m = m + 1) begin
+        if (marks_clear[m] && channel_q[m*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0]) begin
+          add = add + 4'd1;
+          cleared = 1'b1;
+        end
+      end
+      for (s = 0; s < G; s = s + 1) begin
+        if (cleared && ent_valid_q[s] && ent_promoted_q[s] && !lost_ent[s] &&
+            ent_channel_q[s*HFH_CH_W+:HFH_CH_W] == c[HFH_CH_W-1:0]) begin
+          add = add + 4'd1;
+        end
+      end
+      promo_add[c*4+:4] = add;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin : b_promo_count
     integer c;
     integer r;
     reg [3:0] start;
+    reg [4:0] count;
 
     if (!rst_n) begin
       promo_count_q <= {(HFH_CHANNELS * 3) {1'b0}};
@@ -730,11 +769,14 @@ module hfh_arb_res (
       promo_count_q <= {(HFH_CHANNELS * 3) {1'b0}};
     end else begin
       for (c = 0; c < HFH_CHANNELS; c = c + 1) begin
+        count = {2'b00, promo_count_q[c*3+:3]} + {1'b0, promo_add[c*4+:4]};
+        if (lost_free && lost_channel_q == c[HFH_CH_W-1:0] && count != 5'd0) begin
+          count = count - 5'd1;
+        end
         if (!chan_promote[c]) begin
           promo_count_q[c*3+:3] <= 3'd0;
-        end else if (lost_free && lost_channel_q == c[HFH_CH_W-1:0] &&
-                     promo_count_q[c*3+:3] != 3'd0) begin
-          promo_count_q[c*3+:3] <= promo_count_q[c*3+:3] - 3'd1;
+        end else begin
+          promo_count_q[c*3+:3] <= (count > 5'd7) ? 3'd7 : count[2:0];
         end
       end
       for (r = 0; r < L; r = r + 1) begin
@@ -911,7 +953,7 @@ module hfh_arb_res (
         if (!ent_valid_q[s] && dec_good[s]) begin
           ent_valid_q[s] <= 1'b1;
           ent_promoted_q[s] <= 1'b0;
-          ent_counted_q[s] <= s < L || h1_fix;
+          ent_counted_q[s] <= s < L || h1_fix || !cand_marked;
         end else begin
           ent_valid_q[s] <= ent_valid_d[s];
           ent_promoted_q[s] <= ent_promoted_d[s];
@@ -938,6 +980,32 @@ module hfh_arb_res (
           ent_handle_q[s*H_W+:H_W] <= ent_handle_d[s*H_W+:H_W];
           ent_line_q[s*HFH_LINE_W+:HFH_LINE_W] <= ent_line_d[s*HFH_LINE_W+:HFH_LINE_W];
         end
+      end
+    end
+  end
+
+  // SHADOW MARKS
+  // Hold can offer a good shadow that is already counted, and offer the same head again
+  // after every wake-up, so a packet is marked when it is taken or answered as a shadow and
+  // an offer counts only an unmarked one. A take of the handle for a new packet rewrites it.
+  always @(posedge clk or negedge rst_n) begin : b_marks
+    integer l;
+
+    if (!rst_n) begin
+      marked_q <= {HFH_HANDLES{1'b0}};
+    end else if (clear) begin
+      marked_q <= {HFH_HANDLES{1'b0}};
+    end else begin
+      for (l = 0; l < L; l = l + 1) begin
+        if (line_keep[l]) begin
+          marked_q[hold_hdl_handle[l*H_W+:H_W]] <= dec_shadow[l];
+        end
+      end
+      if (fix_keep) begin
+        marked_q[hold_hdl_handle[L*H_W+:H_W]] <= dec_shadow[0];
+      end
+      if (h1_cand && dec_shadow[0] && !cand_defer) begin
+        marked_q[h1_cand_handle] <= 1'b1;
       end
     end
   end

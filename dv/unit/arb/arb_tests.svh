@@ -2762,6 +2762,78 @@ task automatic test_lost_ordinary();
   check_stat(23, 1, 111);
 endtask
 
+// Good shadows answered SHADOW to an offer count towards the promotion once per packet.
+// Line B's entry holds channel 40's promoted shadow, so the B shadows below are untracked.
+// Channel 44 keeps R's packet from a first packet that failed without a shadow, and offers
+// it as a shadow of the next first packet, so losing the B shadow leaves that packet to be
+// granted. Channel 45 offers its B shadow twice, which counts it once, so its loss ends the
+// promotion.
+task automatic test_lost_offered();
+  bit [3:0] tag_winner;
+  tag_winner = send(LA, KIND_DATA, 40, S1, 100, 4, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 100, 0, 3'b010);
+  idle(3);
+  data(LB, 40, S1, 100, 4, 0, 0);
+  expect_dec(LB, ACT_SHADOW, 100, 0, 3'b000);
+  idle(6);
+  expect_chk(LA, 1, 100, 104);
+  check_line(LA, tag_winner, 1);
+  idle(6);
+  check_stat(40, 1, 104);
+
+  tag_winner = send(LA, KIND_DATA, 44, S1, 800, 4, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 800, 0, 3'b010);
+  idle(3);
+  data(LR, 44, S1, 806, 2);
+  expect_dec(LR, ACT_HOLD, 806, 0, 3'b000);
+  idle(6);
+  expect_chk(LA, 1, 800, 804);
+  check_line(LA, tag_winner, 1);
+  idle(6);
+  check_stat(44, 0);
+
+  tag_winner = send(LA, KIND_DATA, 44, S1, 800, 8, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 800, 0, 3'b010);
+  idle(3);
+  data(LB, 44, S1, 800, 4, 0, 0);
+  expect_dec(LB, ACT_SHADOW, 800, 0, 3'b000);
+  idle(6);
+  offer_kept(44, 806, ACT_SHADOW);
+  idle(4);
+  expect_chk(LA, 1, 800, 808);
+  check_line(LA, tag_winner, 1);
+  idle(6);
+  check_stat(44, 1, 808);
+  shadow_lost(kept_handle(44, 800));
+  idle(6);
+  check_stat(44, 1, 808);
+  offer_kept(44, 806, ACT_DIRECT, 806, 0, 3'b010);
+  idle(15);
+  check_stat(44, 1, 808);
+
+  tag_winner = send(LA, KIND_DATA, 45, S1, 900, 4, 0, -1);
+  expect_dec(LA, ACT_DIRECT, 900, 0, 3'b010);
+  idle(3);
+  data(LB, 45, S1, 900, 4, 0, 0);
+  expect_dec(LB, ACT_SHADOW, 900, 0, 3'b000);
+  idle(6);
+  offer_kept(45, 900, ACT_SHADOW);
+  idle(4);
+  offer_kept(45, 900, ACT_SHADOW);
+  idle(4);
+  expect_chk(LA, 1, 900, 904);
+  check_line(LA, tag_winner, 1);
+  idle(6);
+  check_stat(45, 1, 904);
+  shadow_lost(kept_handle(45, 900));
+  idle(6);
+  check_stat(45, 0);
+
+  offer_kept(40, 100, ACT_DIRECT, 100, 0, 3'b010);
+  idle(15);
+  check_stat(40, 1, 104);
+endtask
+
 // Each test runs in its own process, so Verilator emits it as a coroutine of its own. One
 // coroutine holding every inlined test took minutes and several GB to compile.
 task automatic run_test(string name);
@@ -2811,6 +2883,7 @@ task automatic run_test(string name);
     "arb_lost_ordinary": fork test_lost_ordinary(); join
     "arb_lost_untracked": fork test_lost_untracked(); join
     "arb_lost_untracked_two": fork test_lost_untracked_two(); join
+    "arb_lost_offered": fork test_lost_offered(); join
     "arb_random_1": fork test_random(3000, 0); join
     "arb_random_2": fork test_random(3000, 0); join
     "arb_random_3": fork test_random(3000, 0); join

@@ -6,7 +6,7 @@ ARB_TESTS := arb_decide arb_same_cycle arb_check_meet arb_partial_cancel arb_ses
              arb_divert_heartbeat arb_divert_gap arb_release_divert arb_shadow_count arb_session_read \
              arb_promote arb_first_shadow arb_beat_span arb_promote_next arb_promote_stale arb_beat_lane arb_first_held arb_beat_beyond \
              arb_lost_first arb_lost_promoted arb_lost_two arb_lost_meet arb_lost_ordinary arb_lost_untracked \
-             arb_lost_untracked_two \
+             arb_lost_untracked_two arb_lost_offered \
              arb_random_1 arb_random_2 arb_random_3 arb_random_reset arb_random_skew arb_random_lost
 TESTS += $(ARB_TESTS)
 
