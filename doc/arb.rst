@@ -504,8 +504,10 @@ shadow table full is placed and offered, and a head answered ``SHADOW`` is offer
 after every wake-up. Every handle therefore has a mark, written when a line or rebuilt
 packet takes the handle (set for ``SHADOW``, cleared for any other kept action) and set
 when an offer of it is answered ``SHADOW``. An offer counts towards the promotion only
-when its handle is not marked. The 1,024 marks are flops, read in stage 1 with the
-registered candidate handle.
+when its handle is not marked. The 1,024 marks are flops. Their writes are registered
+and applied one cycle later, so the stage 1 decisions load a few flops and not every mark,
+and the read in stage 1 with the registered candidate handle takes the waiting writes
+through a bypass.
 
 A promoted packet whose check passes without taking its line's entry (a held first
 packet, a shadow that is not tentative, or one whose line's entry is taken) clears the

@@ -271,7 +271,7 @@ module hfh_arb_res (
   reg [G-1:0] ent_counted_q;  // its shadow is in its record's lshadows_q
   reg [HFH_CHANNELS*3-1:0] promo_count_q;  // good shadows of a promotion that no entry holds
   reg [HFH_HANDLES-1:0] marked_q;  // the handle's packet was taken or answered as a shadow
-  wire cand_marked = marked_q[h1_cand_handle];
+  reg cand_marked;
 
   reg [L-1:0] lost_open;  // the report names line l's open shadow
   reg [G-1:0] lost_ent;
@@ -988,6 +988,50 @@ module hfh_arb_res (
   // Hold can offer a good shadow that is already counted, and offer the same head again
   // after every wake-up, so a packet is marked when it is taken or answered as a shadow and
   // an offer counts only an unmarked one. A take of the handle for a new packet rewrites it.
+  // The writes are registered and applied one cycle later, so the late decisions drive a
+  // few flops instead of every mark, and the candidate's read takes the registered writes
+  // through a bypass.
+  reg [L-1:0] mark_valid_q;
+  reg [L-1:0] mark_value_q;
+  reg [L*H_W-1:0] mark_handle_q;
+
+  always @* begin : b_cand_marked
+    integer l;
+
+    cand_marked = marked_q[h1_cand_handle];
+    for (l = 0; l < L; l = l + 1) begin
+      if (mark_valid_q[l] && mark_handle_q[l*H_W+:H_W] == h1_cand_handle) begin
+        cand_marked = mark_value_q[l];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin : b_mark_writes
+    if (!rst_n) begin
+      mark_valid_q <= {L{1'b0}};
+    end else if (clear) begin
+      mark_valid_q <= {L{1'b0}};
+    end else begin
+      mark_valid_q <= line_keep | {{(L - 1) {1'b0}},
+          fix_keep || (h1_cand && dec_shadow[0] && !cand_defer)};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin : b_mark_fields
+    if (!rst_n) begin
+      mark_value_q  <= {L{1'b0}};
+      mark_handle_q <= {(L * H_W) {1'b0}};
+    end else begin
+      mark_value_q <= dec_shadow;
+      mark_handle_q <= hold_hdl_handle[L*H_W-1:0];
+      if (h1_fix) begin
+        mark_handle_q[0+:H_W] <= hold_hdl_handle[L*H_W+:H_W];
+      end else if (h1_cand) begin
+        mark_handle_q[0+:H_W] <= h1_cand_handle;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin : b_marks
     integer l;
 
@@ -997,15 +1041,9 @@ module hfh_arb_res (
       marked_q <= {HFH_HANDLES{1'b0}};
     end else begin
       for (l = 0; l < L; l = l + 1) begin
-        if (line_keep[l]) begin
-          marked_q[hold_hdl_handle[l*H_W+:H_W]] <= dec_shadow[l];
+        if (mark_valid_q[l]) begin
+          marked_q[mark_handle_q[l*H_W+:H_W]] <= mark_value_q[l];
         end
-      end
-      if (fix_keep) begin
-        marked_q[hold_hdl_handle[L*H_W+:H_W]] <= dec_shadow[0];
-      end
-      if (h1_cand && dec_shadow[0] && !cand_defer) begin
-        marked_q[h1_cand_handle] <= 1'b1;
       end
     end
   end
