@@ -2942,6 +2942,8 @@ task automatic test_promote_offered();
   expect_dec(LA, ACT_DIRECT, 108, 0, 3'b000);
   idle(15);
   check_stat(34, 1, 109);
+endtask
+
 // Good shadows answered SHADOW to an offer count towards the promotion once per packet.
 // Line B's entry holds channel 40's promoted shadow, so the B shadows below are untracked.
 // Channel 44 keeps R's packet from a first packet that failed without a shadow, and offers

@@ -300,32 +300,48 @@ reason. Open items:
   beats wait, so at most two direct packets of a line wait for their report (reasoning in
   `dv/tests/cases/admit_queue_full.yaml`). The rebuilt source presents its next header only
   after the fix lane has reported the one before, so it owes at most one.
-- Promotion of a failed first packet's shadow (doc/arb.rst, Status). A promotion counts the
-  good shadows that no entry tracks, leaving out those answered `SHADOW` to an offer, because
-  an offer can bring the same shadow again. When the only surviving copy is such a one and
-  another is lost, the promotion ends and the copy's messages are lost without the gap flag.
-  The arbiter reference knows which packet a lost report names and the RTL does not: if an
-  untracked shadow that came from an offer is lost while its winner is still pending, the RTL
-  lowers its count and the reference does not. No test has reached either case.
-- Hold keeps four ranges and up to 16 parked runs per channel, so it keeps received packets
-  across up to 20 holes beyond E, counted over every open block of the channel and not per
-  block. The forced release of the oldest real range when a packet is parked in a new hole
+- Promotion of a failed first packet's shadow (doc/arb.rst, Status). The arbiter counts at
+  most 7 good shadows that no entry tracks, so with more than 7 the loss of 7 ends the
+  promotion while others are still kept, and their messages are lost without the gap flag. A
+  packet that shadows a second first packet in its life is counted once. Found by reasoning
+  and not simulated: a count and tentative marks of one channel meet only through races in
+  one cycle, and the lost drop of a promoted entry does not read the count. The top-level
+  case `promote_offer_shadow_lost` reaches an offer answered `SHADOW` through a full shadow
+  table, with the survivor decided `SHADOW` at its header; a copy decided `HOLD` at its
+  header and then answered `SHADOW` to an offer while a first packet is pending is reached
+  only by the arbiter unit tests `arb_promote_offered` and `arb_lost_offered`.
+- A promotion whose held first packet fails with no shadow in the same cycle as a good check
+  of a waiting new session leaves the channel without state but with its switch draining,
+  until the next first packet resets it (found by reasoning, not simulated). The arbiter
+  reference does not model the pending session flag of a first packet diverted while a
+  switch waits, and the top-level model of an ideal device (`dv/tlm/synth.py`) does not
+  model packets of another session during a promotion.
+- Hold keeps four ranges and up to 60 parked runs per channel, so it keeps received packets
+  across up to 64 holes beyond E, the most that FEC of four blocks in flight can fill. The
+  parked table takes 139 of hold's 301 macros (64 rows of 8,883 bits). A shared pool of about
+  64 runs tagged with their channel would need about 9.5 kbit of flops instead, but would
+  share the bound among channels, so holes of plain loss on one channel could take runs that
+  another channel's blocks need. The specification does not say which packets are dropped
+  when a held packet that is not a shadow takes the highest segment's slot while the channel
+  has 60 runs, and no test reaches that case. The forced release of the oldest real range when a packet is parked in a new hole
   spares a range that waits for FEC, is requested or is marked by an FEC failure, but can
   still take one inside its skew window or the lower half of a split range. After an FEC
   failure the parked holes become ranges four at a time, each group with its own skew window
   and FEC wait, and a segment that is parked and placed again starts its timers again
   (Interface specification, Ranges). Beside a full parked table, a shadow that needs a
   segment drops the channel's highest segment, and `HOLD_DROP` counts that once, not once
-  per packet. No directed test fills the 16 runs of a channel, joins two runs with one packet
-  or sends a packet that reaches past the run above it.
+  per packet. The hold unit test `hold_park_runs` fills the 60 runs of a channel, drops a
+  sixty-first and joins two runs with one packet. No top-level case has more than 56 holes
+  beyond E (`fec_holes_four_blocks`), because the radio sender times a block's parity from its
+  last data packet, and no directed test sends a packet that reaches past the run above it.
 - A received packet that hold drops opens its range only when a later packet of the channel
   is held, so until then its messages are missing without the gap flag. The top-level
   model's bound on `HOLD_DROP` leaves out rebuilt packets that hold drops, and the checker
   leaves out copies decided within 16 cycles of their winner's check when it works out which
-  shadow must be promoted, so a fault inside that margin is not caught. The model still
-  excuses the drops, releases and requests of the former rule of one parked run per channel
-  (`parked_drops` in `dv/tlm/hold.py`), which the 16-run rule no longer makes, so such a drop
-  is caught only where a case reads `HOLD_DROP`, as the FEC hole cases do.
+  shadow must be promoted, so a fault inside that margin is not caught. The model times the
+  earliest release of a hole from when the hole opened, not from when a parked hole became a
+  range, and does not check whether the range that a new parked hole releases waits for a
+  reply, so it is looser than the specification there.
 - `hfh_arb` misses 360 MHz before wiring by 792.9 ps (`make unit-timing UNIT=hfh_arb`, see
   Synthesis and timing), and the whole design missed by 1,120.7 ps in `make timing` on an
   earlier RTL. `hfh_arb` was at -1,066.7 ps before the lost-shadow entries and at
