@@ -156,7 +156,7 @@ interface specification again before the fix.
      - ``arb_beat_beyond`` (unit), ``top_heartbeat_beyond_e``.
    * - L8. A packet that needed a fifth range of its channel was freed uncounted, and its forced release could take a range that FEC was about to rebuild.
      - Data loss
-     - The packet is parked, one run per channel, and placed again when the channel changes. The forced release spares a range that waits for FEC, and a further packet beside a parked run counts ``HOLD_DROP``.
+     - The packet is parked in one of its channel's 60 parked runs and placed again when the channel has room for another range. The forced release spares a range that waits for FEC or a reply, and a packet that would be a sixty-first run counts ``HOLD_DROP``.
      - ``hold_fifth_park``, ``hold_fifth_wait`` (unit), ``top_fifth_hole_plain``, ``top_fifth_hole_fec``.
    * - L9. Many one-message packets behind a stalled output filled the lane's 32-entry done-token queue, and the 16-beat input queue then dropped a beat.
      - Data loss
@@ -188,7 +188,7 @@ interface specification again before the fix.
      - ``hold_promote_wake``, ``hold_promote_wake_stall``, ``arb_promote_stale`` (unit), ``top_promote_wake_higher``, ``top_promote_wake_radio``.
    * - L16. A failed first packet's shadow needed a fifth segment of its channel in hold and was lost, so the channel restarted at the next held packet.
      - Data loss
-     - A packet at or behind E takes the slot of the channel's highest segment, which is parked, or dropped with ``HOLD_DROP`` beside a parked run. A parked run sends no forced release while a segment lies at or behind E.
+     - A packet at or behind E takes the slot of the channel's highest segment, which is parked, or dropped with ``HOLD_DROP`` beside a full parked table. A parked run sends no forced release while a segment lies at or behind E.
      - ``hold_promote_fifth`` (unit), ``top_promote_fifth_segment``.
    * - L17. With the store full, a shadow found no free page, but the arbiter still promoted it and answered every range release ``HOLD``, so the promotion never ended and the channel's pages were never freed.
      - Stall
@@ -198,3 +198,15 @@ interface specification again before the fix.
      - Resource leak
      - A ``SHADOW`` grant that meets its winner's result in the cycle it reaches the register settles the shadow at once. The arbiter's checker asserts that no result of the named winner comes in the grant cycle.
      - ``top_shadow_offer_leak_check``, ``top_shadow_offer_leak_sweep``, ``top_shadow_offer_leak_skew``, assertion ``a_grant_shadow_before_res``.
+   * - L19. The holes of two open FEC blocks of one channel passed its four ranges and 16 parked runs, so hold dropped received packets that FEC then completed, and their messages were requested or released with the gap flag.
+     - Data loss
+     - A channel keeps 60 parked runs, so received packets are kept across 64 holes beyond E, the most that FEC of the four blocks in flight can fill.
+     - ``hold_park_runs`` (unit), ``top_fec_holes_open_blocks``, ``top_fec_holes_open_blocks_server``, ``top_fec_holes_four_blocks``, ``top_fec_holes_two_channels``.
+   * - L20. While a channel waited for the grant of a held first packet or a promoted shadow, a packet of a new session was dropped as ``OLD_SESSION``, and that session's next message went out without the gap flag.
+     - Data loss
+     - The channel's phase keeps the session switch step beside a promotion bit, so a packet of another session is decided as if the first packet had gone direct, and a new session starts after the first packet's grant.
+     - ``arb_promote_session_shadow``, ``arb_promote_session_held``, ``arb_promote_session_divert`` (unit), ``top_first_divert_new_session``, ``top_first_held_new_session``, ``top_promote_new_session``, ``top_promote_old_session``.
+   * - L21. A promotion did not count a good shadow answered ``SHADOW`` to an offer, so when another shadow was lost the promotion ended and the kept copy's messages were lost without the gap flag.
+     - Data loss
+     - The arbiter marks each handle answered ``SHADOW`` and counts every good shadow of a promotion once, whatever brought it.
+     - ``arb_promote_offered``, ``arb_lost_offered`` (unit), ``top_promote_offer_shadow_lost``.

@@ -24,7 +24,7 @@ TOP_LONG_CASES := $(addprefix top_,promote_held_first_pass heartbeat_span_copy p
     shadow_offer_leak_check hold_overflow shadow_offer_leak_exact promote_store_full_two \
     chan_reset_inflight shadow_store_full_winner promote_store_full hold_store_full_head \
     release_divert_race session_drain_wake fec_random_2 hold_full_two_lines fec_random_1 \
-    promote_two_untracked)
+    promote_two_untracked fec_holes_four_blocks fec_holes_two_channels)
 
 # UNITS IN THE BUILD
 # The stimulus and the checker follow the rules of the units that the file list builds:
