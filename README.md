@@ -174,22 +174,23 @@ optimistic by the wiring. Every row was measured on the RTL of this tree.
 | `hfh_kes` | 153,678 | 20,104 | +1,309.4 ps | -29.5 ps | `make unit-timing UNIT=hfh_kes` |
 | `hfh_fix` | 78,838 | 19,875, 36 macros 9,907 | +1,102.2 ps | +4.5 ps | `make unit-timing UNIT=hfh_fix` |
 | `hfh_syn` | 312,403 | 77,273, 137 macros 34,766 | +840.5 ps | +39.1 ps | `make unit-timing UNIT=hfh_syn` |
-| `hfh_hold` | 434,857 | 187,268, 200 macros 132,090 | +216.6 ps | +39.1 ps | `make unit-timing UNIT=hfh_hold` |
-| `hfh_arb` | 990,376 | 105,012 | -792.9 ps | +39.1 ps | `make unit-timing UNIT=hfh_arb` |
+| `hfh_hold` | 540,264 | 223,136, 301 macros 155,252 | +204.9 ps | +39.1 ps | `make unit-timing UNIT=hfh_hold` |
+| `hfh_arb` | 1,026,308 | 108,631 | -724.7 ps | +39.1 ps | `make unit-timing UNIT=hfh_arb` |
 
 Recovery slack is above +2,000 ps in every unit. The removal misses of up to 30.2 ps are
 at the ideal clock, before clock tree synthesis, where `make pnr UNIT=hfh_req` met hold
 after inserting hold buffers. The hold slacks that the reports print at the ideal clock
 (down to -70 ps) are of the same kind.
 
-- `hfh_arb` misses on a path from a lost report's valid bit through the resolution unit's
-  count of a pending winner's good shadows to its shadow count registers (logic depth 89).
-  The lost report's promotion bit is read from registers a cycle early, and the channel a
+- `hfh_arb` misses on a path from the resolution unit's promoted-entry flags through the
+  count of a pending winner's good shadows to its shadow count registers (logic depth 86).
+  The shadow marks of the promotion count are written a cycle after their decisions, so the
+  decisions drive a few registers and not all 1,024 marks. The lost report's promotion bit is read from registers a cycle early, and the channel a
   lost report ends is compared with each stage 1 header in parallel, so neither lies in
   front of the header decisions any more. Those decisions are still made in turn for slots
   0 to 3 within the cycle, and that chain is the bulk of the next paths to the admission
   queues.
-- `hfh_hold` meets the clock with +216.6 ps, on a path from the session store's push channel
+- `hfh_hold` meets the clock with +204.9 ps, on a path from the session store's push channel
   register through placement to the offer engine's link RAM. The offer engine picks its first
   two eligible channels from flops, and the channel entering placement only chooses between
   them. The release engine's finished records come from a copy of the queue head in flops.
@@ -342,11 +343,10 @@ reason. Open items:
   earliest release of a hole from when the hole opened, not from when a parked hole became a
   range, and does not check whether the range that a new parked hole releases waits for a
   reply, so it is looser than the specification there.
-- `hfh_arb` misses 360 MHz before wiring by 792.9 ps (`make unit-timing UNIT=hfh_arb`, see
+- `hfh_arb` misses 360 MHz before wiring by 724.7 ps (`make unit-timing UNIT=hfh_arb`, see
   Synthesis and timing), and the whole design missed by 1,120.7 ps in `make timing` on an
-  earlier RTL. `hfh_arb` was at -1,066.7 ps before the lost-shadow entries and at
-  -1,142.5 ps before this tree's changes. Its four header decisions of a cycle are still made
-  in turn.
+  earlier RTL. `hfh_arb` measured -792.9 ps on the RTL before the shadow marks and the
+  promotion's session step. Its four header decisions of a cycle are still made in turn.
 - `make synth` takes 95 minutes here: Yosys 61 minutes at 6.3 GB, then the flow's
   synthesis report 31 minutes at 13.8 GB, so it needs a machine with about 14 GB free.
 - Unit figures put 20% of the period on every input port, including ports that another
@@ -397,9 +397,9 @@ reason. Open items:
   later still waits for FEC. Only request timing is affected.
 - `hfh_arb.v`, `hfh_hold.v` and `hfh_top.v` are past 600 lines without blanks and comment
   lines, but are instances and connections with a few lines of glue. Seven more files are
-  past 600 such lines and should be split: `hfh_arb_res.v` (961, with the good-shadow
-  entries, the lost reports and the promotion counts), `hfh_hold_chan.v` (848),
-  `hfh_hold_offer.v` (674), `hfh_hold_slots.v` (669), `hfh_arb_state.v` (635), `hfh_rx.v`
+  past 600 such lines and should be split: `hfh_arb_res.v` (1,049, with the good-shadow
+  entries, the lost reports and the promotion counts), `hfh_hold_chan.v` (849),
+  `hfh_hold_offer.v` (674), `hfh_hold_slots.v` (669), `hfh_arb_state.v` (634), `hfh_rx.v`
   (611) and `hfh_hold_place.v` (603).
 - No unit passes `make pnr`: `hfh_req` routed with no DRC violation and met setup at both
   corners and hold at WC, but misses hold at BC by 13.8 ps (see Layout). No gate-level run
