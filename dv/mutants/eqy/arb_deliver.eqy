@@ -420,9 +420,13 @@ gold-nomatch *rec_deliver*
 [collect arb_start]
 join *
 
+# The promotion count's shadow marks are one array of 1,024 flops behind a write decoder.
+# Its k-induction did not finish its second step in 30 minutes, so it goes to PDR alone,
+# which proved it in 2 minutes.
 [strategy sat]
 use sat
 depth 5
+noapply arb_start.u_arb.u_res.marked_q
 
 # Partitions that k-induction cannot close go to PDR, which needs no depth.
 [strategy pdr]
