@@ -113,9 +113,9 @@ with the same flags, starting with the largest testbenches. The compiler cache i
 only the C++ that changed (`doc/ci.rst`). A run of `.ci/run` of the previous tree on a fresh
 clone with HOME unset, on two cores of this machine with a cold compiler cache, passed in
 7,163 s (see Known issues). On the eight cores of this machine with a warm compiler cache
-this tree's run passed in 1,765 s: lint 53 s, elab 171 s, test 750 s, coverage 15 s and
-mutants 618 s, with formal beside them for 1,761 s. It used 8,806 CPU seconds (user and
-system, `/usr/bin/time`), so two cores need at least 4,403 s for it. The tools used are Verilator 5.052, slang, Yosys with `read_slang`,
+this tree's run passed in 1,474 s: lint 35 s, elab 98 s, test 948 s, coverage 7 s and
+mutants 385 s, with formal beside them (its bounded run took 916 s). It used 7,829 CPU
+seconds (user and system, `/usr/bin/time`), so two cores need at least 3,915 s for it. The tools used are Verilator 5.052, slang, Yosys with `read_slang`,
 SymbiYosys, eqy, OpenROAD and rumur.
 
 ## Measured results
