@@ -51,6 +51,7 @@ select -clear
 [files]
 fv_top.sv
 ../../rtl/include/hfh_defs.vh
+../../rtl/include/hfh_arb_defs.vh
 ../../rtl/common/hfh_onehot.v
 ../../rtl/arb/hfh_arb_cmp.v
 ../../rtl/arb/hfh_arb_fields.v

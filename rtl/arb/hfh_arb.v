@@ -129,6 +129,7 @@ module hfh_arb (
 
   /* verilator lint_off UNUSEDPARAM */
   `include "hfh_defs.vh"
+  `include "hfh_arb_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // Channels kept in state; smaller only for formal runs
@@ -139,7 +140,6 @@ module hfh_arb (
   localparam SRC_W = 3;
   localparam H_W = HFH_HANDLE_W;
   localparam SLOT_W = 2;
-  localparam PH_W = 3;
   localparam PKT_W = 8;
 
   input wire clk;
@@ -387,7 +387,7 @@ module hfh_arb (
   wire [L*SLOT_W-1:0] st_cur;
   wire [L*SLOT_W-1:0] st_prev;
   wire [L-1:0] st_prev_ok;
-  wire [L*PH_W-1:0] st_phase;
+  wire [L*HFH_PH_W-1:0] st_phase;
   wire [L*SLOT_W-1:0] st_wait;
   wire [L-1:0] st_busy;
   wire [L*HFH_LANE_W-1:0] st_lane;
@@ -433,7 +433,7 @@ module hfh_arb (
   wire [L*SLOT_W-1:0] dec_sess_cur;
   wire [L*SLOT_W-1:0] dec_sess_prev;
   wire [L-1:0] dec_sess_prev_ok;
-  wire [L*PH_W-1:0] dec_sess_phase;
+  wire [L*HFH_PH_W-1:0] dec_sess_phase;
   wire [L*SLOT_W-1:0] dec_sess_wait;
   wire [L-1:0] dec_advance;
   wire [L-1:0] dec_commit;

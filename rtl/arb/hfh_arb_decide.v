@@ -107,6 +107,7 @@ module hfh_arb_decide (
 
   /* verilator lint_off UNUSEDPARAM */
   `include "hfh_defs.vh"
+  `include "hfh_arb_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam L = HFH_LINES;
@@ -116,13 +117,6 @@ module hfh_arb_decide (
   localparam [SRC_W-1:0] SRC_RESTORE = 3'd1;  // restore value of the channel's pending winner
   localparam SLOT_W = 2;
   localparam PAIRS = HFH_LINES - 1;
-
-  // SESSION PHASES
-  localparam PH_W = 3;  // promotion bit above the switch step
-  localparam [PH_W-1:0] PH_NORMAL = 3'd0;
-  localparam [1:0] STEP_NORMAL = 2'd0;
-  localparam [1:0] STEP_WAIT = 2'd1;  // a new session is held in the spare slot
-  localparam [1:0] STEP_DRAIN = 2'd2;  // switched, E still counts the old session
 
   input wire [L-1:0] hdr_live;  // valid and not quiesced
   input wire [L*HFH_KIND_W-1:0] hdr_kind;
@@ -167,7 +161,7 @@ module hfh_arb_decide (
   input wire [L*SLOT_W-1:0] st_cur;
   input wire [L*SLOT_W-1:0] st_prev;
   input wire [L-1:0] st_prev_ok;
-  input wire [L*PH_W-1:0] st_phase;
+  input wire [L*HFH_PH_W-1:0] st_phase;
   input wire [L*SLOT_W-1:0] st_wait;
   input wire [L-1:0] st_busy;  // packets of the channel in the lanes
   input wire [L*HFH_LANE_W-1:0] st_lane;
@@ -227,7 +221,7 @@ module hfh_arb_decide (
   output wire [L*SLOT_W-1:0] sess_cur;
   output wire [L*SLOT_W-1:0] sess_prev;
   output wire [L-1:0] sess_prev_ok;
-  output wire [L*PH_W-1:0] sess_phase;
+  output wire [L*HFH_PH_W-1:0] sess_phase;
   output wire [L*SLOT_W-1:0] sess_wait;
 
   // BASE STATE OF EACH HEADER'S CHANNEL
@@ -238,7 +232,7 @@ module hfh_arb_decide (
   reg [L*SLOT_W-1:0] base_cur;
   reg [L*SLOT_W-1:0] base_prev;
   reg [L-1:0] base_prev_ok;
-  reg [L*PH_W-1:0] base_phase;
+  reg [L*HFH_PH_W-1:0] base_phase;
   reg [L-1:0] base_new_open;
   reg [L-1:0] base_pending;
   reg [L-1:0] base_win_data;
@@ -264,7 +258,7 @@ module hfh_arb_decide (
       base_cur[i*SLOT_W+:SLOT_W] = st_cur[i*SLOT_W+:SLOT_W];
       base_prev[i*SLOT_W+:SLOT_W] = st_prev[i*SLOT_W+:SLOT_W];
       base_prev_ok[i] = st_prev_ok[i];
-      base_phase[i*PH_W+:PH_W] = st_phase[i*PH_W+:PH_W];
+      base_phase[i*HFH_PH_W+:HFH_PH_W] = st_phase[i*HFH_PH_W+:HFH_PH_W];
       base_new_open[i] = 1'b0;
       base_pending[i] = 1'b0;
       base_win_data[i] = 1'b0;
@@ -290,11 +284,11 @@ module hfh_arb_decide (
             base_start[i] = rec_start[l];
             if (rec_first[l] && rec_shadowed[l]) begin
               base_gap[i] = 1'b0;
-              base_phase[i*PH_W+2] = 1'b1;
+              base_phase[i*HFH_PH_W+HFH_PH_PROMOTE] = 1'b1;
               base_promote_wait[i] = 1'b1;
             end else if (rec_first[l]) begin
               base_valid[i] = 1'b0;
-              base_phase[i*PH_W+:PH_W] = PH_NORMAL;
+              base_phase[i*HFH_PH_W+:HFH_PH_W] = HFH_PH_NORMAL;
             end else begin
               base_source[i*SRC_W+:SRC_W] = SRC_RESTORE;
             end
@@ -311,20 +305,20 @@ module hfh_arb_decide (
 
       // A good check of a held new-session packet switches the session, and the failure of
       // the last one drops the waiting session. Either leaves a promotion in progress.
-      if (st_phase[i*PH_W+:2] == STEP_WAIT && fc_commit) begin
+      if (st_phase[i*HFH_PH_W+:HFH_STEP_W] == HFH_STEP_WAIT && fc_commit) begin
         base_prev[i*SLOT_W+:SLOT_W] = st_cur[i*SLOT_W+:SLOT_W];
         base_cur[i*SLOT_W+:SLOT_W] = st_wait[i*SLOT_W+:SLOT_W];
         base_prev_ok[i] = 1'b1;
-        base_phase[i*PH_W+:2] = STEP_DRAIN;
-      end else if (st_phase[i*PH_W+:2] == STEP_WAIT && fc_drop) begin
-        base_phase[i*PH_W+:2] = STEP_NORMAL;
+        base_phase[i*HFH_PH_W+:HFH_STEP_W] = HFH_STEP_DRAIN;
+      end else if (st_phase[i*HFH_PH_W+:HFH_STEP_W] == HFH_STEP_WAIT && fc_drop) begin
+        base_phase[i*HFH_PH_W+:HFH_STEP_W] = HFH_STEP_NORMAL;
       end
 
       // The last tentative shadow failed or was lost, and a switch under it ends as well.
       promote_end = promote_end || lost_end[i];
-      if (promote_end && st_phase[i*PH_W+2]) begin
+      if (promote_end && st_phase[i*HFH_PH_W+HFH_PH_PROMOTE]) begin
         base_valid[i] = 1'b0;
-        base_phase[i*PH_W+:PH_W] = PH_NORMAL;
+        base_phase[i*HFH_PH_W+:HFH_PH_W] = HFH_PH_NORMAL;
         base_start[i] = 1'b0;
       end
     end
@@ -339,7 +333,7 @@ module hfh_arb_decide (
   wire [L*SLOT_W-1:0] out_cur;
   wire [L*SLOT_W-1:0] out_prev;
   wire [L-1:0] out_prev_ok;
-  wire [L*PH_W-1:0] out_phase;
+  wire [L*HFH_PH_W-1:0] out_phase;
   wire [L*SLOT_W-1:0] out_wait;
   wire [L-1:0] out_busy;
   wire [L*HFH_LANE_W-1:0] out_lane;
@@ -367,7 +361,7 @@ module hfh_arb_decide (
       reg [SLOT_W-1:0] in_cur;
       reg [SLOT_W-1:0] in_prev;
       reg in_prev_ok;
-      reg [PH_W-1:0] in_phase;
+      reg [HFH_PH_W-1:0] in_phase;
       reg [SLOT_W-1:0] in_wait;
       reg in_busy;
       reg [HFH_LANE_W-1:0] in_lane;
@@ -390,7 +384,7 @@ module hfh_arb_decide (
         in_cur = base_cur[gi*SLOT_W+:SLOT_W];
         in_prev = base_prev[gi*SLOT_W+:SLOT_W];
         in_prev_ok = base_prev_ok[gi];
-        in_phase = base_phase[gi*PH_W+:PH_W];
+        in_phase = base_phase[gi*HFH_PH_W+:HFH_PH_W];
         in_wait = st_wait[gi*SLOT_W+:SLOT_W];
         in_busy = st_busy[gi];
         in_lane = st_lane[gi*HFH_LANE_W+:HFH_LANE_W];
@@ -411,7 +405,7 @@ module hfh_arb_decide (
             in_cur = out_cur[k*SLOT_W+:SLOT_W];
             in_prev = out_prev[k*SLOT_W+:SLOT_W];
             in_prev_ok = out_prev_ok[k];
-            in_phase = out_phase[k*PH_W+:PH_W];
+            in_phase = out_phase[k*HFH_PH_W+:HFH_PH_W];
             in_wait = out_wait[k*SLOT_W+:SLOT_W];
             in_busy = out_busy[k];
             in_lane = out_lane[k*HFH_LANE_W+:HFH_LANE_W];
@@ -493,7 +487,7 @@ module hfh_arb_decide (
           .out_cur         (out_cur[gi*SLOT_W+:SLOT_W]),
           .out_prev        (out_prev[gi*SLOT_W+:SLOT_W]),
           .out_prev_ok     (out_prev_ok[gi]),
-          .out_phase       (out_phase[gi*PH_W+:PH_W]),
+          .out_phase       (out_phase[gi*HFH_PH_W+:HFH_PH_W]),
           .out_wait        (out_wait[gi*SLOT_W+:SLOT_W]),
           .out_busy        (out_busy[gi]),
           .out_lane        (out_lane[gi*HFH_LANE_W+:HFH_LANE_W]),
@@ -540,7 +534,7 @@ module hfh_arb_decide (
           .sess_cur        (sess_cur[gi*SLOT_W+:SLOT_W]),
           .sess_prev       (sess_prev[gi*SLOT_W+:SLOT_W]),
           .sess_prev_ok    (sess_prev_ok[gi]),
-          .sess_phase      (sess_phase[gi*PH_W+:PH_W]),
+          .sess_phase      (sess_phase[gi*HFH_PH_W+:HFH_PH_W]),
           .sess_wait       (sess_wait[gi*SLOT_W+:SLOT_W])
       );
     end

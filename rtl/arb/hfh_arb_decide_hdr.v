@@ -116,6 +116,7 @@ module hfh_arb_decide_hdr (
 
   /* verilator lint_off UNUSEDPARAM */
   `include "hfh_defs.vh"
+  `include "hfh_arb_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   parameter integer LINE = 0;  // slot of the header, 0 to 3
@@ -127,16 +128,6 @@ module hfh_arb_decide_hdr (
   localparam [SRC_W-1:0] SRC_HDR = 3'd2;  // end of same-cycle header 0, 1, 2 from here
   localparam SLOT_W = 2;
   localparam PAIRS = HFH_LINES - 1;
-
-  // SESSION PHASES
-  // The promotion bit sits above the switch step, so a switch can wait or drain while a
-  // promotion waits for its grant.
-  localparam PH_W = 3;
-  localparam [PH_W-1:0] PH_NORMAL = 3'd0;
-  localparam [PH_W-1:0] PH_PROMOTE = 3'd4;  // a held packet becomes the first packet
-  localparam [1:0] STEP_NORMAL = 2'd0;
-  localparam [1:0] STEP_WAIT = 2'd1;  // a new session is held in the spare slot
-  localparam [1:0] STEP_DRAIN = 2'd2;  // switched, E still counts the old session
 
   // HEADER
   input wire hdr_live;  // valid and not quiesced
@@ -184,7 +175,7 @@ module hfh_arb_decide_hdr (
   input wire [SLOT_W-1:0] in_cur;
   input wire [SLOT_W-1:0] in_prev;
   input wire in_prev_ok;
-  input wire [PH_W-1:0] in_phase;
+  input wire [HFH_PH_W-1:0] in_phase;
   input wire [SLOT_W-1:0] in_wait;
   input wire in_busy;
   input wire [HFH_LANE_W-1:0] in_lane;
@@ -205,7 +196,7 @@ module hfh_arb_decide_hdr (
   output reg [SLOT_W-1:0] out_cur;
   output reg [SLOT_W-1:0] out_prev;
   output reg out_prev_ok;
-  output reg [PH_W-1:0] out_phase;
+  output reg [HFH_PH_W-1:0] out_phase;
   output reg [SLOT_W-1:0] out_wait;
   output reg out_busy;
   output reg [HFH_LANE_W-1:0] out_lane;
@@ -254,7 +245,7 @@ module hfh_arb_decide_hdr (
   output reg [SLOT_W-1:0] sess_cur;
   output reg [SLOT_W-1:0] sess_prev;
   output reg sess_prev_ok;
-  output reg [PH_W-1:0] sess_phase;
+  output reg [HFH_PH_W-1:0] sess_phase;
   output reg [SLOT_W-1:0] sess_wait;
 
   integer j;
@@ -284,7 +275,7 @@ module hfh_arb_decide_hdr (
   reg is_beat;
   reg active;
   reg promote;
-  reg [1:0] step;
+  reg [HFH_STEP_W-1:0] step;
   reg draining;
   reg first_direct;
   reg first_held;  // held as the first packet, which starts a promotion
@@ -333,9 +324,9 @@ module hfh_arb_decide_hdr (
     end
     eq_cur  = (in_cur == 2'd3) ? 1'b0 : slot_eq[in_cur];
     eq_prev = in_prev_ok && (in_prev != 2'd3) && slot_eq[in_prev];
-    step = in_phase[1:0];
-    draining = step == STEP_DRAIN;
-    eq_wait = step == STEP_WAIT && (in_wait != 2'd3) && slot_eq[in_wait];
+    step = in_phase[HFH_STEP_W-1:0];
+    draining = step == HFH_STEP_DRAIN;
+    eq_wait = step == HFH_STEP_WAIT && (in_wait != 2'd3) && slot_eq[in_wait];
 
     // SEQUENCE MATCH
     if (in_source == SRC_FWD) begin
@@ -397,7 +388,7 @@ module hfh_arb_decide_hdr (
     own_good = is_fix || (hdr_own && !hdr_own_bad);
     own_fail = hdr_own && hdr_own_bad;
     started = 1'b0;
-    promote = in_phase[2];
+    promote = in_phase[HFH_PH_PROMOTE];
 
     reset_drop = hdr_live && !is_cand && st_resetting && (is_data || is_beat);
 
@@ -443,7 +434,7 @@ module hfh_arb_decide_hdr (
         first_direct = can_direct && hdr_keep_ok;
         first_held = !can_direct && hdr_keep_ok;
         hold_drop = !hdr_keep_ok;
-      end else if ((draining && !eq_cur) || (step == STEP_WAIT && !eq_cur && !eq_wait)) begin
+      end else if ((draining && !eq_cur) || (step == HFH_STEP_WAIT && !eq_cur && !eq_wait)) begin
         // A third session while a switch runs.
         old_session = 1'b1;
       end else if (promote && !draining && eq_cur) begin
@@ -499,30 +490,30 @@ module hfh_arb_decide_hdr (
       sess_cur = 2'd0;
       sess_prev = 2'd0;
       sess_prev_ok = 1'b0;
-      sess_phase = first_held ? PH_PROMOTE : PH_NORMAL;
+      sess_phase = first_held ? HFH_PH_PROMOTE_ONLY : HFH_PH_NORMAL;
     end
     // A promotion grant leaves a switch that waits or drains to go on after it.
     if (started && commit) begin
       sess_set   = 1'b1;
-      sess_phase = {1'b0, promote ? step : STEP_NORMAL};
+      sess_phase = {1'b0, promote ? step : HFH_STEP_NORMAL};
     end
-    switched = held_new && step == STEP_NORMAL;
-    if (held_new && step == STEP_NORMAL && !own_fail) begin
+    switched = held_new && step == HFH_STEP_NORMAL;
+    if (held_new && step == HFH_STEP_NORMAL && !own_fail) begin
       wait_start = 1'b1;
       sess_set   = 1'b1;
       sess_wait  = free_slot;
-      sess_phase = {promote, STEP_WAIT};
+      sess_phase = {promote, HFH_STEP_WAIT};
     end
     if (held_new && !draining && own_good) begin
       sess_set = 1'b1;
       sess_prev = in_cur;
-      sess_cur = (step == STEP_NORMAL) ? free_slot : in_wait;
+      sess_cur = (step == HFH_STEP_NORMAL) ? free_slot : in_wait;
       sess_prev_ok = 1'b1;
-      sess_phase = {promote, STEP_DRAIN};
+      sess_phase = {promote, HFH_STEP_DRAIN};
     end
-    if (held_new && step == STEP_WAIT && own_fail && !in_new_open) begin
+    if (held_new && step == HFH_STEP_WAIT && own_fail && !in_new_open) begin
       sess_set   = 1'b1;
-      sess_phase = {promote, STEP_NORMAL};
+      sess_phase = {promote, HFH_STEP_NORMAL};
     end
 
     // OUTPUTS

@@ -109,14 +109,13 @@ module hfh_arb_state (
 
   /* verilator lint_off UNUSEDPARAM */
   `include "hfh_defs.vh"
+  `include "hfh_arb_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // Channels kept in state; smaller only for formal runs
   parameter integer CHANNELS = HFH_CHANNELS;
 
   localparam SLOT_W = 2;
-  localparam PH_W = 3;  // promotion bit above the switch step
-  localparam [1:0] STEP_DRAIN = 2'd2;
   localparam PKT_W = 8;  // packets of one channel in the lanes
   localparam [PKT_W-1:0] PKT_SAT = 8'd7;
 
@@ -142,7 +141,7 @@ module hfh_arb_state (
   output wire [HFH_LINES*SLOT_W-1:0] read1_cur;
   output wire [HFH_LINES*SLOT_W-1:0] read1_prev;
   output wire [HFH_LINES-1:0] read1_prev_ok;
-  output wire [HFH_LINES*PH_W-1:0] read1_phase;
+  output wire [HFH_LINES*HFH_PH_W-1:0] read1_phase;
   output wire [HFH_LINES*SLOT_W-1:0] read1_wait;
   output wire [HFH_LINES-1:0] read1_busy;
   output wire [HFH_LINES*HFH_LANE_W-1:0] read1_lane;
@@ -180,7 +179,7 @@ module hfh_arb_state (
   input wire [HFH_LINES*SLOT_W-1:0] wr_sess_cur;
   input wire [HFH_LINES*SLOT_W-1:0] wr_sess_prev;
   input wire [HFH_LINES-1:0] wr_sess_prev_ok;
-  input wire [HFH_LINES*PH_W-1:0] wr_sess_phase;
+  input wire [HFH_LINES*HFH_PH_W-1:0] wr_sess_phase;
   input wire [HFH_LINES*SLOT_W-1:0] wr_sess_wait;
   input wire [HFH_LINES*HFH_SEQ_W-1:0] wr_end;
   input wire [HFH_LINES*HFH_SESS_W-1:0] wr_session;
@@ -242,7 +241,7 @@ module hfh_arb_state (
   wire [CHANNELS*SLOT_W-1:0] cur_q;
   wire [CHANNELS*SLOT_W-1:0] prev_q;
   wire [CHANNELS-1:0] prev_ok_q;
-  wire [CHANNELS*PH_W-1:0] phase_q;
+  wire [CHANNELS*HFH_PH_W-1:0] phase_q;
   wire [CHANNELS*SLOT_W-1:0] wait_q;
   wire [CHANNELS-1:0] gap_q;
   wire [CHANNELS-1:0] start_q;
@@ -258,7 +257,7 @@ module hfh_arb_state (
   wire [CHANNELS*SLOT_W-1:0] cur_w;
   wire [CHANNELS*SLOT_W-1:0] prev_w;
   wire [CHANNELS-1:0] prev_ok_w;
-  wire [CHANNELS*PH_W-1:0] phase_w;
+  wire [CHANNELS*HFH_PH_W-1:0] phase_w;
   wire [CHANNELS*SLOT_W-1:0] wait_w;
   wire [CHANNELS-1:0] gap_w;
   wire [CHANNELS-1:0] start_w;
@@ -669,7 +668,7 @@ module hfh_arb_state (
     integer c;
 
     for (c = 0; c < CHANNELS; c = c + 1) begin
-      chan_promote[c] = phase_w[c*PH_W+2];
+      chan_promote[c] = phase_w[c*HFH_PH_W+HFH_PH_PROMOTE];
     end
   end
 
@@ -680,7 +679,7 @@ module hfh_arb_state (
   reg [SLOT_W-1:0] sess_slot;
 
   always @* begin : b_session
-    if (phase_w[sess_rd_channel*PH_W+:2] == STEP_DRAIN) begin
+    if (phase_w[sess_rd_channel*HFH_PH_W+:HFH_STEP_W] == HFH_STEP_DRAIN) begin
       sess_slot = prev_w[sess_rd_channel*SLOT_W+:SLOT_W];
     end else begin
       sess_slot = cur_w[sess_rd_channel*SLOT_W+:SLOT_W];

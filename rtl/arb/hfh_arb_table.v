@@ -58,18 +58,13 @@ module hfh_arb_table (
 
   /* verilator lint_off UNUSEDPARAM */
   `include "hfh_defs.vh"
+  `include "hfh_arb_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // Channels kept in state; smaller only for formal runs
   parameter integer CHANNELS = HFH_CHANNELS;
 
   localparam SLOT_W = 2;
-  localparam PH_W = 3;  // promotion bit above the switch step
-  localparam [PH_W-1:0] PH_NORMAL = 3'd0;
-  localparam [PH_W-1:0] PH_PROMOTE = 3'd4;  // a held packet becomes the first packet
-  localparam [1:0] STEP_NORMAL = 2'd0;
-  localparam [1:0] STEP_WAIT = 2'd1;
-  localparam [1:0] STEP_DRAIN = 2'd2;
   localparam PKT_W = 8;  // packets of one channel in the lanes
 
   input wire clk;
@@ -85,7 +80,7 @@ module hfh_arb_table (
   input wire [CHANNELS*SLOT_W-1:0] cur_w;
   input wire [CHANNELS*SLOT_W-1:0] prev_w;
   input wire [CHANNELS-1:0] prev_ok_w;
-  input wire [CHANNELS*PH_W-1:0] phase_w;
+  input wire [CHANNELS*HFH_PH_W-1:0] phase_w;
   input wire [CHANNELS*SLOT_W-1:0] wait_w;
   input wire [CHANNELS-1:0] gap_w;
   input wire [CHANNELS-1:0] start_w;
@@ -101,7 +96,7 @@ module hfh_arb_table (
   output reg [CHANNELS*SLOT_W-1:0] cur_q;
   output reg [CHANNELS*SLOT_W-1:0] prev_q;
   output reg [CHANNELS-1:0] prev_ok_q;
-  output reg [CHANNELS*PH_W-1:0] phase_q;
+  output reg [CHANNELS*HFH_PH_W-1:0] phase_q;
   output reg [CHANNELS*SLOT_W-1:0] wait_q;
   output reg [CHANNELS-1:0] gap_q;
   output reg [CHANNELS-1:0] start_q;  // the next delivered message carries the session flag
@@ -137,7 +132,7 @@ module hfh_arb_table (
   reg [CHANNELS*SLOT_W-1:0] cur_d;
   reg [CHANNELS*SLOT_W-1:0] prev_d;
   reg [CHANNELS-1:0] prev_ok_d;
-  reg [CHANNELS*PH_W-1:0] phase_d;
+  reg [CHANNELS*HFH_PH_W-1:0] phase_d;
   reg [CHANNELS-1:0] gap_d;
   reg [CHANNELS-1:0] start_d;
   reg [CHANNELS*PKT_W-1:0] count_d;
@@ -169,7 +164,7 @@ module hfh_arb_table (
   // NEXT STATE
   // Diversions, frame checks and new-session checks of this cycle come after the header
   // writes of the cycle before, as they would if those were written at once.
-  reg [PH_W-1:0] phase_now;
+  reg [HFH_PH_W-1:0] phase_now;
 
   always @* begin : b_next
     integer l;
@@ -184,7 +179,7 @@ module hfh_arb_table (
     gap_d = gap_w;
     start_d = start_w;
     count_d = count_w;
-    phase_now = PH_NORMAL;
+    phase_now = HFH_PH_NORMAL;
 
     for (c = 0; c < CHANNELS; c = c + 1) begin
       // DIVERSIONS
@@ -198,8 +193,8 @@ module hfh_arb_table (
         // The lane delivered nothing of a first packet, so its rest is granted as one. A
         // switch that waits or drains keeps its phase, and the session flag waits in start
         // for the channel's next delivered message instead.
-        if (divert_first && phase_w[c*PH_W+:PH_W] == PH_NORMAL) begin
-          phase_d[c*PH_W+:PH_W] = PH_PROMOTE;
+        if (divert_first && phase_w[c*HFH_PH_W+:HFH_PH_W] == HFH_PH_NORMAL) begin
+          phase_d[c*HFH_PH_W+:HFH_PH_W] = HFH_PH_PROMOTE_ONLY;
         end else if (divert_first) begin
           start_d[c] = 1'b1;
         end
@@ -214,10 +209,10 @@ module hfh_arb_table (
           // at or behind E.
           if (rec_first[l] && rec_shadowed[l]) begin
             gap_d[c] = 1'b0;
-            phase_d[c*PH_W+2] = 1'b1;
+            phase_d[c*HFH_PH_W+HFH_PH_PROMOTE] = 1'b1;
           end else if (rec_first[l]) begin
             valid_d[c] = 1'b0;
-            phase_d[c*PH_W+:PH_W] = PH_NORMAL;
+            phase_d[c*HFH_PH_W+:HFH_PH_W] = HFH_PH_NORMAL;
           end else begin
             expect_d[c*HFH_SEQ_W+:HFH_SEQ_W] = rec_restore[l*HFH_SEQ_W+:HFH_SEQ_W];
           end
@@ -226,18 +221,18 @@ module hfh_arb_table (
 
       // NEW-SESSION CHECKS
       // Drops are applied before switches, so a good check wins over a failed one.
-      phase_now = phase_w[c*PH_W+:PH_W];
+      phase_now = phase_w[c*HFH_PH_W+:HFH_PH_W];
       for (l = 0; l < HFH_LINES; l = l + 1) begin
-        if (new_we[l*CHANNELS+c] && new_drop[l] && phase_now[1:0] == STEP_WAIT) begin
-          phase_d[c*PH_W+:2] = STEP_NORMAL;
+        if (new_we[l*CHANNELS+c] && new_drop[l] && phase_now[HFH_STEP_W-1:0] == HFH_STEP_WAIT) begin
+          phase_d[c*HFH_PH_W+:HFH_STEP_W] = HFH_STEP_NORMAL;
         end
       end
       for (l = 0; l < HFH_LINES; l = l + 1) begin
-        if (new_we[l*CHANNELS+c] && new_commit[l] && phase_now[1:0] == STEP_WAIT) begin
+        if (new_we[l*CHANNELS+c] && new_commit[l] && phase_now[HFH_STEP_W-1:0] == HFH_STEP_WAIT) begin
           prev_d[c*SLOT_W+:SLOT_W] = cur_w[c*SLOT_W+:SLOT_W];
           cur_d[c*SLOT_W+:SLOT_W] = wait_w[c*SLOT_W+:SLOT_W];
           prev_ok_d[c] = 1'b1;
-          phase_d[c*PH_W+:2] = STEP_DRAIN;
+          phase_d[c*HFH_PH_W+:HFH_STEP_W] = HFH_STEP_DRAIN;
         end
       end
 
@@ -245,15 +240,15 @@ module hfh_arb_table (
       // The channel returns to no state, so a switch that waits or drains under the
       // promotion ends with it.
       for (l = 0; l < HFH_LINES; l = l + 1) begin
-        if (new_we[l*CHANNELS+c] && promote_drop[l] && phase_now[2]) begin
+        if (new_we[l*CHANNELS+c] && promote_drop[l] && phase_now[HFH_PH_PROMOTE]) begin
           valid_d[c] = 1'b0;
-          phase_d[c*PH_W+:PH_W] = PH_NORMAL;
+          phase_d[c*HFH_PH_W+:HFH_PH_W] = HFH_PH_NORMAL;
           start_d[c] = 1'b0;
         end
       end
-      if (lost_we[c] && phase_now[2]) begin
+      if (lost_we[c] && phase_now[HFH_PH_PROMOTE]) begin
         valid_d[c] = 1'b0;
-        phase_d[c*PH_W+:PH_W] = PH_NORMAL;
+        phase_d[c*HFH_PH_W+:HFH_PH_W] = HFH_PH_NORMAL;
         start_d[c] = 1'b0;
       end
 
@@ -269,7 +264,7 @@ module hfh_arb_table (
         cur_d[c*SLOT_W+:SLOT_W] = 2'd0;
         prev_d[c*SLOT_W+:SLOT_W] = 2'd0;
         prev_ok_d[c] = 1'b0;
-        phase_d[c*PH_W+:PH_W] = PH_NORMAL;
+        phase_d[c*HFH_PH_W+:HFH_PH_W] = HFH_PH_NORMAL;
         gap_d[c] = 1'b0;
         start_d[c] = 1'b0;
       end
@@ -287,7 +282,7 @@ module hfh_arb_table (
       cur_q <= {(CHANNELS * SLOT_W) {1'b0}};
       prev_q <= {(CHANNELS * SLOT_W) {1'b0}};
       prev_ok_q <= {CHANNELS{1'b0}};
-      phase_q <= {(CHANNELS * PH_W) {1'b0}};
+      phase_q <= {(CHANNELS * HFH_PH_W) {1'b0}};
       wait_q <= {(CHANNELS * SLOT_W) {1'b0}};
       gap_q <= {CHANNELS{1'b0}};
       start_q <= {CHANNELS{1'b0}};
@@ -299,7 +294,7 @@ module hfh_arb_table (
       cur_q <= {(CHANNELS * SLOT_W) {1'b0}};
       prev_q <= {(CHANNELS * SLOT_W) {1'b0}};
       prev_ok_q <= {CHANNELS{1'b0}};
-      phase_q <= {(CHANNELS * PH_W) {1'b0}};
+      phase_q <= {(CHANNELS * HFH_PH_W) {1'b0}};
       wait_q <= {(CHANNELS * SLOT_W) {1'b0}};
       gap_q <= {CHANNELS{1'b0}};
       start_q <= {CHANNELS{1'b0}};

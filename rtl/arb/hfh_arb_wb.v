@@ -69,13 +69,13 @@ module hfh_arb_wb (
 
   /* verilator lint_off UNUSEDPARAM */
   `include "hfh_defs.vh"
+  `include "hfh_arb_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // Channels kept in state; smaller only for formal runs
   parameter integer CHANNELS = HFH_CHANNELS;
 
   localparam SLOT_W = 2;
-  localparam PH_W = 3;  // promotion bit above the switch step
   localparam PKT_W = 8;  // packets of one channel in the lanes
   localparam [PKT_W-1:0] PKT_FULL = 8'd255;
 
@@ -96,7 +96,7 @@ module hfh_arb_wb (
   input wire [HFH_LINES*SLOT_W-1:0] wr_sess_cur;
   input wire [HFH_LINES*SLOT_W-1:0] wr_sess_prev;
   input wire [HFH_LINES-1:0] wr_sess_prev_ok;
-  input wire [HFH_LINES*PH_W-1:0] wr_sess_phase;
+  input wire [HFH_LINES*HFH_PH_W-1:0] wr_sess_phase;
   input wire [HFH_LINES*SLOT_W-1:0] wr_sess_wait;
   input wire [HFH_LINES*HFH_SEQ_W-1:0] wr_end;
   input wire [HFH_LINES*HFH_SESS_W-1:0] wr_session;
@@ -110,7 +110,7 @@ module hfh_arb_wb (
   input wire [CHANNELS*SLOT_W-1:0] cur_q;
   input wire [CHANNELS*SLOT_W-1:0] prev_q;
   input wire [CHANNELS-1:0] prev_ok_q;
-  input wire [CHANNELS*PH_W-1:0] phase_q;
+  input wire [CHANNELS*HFH_PH_W-1:0] phase_q;
   input wire [CHANNELS*SLOT_W-1:0] wait_q;
   input wire [CHANNELS-1:0] gap_q;
   input wire [CHANNELS-1:0] start_q;
@@ -126,7 +126,7 @@ module hfh_arb_wb (
   output reg [CHANNELS*SLOT_W-1:0] cur_w;
   output reg [CHANNELS*SLOT_W-1:0] prev_w;
   output reg [CHANNELS-1:0] prev_ok_w;
-  output reg [CHANNELS*PH_W-1:0] phase_w;
+  output reg [CHANNELS*HFH_PH_W-1:0] phase_w;
   output reg [CHANNELS*SLOT_W-1:0] wait_w;
   output reg [CHANNELS-1:0] gap_w;
   output reg [CHANNELS-1:0] start_w;
@@ -146,7 +146,7 @@ module hfh_arb_wb (
   output reg [HFH_LINES*SLOT_W-1:0] read1_cur;
   output reg [HFH_LINES*SLOT_W-1:0] read1_prev;
   output reg [HFH_LINES-1:0] read1_prev_ok;
-  output reg [HFH_LINES*PH_W-1:0] read1_phase;
+  output reg [HFH_LINES*HFH_PH_W-1:0] read1_phase;
   output reg [HFH_LINES*SLOT_W-1:0] read1_wait;
   output reg [HFH_LINES-1:0] read1_busy;
   output reg [HFH_LINES*HFH_LANE_W-1:0] read1_lane;
@@ -171,7 +171,7 @@ module hfh_arb_wb (
   reg [HFH_LINES*SLOT_W-1:0] wb_sess_cur;
   reg [HFH_LINES*SLOT_W-1:0] wb_sess_prev;
   reg [HFH_LINES-1:0] wb_sess_prev_ok;
-  reg [HFH_LINES*PH_W-1:0] wb_sess_phase;
+  reg [HFH_LINES*HFH_PH_W-1:0] wb_sess_phase;
   reg [HFH_LINES*SLOT_W-1:0] wb_sess_wait;
   reg [HFH_LINES*HFH_SEQ_W-1:0] wb_end;
   reg [HFH_LINES*HFH_SESS_W-1:0] wb_session;
@@ -220,7 +220,7 @@ module hfh_arb_wb (
       wb_sess_cur <= {(HFH_LINES * SLOT_W) {1'b0}};
       wb_sess_prev <= {(HFH_LINES * SLOT_W) {1'b0}};
       wb_sess_prev_ok <= {HFH_LINES{1'b0}};
-      wb_sess_phase <= {(HFH_LINES * PH_W) {1'b0}};
+      wb_sess_phase <= {(HFH_LINES * HFH_PH_W) {1'b0}};
       wb_sess_wait <= {(HFH_LINES * SLOT_W) {1'b0}};
       wb_end <= {(HFH_LINES * HFH_SEQ_W) {1'b0}};
       wb_session <= {(HFH_LINES * HFH_SESS_W) {1'b0}};
@@ -303,7 +303,7 @@ module hfh_arb_wb (
           cur_w[c*SLOT_W+:SLOT_W] = wb_sess_cur[i*SLOT_W+:SLOT_W];
           prev_w[c*SLOT_W+:SLOT_W] = wb_sess_prev[i*SLOT_W+:SLOT_W];
           prev_ok_w[c] = wb_sess_prev_ok[i];
-          phase_w[c*PH_W+:PH_W] = wb_sess_phase[i*PH_W+:PH_W];
+          phase_w[c*HFH_PH_W+:HFH_PH_W] = wb_sess_phase[i*HFH_PH_W+:HFH_PH_W];
           wait_w[c*SLOT_W+:SLOT_W] = wb_sess_wait[i*SLOT_W+:SLOT_W];
         end
         // A first packet writes slot 0 and a new session its waiting slot, both from the
@@ -418,7 +418,7 @@ module hfh_arb_wb (
   // channels would stay as deep as it is written. The packet count is read as compares
   // made per channel before the select, one for each number of direct writes that can be
   // added to it.
-  localparam ENTRY_W = 4 + 3 * SLOT_W + PH_W + HFH_LANE_W + 6;
+  localparam ENTRY_W = 4 + 3 * SLOT_W + HFH_PH_W + HFH_LANE_W + 6;
   localparam E_VALID = 0;
   localparam E_GAP = 1;
   localparam E_START = 2;
@@ -427,7 +427,7 @@ module hfh_arb_wb (
   localparam E_PREV = E_CUR + SLOT_W;
   localparam E_WAIT = E_PREV + SLOT_W;
   localparam E_PHASE = E_WAIT + SLOT_W;
-  localparam E_LANE = E_PHASE + PH_W;
+  localparam E_LANE = E_PHASE + HFH_PH_W;
   localparam E_BUSY = E_LANE + HFH_LANE_W;  // count not 0
   localparam E_LEFT = E_BUSY + 1;  // [u] count is PKT_FULL - u, u = 0 to 4
 
@@ -451,7 +451,7 @@ module hfh_arb_wb (
         left,
         count != {PKT_W{1'b0}},
         lane_q[c*HFH_LANE_W+:HFH_LANE_W],
-        phase_q[c*PH_W+:PH_W],
+        phase_q[c*HFH_PH_W+:HFH_PH_W],
         wait_q[c*SLOT_W+:SLOT_W],
         prev_q[c*SLOT_W+:SLOT_W],
         cur_q[c*SLOT_W+:SLOT_W],
@@ -501,7 +501,7 @@ module hfh_arb_wb (
       read1_cur[i*SLOT_W+:SLOT_W] = read1_entry[i*ENTRY_W+E_CUR+:SLOT_W];
       read1_prev[i*SLOT_W+:SLOT_W] = read1_entry[i*ENTRY_W+E_PREV+:SLOT_W];
       read1_prev_ok[i] = read1_entry[i*ENTRY_W+E_PREV_OK];
-      read1_phase[i*PH_W+:PH_W] = read1_entry[i*ENTRY_W+E_PHASE+:PH_W];
+      read1_phase[i*HFH_PH_W+:HFH_PH_W] = read1_entry[i*ENTRY_W+E_PHASE+:HFH_PH_W];
       read1_wait[i*SLOT_W+:SLOT_W] = read1_entry[i*ENTRY_W+E_WAIT+:SLOT_W];
       read1_lane[i*HFH_LANE_W+:HFH_LANE_W] = read1_entry[i*ENTRY_W+E_LANE+:HFH_LANE_W];
       read1_left = read1_entry[i*ENTRY_W+E_LEFT+:5];
@@ -523,7 +523,7 @@ module hfh_arb_wb (
           read1_cur[i*SLOT_W+:SLOT_W] = wb_sess_cur[k*SLOT_W+:SLOT_W];
           read1_prev[i*SLOT_W+:SLOT_W] = wb_sess_prev[k*SLOT_W+:SLOT_W];
           read1_prev_ok[i] = wb_sess_prev_ok[k];
-          read1_phase[i*PH_W+:PH_W] = wb_sess_phase[k*PH_W+:PH_W];
+          read1_phase[i*HFH_PH_W+:HFH_PH_W] = wb_sess_phase[k*HFH_PH_W+:HFH_PH_W];
           read1_wait[i*SLOT_W+:SLOT_W] = wb_sess_wait[k*SLOT_W+:SLOT_W];
         end
         if (read1_hit && wb_direct[k]) begin
@@ -581,12 +581,12 @@ module hfh_arb_wb (
     integer k;
 
     for (c = 0; c < CHANNELS; c = c + 1) begin
-      promote_column[c] = phase_q[c*PH_W+2];
+      promote_column[c] = phase_q[c*HFH_PH_W+HFH_PH_PROMOTE];
     end
     lost1_promote = |(lost1_hot_q & promote_column);
     for (k = 0; k < HFH_LINES; k = k + 1) begin
       if (lost1_match_q[k] && wb_sess_set[k]) begin
-        lost1_promote = wb_sess_phase[k*PH_W+2];
+        lost1_promote = wb_sess_phase[k*HFH_PH_W+HFH_PH_PROMOTE];
       end
     end
   end

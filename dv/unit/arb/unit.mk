@@ -26,7 +26,8 @@ arb_seed_arb_random_lost  := 66
 
 # The build never fails make: its status is read by every test rule. The testbench's
 # generated C++ is large and takes minutes at -O1, so it is compiled at -O0.
-$(ARB_BUILD)/build.status: $(ARB_RTL) $(ARB_DV) dv/unit/arb/arb_tests.svh rtl/include/hfh_defs.vh dv/unit/arb/unit.mk
+$(ARB_BUILD)/build.status: $(ARB_RTL) $(ARB_DV) dv/unit/arb/arb_tests.svh rtl/include/hfh_defs.vh rtl/include/hfh_arb_defs.vh \
+    dv/unit/arb/unit.mk
 	@mkdir -p $(ARB_BUILD)
 	@if $(VERILATOR) $(VFLAGS_SIM) -CFLAGS -O0 -Idv/unit/arb --top-module tb_arb --timescale 1ns/1ps \
 	    -j 2 -Mdir $(ARB_BUILD)/obj \

@@ -16,7 +16,7 @@ arb_fix_seed_arb_fix_random_3 := 303
 
 # A failed build leaves a status line that every test of the unit reports as FAIL.
 $(ARB_FIX_BUILD)/build.status: $(ARB_FIX_RTL) $(ARB_FIX_DV) $(ARB_FIX_DIR)/arb_fix_tests.svh \
-    rtl/include/hfh_defs.vh $(ARB_FIX_DIR)/unit.mk
+    rtl/include/hfh_defs.vh rtl/include/hfh_arb_defs.vh $(ARB_FIX_DIR)/unit.mk
 	@mkdir -p $(ARB_FIX_BUILD)
 	@if $(VERILATOR) $(VFLAGS_SIM) -CFLAGS -O0 -DARB_FIX_TESTS -I$(ARB_FIX_DIR) -Idv/unit/arb \
 	    --top-module tb_arb --timescale 1ns/1ps -j 2 -Mdir $(ARB_FIX_BUILD)/obj \

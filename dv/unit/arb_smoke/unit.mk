@@ -17,7 +17,7 @@ TESTS += $(ARB_SMOKE_TESTS)
 
 # The build never fails make: its status is read by the test rule.
 $(ARB_SMOKE_BUILD)/build.status: $(ARB_SMOKE_RTL) $(ARB_SMOKE_CHK) $(ARB_SMOKE_DIR)/tb_arb_smoke.sv \
-    $(ARB_SMOKE_DIR)/unit.mk rtl/include/hfh_defs.vh
+    $(ARB_SMOKE_DIR)/unit.mk rtl/include/hfh_defs.vh rtl/include/hfh_arb_defs.vh
 	@mkdir -p $(ARB_SMOKE_BUILD)
 	@if $(VERILATOR) $(VFLAGS_SIM) -CFLAGS -O0 --top-module tb_arb_smoke --Mdir $(ARB_SMOKE_BUILD)/obj \
 	     -o sim $(ARB_SMOKE_RTL) $(ARB_SMOKE_CHK) $(ARB_SMOKE_DIR)/tb_arb_smoke.sv \
