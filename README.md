@@ -113,9 +113,10 @@ with the same flags, starting with the largest testbenches. The compiler cache i
 only the C++ that changed (`doc/ci.rst`). A run of `.ci/run` of the previous tree on a fresh
 clone with HOME unset, on two cores of this machine with a cold compiler cache, passed in
 7,163 s (see Known issues). On the eight cores of this machine with a warm compiler cache
-this tree's run passed in 1,474 s: lint 35 s, elab 98 s, test 948 s, coverage 7 s and
-mutants 385 s, with formal beside them (its bounded run took 916 s). It used 7,829 CPU
-seconds (user and system, `/usr/bin/time`), so two cores need at least 3,915 s for it. The tools used are Verilator 5.052, slang, Yosys with `read_slang`,
+this tree's run passed in 910 s: lint 37 s, elab 87 s, test 516 s, coverage 7 s and
+mutants 93 s, then 168 s more for formal, which runs beside them. It used 5,164 CPU seconds
+(user and system, `/usr/bin/time`), so two cores need at least 2,582 s for it. A run of the
+tree before the last arbiter change, with less of the cache warm, used 7,829 CPU seconds. The tools used are Verilator 5.052, slang, Yosys with `read_slang`,
 SymbiYosys, eqy, OpenROAD and rumur.
 
 ## Measured results
